@@ -1,0 +1,1095 @@
+==========================================
+Wajir-LBIST Interface Specification
+==========================================
+
+.. sectnum::
+
+Overview
+========
+
+Wajir-LBIST is a hybrid logic BIST and scan-compression subsystem for up to
+eight test partitions. Each partition has ``NUM_CHAINS`` internal scan chains
+(512 in the shipped builds) of up to ``MAX_CHAIN_LEN`` cells (256). Every
+partition is served by its own slice, which holds a 64-stage ring-generator
+decompressor with a phase shifter, an X-masking XOR compactor from the chains
+to 8 outputs and a 64-bit MISR. Shared logic sequences the patterns, owns the
+partition clocks through one on-chip clock controller (OCC) per functional
+domain, runs key-on LBIST under the safety manager's grant and moves
+compressed stimulus and compacted responses in and out.
+
+Two builds ship, and both contain the same core with the full LBIST path, the
+APB register file and the safety-manager handshake.
+
+* ``wjr_lbist_cc`` (central-compute build) adds a 64-bit AXI4-Stream ingress
+  and egress pair.
+* ``wjr_lbist_cam`` (camera build) adds an IEEE 1149.1 TAP with a
+  reconfigurable register network and a pin router for 16 scan-in and 16
+  scan-out tester pins.
+
+This document states what is seen at the ports and in the registers. It is the
+reference for the transaction-level model and for every test.
+
+Terms
+-----
+
+The terms below are used throughout.
+
+================= ==========================================================
+Term              Meaning
+================= ==========================================================
+session           Any run in a mode other than functional. A session takes
+                  the partition clocks and always hands them back.
+active partition  A partition whose bit is set in ``PART_ENABLE`` when the
+                  session starts.
+``C``             Channels per partition in compression mode (2, 4 or 8).
+``W``             Warm-up cycles of the ring generator (``SHIFT_CFG.WARMUP``).
+``L_p``           Chain length of partition ``p`` (``CHAIN_LEN[p]``), the
+                  longest chain of that partition.
+``L``             The longest ``L_p`` among the active partitions.
+advance           A shift-clock cycle in which the chains of every active
+                  partition shift by one cell.
+load ``k``        The ``L`` advances that load pattern ``k`` and unload the
+                  response of pattern ``k-1``.
+window ``k``      The capture window that follows load ``k``.
+================= ==========================================================
+
+Modes
+-----
+
+The block runs in one of four modes, chosen by ``CTRL.MODE``.
+
+========== ===== ==========================================================
+Mode       Value Behaviour
+========== ===== ==========================================================
+functional 0     Functional clocks reach the partitions untouched.
+LBIST      1     Ring generators run as PRPGs from the seed table, MISRs
+                 compact every response, the result is a golden compare.
+stream     2     Ring generators are fed from ingress packets, responses
+                 leave in egress packets and are also compacted by the MISRs
+                 (central-compute build).
+tester     3     Ring generators are fed from the tester pins and responses
+                 leave on the tester pins (camera build).
+========== ===== ==========================================================
+
+Stream and tester mode are together called compression mode. A start in a
+mode that the build lacks is refused with ``ERROR.CONFIG``.
+
+Ports
+=====
+
+Parameters
+----------
+
+Both builds take the parameters below. The reduced layout build of two
+partitions of 128 chains is the same RTL with other values.
+
+================== ======= ==================================================
+Parameter          Default Meaning
+================== ======= ==================================================
+``NUM_PARTITIONS`` 8       Number of partitions (2 to 8)
+``NUM_CHAINS``     512     Chains per partition, a multiple of 128
+``MAX_CHAIN_LEN``  256     Longest chain supported, a power of two
+================== ======= ==================================================
+
+Chain groups hold 16 chains each, so a partition has ``NUM_CHAINS/16`` groups
+(32 in the shipped builds).
+
+Common ports
+------------
+
+Both builds have the ports in the table below. Multi-dimensional ports are
+packed, with the partition index outermost (``o_scan_in[p][c]`` is chain ``c``
+of partition ``p``).
+
+========================= ===== ============================= ==============================================
+Port                      Dir   Width                         Description
+========================= ===== ============================= ==============================================
+``i_core_clk``            in    1                             Core clock, 480 MHz
+``i_core_rst_n``          in    1                             Core reset, active low, synchronous
+``i_func_clk``            in    4                             Functional clocks, one per domain
+``i_func_rst_n``          in    4                             Functional-domain resets, active low
+``i_apb_psel``            in    1                             APB4 select
+``i_apb_penable``         in    1                             APB4 enable
+``i_apb_pwrite``          in    1                             APB4 write
+``i_apb_paddr``           in    12                            APB4 byte address
+``i_apb_pwdata``          in    32                            APB4 write data
+``i_apb_pstrb``           in    4                             APB4 write strobes
+``i_apb_pprot``           in    3                             APB4 protection, ignored
+``o_apb_prdata``          out   32                            APB4 read data
+``o_apb_pready``          out   1                             APB4 ready
+``o_apb_pslverr``         out   1                             APB4 error
+``o_sm_req``              out   1                             Request to the safety manager
+``i_sm_gnt``              in    1                             Grant from the safety manager
+``o_sm_done``             out   1                             Run done
+``o_sm_pass``             out   1                             Run passed, valid with ``o_sm_done``
+``o_irq``                 out   1                             Interrupt, level, active high
+``o_part_clk``            out   ``NUM_PARTITIONS`` x 4        Partition clock of each domain
+``o_scan_en``             out   ``NUM_PARTITIONS``            Scan enable of each partition
+``o_test_mode``           out   ``NUM_PARTITIONS``            Partition is under test
+``o_scan_in``             out   ``NUM_PARTITIONS`` x chains   Scan-in bit of each chain
+``i_scan_out``            in    ``NUM_PARTITIONS`` x chains   Scan-out bit of each chain
+========================= ===== ============================= ==============================================
+
+``i_func_clk[d]`` and ``i_func_rst_n[d]`` belong to functional domain ``d``.
+``o_part_clk[p][d]`` clocks the cells of domain ``d`` in partition ``p``.
+The scan ports of a partition change only on the rising edge of that
+partition's clocks during an advance, and ``i_scan_out`` is sampled on the
+same edge. The partition model must therefore present the bit leaving each
+chain on ``i_scan_out`` as a registered output of its last cell.
+
+Central-compute ports
+---------------------
+
+``wjr_lbist_cc`` adds the AXI4-Stream ports below, both in the core clock
+domain. ``TKEEP``, ``TSTRB``, ``TID``, ``TDEST`` and ``TUSER`` are not used.
+
+========================= ===== ====== ==================================
+Port                      Dir   Width  Description
+========================= ===== ====== ==================================
+``i_s_axis_tvalid``       in    1      Ingress valid
+``o_s_axis_tready``       out   1      Ingress ready
+``i_s_axis_tdata``        in    64     Ingress data
+``i_s_axis_tlast``        in    1      Ingress last beat of a packet
+``o_m_axis_tvalid``       out   1      Egress valid
+``i_m_axis_tready``       in    1      Egress ready
+``o_m_axis_tdata``        out   64     Egress data
+``o_m_axis_tlast``        out   1      Egress last beat of a packet
+========================= ===== ====== ==================================
+
+Camera ports
+------------
+
+``wjr_lbist_cam`` adds the tester ports below.
+
+========================= ===== ====== ==========================================
+Port                      Dir   Width  Description
+========================= ===== ====== ==========================================
+``i_tck``                 in    1      TAP clock, 50 MHz
+``i_trst_n``              in    1      TAP reset, active low, asynchronous
+``i_tms``                 in    1      TAP mode select
+``i_tdi``                 in    1      TAP data in
+``o_tdo``                 out   1      TAP data out, changes on the falling TCK edge
+``o_tdo_en``              out   1      TDO output enable
+``i_tester_clk``          in    1      Tester shift clock, 100 MHz
+``i_tester_si``           in    16     Tester scan-in pins
+``o_tester_so``           out   16     Tester scan-out pins
+========================= ===== ====== ==========================================
+
+Clocks and resets
+=================
+
+Clock domains
+-------------
+
+The block has the clock domains below.
+
+============ =================== ==================================== ==============================================
+Domain       Clock               Frequency                            Contents
+============ =================== ==================================== ==============================================
+core         ``i_core_clk``      480 MHz                              APB registers, AXI4-Stream ports, session
+                                                                      control, fail log, shift-clock divider
+shift        ``clk_shift``       core/2, /4, /8 or the tester clock   Slices, pattern sequencer, read and write
+                                                                      sides of the FIFOs facing the slices
+functional   ``i_func_clk[d]``   up to 480 MHz, asynchronous          OCC pulse generator of domain ``d``
+TCK          ``i_tck``           50 MHz                               TAP and register network (camera build)
+============ =================== ==================================== ==============================================
+
+``clk_shift`` is made inside the block by a divider clocked by
+``i_core_clk`` (ratio ``SHIFT_CFG.SHIFT_DIV``). In the camera build a
+glitch-free mux selects ``i_tester_clk`` instead for tester mode.
+``clk_shift`` runs for the whole of a session, so that a stall never stops
+the FIFO pointer synchronizers. The partitions see it only through their
+gated shift branches, which open on advances only. The divider keeps toggling
+while the core domain is in reset, at ratio 2.
+
+Configuration registers that the shift domain reads are locked while a
+session runs (see `Errors`_), so they cross into the shift domain as static
+values.
+
+Resets
+------
+
+Every reset is synchronous and active low inside its domain. Each reset input
+is taken through a reset synchronizer in the domain it resets. The shift
+domain reset is the core reset synchronized to ``clk_shift``. The core
+domain's internal reset is held until the shift domain has acknowledged its
+own reset, so the shift domain never leaves reset before the core domain.
+
+Two elements use an asynchronous reset, because their clock may not run:
+
+* The clock mux of the camera build returns to the divided clock on
+  ``i_core_rst_n`` low or on a forced release (see `Abort`_) without an edge
+  of the tester clock.
+* The TAP controller, instruction register, network update registers and the
+  register-access request are reset asynchronously by ``i_trst_n``, with the
+  release synchronized to ``i_tck``, as IEEE 1149.1 requires a reset without
+  TCK.
+
+No port accepts a transfer while the logic behind it is in reset. While the
+core domain is in reset, ``o_apb_pready``, ``o_s_axis_tready`` and
+``o_m_axis_tvalid`` are low and ``o_sm_req`` is low. The internal reset ends
+at most 16 core cycles after ``i_core_rst_n`` is sampled high. Every port
+accepts a transfer in the first cycle after its reset ends, which is the first
+cycle in which ``o_apb_pready`` (for an access in its access phase) or
+``o_s_axis_tready`` reads high.
+
+Reset of one domain alone
+-------------------------
+
+A reset of one domain while the others run has exactly the effects below.
+
+=================== =============================================================================
+Reset               Effect
+=================== =============================================================================
+core                Every register, the session control, the stream port and the fail log
+                    return to their reset values. The shift domain follows. A session in
+                    progress ends at once with the clocks handed back through the abort path
+                    (see `Abort`_): scan enable and every shift-branch gate are qualified by a
+                    core-domain session flop that resets to zero, so they fall even before the
+                    shift domain has seen its reset. The AXI4-Stream ports accept nothing until
+                    both domains are out of reset. ``o_sm_req``, ``o_sm_done`` and
+                    ``o_sm_pass`` are low. The status reads idle with result none, because the
+                    status registers were reset with the rest.
+functional ``d``    The OCC pulse generator of domain ``d`` returns to its idle state. The
+                    branch interlock of the OCC is not reset by this reset, so the functional
+                    branch never opens while the shift branch is enabled. Outside a session
+                    the OCC stays in functional pass-through and the clock keeps running.
+                    During a session the reset aborts it with cause ``FUNC_RESET`` through the
+                    core domain (see `Abort`_). The functional branch of domain ``d`` opens only
+                    after the shift branch has been seen closed, so no two clocks are ever
+                    merged. The status then reads incomplete.
+TCK                 ``i_trst_n`` low, or the TAP entering Test-Logic-Reset, resets the TAP, the
+                    network and the TCK side of the register-access handshake. An access in
+                    flight is dropped and never performed. A tester session in progress is
+                    aborted with cause ``TAP_RESET``. A session started from APB is not
+                    affected.
+=================== =============================================================================
+
+Partition slice
+===============
+
+Each partition has one slice. All slice state is in the shift domain. The
+constant tables that the slice uses (ring taps, injector stages, phase-shifter
+taps, MISR polynomial and injection stages, toggle-control polynomial and
+partition salts) are given under `Constant tables`_.
+
+Ring generator
+--------------
+
+The ring generator has 64 stages ``r[63:0]``. On every step,
+
+* ``r'[i] = r[(i+63) mod 64]``, XOR ``r[src]`` for every ring tap
+  ``(src, i)``, XOR channel bit ``k`` if ``i`` is the injector stage of
+  channel ``k`` in the current channel mode.
+
+Channel bits are injected only in compression mode. The characteristic
+polynomial of the ring is primitive.
+
+The ring changes only in the cases below, highest priority first.
+
+================= ============================================================
+Event             Ring update
+================= ============================================================
+clear             All stages to zero (compression mode, at the start of a
+                  capture window and of the session warm-up).
+state load        Ring and toggle-control LFSR from a snapshot (restart).
+seed load         Ring and toggle-control LFSR from a seed (see `Seeds`_).
+step              One step as above, on a ring advance.
+================= ============================================================
+
+A ring advance happens for partition ``p`` on every warm-up cycle and on
+every advance of a load that is a real load cycle of ``p`` (see `Cells and padding`_). On
+pad cycles the ring holds.
+
+Phase shifter
+-------------
+
+The scan-in bit of chain ``c`` is ``r[a] ^ r[b] ^ r[e]`` of the registered ring
+state, where ``(a, b, e)`` is row ``c`` of the phase-shifter table. A build
+with fewer chains uses the first ``NUM_CHAINS`` rows. The bit that chain
+``c`` takes on an advance is therefore formed from the ring state before that
+advance, and the channel bits injected on the same advance affect only later
+scan-in bits.
+
+Low-power fill
+--------------
+
+In LBIST mode with ``SHIFT_CFG.LP_WEIGHT`` = ``w`` nonzero, every ring advance
+also steps a 16-bit toggle-control LFSR ``t`` in Galois form
+(``t' = {t[14:0], 0} ^ (t[15] ? TOGGLE_POLY_LOW : 0)``), and the ring holds
+instead of stepping when ``t[2:0] < w`` for the value of ``t`` before the
+step. The scan-in bits then repeat, with a hold probability of ``w/8``. With
+``w`` = 0 the toggle-control LFSR does not step. Low-power fill has no effect
+in compression mode.
+
+Compactor
+---------
+
+The scan-out bit of every chain is registered on entry to the slice on every
+advance. The compactor works on these registered bits, so the observation
+side runs exactly one advance behind the chain shift.
+
+Chain ``c`` belongs to group ``g = c / 16``. A group is masked when its bit is
+set in the partition's static mask (``STATIC_MASK[p]``), in the pattern mask
+of the response being unloaded (see `Per-pattern masks`_), or when the whole unload is
+masked (first load of a session). A masked chain contributes zero. The
+compactor output is
+
+* ``o8[j]`` = XOR of the unmasked registered scan-out bits of every chain
+  ``c`` with ``c mod 8 = j``, for ``j`` = 0 to 7.
+
+In 4-channel compression mode ``o4[j] = o8[j] ^ o8[j+4]`` for ``j`` = 0 to 3,
+and in 2-channel mode ``o2[j] = o4[j] ^ o4[j+2]`` for ``j`` = 0 and 1. The
+folded outputs form the response in compression mode. The MISR always takes
+the eight unfolded outputs ``o8``.
+
+MISR
+----
+
+The MISR has 64 stages ``m[63:0]`` in Galois form. On every observation step
+(see `Unload and observation`_),
+
+* ``m' = {m[62:0], 0} ^ (m[63] ? MISR_POLY_LOW : 0) ^ inj``, where
+  ``inj[MISR_INJ[j]] = o8[j]`` and every other bit of ``inj`` is zero.
+
+The MISR is cleared at the start of every session except a restart, which
+loads it from the snapshot. Written as polynomials over GF(2) with ``m[i]``
+the coefficient of ``x^i``, the MISR after ``T`` observation steps from state
+``M0`` is
+
+* ``M_T(x) = (x^T M0(x) + sum_j x^(MISR_INJ[j]) D_j(x)) mod P(x)``, where
+  ``D_j(x) = sum_t o8_t[j] x^(T-1-t)`` and
+  ``P(x) = x^64 + MISR_POLY_LOW(x)``.
+
+Pattern timeline
+================
+
+Every active partition of a session shifts in lockstep. One advance enable,
+one capture sequence and one scan enable serve all of them.
+
+Session phases
+--------------
+
+A session runs the phases below in order.
+
+1. Clock hand-over: every OCC leaves its functional branch and passes through
+   the state with both branch gates off (see `Branch switching`_). ``o_test_mode[p]`` and
+   ``o_scan_en[p]`` rise for every active partition.
+2. Seeding: in LBIST mode every ring and toggle-control LFSR is loaded from
+   seed entry 0 (see `Seeds`_) and every MISR is cleared. In compression mode
+   every ring and MISR is cleared.
+3. Session warm-up (compression mode only): exactly ``W`` ring advances with
+   channel data and with the chain clocks gated.
+4. Load 0, window 0, load 1, window 1, and so on up to load ``N-1`` and
+   window ``N-1``, where ``N`` is the number of patterns.
+5. Final pass: ``L`` advances that unload the response of pattern ``N-1``.
+   The rings hold (LBIST) or stay cleared (compression mode) and take no
+   channel data.
+6. Final observation step, scan enable falls, then the end of the session
+   (see `Session end and abort`_).
+
+Advances
+--------
+
+An advance shifts every chain of every active partition by one cell. The
+sequencer issues an advance only in a cycle in which every active partition
+has the channel bits that the advance consumes and room for the response bits
+it produces, so a stall stops every partition in the same cycle. A stall
+never stops ``clk_shift``, and it never shortens or splits a capture window.
+
+Cells and padding
+-----------------
+
+Cell 0 of a chain is the cell nearest its scan-out end. Partition ``p``
+shifts on all ``L`` advances of every load. Advance ``i`` of a load
+(``i`` = 0 to ``L-1``) is a real load cycle of ``p`` when
+``i >= L - L_p`` and a pad cycle otherwise. Real load cycle ``j`` of ``p`` is
+advance ``i = L - L_p + j``.
+
+* On a pad cycle the ring of ``p`` holds and takes no channel data.
+* On real load cycle ``j`` the ring steps, consuming channel cycle ``W + j``
+  of the pattern's stimulus in compression mode.
+
+For a chain of length ``len`` in partition ``p``, the bit that it takes on
+real load cycle ``j`` ends in cell ``j - (L_p - len)``. Bits with
+``j < L_p - len`` leave the chain again during the load and are never
+captured. A chain of length ``L_p`` therefore ends with the bit of real load
+cycle ``j`` in cell ``j``.
+
+Unload and observation
+----------------------
+
+On advance ``i`` of a load, the bit leaving a chain of length ``len`` is the
+captured content of cell ``i`` for ``i < len``, and for ``i >= len`` the bit
+that the chain took on advance ``i - len`` of the same load. Advance ``i`` is
+an unload cycle of ``p`` when ``i < L_p``.
+
+The observation side (scan-out register, masks, compactor, MISR, response
+packer and tester output pins) takes the bit that left on advance ``i`` at the
+next advance, or, for the last advance of a load, in the first cycle of the
+following window. That step is called observation step ``i``. The MISR
+absorbs, and the response packer takes, exactly the observation steps
+``i = 0`` to ``L_p - 1`` of partition ``p`` for every load except the first
+load of a session. Nothing else enters the MISR.
+
+The first load of a session unloads chain contents that are not a response.
+Its observation steps are masked, and no response packet is sent for it.
+
+Per-pattern masks
+-----------------
+
+The response unloaded during load ``k+1`` (or the final pass, for ``k = N-1``)
+is the response of pattern ``k``. It is masked with ``STATIC_MASK[p]`` OR the
+pattern mask of pattern ``k``. In stream mode the pattern mask comes from the
+header of pattern ``k``'s own packet (see `Pattern packet`_). In LBIST mode it comes
+from the mask table (see `Mask table`_), and is zero for patterns without an entry.
+
+Capture window
+--------------
+
+Window ``k`` starts in the shift cycle after the last advance of load ``k``.
+Its cycles are numbered ``w`` = 0, 1, 2 and so on.
+
+1. ``w`` = 0: last observation step of load ``k``. In compression mode every
+   ring is cleared. Seed reloads (see `Seeds`_) happen here.
+2. Scan enable falls for every active partition at the start of ``w`` = 1,
+   then the block waits ``WINDOW_CFG.SE_SETTLE_FALL`` cycles (0 to 7).
+3. The capture program (see `Capture program`_) runs. Its start is issued in the next
+   shift cycle, and the window waits for the done of its last slot.
+4. Scan enable rises in the shift cycle after the done is seen, then the
+   block waits ``WINDOW_CFG.SE_SETTLE_RISE`` cycles (0 to 7).
+5. In compression mode the rings take ``W`` warm-up advances with channel
+   data, from ``w`` = 1 onward, in parallel with the steps above. The chains
+   are not clocked.
+6. The window closes when all of this is done and at least
+   ``WINDOW_CFG.WINDOW_MIN`` cycles (0 to 63) have passed. Load ``k+1`` starts
+   with its first advance in the next cycle, or window ``N-1`` is followed by
+   the final pass.
+
+In stream mode the last advance of load ``k`` is issued only when every active
+partition already holds all ``W`` warm-up cycles of pattern ``k+1`` and the
+whole mask word of that packet, so a stall can never fall inside a window. The
+window after the last pattern clears the rings, takes no channel data and
+waits for no stimulus.
+
+In tester mode the window has exactly ``WINDOW_CFG.WINDOW_MIN`` cycles, the
+warm-up takes the channel pins in the last ``W`` cycles of the window, and a
+capture program whose done has not been seen by then ends the session with
+cause ``CAPTURE_MISS``.
+
+Efficiency
+----------
+
+Shift efficiency is ``L`` divided by the shift cycles from the first advance
+of one load to the first advance of the next. At ``L`` = 256, 240 MHz shift,
+four domains in order with two pulses each at 480 MHz, and a source that keeps
+every FIFO supplied, the window must close within 16 shift cycles so that the
+efficiency is at least 94%.
+
+Clock control
+=============
+
+OCC
+---
+
+Each functional domain ``d`` has one OCC. Its output clock is the OR of two
+gated branches: ``clk_shift`` through the shift gate, and ``i_func_clk[d]``
+through the functional gate. Every gate is a latch-based clock gate, so its
+enable changes only in the low phase of its clock. The two gates of an OCC are
+never enabled together.
+
+Each of the ``NUM_PARTITIONS`` partitions has its own clock gate on each of
+the four OCC outputs, which is open for an active partition and for every
+partition in functional mode, so an inactive partition is not clocked during
+a session. ``o_part_clk[p][d]`` is the output of that gate.
+
+Branch switching
+----------------
+
+A switch from the functional to the shift branch closes the functional gate
+first, confirms through a synchronizer that it is closed, and only then allows
+the shift gate to open. The reverse switch is symmetric. The state with both
+gates off therefore lasts at least one cycle of each clock. In functional mode
+and in the reset state of every OCC the functional gate is open.
+
+During a session the shift gate opens on advances only. During a capture the
+functional gate opens for exactly the programmed number of functional-clock
+cycles, so each pulse is a whole cycle of ``i_func_clk[d]``.
+
+Capture program
+---------------
+
+The capture program has four slots in ``CAPTURE_CFG``. Each slot names a
+domain and a pulse count of 1 to 4. The enabled slots must be slots 0 to
+``n-1`` for some ``n`` of 1 to 4, and a domain may appear in at most one of
+them. Otherwise a start is refused with ``ERROR.CONFIG``. The slot order is the
+order in which the domains pulse.
+
+The pulse generator of a domain waits for its start toggle through a
+two-flop synchronizer in its domain, gives exactly its programmed number of
+consecutive pulses and toggles its done. The start of slot 0 comes from the
+sequencer. The start of each later slot is the done toggle of the slot before
+it, taken directly into the next domain's synchronizer. The done of the last
+slot returns to the sequencer through a two-flop synchronizer in the shift
+domain. A domain without a slot gets no pulse in the window.
+
+Scan enable
+-----------
+
+``o_scan_en[p]`` is the scan enable of the sequencer, registered once, and
+qualified by the core-domain session flop and by the partition being active.
+It is high from the clock hand-over to the end of the final pass except
+inside capture windows as stated under `Capture window`_.
+
+LBIST
+=====
+
+Run
+---
+
+An LBIST run is started by writing ``CMD.START`` with ``CTRL.MODE`` = 1. The
+run uses ``PATTERN_COUNT`` patterns (1 to 2^32-1). Only the active
+partitions are tested.
+
+Seeds
+-----
+
+The seed table holds 16 entries ``SEED[0]`` to ``SEED[15]`` of 64 bits. From
+entry ``e`` partition ``p`` takes the ring seed
+``(e XOR PART_SALT[p]) | 1`` and the toggle-control seed
+``(e[63:48] XOR PART_SALT[p][63:48]) | 1``. The salts differ between
+partitions, so no two partitions run the same sequence from one entry, and
+the forced bit 0 keeps every ring out of the all-zero state.
+
+The run starts from entry 0. With ``RELOAD_INTERVAL`` = ``R`` nonzero, every
+ring and toggle-control LFSR is reloaded from the next entry (wrapping after
+entry 15) in window ``k-1`` for every pattern ``k`` that is a nonzero
+multiple of ``R``, so load ``k`` starts from the new seed. With ``R`` = 0 no
+reload happens.
+
+Safety-manager handshake
+------------------------
+
+The handshake is four-phase on every exit.
+
+1. After a start, ``o_sm_req`` rises in a cycle in which ``i_sm_gnt`` reads
+   low. If the grant is high at the start, the request waits for it to fall.
+2. When ``i_sm_gnt`` is seen high, the controller takes the clocks and runs.
+3. At the end of the run it compares every active partition's MISR with its
+   ``GOLDEN[p]``, raises ``o_sm_done`` with ``o_sm_pass`` (high when every
+   active partition matches) and holds both.
+4. When ``i_sm_gnt`` is seen low, ``o_sm_req``, ``o_sm_done`` and
+   ``o_sm_pass`` fall together in the next cycle.
+
+A grant that falls before ``o_sm_done`` is a revocation. The run is aborted
+with cause ``GRANT_REVOKED`` (see `Abort`_), and ``o_sm_req`` falls once the
+clocks are back. ``o_sm_done`` and ``o_sm_pass`` stay low.
+
+With ``GRANT_TIMEOUT`` nonzero, a grant not seen within that many core cycles
+of the request rising ends the run with result ``GRANT_TIMEOUT``. The
+request falls and the controller waits for the grant to read low. A grant
+that rises in the meantime is answered with ``o_sm_done`` high and
+``o_sm_pass`` low, without the clocks being taken, and the four-phase exit
+above follows. The status reads busy until the grant is low again.
+
+With ``RUN_WATCHDOG`` nonzero, a session (any mode) that lasts longer than
+``RUN_WATCHDOG`` x 1024 core cycles from the clock hand-over is aborted with
+cause ``RUN_TIMEOUT``.
+
+Mask table
+----------
+
+The mask table holds 16 entries, each a pattern index, a partition, a group
+mask and a valid bit. Valid entries must be stored from entry 0 in
+non-decreasing pattern order, with at most one entry per pattern and
+partition, and the first invalid entry ends the table. The sequencer keeps one
+pointer into the table and steps it without any search: in window ``k`` it
+applies every entry with pattern index ``k`` to the response of pattern ``k``,
+one entry per shift cycle. An entry whose pattern index is already behind the
+run is skipped without effect. At most eight entries may share a pattern
+index.
+
+Snapshots
+---------
+
+With ``SNAPSHOT_INTERVAL`` = ``S`` nonzero, a snapshot is taken at every
+pattern ``k`` that is a nonzero multiple of ``S``. It holds, for each active
+partition, the ring and toggle-control state with which load ``k`` starts,
+after any seed reload at ``k``, and the MISR after the response of pattern
+``k-1`` has been absorbed. A global part holds ``k``, the seed-table pointer,
+the patterns left to the next reload, the mask-table pointer and the
+checkpoint pointer of every partition, all sampled after any reload at ``k``.
+The snapshot store holds 32 snapshots, keeps the earliest ones and sets
+``SNAP_STATUS.OVERFLOW`` when one is dropped.
+
+``CMD.RESTART`` starts an LBIST run from snapshot ``SNAP_SELECT``. The run
+loads all the state above, starts at pattern ``k`` without a reload at ``k``,
+masks the unload of its first load, and ends after pattern
+``PATTERN_COUNT - 1`` as usual. Its later signatures and snapshots match the
+original run bit for bit. A snapshot that coincides with a seed reload holds
+the reloaded seed.
+
+Checkpoints
+-----------
+
+Up to 16 checkpoints each name a partition, a pattern ``k``, an observation
+step ``i`` of the unload of pattern ``k``'s response, and an expected MISR
+value. Each partition has its own checkpoint pointer that walks the table
+from entry 0 in order, skipping the entries of other partitions, one entry
+per shift cycle. A checkpoint is compared against the MISR just after
+observation step ``i``. Checkpoints of different partitions may name the same
+step. Two checkpoints of one partition must be at least 16 observation steps
+apart, and entries of one partition must be in order. A mismatch writes a
+fail record (see `Fail log`_).
+
+Session end and abort
+=====================
+
+Normal end
+----------
+
+After the final observation step scan enable falls, every OCC returns to its
+functional branch and ``o_test_mode`` falls. In LBIST mode the golden compare
+follows. In stream mode the block then waits until every egress FIFO and the
+fail-record path are empty and the last egress packet has left. Then the
+clear step runs (see `Clear step`_), and the status reads done with its result.
+
+Results
+-------
+
+``STATUS.RESULT`` takes the values below.
+
+========= ======== ==============================================================
+Value     Name     Meaning
+========= ======== ==============================================================
+0         NONE     No session has ended since reset
+1         PASS     LBIST run with every active partition matching its golden
+2         FAIL     LBIST run with at least one active partition mismatching
+3         INCOMPL  Session aborted (cause in ``STATUS.CAUSE``)
+4         GNT_TO   LBIST run ended by the grant timeout
+5         COMPLETE Compression session ended normally
+========= ======== ==============================================================
+
+Clear step
+----------
+
+Every session ends with a clear step once every OCC is on its functional
+branch. ``clk_shift`` runs from the divider with every shift gate closed. A
+clear request crosses into the shift domain and empties both sides of every
+dual-clock FIFO, the unpackers, packers, mask queues, the sequencer and the
+fail-record path, and an acknowledge returns. Credits are reloaded after the
+acknowledge. The status reads busy until then, and a start is refused with
+``ERROR.START_REFUSED``. No data of one session is ever seen in the next.
+
+Abort
+-----
+
+A session is aborted by any of the causes below. Abort works from the core
+domain without waiting for the shift domain.
+
+===== ================= ==================================================
+Code  Cause             Event
+===== ================= ==================================================
+1     SW_ABORT          ``CMD.ABORT`` written
+2     GRANT_REVOKED     ``i_sm_gnt`` fell before ``o_sm_done`` (LBIST)
+3     PROTOCOL          Ingress protocol error
+4     CAPTURE_MISS      Capture not done by the end of a tester window
+5     RUN_TIMEOUT       Run watchdog expired
+6     FUNC_RESET        ``i_func_rst_n[d]`` asserted during a session
+7     TAP_RESET         TAP reset during a tester session
+8     TESTER_CLOCK      Tester clock stopped during a tester session
+===== ================= ==================================================
+
+On an abort, in this order and without waiting for the shift domain:
+
+1. The core-domain session flop clears, so ``o_scan_en`` falls and every
+   shift gate closes.
+2. The divider stops ``clk_shift`` within two core cycles (in tester mode the
+   tester-clock branch is gated off, and forced off without a tester-clock
+   edge if the tester clock has stopped).
+3. A pulse train in progress stops after its current pulse and never produces
+   a shortened pulse.
+4. Every OCC switches back to its functional branch.
+5. ``clk_shift`` restarts from the divider and the clear step runs.
+
+For functional clocks of 50 MHz and faster the functional clocks are back on
+every ``o_part_clk`` within 64 core cycles of the core edge that sees the
+abort event. The status then reads incomplete with the cause, and never pass.
+In stream mode an egress packet whose header has left is completed through
+``tlast``, with zero beats in place of the response that was not produced,
+before the egress FIFOs are cleared, and no new egress packet starts. The
+number of response packets discarded is added to ``EGRESS_DISCARDED``.
+
+Errors
+------
+
+Every error sets its sticky bit in ``ERROR`` and raises ``o_irq`` if its
+enable bit is set. Configuration registers are locked while ``STATUS.BUSY``
+is high, and a write to one completes with ``PSLVERR`` and changes nothing.
+
+Stream port
+===========
+
+Packet structure
+----------------
+
+A packet is a header of two beats followed by its payload. Bit 0 of
+``tdata`` is the least significant. The header fields are in the table below.
+
+====== ======== ====================================================
+Beat   Bits     Field
+====== ======== ====================================================
+0      3:0      Type: 1 pattern, 2 end of set, 8 response
+0      7:4      Reserved, zero
+0      10:8     Partition
+0      15:11    Reserved, zero
+0      27:16    Payload beat count
+0      28       Last pattern (pattern packets)
+0      31:29    Reserved, zero
+0      63:32    Pattern index (end of set: number of patterns)
+1      31:0     Group mask of this pattern's response (pattern)
+1      63:32    Reserved, zero
+====== ======== ====================================================
+
+Reserved fields are ignored on ingress and zero on egress.
+
+Pattern packet
+--------------
+
+A pattern packet carries pattern ``k`` for one partition ``p``. Its payload
+holds ``W + L_p`` cycles of ``C`` channel bits. Channel bit ``b`` of cycle
+``t`` is payload bit ``t*C + b``, which is bit ``(t*C + b) mod 64`` of
+payload beat ``(t*C + b) / 64``. Cycles 0 to ``W-1`` are the warm-up and cycle
+``W + j`` is real load cycle ``j``. The payload beat count must be
+``ceil((W + L_p) * C / 64)``, and unused bits of the last beat are ignored.
+The group mask in beat 1 is applied to the response of pattern ``k``
+(see `Per-pattern masks`_). The last-pattern flag is set on pattern ``N-1`` of every active
+partition. ``tlast`` is set on the last payload beat only.
+
+End-of-set packet
+-----------------
+
+The end-of-set packet has a header only, with ``tlast`` on beat 1, partition
+zero and beat count zero. Its pattern index field holds the number of
+patterns ``N`` of the set. It follows the last pattern packet of every active
+partition. After it the session runs to its end.
+
+Response packet
+---------------
+
+The block sends one response packet per pattern ``k`` = 0 to ``N-1`` and
+active partition, with type 8, the partition, the pattern index ``k`` and the
+payload beat count ``ceil(L_p * C / 64)`` in beat 0. Beat 1 holds ``L_p`` in
+bits 15:0 and ``C`` in bits 19:16. Response bit ``b`` of observation step
+``i`` is payload bit ``i*C + b``. Unused bits of the last beat are zero.
+Packets of one partition leave in pattern order. Packets of different
+partitions are interleaved only between packets, round robin among the
+partitions with a complete packet waiting.
+
+Ordering and flow control
+-------------------------
+
+Each partition has an ingress FIFO of 128 words. A pattern packet occupies
+one word for its mask plus its payload beats. A header is accepted only when
+the partition's FIFO has room for the whole packet and the partition has a
+free mask entry. Each partition has four mask entries, counting the one in
+use for the response being unloaded, and an entry is freed after the last
+observation step of its response. While a header waits for room,
+``o_s_axis_tready`` is low. The payload beats of an accepted packet are never
+stalled by the FIFO.
+
+The DMA must send the packets of each partition in pattern order, and must
+send the packets of pattern ``k`` for every active partition before any
+packet of pattern ``k+2``. Under this order the block never deadlocks: during
+load ``j`` a partition holds at most the masks of patterns ``j-1`` to
+``j+2``, and the packets that the next window needs (pattern ``j+1``) always
+find room. A source that breaks the order can stall the stream, and the run
+watchdog then ends the session.
+
+Ingress accepts one beat in every core cycle while it has room, and egress
+sends one beat in every core cycle while the sink is ready, with no idle
+cycle between packets.
+
+Protocol errors
+---------------
+
+The parser checks every beat. The errors below abort the session with cause
+``PROTOCOL`` and record their code in ``PROTO_INFO``.
+
+===== ========================================================================
+Code  Error
+===== ========================================================================
+1     Unknown packet type
+2     Pattern packet for a partition that is not active
+3     Pattern index differs from the next index expected for that partition
+4     Payload beat count differs from ``ceil((W + L_p) * C / 64)``
+5     ``tlast`` on a header beat of a pattern packet, before the last payload
+      beat, or missing on the last payload beat, or missing on beat 1 of an
+      end-of-set packet
+6     Pattern packet after a partition's last-pattern packet, or last-pattern
+      flags on different pattern indices
+7     End-of-set count differs from the patterns received by an active
+      partition
+===== ========================================================================
+
+After a protocol error, or whenever no stream session is running, the ingress
+keeps ``o_s_axis_tready`` high and discards beats until the next stream
+session starts, so the DMA never hangs. Discarded beats are counted in
+``INGRESS_DROPPED``. Beats discarded outside a session also set
+``ERROR.STRAY_DATA``.
+
+Fail log
+========
+
+A fail record is written for every checkpoint mismatch and for every active
+partition whose MISR mismatches its golden at the end of an LBIST run. It
+holds the partition, the pattern, the observation step, the kind (1
+checkpoint, 2 golden) and the observed signature. The log stores 64 records
+and counts the rest in ``FAIL_LOST``. Records of one cycle are queued and all
+stored. ``FAIL_COUNT`` holds the number of records stored. The log is read
+through ``FAIL_SELECT`` and the window at ``FAIL_DATA`` and is cleared by a
+start.
+
+Registers
+=========
+
+Access
+------
+
+The APB slave serves one access per core cycle with ``PREADY`` high in the
+access phase, except for the snapshot and fail-log windows, which take one
+extra cycle. Accesses must be 32-bit and word aligned (``PSTRB`` all ones on
+writes). The accesses below complete with ``PSLVERR`` and change nothing:
+
+* an address that is not in the map,
+* a write to a read-only register,
+* a write with ``PSTRB`` other than all ones,
+* a write to a locked register while ``STATUS.BUSY`` is high.
+
+Reads of write-only bits return zero. In the camera build the TAP's
+register-access segment reaches the same map. When an APB and a TAP access
+arrive in the same cycle the APB access is served first and the TAP access in
+the next cycle, so a TAP read in that cycle returns the value after the APB
+write.
+
+Map
+---
+
+Access types are RW (read/write), RO (read-only), WO (write-only, reads zero),
+W1C (write one to clear) and L (locked during a session).
+
+========= ====================== ======= =====================================
+Offset    Register               Access  Purpose
+========= ====================== ======= =====================================
+0x000     ``ID``                 RO      Block identifier, 0x574A_4C42
+0x004     ``BUILD``              RO      Build parameters
+0x008     ``CTRL``               RW, L   Mode
+0x00C     ``CMD``                WO      Start, abort, restart
+0x010     ``STATUS``             RO      Busy, result, cause
+0x014     ``ERROR``              W1C     Sticky error causes
+0x018     ``EVENT``              W1C     Session done, fail record
+0x01C     ``IRQ_ENABLE``         RW      Interrupt enables
+0x020     ``PART_ENABLE``        RW, L   Active partitions
+0x024     ``SHIFT_CFG``          RW, L   Shift ratio, channels, fill, warm-up
+0x028     ``WINDOW_CFG``         RW, L   Settle cycles and minimum window
+0x02C     ``CAPTURE_CFG``        RW, L   Capture program
+0x030     ``PATTERN_COUNT``      RW, L   LBIST patterns
+0x034     ``RELOAD_INTERVAL``    RW, L   Patterns between seed reloads
+0x038     ``SNAPSHOT_INTERVAL``  RW, L   Patterns between snapshots
+0x03C     ``GRANT_TIMEOUT``      RW, L   Grant timeout in core cycles
+0x040     ``RUN_WATCHDOG``       RW, L   Session limit in 1024 core cycles
+0x044     ``PATTERN_INDEX``      RO      Pattern being loaded
+0x048     ``RESULT``             RO      Per-partition pass and fail
+0x04C     ``PROTO_INFO``         RO      Last protocol error
+0x050     ``INGRESS_DROPPED``    RO      Ingress beats discarded
+0x054     ``EGRESS_DISCARDED``   RO      Response packets discarded
+0x058     ``FAIL_COUNT``         RO      Fail records stored
+0x05C     ``FAIL_LOST``          RO      Fail records not stored
+0x060     ``SNAP_SELECT``        RW, L   Snapshot to read or restart from
+0x064     ``SNAP_STATUS``        RO      Snapshots stored, overflow
+0x068     ``FAIL_SELECT``        RW      Fail record to read
+0x06C     ``CAPTURE_STATS``      RO      Last window length in shift cycles
+0x070     ``PIN_MAP``            RW, L   Tester pin base of each partition
+0x080     ``CHAIN_LEN[p]``       RW, L   Chain length of partition p, at 0x080 + 4p
+0x0A0     ``STATIC_MASK[p]``     RW, L   Static group mask, at 0x0A0 + 4p
+0x0C0     ``DESKEW[i]``          RW, L   Tester pin deskew, at 0x0C0 + 4i (i = 0, 1)
+0x100     ``SEED[e]``            RW, L   Seed entry e, low word at 0x100 + 8e
+0x180     ``GOLDEN[p]``          RW, L   Golden signature, low word at 0x180 + 8p
+0x1C0     ``MISR[p]``            RO      Signature, low word at 0x1C0 + 8p
+0x200     ``MASK_TABLE[e]``      RW, L   Mask table entry e at 0x200 + 16e
+0x300     ``CHECKPOINT[e]``      RW, L   Checkpoint e at 0x300 + 16e
+0x400     ``SNAP_DATA``          RO      Snapshot read window, 0x400 to 0x4FF
+0x500     ``FAIL_DATA``          RO      Fail record read window, 0x500 to 0x50F
+========= ====================== ======= =====================================
+
+Offsets of ``CHAIN_LEN``, ``STATIC_MASK``, ``GOLDEN`` and ``MISR`` for
+partitions that the build lacks read zero and ignore writes. Every address not
+listed, and every register of a unit that the build lacks (``PIN_MAP`` and
+``DESKEW`` in the central-compute build), completes with ``PSLVERR``.
+
+Fields
+------
+
+The fields of each register are given below. Bits not listed are reserved,
+read zero and ignore writes.
+
+``BUILD`` holds the build parameters.
+
+======= ============== ================================================
+Bits    Field          Value
+======= ============== ================================================
+7:0     PARTITIONS     ``NUM_PARTITIONS``
+19:8    CHAINS         ``NUM_CHAINS``
+28:20   MAX_LEN        ``MAX_CHAIN_LEN`` (256 reads 0x100)
+31      CAMERA         1 in the camera build
+======= ============== ================================================
+
+``CTRL`` selects the mode of the next session.
+
+======= ============== ================================================
+Bits    Field          Meaning
+======= ============== ================================================
+1:0     MODE           Mode of the next session (see `Modes`_)
+======= ============== ================================================
+
+``CMD`` starts and stops sessions. A write of one to a bit acts once.
+
+======= ============== ================================================
+Bits    Field          Action
+======= ============== ================================================
+0       START          Start a session in ``CTRL.MODE``
+1       ABORT          Abort the running session
+2       RESTART        Start LBIST from snapshot ``SNAP_SELECT``
+======= ============== ================================================
+
+A start or restart while ``STATUS.BUSY`` is high, or with ``CTRL.MODE`` = 0,
+is refused and sets ``ERROR.START_REFUSED``. A start with an invalid
+configuration (no active partition, a ``CHAIN_LEN`` of 0 or above
+``MAX_CHAIN_LEN``, an invalid capture program, a mode the build lacks, or a
+pin mapping that overlaps or exceeds 16 pins) is refused and sets
+``ERROR.CONFIG``. Abort while idle has no effect. START and ABORT written
+together abort.
+
+``STATUS`` reports the session.
+
+======= ============== ================================================
+Bits    Field          Meaning
+======= ============== ================================================
+0       BUSY           Session or clear step in progress
+1       CLOCKS         Partition clocks are taken
+2       DONE           A session has ended since the last start
+6:4     RESULT         Result of the last session (see `Results`_)
+11:8    CAUSE          Abort cause of the last session (see `Abort`_)
+======= ============== ================================================
+
+``ERROR`` holds sticky error bits, cleared by writing one.
+
+======= ================ ================================================
+Bits    Field            Set by
+======= ================ ================================================
+0       PROTOCOL         Ingress protocol error
+1       GRANT_REVOKED    Grant revoked during a run
+2       GRANT_TIMEOUT    Grant timeout
+3       RUN_TIMEOUT      Run watchdog
+4       SW_ABORT         Software abort
+5       FUNC_RESET       Functional-domain reset during a session
+6       TAP_RESET        TAP reset during a tester session
+7       CAPTURE_MISS     Capture missed a tester window
+8       STRAY_DATA       Ingress beats outside a stream session
+9       LOCKED_WRITE     Write to a locked register
+10      FAIL_OVERFLOW    Fail record not stored
+11      SNAP_OVERFLOW    Snapshot not stored
+12      START_REFUSED    Start while busy or in functional mode
+13      CONFIG           Start with an invalid configuration
+14      TESTER_CLOCK     Tester clock stopped during a tester session
+======= ================ ================================================
+
+``EVENT`` holds sticky events, cleared by writing one: bit 0 DONE (a session
+ended), bit 1 FAIL (a fail record was written).
+
+``IRQ_ENABLE`` bits 14:0 enable the ``ERROR`` bits and bits 17:16 the
+``EVENT`` bits. ``o_irq`` is high while any enabled bit is set.
+
+``PART_ENABLE`` bits ``NUM_PARTITIONS-1:0`` select the active partitions.
+
+``SHIFT_CFG`` sets the shift path.
+
+======= ============== ================================================
+Bits    Field          Meaning
+======= ============== ================================================
+1:0     SHIFT_DIV      0: core/2, 1: core/4, 2: core/8 (3 is invalid)
+5:4     CHAN_MODE      0: 2, 1: 4, 2: 8 channels (3 is invalid)
+10:8    LP_WEIGHT      Low-power fill weight ``w`` (LBIST)
+21:16   WARMUP         ``W``, 0 to 63
+======= ============== ================================================
+
+``WINDOW_CFG`` sets the capture window.
+
+======= ================ ================================================
+Bits    Field            Meaning
+======= ================ ================================================
+2:0     SE_SETTLE_FALL   Cycles after scan enable falls
+6:4     SE_SETTLE_RISE   Cycles after scan enable rises
+13:8    WINDOW_MIN       Minimum window length (exact length in tester mode)
+======= ================ ================================================
+
+``CAPTURE_CFG`` holds the four slots, slot ``s`` in bits ``8s+7:8s``.
+
+======= ============== ================================================
+Bits    Field          Meaning
+======= ============== ================================================
+1:0     DOMAIN         Domain of the slot
+3:2     PULSES         Pulse count minus one
+4       ENABLE         Slot is used
+======= ============== ================================================
+
+``PATTERN_COUNT``, ``RELOAD_INTERVAL``, ``SNAPSHOT_INTERVAL``,
+``GRANT_TIMEOUT``, ``RUN_WATCHDOG`` and ``PATTERN_INDEX`` are 32-bit values.
+``RESULT`` bits 7:0 are set for partitions that passed the golden compare and
+bits 15:8 for partitions that failed it. ``PROTO_INFO`` holds the error code in
+bits 3:0, the partition in bits 10:8 and the number of headers accepted
+before the error in bits 31:16. ``CHAIN_LEN[p]`` bits 8:0 hold ``L_p``.
+``STATIC_MASK[p]`` bit ``g`` masks group ``g``. ``SEED[e]``, ``GOLDEN[p]`` and
+``MISR[p]`` are 64-bit values, low word first. ``MISR[p]`` reads the
+signature at the end of the last session.
+
+A ``MASK_TABLE`` entry has four words: +0 pattern index, +4 partition in bits
+2:0 and valid in bit 31, +8 group mask, +12 reserved. A ``CHECKPOINT``
+entry has four words: +0 pattern index, +4 observation step in bits 7:0,
+partition in bits 10:8 and valid in bit 31, +8 expected signature low, +12
+expected signature high.
+
+``PIN_MAP`` bits ``4p+3:4p`` hold the first tester pin of partition ``p``.
+Partition ``p`` uses scan-in pins and scan-out pins ``base`` to ``base+C-1``
+for channels and folded outputs 0 to ``C-1``. ``DESKEW[i]`` holds a delay of 0
+to 7 tester-clock cycles for each scan-in pin, pin ``8i+n`` in bits
+``4n+2:4n``.
+
+``SNAP_DATA`` shows snapshot ``SNAP_SELECT``. Its global part is at 0x400:
++0 pattern index ``k``, +4 seed-table pointer in bits 3:0 and mask-table
+pointer in bits 11:8, +8 patterns left to the next reload, +12 checkpoint
+pointer of partition ``p`` in bits ``4p+3:4p``. The part of partition ``p`` is
+at 0x410 + 24p: +0 and +4 ring state, +8 toggle-control state in bits 15:0,
++12 and +16 MISR, +20 reserved.
+
+``FAIL_DATA`` shows fail record ``FAIL_SELECT``: +0 partition in bits 2:0, kind
+in bits 5:4 and observation step in bits 23:16, +4 pattern index, +8 and +12
+observed signature.
+
+Stimulus and response bandwidth
+===============================
+
+At 240 MHz shift with eight partitions of 8 channels and 256-cell chains the
+stream carries 15.36 Gbit/s each way. The 64-bit ingress at 480 MHz carries
+30.72 Gbit/s, so the ingress uses about 53% of its beats including headers,
+mask words and warm-up, within the 60% that the DMA offers, and the egress
+about 50%.
+
+Constant tables
+===============
+
+The constant tables are generated, with a fixed seed, by the table generator
+of the repository, which also checks that both polynomials are primitive. The
+RTL package of tables and the tables below come from the same run.
+
+.. include:: gen/tables.rst
