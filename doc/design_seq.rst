@@ -1,0 +1,365 @@
+==============================
+Pattern Sequencer Design
+==============================
+
+.. sectnum::
+
+Design
+======
+
+The pattern sequencer ``wjr_seq`` runs in the shift domain and drives every
+per-cycle control of a session: the advance enable, scan enable, capture
+start, the ring and MISR controls of the slices and the channel interface of
+the stream port or pin router. Every output is a register, and every decision
+is taken one shift cycle ahead from the inputs of the current cycle. The
+sequencer implements the timeline of the Wajir-LBIST Interface Specification,
+section Pattern timeline, and this document states how the RTL produces it
+cycle by cycle.
+
+The sequencer is split into the modules below.
+
+================== ==========================================================
+Module             Contents
+================== ==========================================================
+``wjr_seq``        Top level, one ``wjr_seq_part`` per partition
+``wjr_seq_ctrl``   State machine, load and window counters, pattern index,
+                   reload counter, seed pointer, statistics
+``wjr_seq_part``   Pad length, real-load and observation decode, readiness
+                   and the registered per-partition controls
+``wjr_seq_masks``  Mask-table walk and per-partition pattern masks
+``wjr_seq_sync``   Core and shift crossings and the status copy
+``wjr_seq_pkg``    States, step kinds, mask-table entry type
+================== ==========================================================
+
+Configuration inputs are locked while a session runs, so they are used in the
+shift domain as quasi-static values without synchronizers. The derived values
+(the load length ``L``, ``L - 1``, ``PATTERN_COUNT - 1`` and each partition's
+pad length ``L - L_p``) are registered continuously and settle within three
+shift cycles, well before the run request has crossed into the shift domain.
+
+Ports
+=====
+
+The ports of ``wjr_seq`` are listed below. ``P`` is ``NUM_PARTITIONS``, and
+per-partition ports are packed with the partition outermost.
+
+========================= === ========== ==================================================================
+Port                      Dir Width      Description
+========================= === ========== ==================================================================
+``i_clk``                 in  1          Shift clock (``clk_shift``)
+``i_rst_n``               in  1          Shift-domain reset, active low
+``i_core_clk``            in  1          Core clock
+``i_core_rst_n``          in  1          Core reset, active low
+``i_run``                 in  1          Core level, run the session, rises after the clocks are taken
+``o_run_done``            out 1          Core level, final pass, final observation step and compare done
+``i_clear``               in  1          Core level, clear request
+``o_clear_ack``           out 1          Core level, clear acknowledge
+``o_capture_miss``        out 1          Core level, a tester window ended before its capture was done
+``o_pattern_index_core``  out 32         Core copy of ``o_pattern_index``
+``o_capture_stats``       out 32         Core copy, bits 15:0 last window length, bits 31:16 longest window
+``i_mode``                in  2          ``CTRL.MODE``
+``i_part_en``             in  P          ``PART_ENABLE``
+``i_chain_len``           in  P x 9      ``CHAIN_LEN[p]``
+``i_warmup``              in  6          ``SHIFT_CFG.WARMUP``
+``i_settle_fall``         in  3          ``WINDOW_CFG.SE_SETTLE_FALL``
+``i_settle_rise``         in  3          ``WINDOW_CFG.SE_SETTLE_RISE``
+``i_window_min``          in  6          ``WINDOW_CFG.WINDOW_MIN``
+``i_pattern_count``       in  32         ``PATTERN_COUNT`` (LBIST and tester mode)
+``i_reload_interval``     in  32         ``RELOAD_INTERVAL``
+``i_mask_table``          in  16 entries ``MASK_TABLE``, type ``mask_entry_t``
+``i_restart``             in  1          The session is a restart from a snapshot (LBIST)
+``i_restart_pattern``     in  32         Snapshot pattern index ``k``
+``i_restart_seed_ptr``    in  4          Snapshot seed-table pointer
+``i_restart_reload_left`` in  32         Snapshot patterns left to the next reload
+``i_restart_mask_ptr``    in  5          Snapshot mask-table pointer
+``o_stim_pop``            out P          Channel cycle consumed in this cycle
+``o_resp_push``           out P          Response cycle pushed in this cycle (compression mode)
+``o_mask_pop``            out P          Head mask entry released (stream mode)
+``o_stream_clear``        out 1          Clear the shift side of the stream path
+``i_stim_ok``             in  P          A pop in the next cycle finds data
+``i_next_ok``             in  P          Next packet ready for the last advance of a load
+``i_last``                in  P          Packet being loaded has the last-pattern flag
+``i_resp_ok``             in  P          A push in the next cycle finds room
+``i_mask``                in  P x 32     Head of the mask queue
+``i_stream_clear_done``   in  1          Shift side of the stream path is empty
+``o_ring_clear``          out 1          Ring clear
+``o_seed_load``           out 1          Seed load from entry ``o_seed_ptr``
+``o_state_load``          out 1          Load ring, toggle-control LFSR and MISR from the snapshot
+``o_seed_ptr``            out 4          Seed-table entry in use
+``o_ring_advance``        out P          Ring step of each partition
+``o_inject``              out 1          Inject channel data on the ring steps of this cycle
+``o_obs_capture``         out 1          Scan-out registers capture, equal to ``o_advance``
+``o_misr_absorb``         out P          Observation step absorbed by each MISR
+``o_misr_clear``          out 1          MISR clear at session start
+``o_mask_all``            out 1          Mask every unload output (first load)
+``o_pattern_mask``        out P x 32     Pattern mask of the response being unloaded
+``o_compare_strobe``      out 1          Golden compare, one cycle, LBIST only
+``o_advance``             out 1          Chain advance in this cycle
+``o_scan_en``             out 1          Scan enable before the clock controller's register stage
+``o_capture_start``       out 1          Capture program start, toggle
+``i_capture_done``        in  1          Done of the last capture slot, one-cycle pulse
+``o_pattern_index``       out 32         Pattern being loaded
+``o_unload_index``        out 32         Pattern whose response is being unloaded
+``o_obs_step``            out 8          Observation step number, valid with ``o_misr_absorb``
+``o_load_start``          out 1          First advance of a load
+``o_reload_left``         out 32         Patterns left to the next seed reload
+``o_mask_ptr``            out 5          Mask-table pointer, 16 when the table is used up
+``o_window_len``          out 16         Last window length in shift cycles
+``o_advance_count``       out 32         Advances of the session
+``o_session_cycles``      out 32         Shift cycles of the session
+========================= === ========== ==================================================================
+
+State machine
+=============
+
+The control runs the states below. A clear request moves every state to
+``SEQ_CLEAR``, and a run request that falls during a session moves it to
+``SEQ_HALT``.
+
+============== =================================================================
+State          Activity
+============== =================================================================
+``SEQ_IDLE``   Waits for a rising run request. Scan enable is low.
+``SEQ_PREP``   Session warm-up. Seeding in the first cycle, scan enable high,
+               ``W`` warm-up ring advances in compression mode, rise settling.
+``SEQ_LOAD``   Advances ``0`` to ``L-1`` of a load or of the final pass, then
+               the last observation step, which may wait for response room.
+``SEQ_WINDOW`` Capture window from ``w = 0`` until the first advance of the
+               next load or of the final pass is issued.
+``SEQ_END``    Final observation step, compare strobe and mask pop, then
+               ``COMPARE_WAIT`` cycles for the slice compare to settle.
+``SEQ_DONE``   ``o_run_done`` high until the clear.
+``SEQ_HALT``   Every output quiet after a withdrawn run or a capture miss.
+``SEQ_CLEAR``  ``o_stream_clear`` high. The acknowledge rises when the stream
+               side reports empty and falls with the request.
+============== =================================================================
+
+Step decision
+=============
+
+In every cycle the control proposes one step for the next cycle: an advance
+with its index ``i``, an observation step alone (after the last advance), or a
+warm-up ring advance. Each ``wjr_seq_part`` decodes the proposal for its
+partition from registered state only:
+
+* real load cycle when the step is an advance of a load and ``i >= L - L_p``,
+* ring advance on a real load cycle or a warm-up step,
+* channel pop on a ring advance in compression mode,
+* observation step ``i - 1`` (or ``L - 1`` for the step alone) when the load
+  is observed and the step number is below ``L_p``,
+* response push on an observation step in compression mode.
+
+A partition is ready when ``i_stim_ok`` is high if it pops and ``i_resp_ok``
+is high if it pushes. The control issues the step when every active partition
+is ready and, for the last advance of a stream load whose packet is not the
+last, every active ``i_next_ok`` is high. The issue signal loads every
+per-partition control register in the same edge, so all partitions step in
+lockstep. The only path from the channel interface inputs is this AND into
+register enables, and the ``i_*_ok`` inputs are themselves computed by the
+stream port from its own registers and the registered pops and pushes.
+
+The last-pattern flag in stream mode is taken from ``i_last`` of the active
+partitions with ``L_p = L``, because only they pop on every advance of the
+load. It is sampled when the last advance of the load is issued. In LBIST and
+tester mode the last pattern is ``PATTERN_COUNT - 1``.
+
+The observation step after the last advance carries a response push for the
+partitions with ``L_p = L``. It waits for ``i_resp_ok`` like any other push.
+While it waits, scan enable stays high and no window cycle has started, so a
+full egress FIFO adds stall cycles but never lengthens or splits a window.
+
+Timeline
+========
+
+Session start
+-------------
+
+The run request is seen in cycle ``r`` and the session starts in cycle
+``s0 = r + 1``. Scan enable is the sequencer's register, and the clock
+controller adds one register stage before the partitions.
+
+================================ =====================================================
+Cycle                            Event
+================================ =====================================================
+``s0``                           Seed load from entry 0 (LBIST), state load (restart)
+                                 or ring clear (compression). MISR clear except in a
+                                 restart. Scan enable high, ``o_mask_all`` high.
+``s0+1`` to ``s0+W``             Warm-up ring advances with channel data, all active
+                                 partitions together, each one waiting for
+                                 ``i_stim_ok`` (compression mode only)
+``max(s0+1+S_r, s0+W+1)``        First advance of load 0 when every full-length
+                                 partition has stimulus
+================================ =====================================================
+
+Load
+----
+
+Advance ``i`` of a load shifts every active partition. The observation side
+takes step ``i - 1`` on the same edge, so the unload of response ``k - 1``
+ends with step ``L - 1`` in the first cycle of window ``k``. No step of the
+first load of a session is absorbed or pushed, and ``o_mask_all`` is high
+until the first advance of load 1. ``o_pattern_index`` increments when a
+window closes, so it holds ``k`` from the first advance of load ``k``.
+
+Capture window
+--------------
+
+Window cycles are numbered from ``w = 0``, the cycle after the last advance in
+which the last observation step is taken. ``S_f`` and ``S_r`` are
+``SE_SETTLE_FALL`` and ``SE_SETTLE_RISE``, and ``d`` is the cycle in which
+``i_capture_done`` is high.
+
+================================== ===================================================
+Cycle                              Event
+================================== ===================================================
+``w = 0``                          Last observation step. Ring clear (compression),
+                                   seed reload when due (LBIST). ``o_scan_en`` low,
+                                   mask-table walk starts.
+``w = 1``                          Scan enable low at the partitions. Mask pop of
+                                   every active partition (stream, observed load).
+                                   First warm-up ring advance.
+``w = 1`` to ``S_f``               Settle after the fall
+``w = 1 + S_f``                    ``o_capture_start`` toggles
+``d``                              Done pulse from the clock controller
+``d + 1``                          ``o_scan_en`` high
+``d + 2`` to ``d + 1 + S_r``       Scan enable high at the partitions, settle
+``F``                              First advance of the next load, where ``F`` is the
+                                   latest of ``d + 2 + S_r``, ``WINDOW_MIN``,
+                                   ``W + 1`` (compression, not after the last pattern)
+                                   and ``n + 1`` for a mask-table walk of ``n``
+                                   entries (LBIST and tester)
+================================== ===================================================
+
+The window length reported in ``o_window_len`` is ``F`` (cycles ``w = 0`` to
+``F - 1``), and it includes any cycles in which the first advance waits for
+stimulus. The window after the last pattern clears the rings, takes no warm-up
+and is followed by the final pass.
+
+In tester mode the window is ``max(WINDOW_MIN, W + 1)`` cycles, and the W
+warm-up steps take the last W cycles of it. When the window reaches that length
+and the scan-enable rise and settle, or the mask-table walk, are not finished
+(``d + 2 + S_r > F``), the sequencer stops in ``SEQ_HALT`` and raises
+``o_capture_miss``.
+
+Final pass and end
+------------------
+
+The final pass issues ``L`` advances with no ring step and no channel data
+and observes response ``N - 1`` as usual. In the cycle after the last advance
+(``f0``) the final observation step is taken and ``o_scan_en`` falls. In
+``f0 + 1`` the compare strobe (LBIST) and the last mask pop (stream) are
+issued. ``COMPARE_WAIT`` cycles later (parameter, default 4) the run-done level
+rises and reaches the core through a two-flop synchronizer.
+
+Masks and reloads
+=================
+
+The mask-table walk keeps one pointer of five bits (16 means past the end).
+In each cycle of window ``k`` from ``w = 0`` it reads the entry at the pointer
+and applies it to the mask of its partition when its pattern is ``k``, skips
+it when its pattern is below ``k``, and stops at an invalid entry, a later
+pattern or the end of the table. The masks are cleared at the end of ``w = 0``
+and hold response ``k``'s masks through load ``k + 1``. In stream mode the
+pattern mask is ``i_mask`` registered once. The mask pop in ``w = 1`` changes
+the queue head, and the new head reaches ``o_pattern_mask`` in ``w = 3``,
+before the first observation step of the next load.
+
+The reload counter starts at ``RELOAD_INTERVAL`` (or the restart value) and is
+stepped at ``w = 0`` of every window but the last. When it reads one, the seed
+pointer advances modulo 16, ``o_seed_load`` is asserted with the new pointer,
+and the counter is reloaded. Pattern ``k`` is therefore loaded from entry
+``(k / R) mod 16`` without a divider.
+
+Clear and abort
+===============
+
+An abort stops ``clk_shift`` with the sequencer in any state. When the clock
+restarts, the withdrawn run request moves the sequencer to ``SEQ_HALT`` within
+three shift cycles, and the clear request then moves it to ``SEQ_CLEAR``. The
+capture start toggle is reset only by the shift-domain reset, because the
+clock controller detects a start as a change of the toggle. A stale done pulse
+is ignored outside a capture wait. Status outputs (pattern index, window
+lengths, counts) survive the clear step so that software can read them after
+the session, and they are reset when the next session starts.
+
+The status copy uses a request toggle and a returned acknowledge level. The
+held word changes only while the two agree, so the core side always samples
+a stable word.
+
+Efficiency budget
+=================
+
+The window length is ``F = (1 + S_f) + T_c + (2 + S_r)``, where ``T_c`` is the
+number of cycles from the cycle in which ``o_capture_start`` toggles to the
+cycle of the done pulse. With one settle cycle each way the sequencer's own
+share is five cycles: ``w = 0``, the fall settle cycle, the cycle of the done
+pulse, the cycle in which the sequencer's scan enable is high but the clock
+controller's stage is not, and the rise settle cycle. A window of 16 shift
+cycles therefore leaves ``T_c = 11`` to the clock controller. The table below breaks that share down for four
+domains of two pulses at 480 MHz and a 240 MHz shift clock.
+
+======================================================= ============== ===========
+Item                                                    480 MHz cycles Shift cycles
+======================================================= ============== ===========
+Eight pulses                                            8              4
+Four two-flop synchronizers in the functional domains   8              4
+Two-flop synchronizer and pulse detect in the shift                    2
+domain
+Phase alignment                                                        1
+Total ``T_c``                                                          11
+======================================================= ============== ===========
+
+Each asynchronous crossing can add up to one destination cycle of phase, so
+the share holds only when the phase losses add up to at most one shift cycle.
+The window length against the spec target is measured in the top-level
+streaming test. ``make test-seq`` models the capture as exactly 11 cycles and
+measures a window of 16 shift cycles, an efficiency of 94.1% at ``L = 256``.
+
+Verification
+============
+
+The unit testbench ``dv/unit/seq/wjr_seq_tb.sv`` runs ``wjr_seq`` alone with a
+stream-side model written from the channel interface contract (FIFO with
+headers, four mask entries and random arrival, egress room with a random
+sink, random withdrawal of each ``ok`` input) and a capture model that returns
+the done pulse a fixed or random number of cycles after the start. A checker
+derives every expected step from the specified timeline and the previous
+cycle's inputs: each advance, pop, ring step, observation step and push, the
+window events and their cycles, the seed reloads and seed pointers, the mask
+pops and the pattern mask of every observed step. At the end of each session
+it checks the totals (``W + L_p`` pops and ``L_p`` observation steps per
+pattern and partition, ``L`` advances per load, one mask pop per response).
+The scenarios are listed below.
+
+=========================== ====================================================
+Scenario                    Purpose
+=========================== ====================================================
+``lbist_basic``             Mask table, reload every third pattern, unequal
+                            chains, an inactive partition, random capture time
+``lbist_reload_1``, ``_2``, Seed reload schedule for several intervals,
+``_5``, ``_7``, ``_0``      including a wrap past entry 15 and no reload
+``lbist_table_walk``        Eight entries on one pattern and a table that is
+                            walked to its end, walk bounding the window
+``lbist_restart``,          Restart from pattern 6 with a reload and mask
+``lbist_restart_skip``      entries straddling it, with the pointer at the next
+                            entry or at entry 0 (entries skipped)
+``stream_random``           Random supply and backpressure, ``W = 5``
+``stream_last_shift``       Backpressure on the last shift before capture, and
+                            on the last observation step
+``stream_single_cell``,     ``L = 1`` without warm-up, and mixed lengths with a
+``stream_mixed_one``        one-cell partition
+``stream_budget``           ``L = 256``, ``W = 8``, one settle cycle each way,
+                            capture of 11 cycles, window length against 16
+``tester_exact``,           Exact tester windows, and a capture miss
+``tester_miss``
+``abort_in_capture``,       Shift clock stopped inside a capture, clear, then a
+``after_abort``             clean session
+``reset_mid_load``,         Reset in mid-load, then a run request in the first
+``first_cycle_after_reset`` core cycle after reset
+=========================== ====================================================
+
+Every register starts from a random value (Verilator ``--x-initial unique``),
+and ``make test-seq`` runs the test with three initialization seeds. The
+concurrent assertions at the end of each module check the load length, the
+warm-up count, scan enable low during a capture, pops and pushes only after
+their ``ok`` inputs, and the quiet outputs of inactive partitions.

@@ -1,0 +1,6 @@
+rtl/seq/wjr_seq_pkg.sv
+rtl/seq/wjr_seq_part.sv
+rtl/seq/wjr_seq_masks.sv
+rtl/seq/wjr_seq_ctrl.sv
+rtl/seq/wjr_seq_sync.sv
+rtl/seq/wjr_seq.sv

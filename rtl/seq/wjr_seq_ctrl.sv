@@ -1,0 +1,813 @@
+// ============================================================================
+// wjr_seq_ctrl.sv : Sequencer state machine, counters and windows
+// ============================================================================
+
+module wjr_seq_ctrl
+  import wjr_lbist_pkg::*;
+  import wjr_seq_pkg::*;
+#(
+  parameter int unsigned COMPARE_WAIT = 4
+) (
+  input logic i_clk,
+  input logic i_rst_n,
+
+  // Synchronized core control
+  input  logic i_run,
+  input  logic i_clear,
+  output logic o_run_done,
+  output logic o_clear_ack,
+  output logic o_capture_miss,
+
+  // Static configuration
+  input mode_e                                           i_mode,
+  input logic  [NUM_PARTITIONS-1:0]                      i_part_en,
+  input logic  [NUM_PARTITIONS-1:0][CHAIN_LEN_WIDTH-1:0] i_chain_len,
+  input logic  [  WARMUP_WIDTH-1:0]                      i_warmup,
+  input logic  [  SETTLE_WIDTH-1:0]                      i_settle_fall,
+  input logic  [  SETTLE_WIDTH-1:0]                      i_settle_rise,
+  input logic  [  WINDOW_WIDTH-1:0]                      i_window_min,
+  input logic  [ PATTERN_WIDTH-1:0]                      i_pattern_count,
+  input logic  [ PATTERN_WIDTH-1:0]                      i_reload_interval,
+  input logic                                            i_restart,
+  input logic  [ PATTERN_WIDTH-1:0]                      i_restart_pattern,
+  input logic  [SEED_PTR_WIDTH-1:0]                      i_restart_seed_ptr,
+  input logic  [ PATTERN_WIDTH-1:0]                      i_restart_reload_left,
+
+  // Partition decode
+  input  logic      [ NUM_PARTITIONS-1:0] i_part_ready,
+  input  logic      [ NUM_PARTITIONS-1:0] i_full_len,
+  output seq_step_t                       o_step,
+  output logic                            o_issue,
+  output logic                            o_mask_pop,
+  output logic                            o_compress,
+  output logic      [CHAIN_LEN_WIDTH-1:0] o_load_len,
+
+  // Stream side
+  input  logic [NUM_PARTITIONS-1:0] i_next_ok,
+  input  logic [NUM_PARTITIONS-1:0] i_last,
+  output logic                      o_stream_clear,
+  input  logic                      i_stream_clear_done,
+
+  // Mask stepping
+  output logic o_table_mode,
+  output logic o_session_start,
+  output logic o_window_start,
+  output logic o_clearing,
+  input  logic i_step_busy,
+
+  // Slice control
+  output logic                      o_ring_clear,
+  output logic                      o_seed_load,
+  output logic                      o_state_load,
+  output logic [SEED_PTR_WIDTH-1:0] o_seed_ptr,
+  output logic                      o_inject,
+  output logic                      o_advance,
+  output logic                      o_misr_clear,
+  output logic                      o_mask_all,
+  output logic                      o_compare_strobe,
+
+  // Clock controller
+  output logic o_scan_en,
+  output logic o_capture_start,
+  input  logic i_capture_done,
+
+  // Status
+  output logic [   PATTERN_WIDTH-1:0] o_pattern_index,
+  output logic [   PATTERN_WIDTH-1:0] o_unload_index,
+  output logic [  OBS_STEP_WIDTH-1:0] o_obs_step,
+  output logic                        o_load_start,
+  output logic [   PATTERN_WIDTH-1:0] o_reload_left,
+  output logic [WINDOW_LEN_WIDTH-1:0] o_window_len,
+  output logic [WINDOW_LEN_WIDTH-1:0] o_window_max,
+  output logic [      STAT_WIDTH-1:0] o_advance_count,
+  output logic [      STAT_WIDTH-1:0] o_session_cycles
+);
+
+  localparam int unsigned END_WIDTH = $clog2(COMPARE_WAIT + 1);
+  localparam int unsigned CLEAR_WAIT = 2;
+  localparam int unsigned CLEAR_WIDTH = $clog2(CLEAR_WAIT + 1);
+
+  // ==========================================================================
+  // Static configuration, registered
+  // ==========================================================================
+  logic                       lbist_r;
+  logic                       stream_r;
+  logic                       tester_r;
+  logic                       compress_r;
+  logic [CHAIN_LEN_WIDTH-1:0] len_r;
+  logic [CHAIN_LEN_WIDTH-1:0] last_adv_r;
+  logic [  PATTERN_WIDTH-1:0] last_index_r;
+  logic [CHAIN_LEN_WIDTH-1:0] len_max;
+
+  always_comb begin
+    len_max = '0;
+    for (int unsigned p = 0; p < NUM_PARTITIONS; p++) begin
+      if (i_part_en[p] && (i_chain_len[p] > len_max)) begin
+        len_max = i_chain_len[p];
+      end
+    end
+  end
+
+  // Configuration is locked while a session runs, so these run free and are
+  // settled long before the run request crosses into this domain
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      lbist_r      <= 1'b0;
+      stream_r     <= 1'b0;
+      tester_r     <= 1'b0;
+      compress_r   <= 1'b0;
+      len_r        <= '0;
+      last_adv_r   <= '0;
+      last_index_r <= '0;
+    end else begin
+      lbist_r      <= (i_mode == MODE_LBIST);
+      stream_r     <= (i_mode == MODE_STREAM);
+      tester_r     <= (i_mode == MODE_TESTER);
+      compress_r   <= (i_mode == MODE_STREAM) || (i_mode == MODE_TESTER);
+      len_r        <= len_max;
+      last_adv_r   <= len_r - 1'b1;
+      last_index_r <= i_pattern_count - 1'b1;
+    end
+  end
+
+  assign o_compress   = compress_r;
+  assign o_load_len   = len_r;
+  assign o_table_mode = !stream_r;
+
+  // ==========================================================================
+  // State
+  // ==========================================================================
+  seq_state_e                           state_r;
+  seq_state_e                           state_nxt;
+  logic                                 run_prev_r;
+  logic          [ CHAIN_LEN_WIDTH-1:0] cnt_r;
+  logic          [ CHAIN_LEN_WIDTH-1:0] cnt_nxt;
+  logic                                 prep_r;
+  logic                                 prep_nxt;
+  logic                                 final_r;
+  logic                                 final_nxt;
+  logic                                 observed_r;
+  logic                                 observed_nxt;
+  logic                                 last_load_r;
+  logic                                 last_load_nxt;
+  logic                                 is_last_r;
+  window_phase_e                        phase_r;
+  window_phase_e                        phase_nxt;
+  logic          [    SETTLE_WIDTH-1:0] se_cnt_r;
+  logic          [    SETTLE_WIDTH-1:0] se_cnt_nxt;
+  logic          [    WARMUP_WIDTH-1:0] warm_cnt_r;
+  logic          [    WARMUP_WIDTH-1:0] warm_cnt_nxt;
+  logic          [WINDOW_LEN_WIDTH-1:0] win_cnt_r;
+  logic          [WINDOW_LEN_WIDTH-1:0] win_cnt_nxt;
+  logic                                 measuring_r;
+  logic                                 measuring_nxt;
+  logic          [       END_WIDTH-1:0] end_cnt_r;
+  logic          [       END_WIDTH-1:0] end_cnt_nxt;
+  logic          [     CLEAR_WIDTH-1:0] clear_cnt_r;
+  logic          [     CLEAR_WIDTH-1:0] clear_cnt_nxt;
+
+  // Pattern counters
+  logic          [   PATTERN_WIDTH-1:0] pattern_index_r;
+  logic          [   PATTERN_WIDTH-1:0] pattern_index_nxt;
+  logic          [   PATTERN_WIDTH-1:0] unload_index_r;
+  logic          [   PATTERN_WIDTH-1:0] unload_index_nxt;
+  logic          [   PATTERN_WIDTH-1:0] reload_left_r;
+  logic          [   PATTERN_WIDTH-1:0] reload_left_nxt;
+  logic          [  SEED_PTR_WIDTH-1:0] seed_ptr_r;
+  logic          [  SEED_PTR_WIDTH-1:0] seed_ptr_nxt;
+
+  // Registered outputs
+  logic                                 advance_r;
+  logic                                 advance_nxt;
+  logic                                 scan_en_r;
+  logic                                 scan_en_nxt;
+  logic                                 capture_start_r;
+  logic                                 capture_start_nxt;
+  logic                                 ring_clear_r;
+  logic                                 ring_clear_nxt;
+  logic                                 seed_load_r;
+  logic                                 seed_load_nxt;
+  logic                                 state_load_r;
+  logic                                 state_load_nxt;
+  logic                                 misr_clear_r;
+  logic                                 misr_clear_nxt;
+  logic                                 inject_r;
+  logic                                 inject_nxt;
+  logic                                 mask_all_r;
+  logic                                 mask_all_nxt;
+  logic                                 compare_r;
+  logic                                 compare_nxt;
+  logic                                 mask_pop_r;
+  logic                                 mask_pop_nxt;
+  logic                                 load_start_r;
+  logic                                 load_start_nxt;
+  logic                                 window_first_r;
+  logic                                 window_first_nxt;
+  logic                                 session_start_r;
+  logic                                 session_start_nxt;
+  logic                                 stream_clear_r;
+  logic                                 run_done_r;
+  logic                                 run_done_nxt;
+  logic                                 clear_ack_r;
+  logic                                 clear_ack_nxt;
+  logic                                 capture_miss_r;
+  logic                                 capture_miss_nxt;
+  logic          [  OBS_STEP_WIDTH-1:0] obs_step_r;
+  logic          [  OBS_STEP_WIDTH-1:0] obs_step_nxt;
+
+  // Statistics
+  logic          [WINDOW_LEN_WIDTH-1:0] window_len_r;
+  logic          [WINDOW_LEN_WIDTH-1:0] window_len_nxt;
+  logic          [WINDOW_LEN_WIDTH-1:0] window_max_r;
+  logic          [WINDOW_LEN_WIDTH-1:0] window_max_nxt;
+  logic          [      STAT_WIDTH-1:0] advance_count_r;
+  logic          [      STAT_WIDTH-1:0] session_cycles_r;
+  logic                                 stats_clear;
+
+  // ==========================================================================
+  // Decision terms
+  // ==========================================================================
+  logic                                 run_rise;
+  logic                                 restart_run;
+  logic                                 all_ready;
+  logic                                 next_ok_all;
+  logic                                 last_any;
+  logic                                 last_now;
+  logic                                 window_last;
+  logic                                 rise_ok;
+  logic                                 warm_need;
+  logic                                 warm_go;
+  logic                                 min_ok;
+  logic                                 step_ok;
+  logic                                 close_time;
+  logic                                 close_ok;
+  logic                                 need_next;
+  logic                                 is_last_adv;
+  logic                                 running;
+  logic          [  WINDOW_LEN_WIDTH:0] win_next;
+  logic          [WINDOW_LEN_WIDTH-1:0] win_length;
+  seq_step_t                            step;
+  logic                                 issue;
+
+  assign run_rise = i_run && !run_prev_r;
+  assign restart_run = lbist_r && i_restart;
+  assign all_ready = &i_part_ready;
+  assign next_ok_all = &(i_next_ok | ~i_part_en);
+  assign last_any = |(i_last & i_full_len);
+  assign last_now = stream_r ? last_load_r : is_last_r;
+  assign window_last = !prep_r && last_now;
+  assign is_last_adv = (cnt_r == last_adv_r);
+  assign running     = (state_r == SEQ_PREP) || (state_r == SEQ_LOAD)
+                    || (state_r == SEQ_WINDOW) || (state_r == SEQ_END);
+
+  // Window cycle count after this cycle, and the length if it closes now
+  assign win_next = {1'b0, win_cnt_r} + 1'b1;
+  assign win_length = win_next[WINDOW_LEN_WIDTH] ? '1 : win_next[WINDOW_LEN_WIDTH-1:0];
+
+  // Window requirements, each met by the end of this cycle
+  assign rise_ok = (phase_r == PHASE_RISE) && (se_cnt_r >= i_settle_rise);
+  assign warm_need = compress_r && !window_last && (warm_cnt_r != i_warmup);
+  assign warm_go    = !tester_r || prep_r
+                   || ((win_next + (WINDOW_LEN_WIDTH + 1)'(i_warmup))
+                       >= (WINDOW_LEN_WIDTH + 1)'(i_window_min));
+  assign min_ok = prep_r || (win_next >= (WINDOW_LEN_WIDTH + 1)'(i_window_min));
+  assign step_ok = prep_r || stream_r || !i_step_busy;
+  assign close_time = !warm_need && min_ok;
+  assign close_ok = close_time && rise_ok && step_ok;
+
+  // ==========================================================================
+  // Next state
+  // ==========================================================================
+  always_comb begin
+    state_nxt         = state_r;
+    cnt_nxt           = cnt_r;
+    prep_nxt          = prep_r;
+    final_nxt         = final_r;
+    observed_nxt      = observed_r;
+    last_load_nxt     = last_load_r;
+    phase_nxt         = phase_r;
+    se_cnt_nxt        = se_cnt_r;
+    warm_cnt_nxt      = warm_cnt_r;
+    win_cnt_nxt       = win_length;
+    measuring_nxt     = measuring_r;
+    end_cnt_nxt       = end_cnt_r;
+    clear_cnt_nxt     = clear_cnt_r;
+    pattern_index_nxt = pattern_index_r;
+    unload_index_nxt  = unload_index_r;
+    reload_left_nxt   = reload_left_r;
+    seed_ptr_nxt      = seed_ptr_r;
+    scan_en_nxt       = scan_en_r;
+    capture_start_nxt = capture_start_r;
+    mask_all_nxt      = mask_all_r;
+    obs_step_nxt      = obs_step_r;
+    run_done_nxt      = run_done_r;
+    clear_ack_nxt     = 1'b0;
+    capture_miss_nxt  = capture_miss_r;
+    window_len_nxt    = window_len_r;
+    window_max_nxt    = window_max_r;
+    advance_nxt       = 1'b0;
+    ring_clear_nxt    = 1'b0;
+    seed_load_nxt     = 1'b0;
+    state_load_nxt    = 1'b0;
+    misr_clear_nxt    = 1'b0;
+    inject_nxt        = 1'b0;
+    compare_nxt       = 1'b0;
+    mask_pop_nxt      = 1'b0;
+    load_start_nxt    = 1'b0;
+    window_first_nxt  = 1'b0;
+    session_start_nxt = 1'b0;
+    stats_clear       = 1'b0;
+    need_next         = 1'b0;
+    step              = '0;
+    step.kind         = STEP_NONE;
+    issue             = 1'b0;
+
+    unique case (state_r)
+      // ------------------------------------------------------------------
+      // Idle until a rising run request
+      // ------------------------------------------------------------------
+      SEQ_IDLE: begin
+        scan_en_nxt = 1'b0;
+        if (run_rise) begin
+          state_nxt         = SEQ_PREP;
+          prep_nxt          = 1'b1;
+          final_nxt         = 1'b0;
+          observed_nxt      = 1'b0;
+          last_load_nxt     = 1'b0;
+          phase_nxt         = PHASE_RISE;
+          se_cnt_nxt        = '0;
+          warm_cnt_nxt      = '0;
+          cnt_nxt           = '0;
+          measuring_nxt     = 1'b0;
+          scan_en_nxt       = 1'b1;
+          mask_all_nxt      = 1'b1;
+          run_done_nxt      = 1'b0;
+          capture_miss_nxt  = 1'b0;
+          session_start_nxt = 1'b1;
+          stats_clear       = 1'b1;
+          window_len_nxt    = '0;
+          window_max_nxt    = '0;
+          ring_clear_nxt    = compress_r;
+          seed_load_nxt     = lbist_r && !i_restart;
+          state_load_nxt    = restart_run;
+          misr_clear_nxt    = !restart_run;
+          seed_ptr_nxt      = restart_run ? i_restart_seed_ptr : '0;
+          reload_left_nxt   = restart_run ? i_restart_reload_left : i_reload_interval;
+          pattern_index_nxt = restart_run ? i_restart_pattern : '0;
+          unload_index_nxt  = pattern_index_nxt;
+        end
+      end
+
+      // ------------------------------------------------------------------
+      // Session warm-up and capture window
+      // ------------------------------------------------------------------
+      SEQ_PREP, SEQ_WINDOW: begin
+        // Capture progress
+        unique case (phase_r)
+          PHASE_FALL: begin
+            if (se_cnt_r == i_settle_fall) begin
+              capture_start_nxt = !capture_start_r;
+              phase_nxt         = PHASE_CAPTURE;
+            end else begin
+              se_cnt_nxt = se_cnt_r + 1'b1;
+            end
+          end
+          PHASE_CAPTURE: begin
+            if (i_capture_done) begin
+              scan_en_nxt = 1'b1;
+              phase_nxt   = PHASE_RISE;
+              se_cnt_nxt  = '0;
+            end
+          end
+          default: begin
+            if (se_cnt_r != '1) begin
+              se_cnt_nxt = se_cnt_r + 1'b1;
+            end
+          end
+        endcase
+
+        // Head mask of the response just observed
+        if (window_first_r && observed_r && stream_r) begin
+          mask_pop_nxt = 1'b1;
+        end
+
+        if (close_ok) begin
+          // Close with the first advance of the next load or final pass
+          step.kind       = STEP_ADVANCE;
+          step.final_pass = window_last;
+          step.observed   = observed_r || !prep_r;
+          need_next       = stream_r && !window_last && (last_adv_r == '0) && !last_any;
+          issue           = all_ready && (!need_next || next_ok_all);
+
+          state_nxt       = SEQ_LOAD;
+          cnt_nxt         = '0;
+          prep_nxt        = 1'b0;
+          final_nxt       = window_last;
+          observed_nxt    = observed_r || !prep_r;
+          mask_all_nxt    = !(observed_r || !prep_r);
+          if (!prep_r) begin
+            unload_index_nxt = pattern_index_r;
+            if (!window_last) begin
+              pattern_index_nxt = pattern_index_r + 1'b1;
+            end
+          end
+
+          if (issue) begin
+            advance_nxt    = 1'b1;
+            cnt_nxt        = CHAIN_LEN_WIDTH'(1);
+            inject_nxt     = compress_r && !window_last;
+            load_start_nxt = !window_last;
+            if ((last_adv_r == '0) && !window_last) begin
+              last_load_nxt = last_any;
+            end
+            if (measuring_r) begin
+              measuring_nxt  = 1'b0;
+              window_len_nxt = win_length;
+              if (win_length > window_max_r) begin
+                window_max_nxt = win_length;
+              end
+            end
+          end
+        end else if (tester_r && !prep_r && close_time) begin
+          // Tester windows have a fixed length
+          state_nxt        = SEQ_HALT;
+          capture_miss_nxt = 1'b1;
+          scan_en_nxt      = 1'b0;
+        end else if (warm_need && warm_go) begin
+          step.kind = STEP_WARMUP;
+          issue     = all_ready;
+          if (issue) begin
+            warm_cnt_nxt = warm_cnt_r + 1'b1;
+            inject_nxt   = 1'b1;
+          end
+        end
+      end
+
+      // ------------------------------------------------------------------
+      // Load, final pass and the observation step after the last advance
+      // ------------------------------------------------------------------
+      SEQ_LOAD: begin
+        step.final_pass = final_r;
+        step.observed   = observed_r;
+        if (cnt_r != len_r) begin
+          step.kind      = STEP_ADVANCE;
+          step.index     = cnt_r;
+          step.obs_valid = (cnt_r != '0);
+          step.obs_index = cnt_r - 1'b1;
+          need_next      = stream_r && !final_r && is_last_adv && !last_any;
+          issue          = all_ready && (!need_next || next_ok_all);
+          if (issue) begin
+            advance_nxt    = 1'b1;
+            cnt_nxt        = cnt_r + 1'b1;
+            inject_nxt     = compress_r && !final_r;
+            load_start_nxt = (cnt_r == '0) && !final_r;
+            if (step.obs_valid) begin
+              obs_step_nxt = OBS_STEP_WIDTH'(step.obs_index);
+            end
+            if (is_last_adv && !final_r) begin
+              last_load_nxt = last_any;
+            end
+            if (measuring_r) begin
+              measuring_nxt  = 1'b0;
+              window_len_nxt = win_length;
+              if (win_length > window_max_r) begin
+                window_max_nxt = win_length;
+              end
+            end
+          end
+        end else begin
+          // The last observation step waits for response room, never the window
+          step.kind      = STEP_OBSERVE;
+          step.obs_valid = 1'b1;
+          step.obs_index = last_adv_r;
+          issue          = all_ready;
+          if (issue) begin
+            obs_step_nxt = OBS_STEP_WIDTH'(last_adv_r);
+            scan_en_nxt  = 1'b0;
+            cnt_nxt      = '0;
+            win_cnt_nxt  = '0;
+            se_cnt_nxt   = '0;
+            warm_cnt_nxt = '0;
+            phase_nxt    = PHASE_FALL;
+            end_cnt_nxt  = '0;
+            if (final_r) begin
+              state_nxt = SEQ_END;
+            end else begin
+              state_nxt        = SEQ_WINDOW;
+              window_first_nxt = 1'b1;
+              measuring_nxt    = 1'b1;
+              ring_clear_nxt   = compress_r;
+              if (!last_now && (i_reload_interval != '0)) begin
+                if (reload_left_r == PATTERN_WIDTH'(1)) begin
+                  seed_load_nxt   = lbist_r;
+                  seed_ptr_nxt    = seed_ptr_r + 1'b1;
+                  reload_left_nxt = i_reload_interval;
+                end else begin
+                  reload_left_nxt = reload_left_r - 1'b1;
+                end
+              end
+            end
+          end
+        end
+      end
+
+      // ------------------------------------------------------------------
+      // After the final observation step
+      // ------------------------------------------------------------------
+      SEQ_END: begin
+        if (end_cnt_r == '0) begin
+          mask_pop_nxt = stream_r;
+          compare_nxt  = lbist_r;
+        end
+        if (end_cnt_r == END_WIDTH'(COMPARE_WAIT)) begin
+          state_nxt    = SEQ_DONE;
+          run_done_nxt = 1'b1;
+        end else begin
+          end_cnt_nxt = end_cnt_r + 1'b1;
+        end
+      end
+
+      SEQ_DONE: begin
+        run_done_nxt = 1'b1;
+      end
+
+      SEQ_HALT: begin
+        scan_en_nxt = 1'b0;
+      end
+
+      // ------------------------------------------------------------------
+      // Clear step
+      // ------------------------------------------------------------------
+      SEQ_CLEAR: begin
+        if (clear_cnt_r != CLEAR_WIDTH'(CLEAR_WAIT)) begin
+          clear_cnt_nxt = clear_cnt_r + 1'b1;
+        end
+        clear_ack_nxt = (clear_cnt_r == CLEAR_WIDTH'(CLEAR_WAIT)) && i_stream_clear_done;
+        if (!i_clear) begin
+          state_nxt     = SEQ_IDLE;
+          clear_ack_nxt = 1'b0;
+        end
+      end
+
+      default: begin
+        state_nxt = SEQ_IDLE;
+      end
+    endcase
+
+    // ----------------------------------------------------------------------
+    // Clear from any state, halt on a withdrawn run
+    // ----------------------------------------------------------------------
+    if (i_clear && (state_r != SEQ_CLEAR)) begin
+      state_nxt        = SEQ_CLEAR;
+      clear_cnt_nxt    = '0;
+      cnt_nxt          = '0;
+      prep_nxt         = 1'b0;
+      final_nxt        = 1'b0;
+      observed_nxt     = 1'b0;
+      last_load_nxt    = 1'b0;
+      phase_nxt        = PHASE_FALL;
+      se_cnt_nxt       = '0;
+      warm_cnt_nxt     = '0;
+      measuring_nxt    = 1'b0;
+      end_cnt_nxt      = '0;
+      reload_left_nxt  = '0;
+      seed_ptr_nxt     = '0;
+      scan_en_nxt      = 1'b0;
+      mask_all_nxt     = 1'b0;
+      obs_step_nxt     = '0;
+      run_done_nxt     = 1'b0;
+      capture_miss_nxt = 1'b0;
+    end else if (!i_run && running) begin
+      state_nxt   = SEQ_HALT;
+      scan_en_nxt = 1'b0;
+    end
+
+    if (state_nxt == SEQ_CLEAR || state_nxt == SEQ_HALT) begin
+      issue             = 1'b0;
+      advance_nxt       = 1'b0;
+      inject_nxt        = 1'b0;
+      ring_clear_nxt    = 1'b0;
+      seed_load_nxt     = 1'b0;
+      state_load_nxt    = 1'b0;
+      misr_clear_nxt    = 1'b0;
+      compare_nxt       = 1'b0;
+      mask_pop_nxt      = 1'b0;
+      load_start_nxt    = 1'b0;
+      window_first_nxt  = 1'b0;
+      session_start_nxt = 1'b0;
+    end
+  end
+
+  // ==========================================================================
+  // Registers
+  // ==========================================================================
+  // The capture start toggle is reset only with the domain, because the
+  // pulse generators compare it with their own copy across a clear
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      capture_start_r <= 1'b0;
+    end else begin
+      capture_start_r <= capture_start_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r         <= SEQ_IDLE;
+      run_prev_r      <= 1'b0;
+      cnt_r           <= '0;
+      prep_r          <= 1'b0;
+      final_r         <= 1'b0;
+      observed_r      <= 1'b0;
+      last_load_r     <= 1'b0;
+      is_last_r       <= 1'b0;
+      phase_r         <= PHASE_FALL;
+      se_cnt_r        <= '0;
+      warm_cnt_r      <= '0;
+      win_cnt_r       <= '0;
+      measuring_r     <= 1'b0;
+      end_cnt_r       <= '0;
+      clear_cnt_r     <= '0;
+      pattern_index_r <= '0;
+      unload_index_r  <= '0;
+      reload_left_r   <= '0;
+      seed_ptr_r      <= '0;
+      advance_r       <= 1'b0;
+      scan_en_r       <= 1'b0;
+      ring_clear_r    <= 1'b0;
+      seed_load_r     <= 1'b0;
+      state_load_r    <= 1'b0;
+      misr_clear_r    <= 1'b0;
+      inject_r        <= 1'b0;
+      mask_all_r      <= 1'b0;
+      compare_r       <= 1'b0;
+      mask_pop_r      <= 1'b0;
+      load_start_r    <= 1'b0;
+      window_first_r  <= 1'b0;
+      session_start_r <= 1'b0;
+      stream_clear_r  <= 1'b0;
+      run_done_r      <= 1'b0;
+      clear_ack_r     <= 1'b0;
+      capture_miss_r  <= 1'b0;
+      obs_step_r      <= '0;
+      window_len_r    <= '0;
+      window_max_r    <= '0;
+    end else begin
+      state_r         <= state_nxt;
+      run_prev_r      <= i_run;
+      cnt_r           <= cnt_nxt;
+      prep_r          <= prep_nxt;
+      final_r         <= final_nxt;
+      observed_r      <= observed_nxt;
+      last_load_r     <= last_load_nxt;
+      is_last_r       <= (pattern_index_nxt == last_index_r);
+      phase_r         <= phase_nxt;
+      se_cnt_r        <= se_cnt_nxt;
+      warm_cnt_r      <= warm_cnt_nxt;
+      win_cnt_r       <= win_cnt_nxt;
+      measuring_r     <= measuring_nxt;
+      end_cnt_r       <= end_cnt_nxt;
+      clear_cnt_r     <= clear_cnt_nxt;
+      pattern_index_r <= pattern_index_nxt;
+      unload_index_r  <= unload_index_nxt;
+      reload_left_r   <= reload_left_nxt;
+      seed_ptr_r      <= seed_ptr_nxt;
+      advance_r       <= advance_nxt;
+      scan_en_r       <= scan_en_nxt;
+      ring_clear_r    <= ring_clear_nxt;
+      seed_load_r     <= seed_load_nxt;
+      state_load_r    <= state_load_nxt;
+      misr_clear_r    <= misr_clear_nxt;
+      inject_r        <= inject_nxt;
+      mask_all_r      <= mask_all_nxt;
+      compare_r       <= compare_nxt;
+      mask_pop_r      <= mask_pop_nxt;
+      load_start_r    <= load_start_nxt;
+      window_first_r  <= window_first_nxt;
+      session_start_r <= session_start_nxt;
+      stream_clear_r  <= (state_nxt == SEQ_CLEAR);
+      run_done_r      <= run_done_nxt;
+      clear_ack_r     <= clear_ack_nxt;
+      capture_miss_r  <= capture_miss_nxt;
+      obs_step_r      <= obs_step_nxt;
+      window_len_r    <= window_len_nxt;
+      window_max_r    <= window_max_nxt;
+    end
+  end
+
+  // Session statistics
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      advance_count_r  <= '0;
+      session_cycles_r <= '0;
+    end else if (stats_clear) begin
+      advance_count_r  <= '0;
+      session_cycles_r <= '0;
+    end else if (running) begin
+      advance_count_r  <= advance_count_r + STAT_WIDTH'(advance_r);
+      session_cycles_r <= session_cycles_r + 1'b1;
+    end
+  end
+
+  // ==========================================================================
+  // Outputs
+  // ==========================================================================
+  assign o_step           = step;
+  assign o_issue          = issue;
+  assign o_mask_pop       = mask_pop_r;
+  assign o_stream_clear   = stream_clear_r;
+  assign o_session_start  = session_start_r;
+  assign o_window_start   = window_first_r;
+  assign o_clearing       = (state_r == SEQ_CLEAR);
+  assign o_run_done       = run_done_r;
+  assign o_clear_ack      = clear_ack_r;
+  assign o_capture_miss   = capture_miss_r;
+  assign o_ring_clear     = ring_clear_r;
+  assign o_seed_load      = seed_load_r;
+  assign o_state_load     = state_load_r;
+  assign o_seed_ptr       = seed_ptr_r;
+  assign o_inject         = inject_r;
+  assign o_advance        = advance_r;
+  assign o_misr_clear     = misr_clear_r;
+  assign o_mask_all       = mask_all_r;
+  assign o_compare_strobe = compare_r;
+  assign o_scan_en        = scan_en_r;
+  assign o_capture_start  = capture_start_r;
+  assign o_pattern_index  = pattern_index_r;
+  assign o_unload_index   = unload_index_r;
+  assign o_obs_step       = obs_step_r;
+  assign o_load_start     = load_start_r;
+  assign o_reload_left    = reload_left_r;
+  assign o_window_len     = window_len_r;
+  assign o_window_max     = window_max_r;
+  assign o_advance_count  = advance_count_r;
+  assign o_session_cycles = session_cycles_r;
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+`ifndef SYNTHESIS
+  // Advances and warm-up steps counted since the window or session began
+  logic [CHAIN_LEN_WIDTH:0] sva_advances;
+  logic [   WARMUP_WIDTH:0] sva_warmups;
+  logic                     sva_capture_open;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || (state_r == SEQ_CLEAR) || (state_r == SEQ_IDLE)) begin
+      sva_advances     <= '0;
+      sva_warmups      <= '0;
+      sva_capture_open <= 1'b0;
+    end else begin
+      if (window_first_r || (state_r == SEQ_END)) begin
+        sva_advances <= '0;
+      end else if (advance_r) begin
+        sva_advances <= sva_advances + 1'b1;
+      end
+      if (window_first_r || session_start_r) begin
+        sva_warmups <= '0;
+      end else if (inject_r && !advance_r) begin
+        sva_warmups <= sva_warmups + 1'b1;
+      end
+      if (capture_start_r != capture_start_nxt) begin
+        sva_capture_open <= 1'b1;
+      end else if ((state_r == SEQ_WINDOW) && (phase_r == PHASE_CAPTURE) && i_capture_done) begin
+        sva_capture_open <= 1'b0;
+      end
+    end
+  end
+
+  a_load_length :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (window_first_r || ((state_r == SEQ_END) && (end_cnt_r == '0)))
+    |-> sva_advances == {1'b0, len_r});
+
+  a_window_warmup :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (((state_r == SEQ_WINDOW) || (state_r == SEQ_PREP)) && close_ok && compress_r && !window_last)
+    |-> (sva_warmups + (WARMUP_WIDTH + 1)'(inject_r && !advance_r)) == {1'b0, i_warmup});
+
+  a_advance_needs_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) advance_r |-> $past(all_ready));
+
+  a_last_advance_needs_next :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (issue && (step.kind == STEP_ADVANCE) && need_next) |-> next_ok_all);
+
+  a_no_advance_in_window :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (state_r == SEQ_WINDOW) |-> !advance_r);
+
+  a_scan_en_low_in_capture :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) sva_capture_open |-> !scan_en_r);
+
+  a_advance_with_scan_en :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) advance_r |-> scan_en_r);
+
+  a_start_with_scan_en_low :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (capture_start_r != capture_start_nxt) |-> !scan_en_r);
+
+  a_ack_only_in_clear :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) clear_ack_r |-> (state_r == SEQ_CLEAR));
+`endif
+
+endmodule
