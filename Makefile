@@ -1,0 +1,92 @@
+# ============================================================================
+# Makefile : Lint, test, elaboration and formal targets
+# ============================================================================
+
+SHELL := /bin/bash
+
+TEST_TARGETS      :=
+TEST_KNOWN_ISSUES :=
+
+include mk/common.mk
+include $(filter-out mk/common.mk,$(sort $(wildcard mk/*.mk)))
+
+.DEFAULT_GOAL := all
+
+.PHONY: all lint test elab formal format format-check clean
+
+all: lint test elab
+
+# ============================================================================
+# Lint
+# ============================================================================
+lint:
+	@mkdir -p $(BUILD_DIR)/lint
+	@failed=""; \
+	for job in $(BUILD_JOBS); do \
+	  filelist=$${job%%:*}; top=$${job##*:}; log=$(BUILD_DIR)/lint/$$top; \
+	  echo "lint $$top ($$filelist)"; \
+	  $(VERILATOR) --lint-only -Wall $(LINT_WAIVERS) --top-module $$top -f $$filelist \
+	    > $$log.verilator.log 2>&1 || { cat $$log.verilator.log; failed="$$failed $$top:verilator"; }; \
+	  $(SLANG) $(SLANG_FLAGS) --top $$top -f $$filelist \
+	    > $$log.slang.log 2>&1 || { cat $$log.slang.log; failed="$$failed $$top:slang"; }; \
+	done; \
+	if [ -z "$(BUILD_JOBS)" ]; then echo "FAIL lint: no file list with a top line"; exit 1; fi; \
+	if [ -n "$$failed" ]; then echo "FAIL lint:$$failed"; exit 1; fi; \
+	echo "PASS lint: $(words $(BUILD_JOBS)) tops"
+
+# ============================================================================
+# Tests
+# ============================================================================
+# Every target runs even after a failure, and the known issues never fail
+test:
+	@failed=""; \
+	for target in $(TEST_TARGETS); do \
+	  echo "=== $$target"; \
+	  $(MAKE) --no-print-directory $$target || failed="$$failed $$target"; \
+	done; \
+	for target in $(TEST_KNOWN_ISSUES); do \
+	  echo "=== $$target (known issue)"; \
+	  $(MAKE) --no-print-directory $$target || echo "KNOWN ISSUE $$target failed"; \
+	done; \
+	if [ -n "$$failed" ]; then echo "FAIL test:$$failed"; exit 1; fi; \
+	echo "PASS test: $(words $(TEST_TARGETS)) targets"
+
+# ============================================================================
+# Elaboration
+# ============================================================================
+elab:
+	@mkdir -p $(BUILD_DIR)/elab
+	@failed=""; \
+	for job in $(BUILD_JOBS); do \
+	  filelist=$${job%%:*}; top=$${job##*:}; log=$(BUILD_DIR)/elab/$$top.log; \
+	  echo "elab $$top ($$filelist)"; \
+	  TMPDIR=/tmp ELAB_FILELIST=$$filelist ELAB_TOP=$$top ELAB_NETLIST=$(BUILD_DIR)/elab/$$top.il \
+	    $(YOSYS) -q -l $$log -c syn/elab.tcl > /dev/null 2>&1 \
+	    || { tail -n 30 $$log; failed="$$failed $$top"; }; \
+	done; \
+	if [ -z "$(BUILD_JOBS)" ]; then echo "FAIL elab: no file list with a top line"; exit 1; fi; \
+	if [ -n "$$failed" ]; then echo "FAIL elab:$$failed"; exit 1; fi; \
+	echo "PASS elab: $(words $(BUILD_JOBS)) tops"
+
+# ============================================================================
+# Formal
+# ============================================================================
+formal: $(FORMAL_TARGETS)
+
+# ============================================================================
+# Formatting
+# ============================================================================
+format:
+	$(VERIBLE_FORMAT) --flagfile=.verible-format --inplace $(FORMAT_SOURCES)
+
+format-check:
+	@failed=""; \
+	for file in $(FORMAT_SOURCES); do \
+	  $(VERIBLE_FORMAT) --flagfile=.verible-format --verify $$file > /dev/null 2>&1 \
+	    || failed="$$failed $$file"; \
+	done; \
+	if [ -n "$$failed" ]; then echo "Not formatted:$$failed" | tr ' ' '\n'; exit 1; fi; \
+	echo "PASS format-check"
+
+clean:
+	rm -rf $(BUILD_DIR)
