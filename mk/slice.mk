@@ -1,0 +1,44 @@
+# ============================================================================
+# slice.mk : Partition slice tables, lint and smoke test
+# ============================================================================
+
+SLICE_BUILD := build/slice
+SLICE_SEED  ?= 5
+
+SLICE_VFLAGS := --binary --timing --assert --timescale 1ns/1ps \
+                --x-assign unique --x-initial unique -O2 -j 2 \
+                -Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD
+
+SLICE_RUN := +verilator+rand+reset+2 +verilator+seed+$(SLICE_SEED) +SEED=$(SLICE_SEED)
+
+SLICE_RTL  := $(shell grep -hv '^\s*//' rtl/slice.f | grep '\.sv')
+SLICE_TB   := dv/unit/slice/wjr_slice_tb.sv
+SLICE_VLT  := dv/unit/slice/wjr_slice_lint.vlt
+
+.PHONY: test-slice test-slice-tables test-slice-lint test-slice-512 test-slice-128
+TEST_TARGETS += test-slice
+
+test-slice: test-slice-tables test-slice-lint test-slice-512 test-slice-128
+
+# Regenerates the tables, repeats every check of the generator and fails if
+# a committed output differs
+test-slice-tables:
+	python3 scripts/gen_tables.py --check
+
+test-slice-lint: $(SLICE_RTL) rtl/slice.f $(SLICE_VLT)
+	verilator --lint-only -Wall $(SLICE_VLT) $(SLICE_RTL) --top-module wjr_partition_slice
+	verilator --lint-only -Wall $(SLICE_VLT) $(SLICE_RTL) --top-module wjr_partition_slice \
+	  -GNUM_CHAINS=128 -GPARTITION_INDEX=7
+	slang --top wjr_partition_slice $(SLICE_RTL)
+
+$(SLICE_BUILD)/%/Vwjr_slice_tb: $(SLICE_RTL) $(SLICE_TB) rtl/slice.f
+	@mkdir -p $(SLICE_BUILD)/$*
+	verilator $(SLICE_VFLAGS) --top-module wjr_slice_tb -GNUM_CHAINS=$* -Mdir $(SLICE_BUILD)/$*/obj \
+	  -o ../Vwjr_slice_tb $(SLICE_RTL) $(SLICE_TB) > $(SLICE_BUILD)/$*/build.log 2>&1 \
+	  || { tail -40 $(SLICE_BUILD)/$*/build.log; exit 1; }
+
+# Each run fails unless its PASS line appears
+test-slice-512 test-slice-128: test-slice-%: $(SLICE_BUILD)/%/Vwjr_slice_tb
+	$< $(SLICE_RUN) > $(SLICE_BUILD)/$*/test.log 2>&1; status=$$?; \
+	  grep -E '^(PASS|FAIL|ERROR)|%Error|%Warning' $(SLICE_BUILD)/$*/test.log | head -40; \
+	  grep -q '^PASS wjr_slice_tb:' $(SLICE_BUILD)/$*/test.log || { echo "FAIL wjr_slice_tb ($* chains): no PASS line (exit $$status)"; exit 1; }

@@ -1,0 +1,92 @@
+// ============================================================================
+// wjr_toggle_ctl.sv : Toggle-control LFSR and ring hold decision
+// ============================================================================
+
+module wjr_toggle_ctl
+  import wjr_lbist_pkg::*;
+  import wjr_lbist_tables_pkg::*;
+(
+    input  logic                       i_clk,
+    input  logic                       i_rst_n,
+    input  logic                       i_state_load,
+    input  logic [   TOGGLE_WIDTH-1:0] i_state,
+    input  logic                       i_seed_load,
+    input  logic [   TOGGLE_WIDTH-1:0] i_seed,
+    input  logic                       i_advance,
+    input  logic                       i_inject,
+    input  logic [LP_WEIGHT_WIDTH-1:0] i_lp_weight,
+    output logic                       o_hold,
+    output logic [   TOGGLE_WIDTH-1:0] o_toggle_state
+);
+
+  logic [TOGGLE_WIDTH-1:0] toggle_r;
+  logic [TOGGLE_WIDTH-1:0] toggle_nxt;
+  logic [TOGGLE_WIDTH-1:0] toggle_step;
+  logic                    fill_enable;
+
+  // ==========================================================================
+  // Hold decision
+  // ==========================================================================
+  // Advances that inject channel data belong to compression mode, where the
+  // fill must have no effect whatever the weight input holds.
+  assign fill_enable = (i_lp_weight != '0) && !i_inject;
+  assign o_hold = fill_enable && (toggle_r[LP_WEIGHT_WIDTH-1:0] < i_lp_weight);
+
+  // ==========================================================================
+  // Galois LFSR
+  // ==========================================================================
+  assign toggle_step = {toggle_r[TOGGLE_WIDTH-2:0], 1'b0}
+      ^ (toggle_r[TOGGLE_WIDTH-1] ? TOGGLE_POLY_LOW : '0);
+
+  always_comb begin
+    toggle_nxt = toggle_r;
+    if (i_state_load) begin
+      toggle_nxt = i_state;
+    end else if (i_seed_load) begin
+      toggle_nxt = i_seed;
+    end else if (i_advance && fill_enable) begin
+      toggle_nxt = toggle_step;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      toggle_r <= '0;
+    end else begin
+      toggle_r <= toggle_nxt;
+    end
+  end
+
+  assign o_toggle_state = toggle_r;
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+`ifndef SYNTHESIS
+  a_state_load :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_state_load |=> (toggle_r == $past(
+      i_state
+  )));
+
+  a_seed_load :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !i_state_load && i_seed_load |=> (toggle_r == $past(
+      i_seed
+  )));
+
+  a_no_fill_no_step :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !i_state_load && !i_seed_load && !(i_advance && fill_enable) |=> $stable(
+      toggle_r
+  ));
+
+  // An all-zero LFSR would hold the ring for the rest of the run
+  a_fill_seeded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_advance && fill_enable |-> (toggle_r != '0));
+
+  a_no_hold_without_fill :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !fill_enable |-> !o_hold);
+`endif
+
+endmodule
