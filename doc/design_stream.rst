@@ -1,0 +1,355 @@
+==========================================
+Wajir-LBIST Stream Port Design
+==========================================
+
+.. sectnum::
+
+Design
+======
+
+The stream port connects the 64-bit AXI4-Stream ingress and egress of the
+central-compute build to the channel interface of the pattern sequencer. The
+AXI4-Stream side runs in the core domain and the channel interface in the
+shift domain. Every partition has its own ingress FIFO and egress FIFO, both
+``wjr_fifo_dc`` instances of 128 x 64, and these FIFOs are the only data path
+between the two domains.
+
+The ingress parser checks every header, reserves room for the whole packet in
+the partition's ingress FIFO and then writes the mask word and the payload.
+On the shift side an unpacker per partition turns the words back into channel
+cycles of ``C`` bits and hands the mask word to a mask queue. A packer per
+partition collects the response cycles into words for the egress FIFO, and
+the egress framer sends complete response packets, round robin between the
+partitions.
+
+The modules are listed below.
+
+======================== ======== ===================================================
+Module                   Domain   Function
+======================== ======== ===================================================
+``wjr_stream_port``      both     Wrapper, FIFOs, mask-free synchronizers, clear
+                                  handshake
+``wjr_stream_ingress``   core     Skid buffer, header checks, credits, FIFO writes,
+                                  discard and drop count
+``wjr_stream_unpack``    shift    Words to channel cycles, packet tracking,
+                                  ``o_stim_ok``, ``o_next_ok``, ``o_last``
+``wjr_stream_maskq``     shift    Four-entry pattern mask queue
+``wjr_stream_pack``      shift    Response cycles to words, ``o_resp_ok``
+``wjr_stream_egress``    core     Complete-packet count, round-robin grant, framing,
+                                  output buffer, discard count
+``wjr_stream_pkg``       none     Header fields, error codes, sizing functions
+======================== ======== ===================================================
+
+The configuration inputs (``i_part_en``, ``i_chan_mode``, ``i_warmup``,
+``i_chain_len``) are register values locked during a session. Each module
+registers them and derives its packet sizes from them, so they cross into the
+shift domain as quasi-static values without a synchronizer. Sizes use shifts
+and adds only. A run of ``n`` channel cycles takes
+``((n << log2 C) + 63) >> 6`` words.
+
+Ports
+=====
+
+The ports of ``wjr_stream_port`` are given in the table below, with ``P`` for
+``NUM_PARTITIONS``. Per-partition ports are packed with the partition
+outermost. The channel interface is the one between the stream port and
+``wjr_seq``.
+
+========================== ===== ===================== ====== ==============================================
+Port                       Dir   Width                 Domain Description
+========================== ===== ===================== ====== ==============================================
+``i_core_clk``             in    1                     core   Core clock
+``i_core_rst_n``           in    1                     core   Internal core reset, active low
+``i_shift_clk``            in    1                     shift  ``clk_shift``
+``i_shift_rst_n``          in    1                     shift  Shift reset, active low
+``i_s_axis_tvalid``        in    1                     core   Ingress valid
+``o_s_axis_tready``        out   1                     core   Ingress ready, registered
+``i_s_axis_tdata``         in    64                    core   Ingress data
+``i_s_axis_tlast``         in    1                     core   Ingress last beat
+``o_m_axis_tvalid``        out   1                     core   Egress valid, registered
+``i_m_axis_tready``        in    1                     core   Egress ready
+``o_m_axis_tdata``         out   64                    core   Egress data, registered
+``o_m_axis_tlast``         out   1                     core   Egress last beat, registered
+``i_stim_pop``             in    P                     shift  Consume one channel cycle
+``o_stim_data``            out   P x 8                 shift  Current channel cycle, ``C`` low bits used
+``o_stim_ok``              out   P                     shift  A pop in the next cycle finds data
+``o_next_ok``              out   P                     shift  The next packet is ready for the window
+``o_last``                 out   P                     shift  The packet being loaded is the last
+``i_resp_push``            in    P                     shift  Push one response cycle
+``i_resp_data``            in    P x 8                 shift  Response bits, ``C`` low bits used
+``o_resp_ok``              out   P                     shift  A push in the next cycle finds room
+``o_mask``                 out   P x 32                shift  Head of the mask queue, registered
+``i_mask_pop``             in    P                     shift  Drop the head mask
+``i_stream_clear``         in    1                     shift  Clear every shift-side state, level
+``o_stream_clear_done``    out   1                     shift  Both sides of every FIFO are empty
+``i_part_en``              in    P                     static Active partitions
+``i_chan_mode``            in    2                     static Channel mode
+``i_warmup``               in    6                     static Warm-up cycles ``W``
+``i_chain_len``            in    P x 9                 static Chain length ``L_p``
+``i_session_open``         in    1                     core   Packets are accepted, level
+``i_abort``                in    1                     core   Session aborted, pulse
+``i_egress_clear``         in    1                     core   Flush the egress read sides, level
+``o_proto_error``          out   1                     core   Protocol error, pulse
+``o_proto_code``           out   4                     core   Code of the last error
+``o_proto_part``           out   3                     core   Partition of the last error
+``o_proto_headers``        out   16                    core   Headers accepted before the last error
+``o_end_of_set``           out   1                     core   Consistent end-of-set accepted, pulse
+``o_egress_idle``          out   1                     core   No packet in flight, egress FIFOs empty
+``o_ingress_idle``         out   1                     core   Ingress FIFOs empty from the write side
+``o_ingress_dropped``      out   32                    core   Beats discarded since reset
+``o_egress_discarded``     out   32                    core   Response packets discarded since reset
+``o_stray``                out   1                     core   A beat taken outside a session was dropped
+========================== ===== ===================== ====== ==============================================
+
+Ingress
+=======
+
+Pipeline
+--------
+
+Beats enter a two-entry skid buffer. ``o_s_axis_tready`` is a flop that is
+high whenever the buffer will have a free entry in the next cycle, so the
+port takes one beat in every cycle while the parser keeps up. It is low
+during reset. Each entry also records whether its beat was taken while
+``i_session_open`` was low.
+
+The parser takes one beat per cycle from the head of the buffer. Header beat
+0 is decoded and checked in the cycle it is taken, and the result is
+registered. In the next state the parser reports a beat-0 error at once, or
+waits for beat 1 and for credit, writes the mask word and moves on to the
+payload. Every 32-bit compare (index against the expected index, index
+against the last index, and the end-of-set count against each partition) is a
+single operation on registered values.
+
+Checks
+------
+
+The checks and the beat on which each is found are given below. Within one
+beat the lowest code wins.
+
+===== ================================================= ==================
+Code  Condition                                         Found on
+===== ================================================= ==================
+1     Type other than 1 or 2                            beat 0
+2     Partition not below ``NUM_PARTITIONS``, or idle   beat 0
+3     Index differs from the partition's next index     beat 0
+4     Beat count differs from the configured size, or   beat 0
+      is nonzero in an end-of-set packet
+5     ``tlast`` on beat 0                               beat 0
+6     Packet after the partition's last-pattern         beat 0
+      packet, last flag on an index other than that
+      of the first last flag, or no last flag on an
+      index equal to or past it
+7     An active partition whose count differs from the  beat 0
+      end-of-set count, or that has not had its last
+      packet
+5     ``tlast`` on beat 1 of a pattern packet, or       beat 1
+      missing on beat 1 of an end-of-set packet
+5     ``tlast`` before the last payload beat, or        payload beat
+      missing on it
+===== ================================================= ==================
+
+``o_proto_part`` is the header's partition, and for code 7 the lowest
+partition that fails the count. ``o_proto_headers`` counts the pattern and
+end-of-set headers accepted in the session before the error. It includes the
+header of a packet whose payload fails, and it saturates at 65535.
+
+After an error the parser discards every beat that follows the beat on which
+the error was found, with ``tready`` high, until the session closes and
+reopens. Every discarded beat adds one to ``o_ingress_dropped``. While
+``i_session_open`` is low every beat is discarded, and a beat that was also
+taken while the session was closed raises ``o_stray``.
+
+Credits
+-------
+
+A header is accepted only when its partition has room for the whole packet
+and a free mask entry. Both conditions are registered per partition:
+
+* room: ``level + owed <= 128 - (nb_p + 1)``, where ``level`` is the write-side
+  level of the FIFO, ``owed`` the payload words still to come for a packet of
+  that partition being written, and ``nb_p`` the payload beat count,
+* mask entry: fewer than four accepted headers whose masks have not been
+  freed.
+
+The mask count rises when a header is accepted and falls on a pulse from the
+shift side, sent through ``wjr_sync_pulse`` when the sequencer pops a mask.
+Two packets of one partition are at least three cycles apart, so the
+registered conditions are never stale when they are used. While no session is
+open the counts and credits are held at their start values, so they reload
+only after the clear step.
+
+Ingress FIFO words
+------------------
+
+Each accepted pattern packet writes the words below into its partition's
+FIFO.
+
+========== ========= =================================================
+Word       Bits      Content
+========== ========= =================================================
+mask       31:0      Group mask from header beat 1
+mask       32        Last-pattern flag from header beat 0
+mask       63:33     Zero
+payload    63:0      Payload beat as received
+========== ========= =================================================
+
+Unpacker and mask queue
+=======================
+
+The unpacker pops the FIFO read side into two word registers. The current
+word is a shift register that presents one channel cycle on ``o_stim_data``
+and shifts by ``C`` bits on a pop. The next word waits behind it. Each word
+carries its number of channel cycles, which is ``64 / C`` except in the last
+word of a packet, where the unused bits are dropped. The next word moves into
+the current register in the cycle the current word runs out, so a pop in
+every cycle is sustained.
+
+The mask word of a packet goes to the mask queue. The unpacker tracks at most
+two packets, the one being popped and the one after it, and takes a further
+mask word only when the second slot is free. The outputs are defined as
+follows, each from registered state and the registered pop.
+
+* ``o_stim_ok``: with a pop in this cycle at least two channel cycles are held,
+  otherwise at least one.
+* ``o_next_ok``: exactly one cycle of the current packet is left after this
+  cycle's pop, the next packet's mask word is in the queue, and the FIFO and
+  word registers hold the first ``ceil(W * C / 64)`` words of the next packet.
+  The last condition is registered. It can only become true while the next
+  packet waits, so the registered copy is at most one cycle late and never
+  early.
+* ``o_last``: the last-pattern flag of the packet being popped. It stays set
+  after the last packet has been consumed.
+
+The next packet's warm-up words are all present when ``o_next_ok`` is high,
+so the ``W`` warm-up pops of the window that follows never stall.
+
+The mask queue holds four entries. The head is a register, so ``o_mask`` is
+registered. A pop outside the clear step sends the mask-free pulse to the
+core.
+
+Packer
+======
+
+The packer writes response bit ``b`` of cycle ``i`` of a packet to word bit
+``(i * C + b) mod 64``. A word is written to the egress FIFO in the cycle after
+its last slot is filled, or after the packet's ``L_p``-th cycle, in which case
+the rest of the word is zero. ``o_resp_ok`` is high while the write-side level
+is at most 125, which leaves room for the word being written and the words of
+two more pushes.
+
+Egress
+======
+
+Complete packets
+----------------
+
+A partition is granted only when a whole response packet of
+``eb_p = ceil(L_p * C / 64)`` words is in its FIFO. The framer keeps, per
+partition, the number of words already counted as part of a packet and the
+number of packets waiting. When the read-side level exceeds the counted words
+by at least ``eb_p``, one packet is added, so no divide is needed. A pop
+removes one counted word and a grant removes one waiting packet.
+
+Framing
+-------
+
+The grant goes round robin, starting after the partition granted last. A
+granted packet is sent as header beat 0 (type 8, partition, beat count
+``eb_p``, and the partition's response index counted from zero), header beat
+1 (``L_p`` in bits 15:0, ``C`` in bits 19:16) and ``eb_p`` payload words with
+``tlast`` on the last. The beats pass through a two-entry output buffer whose
+control uses registered state only. The framer writes one beat per cycle
+while the buffer has room and can start the next packet in the cycle after
+the last payload beat of the previous one, so with the sink ready there is no
+idle cycle between packets.
+
+Session end, clear and abort
+============================
+
+Clear step
+----------
+
+The clear step uses both clear inputs together. ``i_stream_clear`` resets the
+unpackers, mask queues and packers, stops every egress FIFO write and flushes
+every ingress FIFO read side. ``i_egress_clear`` flushes every egress FIFO read
+side, resets the response indices and counts the waiting packets that are
+dropped. ``o_stream_clear_done`` rises when every ingress FIFO is empty on its
+read side, every egress FIFO is empty on its write side, and a core-side flag
+(both FIFO sides empty as seen from the core) has arrived through a
+synchronizer, all held for four shift cycles. It falls with
+``i_stream_clear``. The session controller must therefore hold both clear
+inputs until ``o_stream_clear_done`` is seen, and it must keep
+``i_session_open`` low for the whole step.
+
+Abort
+-----
+
+``i_abort`` stops the egress from starting any further packet. A packet whose
+header beat 0 is already in the output buffer is finished through ``tlast``.
+Its words come from the FIFO while the FIFO holds them, and once
+``i_egress_clear`` has started the rest of the packet is sent as zero beats.
+Such a packet is never completed with data of a later session. At the start
+of ``i_egress_clear`` the waiting packets of every partition are added to
+``o_egress_discarded``. A packet that becomes complete in the shift domain
+less than a few core cycles before the clear starts is flushed without being
+counted. The session controller starts the clear only after the functional
+clocks are back, which takes far longer.
+
+Reset
+-----
+
+The ingress FIFO write side, the parser and the egress reset with the core
+domain, and the FIFO read sides, unpackers, mask queues and packers with the
+shift domain. The port relies on the reset order of the clock controller, in
+which both domains are in reset together before either leaves it. While the
+core domain is in reset ``o_s_axis_tready`` and ``o_m_axis_tvalid`` are low.
+The first beat is taken in the cycle after the first clock edge at which the
+reset reads high.
+
+Verification
+============
+
+The unit testbench ``dv/unit/stream/wjr_stream_port_tb.sv`` drives the port
+alone, with a core clock of 480 MHz and a shift clock divided from it. Its DMA
+source builds packets from the packet format of the Interface Specification,
+and its sequencer model pops channel cycles in lockstep across partitions as
+the channel interface allows. The cases are listed below.
+
+================================ =============================================================
+Case                             Conditions
+================================ =============================================================
+Full-size set at full rate       8 partitions, ``C`` = 8, ``L`` = 256. Patterns 0 and 1 are
+                                 taken with no stall cycle while the sequencer model waits.
+Full-size set at 60% valid       Random egress backpressure, interleaved packet order
+Egress FIFO full                 Sink held until the model stalls on ``o_resp_ok``
+Starved source                   Source valid 10% to 25% with ``W`` = 63, so the next packet
+                                 arrives during the load
+Random sessions                  ``C``, ``W``, ``L_p``, active partitions, pattern count and
+                                 source and sink rates drawn at random
+Protocol errors                  Codes 1 to 7 with every ``tlast`` case, against a
+                                 reference parser written from the specification
+Abort                            Sink stalled inside a packet, abort, clear, then drain
+Core reset                       Reset in mid-traffic, the next session's first beat offered
+                                 during reset and taken in the first cycle after it
+Stray beats                      Beats outside a session dropped and flagged
+================================ =============================================================
+
+In every session the scoreboard checks each channel cycle in order and
+exactly once per partition, the ``o_last`` flag at every last advance, the
+mask at every response push, every response packet header and payload word,
+and the stimulus and response totals at the end. A stall of a warm-up pop
+inside a window is an error. The egress must stay busy while a packet that
+completed more than ``2 * div + 24`` core cycles earlier is waiting, and a
+partition that had a complete packet waiting when another partition was
+granted must be served before that partition is granted again. The protocol
+cases check the code, partition and header count, ``tready`` after the error,
+the number of dropped beats and the stray flags. The abort case checks that
+the open packet ends with ``tlast``, that no packet starts after the abort and
+that ``o_egress_discarded`` grows by the complete packets never sent.
+Assertions in the RTL are on.
+
+``make test-stream`` builds the testbench with Verilator from random initial
+state, once at the shipped sizes and once at the reduced layout sizes (two
+partitions, chains of up to 128 cells), and runs each at shift ratios 2 and 8
+with two fixed seeds.

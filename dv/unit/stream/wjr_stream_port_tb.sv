@@ -1,0 +1,1274 @@
+// ============================================================================
+// wjr_stream_port_tb.sv : Stream port testbench with DMA and sequencer models
+// ============================================================================
+
+module wjr_stream_port_tb;
+
+  import wjr_lbist_pkg::*;
+  import wjr_stream_tb_pkg::*;
+
+  localparam int PARTS = NUM_PARTITIONS;
+  localparam int CORE_HALF_PS = 1042;
+  localparam int SHIFT_OFFSET_PS = 300;
+  localparam int SESSION_LIMIT = 400000;
+  localparam int MAX_REPORTS = 20;
+
+  // ==========================================================================
+  // Clocks and resets
+  // ==========================================================================
+  int   shift_div = 2;
+  int   seed = 1;
+  logic core_clk = 1'b0;
+  logic shift_clk = 1'b0;
+
+  initial begin
+    void'($value$plusargs("div=%d", shift_div));
+    void'($value$plusargs("seed=%d", seed));
+    process::self().srandom(seed);
+  end
+
+  always #(CORE_HALF_PS) core_clk = ~core_clk;
+
+  // The shift clock is divided from the core clock and lags it slightly
+  initial begin
+    #(SHIFT_OFFSET_PS);
+    forever #(CORE_HALF_PS * shift_div) shift_clk = ~shift_clk;
+  end
+
+  // Core reset waits for the shift domain, as in the clock controller
+  logic       reset_pin_n = 1'b0;
+  logic [1:0] shift_reset_sync = 2'b00;
+  logic [1:0] core_reset_sync = 2'b00;
+  logic       shift_rst_n;
+  logic       core_rst_n;
+
+  always @(posedge shift_clk) shift_reset_sync <= {shift_reset_sync[0], reset_pin_n};
+  assign shift_rst_n = shift_reset_sync[1];
+
+  always @(posedge core_clk) core_reset_sync <= {core_reset_sync[0], reset_pin_n & shift_rst_n};
+  assign core_rst_n = core_reset_sync[1];
+
+  // ==========================================================================
+  // DUT
+  // ==========================================================================
+  logic                                               s_tvalid = 1'b0;
+  logic                                               s_tready;
+  logic       [  AXIS_WIDTH-1:0]                      s_tdata = '0;
+  logic                                               s_tlast = 1'b0;
+  logic                                               m_tvalid;
+  logic                                               m_tready = 1'b0;
+  logic       [  AXIS_WIDTH-1:0]                      m_tdata;
+  logic                                               m_tlast;
+  logic       [       PARTS-1:0]                      stim_pop = '0;
+  logic       [       PARTS-1:0][   MAX_CHANNELS-1:0] stim_data;
+  logic       [       PARTS-1:0]                      stim_ok;
+  logic       [       PARTS-1:0]                      next_ok;
+  logic       [       PARTS-1:0]                      last_flag;
+  logic       [       PARTS-1:0]                      resp_push = '0;
+  logic       [       PARTS-1:0][  COMPACT_WIDTH-1:0] resp_data = '0;
+  logic       [       PARTS-1:0]                      resp_ok;
+  logic       [       PARTS-1:0][               31:0] mask_head;
+  logic       [       PARTS-1:0]                      mask_pop = '0;
+  logic                                               stream_clear = 1'b0;
+  logic                                               stream_clear_done;
+  logic       [       PARTS-1:0]                      part_en = '0;
+  chan_mode_e                                         chan_mode = CHAN_8;
+  logic       [WARMUP_WIDTH-1:0]                      warmup = '0;
+  logic       [       PARTS-1:0][CHAIN_LEN_WIDTH-1:0] chain_len = '0;
+  logic                                               session_open = 1'b0;
+  logic                                               abort = 1'b0;
+  logic                                               egress_clear = 1'b0;
+  logic                                               proto_error;
+  logic       [             3:0]                      proto_code;
+  logic       [             2:0]                      proto_part;
+  logic       [            15:0]                      proto_headers;
+  logic                                               end_of_set;
+  logic                                               egress_idle;
+  logic                                               ingress_idle;
+  logic       [            31:0]                      ingress_dropped;
+  logic       [            31:0]                      egress_discarded;
+  logic                                               stray;
+
+  wjr_stream_port #(
+    .NUM_PARTITIONS(PARTS)
+  ) u_dut (
+    .i_core_clk         (core_clk),
+    .i_core_rst_n       (core_rst_n),
+    .i_shift_clk        (shift_clk),
+    .i_shift_rst_n      (shift_rst_n),
+    .i_s_axis_tvalid    (s_tvalid),
+    .o_s_axis_tready    (s_tready),
+    .i_s_axis_tdata     (s_tdata),
+    .i_s_axis_tlast     (s_tlast),
+    .o_m_axis_tvalid    (m_tvalid),
+    .i_m_axis_tready    (m_tready),
+    .o_m_axis_tdata     (m_tdata),
+    .o_m_axis_tlast     (m_tlast),
+    .i_stim_pop         (stim_pop),
+    .o_stim_data        (stim_data),
+    .o_stim_ok          (stim_ok),
+    .o_next_ok          (next_ok),
+    .o_last             (last_flag),
+    .i_resp_push        (resp_push),
+    .i_resp_data        (resp_data),
+    .o_resp_ok          (resp_ok),
+    .o_mask             (mask_head),
+    .i_mask_pop         (mask_pop),
+    .i_stream_clear     (stream_clear),
+    .o_stream_clear_done(stream_clear_done),
+    .i_part_en          (part_en),
+    .i_chan_mode        (chan_mode),
+    .i_warmup           (warmup),
+    .i_chain_len        (chain_len),
+    .i_session_open     (session_open),
+    .i_abort            (abort),
+    .i_egress_clear     (egress_clear),
+    .o_proto_error      (proto_error),
+    .o_proto_code       (proto_code),
+    .o_proto_part       (proto_part),
+    .o_proto_headers    (proto_headers),
+    .o_end_of_set       (end_of_set),
+    .o_egress_idle      (egress_idle),
+    .o_ingress_idle     (ingress_idle),
+    .o_ingress_dropped  (ingress_dropped),
+    .o_egress_discarded (egress_discarded),
+    .o_stray            (stray)
+  );
+
+  // ==========================================================================
+  // Results
+  // ==========================================================================
+  int     errors = 0;
+  int     sessions_run = 0;
+  int     error_cases = 0;
+  longint stim_checked = 0;
+  longint resp_checked = 0;
+  longint packets_checked = 0;
+  longint masks_checked = 0;
+  longint ingress_beats = 0;
+  longint egress_beats = 0;
+  longint stall_slots = 0;
+  longint resp_stalls = 0;
+  longint window_stalls = 0;
+  longint idle_violations = 0;
+  longint burst_stalls = 0;
+  int     reset_cases = 0;
+  int     abort_cases = 0;
+
+  function automatic void fail(string message);
+    errors++;
+    if (errors <= MAX_REPORTS) begin
+      $display("%0t ERROR: %s", $time, message);
+    end
+  endfunction
+
+  // ==========================================================================
+  // Session configuration and expected data
+  // ==========================================================================
+  typedef struct {
+    bit [PARTS-1:0] pop;
+    bit [PARTS-1:0] push;
+    bit [PARTS-1:0] mask_pop;
+    bit             last_advance;
+    bit             in_window;
+    int             pattern;
+  } slot_s;
+
+  int                       cfg_patterns;
+  int                       cfg_chans;
+  int                       cfg_warmup;
+  int                       cfg_len                [MAX_PARTS];
+  bit           [PARTS-1:0] cfg_part_en;
+  int                       cfg_big_len;
+
+  beat_s                    source_q               [        $];
+  int                       source_total;
+  longint                   burst_beats;
+  byte unsigned             stim_q                 [    PARTS] [$];
+  bit           [     31:0] mask_of                [    PARTS] [$];
+  slot_s                    slots                  [        $];
+
+  // Response side
+  bit           [     63:0] resp_words_q           [    PARTS] [$];
+  int                       resp_ready             [    PARTS];
+  int                       resp_pattern           [    PARTS];
+  int                       resp_step              [    PARTS];
+  bit           [     63:0] resp_acc               [    PARTS];
+  int                       resp_acc_bits          [    PARTS];
+  longint                   completion_q           [        $];
+  time                      completion_time        [    PARTS] [$];
+  longint                   completed_total;
+
+  // ==========================================================================
+  // DMA source
+  // ==========================================================================
+  int                       source_valid_pct = 100;
+  bit                       source_enable = 0;
+  bit                       source_restart = 0;
+  longint                   source_handshakes = 0;
+  longint                   closed_handshakes = 0;
+  longint                   burst_base = 0;
+  time                      first_accept_time = 0;
+  longint                   core_cycle = 0;
+
+  always @(posedge core_clk) begin
+    core_cycle++;
+    if (s_tvalid && s_tready) begin
+      source_handshakes++;
+      ingress_beats++;
+      if (!session_open) begin
+        closed_handshakes++;
+      end
+      if (first_accept_time == 0) begin
+        first_accept_time = $time;
+      end
+      void'(source_q.pop_front());
+    end
+    // A restarted source withdraws its beat, only while the port is in reset
+    if (source_restart) begin
+      s_tvalid <= 1'b0;
+    end else if (!s_tvalid || s_tready) begin
+      if (source_enable && source_q.size() != 0 && ($urandom_range(99, 0) < source_valid_pct)) begin
+        s_tvalid <= 1'b1;
+        s_tdata  <= source_q[0].data;
+        s_tlast  <= source_q[0].last;
+      end else begin
+        s_tvalid <= 1'b0;
+      end
+    end
+  end
+
+  // Ingress stall cycles while a burst must flow freely
+  always @(posedge core_clk) begin
+    if (burst_beats > 0 && (source_handshakes - burst_base) < burst_beats && s_tvalid &&
+        !s_tready && core_rst_n) begin
+      burst_stalls++;
+    end
+  end
+
+  // ==========================================================================
+  // Egress sink and response scoreboard
+  // ==========================================================================
+  int                 sink_ready_pct = 100;
+  bit                 sink_hold = 0;
+  bit                 sink_zero_ok = 0;
+  int                 sink_beat = 0;
+  int                 sink_part = 0;
+  int                 sink_left = 0;
+  int                 egress_next          [PARTS];
+  longint             packets_started = 0;
+  longint             packets_finished = 0;
+  longint             rr_checks = 0;
+  time                beat_time            [    2];
+  bit     [PARTS-1:0] owed                 [PARTS];
+  bit     [PARTS-1:0] served               [PARTS];
+  bit                 busy_check = 0;
+  longint             busy_margin = 32;
+  longint             completion_seen = 0;
+
+  always @(posedge core_clk) begin
+    if (!core_rst_n) begin
+      sink_beat = 0;
+    end else if (m_tvalid && m_tready) begin
+      egress_beats++;
+      if (sink_beat == 0) begin
+        bit [63:0] expected;
+        int        part;
+        part      = int'(m_tdata[10:8]);
+        sink_part = part;
+        packets_started++;
+        if (part < PARTS) round_robin_check(part);
+        if (m_tdata[3:0] != 4'h8) fail($sformatf("egress type %0h", m_tdata[3:0]));
+        if (part >= PARTS || !cfg_part_en[part]) begin
+          fail($sformatf("egress packet for inactive partition %0d", part));
+        end else begin
+          expected = header0(8, part, resp_beats(cfg_len[part], cfg_chans), 1'b0,
+                             longint'(egress_next[part]));
+          if (m_tdata != expected) begin
+            fail($sformatf("egress header0 %h expected %h", m_tdata, expected));
+          end
+          if (resp_ready[part] == 0) begin
+            fail($sformatf("egress packet of partition %0d before its response", part));
+          end else begin
+            resp_ready[part]--;
+          end
+          egress_next[part]++;
+          sink_left = resp_beats(cfg_len[part], cfg_chans);
+        end
+        if (m_tlast) fail("tlast on egress header0");
+        sink_beat = 1;
+      end else if (sink_beat == 1) begin
+        bit [63:0] expected;
+        expected        = '0;
+        expected[15:0]  = 16'(cfg_len[sink_part]);
+        expected[19:16] = 4'(cfg_chans);
+        if (m_tdata != expected)
+          fail($sformatf("egress header1 %h expected %h", m_tdata, expected));
+        if (m_tlast) fail("tlast on egress header1");
+        sink_beat = 2;
+      end else begin
+        bit [63:0] expected;
+        expected = (resp_words_q[sink_part].size() != 0) ? resp_words_q[sink_part].pop_front() : '0;
+        if (m_tdata != expected && !(sink_zero_ok && m_tdata == '0)) begin
+          fail($sformatf("egress payload p%0d %h expected %h", sink_part, m_tdata, expected));
+        end
+        resp_checked++;
+        sink_left--;
+        if (m_tlast != (sink_left == 0)) fail("egress tlast misplaced");
+        if (sink_left == 0) begin
+          sink_beat = 0;
+          packets_finished++;
+          packets_checked++;
+        end
+      end
+      beat_time[1] = beat_time[0];
+      beat_time[0] = $time;
+    end
+    m_tready <= !sink_hold && ($urandom_range(99, 0) < sink_ready_pct);
+  end
+
+  // The header of a packet enters the egress buffer no earlier than the
+  // handshake two beats before it, so a partition with a packet complete well
+  // before that time was waiting when the packet was granted. Round robin
+  // serves every such partition before the granted one comes round again.
+  function automatic void round_robin_check(int part);
+    time horizon;
+    horizon = beat_time[1] - time'(busy_margin * 2 * CORE_HALF_PS);
+    if ((owed[part] & ~served[part]) != '0) begin
+      fail($sformatf(
+           "round robin: partition %0d served again before %b", part, owed[part] & ~served[part]));
+    end
+    rr_checks++;
+    owed[part]   = '0;
+    served[part] = '0;
+    for (int q = 0; q < PARTS; q++) begin
+      int old_complete;
+      served[q][part] = 1'b1;
+      old_complete    = 0;
+      foreach (completion_time[q][i]) begin
+        if (completion_time[q][i] <= horizon) old_complete++;
+      end
+      if (q != part && old_complete > egress_next[q]) owed[part][q] = 1'b1;
+    end
+  endfunction
+
+  // A complete packet that the core has had time to see keeps the egress busy
+  always @(posedge core_clk) begin
+    while (completion_seen < longint'(completion_q.size()) &&
+           completion_q[completion_seen] + busy_margin <= core_cycle) begin
+      completion_seen++;
+    end
+    if (busy_check && core_rst_n && !m_tvalid && completion_seen > packets_finished) begin
+      idle_violations++;
+      if (idle_violations <= 5) fail("egress idle with a complete packet waiting");
+    end
+  end
+
+  // ==========================================================================
+  // Reset and status monitors
+  // ==========================================================================
+  bit     reset_seen = 0;
+  int     proto_seen = 0;
+  int     seen_code;
+  int     seen_part;
+  int     seen_headers;
+  int     end_of_set_seen = 0;
+  longint stray_seen = 0;
+  time    reset_release_time = 0;
+
+  always @(posedge core_clk) begin
+    // No transfer while the port is in reset
+    if (reset_seen && s_tready) fail("tready high in reset");
+    if (reset_seen && m_tvalid) fail("egress tvalid high in reset");
+    if (!core_rst_n) begin
+      reset_seen = 1;
+    end else begin
+      if (reset_seen) begin
+        reset_release_time = $time;
+      end
+      reset_seen = 0;
+    end
+
+    if (proto_error) begin
+      proto_seen++;
+      seen_code    = int'(proto_code);
+      seen_part    = int'(proto_part);
+      seen_headers = int'(proto_headers);
+    end
+    if (end_of_set) end_of_set_seen++;
+    if (stray) stray_seen++;
+  end
+
+  // ==========================================================================
+  // Sequencer model
+  // ==========================================================================
+  // Plans the action of the next shift cycle from the channel interface
+  // outputs of this cycle, as the contract allows, and checks every channel
+  // cycle and mask that the action consumes.
+  bit consumer_run = 0;
+  bit check_last = 1;
+  int slot_pos = 0;
+  int slot_stalls = 0;
+
+  function automatic void account_current();
+    for (int p = 0; p < PARTS; p++) begin
+      if (stim_pop[p]) begin
+        byte unsigned expected;
+        byte unsigned channel_mask;
+        channel_mask = byte'((1 << cfg_chans) - 1);
+        if (stim_q[p].size() == 0) begin
+          fail($sformatf("pop on partition %0d beyond the stimulus", p));
+        end else begin
+          expected = stim_q[p].pop_front();
+          if ((stim_data[p] & channel_mask) != expected) begin
+            fail($sformatf(
+                 "stimulus p%0d got %0h expected %0h", p, stim_data[p] & channel_mask, expected));
+          end
+          stim_checked++;
+        end
+      end
+
+      if (resp_push[p]) begin
+        if (resp_pattern[p] >= mask_of[p].size()) begin
+          fail($sformatf("push on partition %0d beyond the patterns", p));
+        end else if (mask_head[p] != mask_of[p][resp_pattern[p]]) begin
+          fail($sformatf(
+               "mask p%0d pattern %0d got %h expected %h",
+               p,
+               resp_pattern[p],
+               mask_head[p],
+               mask_of[p][resp_pattern[p]]
+               ));
+        end else begin
+          masks_checked++;
+        end
+        for (int b = 0; b < cfg_chans; b++) begin
+          resp_acc[p][resp_acc_bits[p]] = resp_data[p][b];
+          resp_acc_bits[p]++;
+        end
+        if (resp_acc_bits[p] == 64) begin
+          resp_words_q[p].push_back(resp_acc[p]);
+          resp_acc[p]      = '0;
+          resp_acc_bits[p] = 0;
+        end
+        resp_step[p]++;
+        if (resp_step[p] == cfg_len[p]) begin
+          if (resp_acc_bits[p] != 0) begin
+            resp_words_q[p].push_back(resp_acc[p]);
+            resp_acc[p]      = '0;
+            resp_acc_bits[p] = 0;
+          end
+          resp_step[p] = 0;
+          resp_pattern[p]++;
+          resp_ready[p]++;
+          completed_total++;
+          completion_q.push_back(core_cycle);
+          completion_time[p].push_back($time);
+        end
+      end
+    end
+  endfunction
+
+  always @(posedge shift_clk) begin
+    if (!shift_rst_n) begin
+      stim_pop  <= '0;
+      resp_push <= '0;
+      mask_pop  <= '0;
+    end else begin
+      slot_s slot;
+      bit    allowed;
+      account_current();
+
+      stim_pop  <= '0;
+      resp_push <= '0;
+      mask_pop  <= '0;
+      if (consumer_run && slot_pos < slots.size()) begin
+        slot    = slots[slot_pos];
+        allowed = 1;
+        for (int p = 0; p < PARTS; p++) begin
+          if (slot.pop[p] && !stim_ok[p]) allowed = 0;
+          if (slot.push[p] && !resp_ok[p]) begin
+            allowed = 0;
+            resp_stalls++;
+          end
+        end
+        if (slot.last_advance) begin
+          for (int p = 0; p < PARTS; p++) begin
+            if (cfg_part_en[p]) begin
+              if (check_last && last_flag[p] != (slot.pattern == cfg_patterns - 1)) begin
+                fail($sformatf("last flag p%0d load %0d", p, slot.pattern));
+              end
+              if (slot.pattern != cfg_patterns - 1 && !next_ok[p]) allowed = 0;
+            end
+          end
+        end
+        if (allowed) begin
+          stim_pop  <= slot.pop;
+          resp_push <= slot.push;
+          mask_pop  <= slot.mask_pop;
+          for (int p = 0; p < PARTS; p++) begin
+            resp_data[p] <= COMPACT_WIDTH'($urandom());
+          end
+          slot_pos++;
+        end else begin
+          stall_slots++;
+          if (slot.in_window && slot.pop != '0) begin
+            window_stalls++;
+            fail($sformatf("stimulus stall inside window %0d", slot.pattern));
+          end
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Session building
+  // ==========================================================================
+  function automatic void build_slots();
+    bit    [PARTS-1:0] active;
+    slot_s             slot;
+    active = cfg_part_en;
+    slots.delete();
+
+    // Session warm-up
+    for (int t = 0; t < cfg_warmup; t++) begin
+      slot = '{
+          pop: active,
+          push: '0,
+          mask_pop: '0,
+          last_advance: 0,
+          in_window: 0,
+          pattern: 0
+      };
+      slots.push_back(slot);
+    end
+
+    // Loads and windows, then the final pass as load N
+    for (int k = 0; k <= cfg_patterns; k++) begin
+      int capture;
+      int warm_here;
+      int window_len;
+      for (int i = 0; i < cfg_big_len; i++) begin
+        slot = '{
+            pop: '0,
+            push: '0,
+            mask_pop: '0,
+            last_advance: (i == cfg_big_len - 1) && (k < cfg_patterns),
+            in_window: 0,
+            pattern: k
+        };
+        for (int p = 0; p < PARTS; p++) begin
+          if (active[p]) begin
+            slot.pop[p]      = (k < cfg_patterns) && (i >= cfg_big_len - cfg_len[p]);
+            slot.push[p]     = (k >= 1) && (i >= 1) && (i <= cfg_len[p]);
+            slot.mask_pop[p] = (k >= 1) && (i == cfg_len[p]);
+          end
+        end
+        slots.push_back(slot);
+      end
+
+      // Window, or the final observation step after the final pass
+      capture    = (k < cfg_patterns) ? $urandom_range(12, 1) : 0;
+      warm_here  = (k < cfg_patterns - 1) ? cfg_warmup : 0;
+      window_len = 1 + ((warm_here > capture) ? warm_here : capture);
+      for (int w = 0; w < window_len; w++) begin
+        slot = '{pop: '0, push: '0, mask_pop: '0, last_advance: 0, in_window: 1, pattern: k};
+        for (int p = 0; p < PARTS; p++) begin
+          if (active[p]) begin
+            slot.push[p]     = (w == 0) && (k >= 1) && (cfg_len[p] == cfg_big_len);
+            slot.mask_pop[p] = slot.push[p];
+            slot.pop[p]      = (w >= 1) && (w <= warm_here);
+          end
+        end
+        slots.push_back(slot);
+      end
+    end
+  endfunction
+
+  // Packets of pattern k for every partition precede any packet of k+2
+  typedef struct {
+    int k;
+    int p;
+  } order_s;
+
+  function automatic void build_source(bit interleave);
+    order_s order      [$];
+    order_s swap;
+    int     active_list[$];
+
+    for (int p = 0; p < PARTS; p++) begin
+      if (cfg_part_en[p]) active_list.push_back(p);
+    end
+    for (int k = 0; k < cfg_patterns; k++) begin
+      active_list.shuffle();
+      foreach (active_list[i]) order.push_back('{k: k, p: active_list[i]});
+    end
+    if (interleave) begin
+      for (int i = 0; i + 1 < order.size(); i++) begin
+        if (order[i].k + 1 == order[i+1].k && order[i].p != order[i+1].p && $urandom_range(
+                2, 0
+            ) == 0) begin
+          swap       = order[i];
+          order[i]   = order[i+1];
+          order[i+1] = swap;
+          i++;
+        end
+      end
+    end
+
+    source_q.delete();
+    foreach (stim_q[p]) stim_q[p].delete();
+    foreach (mask_of[p]) mask_of[p].delete();
+    for (int p = 0; p < PARTS; p++) begin
+      for (int k = 0; k < cfg_patterns; k++) mask_of[p].push_back($urandom());
+    end
+
+    foreach (order[i]) begin
+      int                  k;
+      int                  p;
+      int                  cycles;
+      int                  beats;
+      bit           [63:0] word;
+      int                  fill;
+      byte unsigned        value;
+      k      = order[i].k;
+      p      = order[i].p;
+      cycles = cfg_warmup + cfg_len[p];
+      beats  = stim_beats(cfg_warmup, cfg_len[p], cfg_chans);
+      source_q.push_back('{data: header0(1, p, beats, k == cfg_patterns - 1, longint'(k)), last: 0
+                         });
+      source_q.push_back('{data: {32'h0, mask_of[p][k]}, last: 0});
+
+      // Channel bit b of cycle t is payload bit t*C + b; the tail is random
+      word = {$urandom(), $urandom()};
+      fill = 0;
+      for (int t = 0; t < cycles; t++) begin
+        value = byte'($urandom() & ((1 << cfg_chans) - 1));
+        stim_q[p].push_back(value);
+        for (int b = 0; b < cfg_chans; b++) word[fill+b] = value[b];
+        fill += cfg_chans;
+        if (fill == 64 || t == cycles - 1) begin
+          source_q.push_back('{data: word, last: (t == cycles - 1)});
+          word = {$urandom(), $urandom()};
+          fill = 0;
+        end
+      end
+    end
+    source_q.push_back('{data: header0(2, 0, 0, 0, longint'(cfg_patterns)), last: 0});
+    source_q.push_back('{data: {$urandom(), $urandom()} & 64'hFFFF_FFFF_0000_0000, last: 1});
+    source_total = source_q.size();
+  endfunction
+
+  function automatic void set_config(int chan_sel, int warm, int patterns, bit [PARTS-1:0] enable,
+                                     int lengths[MAX_PARTS]);
+    cfg_chans    = chans_of(chan_sel);
+    cfg_warmup   = warm;
+    cfg_patterns = patterns;
+    cfg_part_en  = enable;
+    cfg_big_len  = 0;
+    for (int p = 0; p < PARTS; p++) begin
+      cfg_len[p] = lengths[p];
+      if (enable[p] && lengths[p] > cfg_big_len) cfg_big_len = lengths[p];
+    end
+    chan_mode = chan_mode_e'(chan_sel);
+    warmup    = WARMUP_WIDTH'(warm);
+    part_en   = enable;
+    for (int p = 0; p < PARTS; p++) chain_len[p] = CHAIN_LEN_WIDTH'(lengths[p]);
+  endfunction
+
+  function automatic void random_config();
+    int             lengths[MAX_PARTS];
+    bit [PARTS-1:0] enable;
+    int             top;
+    enable = PARTS'($urandom());
+    if (enable == '0) enable[$urandom_range(PARTS-1, 0)] = 1'b1;
+    top = ($urandom_range(3, 0) == 0) ? MAX_CHAIN_LEN : $urandom_range(MAX_CHAIN_LEN, 1);
+    for (int p = 0; p < MAX_PARTS; p++) begin
+      lengths[p] = ($urandom_range(2, 0) == 0) ? top : $urandom_range(top, 1);
+    end
+    set_config($urandom_range(2, 0), ($urandom_range(3, 0) == 0) ? 0 : $urandom_range(63, 1),
+               $urandom_range(7, 2), enable, lengths);
+  endfunction
+
+  function automatic void reset_scoreboard();
+    for (int p = 0; p < PARTS; p++) begin
+      resp_words_q[p].delete();
+      resp_ready[p]    = 0;
+      resp_pattern[p]  = 0;
+      resp_step[p]     = 0;
+      resp_acc[p]      = '0;
+      resp_acc_bits[p] = 0;
+      egress_next[p]   = 0;
+    end
+    completion_q.delete();
+    foreach (completion_time[p]) completion_time[p].delete();
+    owed             = '{default: '0};
+    served           = '{default: '0};
+    beat_time        = '{default: 0};
+    completion_seen  = 0;
+    completed_total  = 0;
+    packets_started  = 0;
+    packets_finished = 0;
+    slot_pos         = 0;
+    proto_seen       = 0;
+    end_of_set_seen  = 0;
+    sink_zero_ok     = 0;
+    burst_beats      = 0;
+  endfunction
+
+  // ==========================================================================
+  // Session control, as the session controller does it
+  // ==========================================================================
+  task automatic wait_core(int cycles);
+    repeat (cycles) @(posedge core_clk);
+  endtask
+
+  task automatic wait_shift(int cycles);
+    repeat (cycles) @(posedge shift_clk);
+  endtask
+
+  task automatic clear_step();
+    int guard;
+    @(posedge shift_clk);
+    stream_clear <= 1'b1;
+    @(posedge core_clk);
+    egress_clear <= 1'b1;
+    guard = 0;
+    while (!stream_clear_done && guard < 4000) begin
+      @(posedge shift_clk);
+      guard++;
+    end
+    if (!stream_clear_done) fail("clear step never acknowledged");
+    @(posedge shift_clk);
+    stream_clear <= 1'b0;
+    @(posedge core_clk);
+    egress_clear <= 1'b0;
+    wait_core(8);
+    if (!ingress_idle) fail("ingress not idle after the clear step");
+    if (!egress_idle) fail("egress not idle after the clear step");
+  endtask
+
+  task automatic open_session();
+    if ($test$plusargs("verbose")) begin
+      $display("%0t session %0d: C=%0d W=%0d N=%0d enable=%b", $time,
+               sessions_run + error_cases + abort_cases, cfg_chans, cfg_warmup, cfg_patterns,
+               cfg_part_en);
+    end
+    reset_scoreboard();
+    build_slots();
+    @(posedge core_clk);
+    session_open <= 1'b1;
+  endtask
+
+  // Runs until the model has finished the final pass and every response
+  // packet has left
+  task automatic finish_session();
+    int guard;
+    guard = 0;
+    while (guard < SESSION_LIMIT &&
+           !(slot_pos == slots.size() && packets_finished == completed_total &&
+             completed_total == longint'(cfg_patterns * $countones(
+        cfg_part_en
+    )) && source_q.size() == 0 && end_of_set_seen != 0 && egress_idle)) begin
+      @(posedge core_clk);
+      guard++;
+    end
+    if (guard >= SESSION_LIMIT) begin
+      fail($sformatf(
+           "session watchdog: slot %0d of %0d, packets %0d of %0d, source left %0d",
+           slot_pos,
+           slots.size(),
+           packets_finished,
+           completed_total,
+           source_q.size()
+           ));
+      $fatal(1, "FAIL wjr_stream_port_tb: watchdog");
+    end
+    for (int p = 0; p < PARTS; p++) begin
+      if (stim_q[p].size() != 0) fail($sformatf("stimulus left on partition %0d", p));
+      if (resp_words_q[p].size() != 0) fail($sformatf("response words left on partition %0d", p));
+    end
+    if (proto_seen != 0) fail($sformatf("unexpected protocol error %0d", seen_code));
+    if (end_of_set_seen != 1) fail("end of set not reported once");
+    consumer_run = 0;
+    busy_check   = 0;
+    @(posedge core_clk);
+    session_open <= 1'b0;
+    source_enable = 0;
+    clear_step();
+    sessions_run++;
+  endtask
+
+  task automatic normal_session(int valid_pct, int ready_pct, bit interleave);
+    longint dropped_before;
+    dropped_before = longint'(ingress_dropped);
+    build_source(interleave);
+    open_session();
+    source_valid_pct = valid_pct;
+    sink_ready_pct   = ready_pct;
+    busy_margin      = 2 * shift_div + 24;
+    busy_check       = 1;
+    source_enable    = 1;
+    consumer_run     = 1;
+    finish_session();
+    if (longint'(ingress_dropped) != dropped_before) fail("beats dropped in a clean session");
+  endtask
+
+  // ==========================================================================
+  // Directed cases
+  // ==========================================================================
+  // Full-size set at full rate. The model holds off until patterns 0 and 1
+  // are in, which the credits must take without a single stall cycle.
+  task automatic throughput_session();
+    int lengths      [MAX_PARTS];
+    int packet_beats;
+    foreach (lengths[p]) lengths[p] = MAX_CHAIN_LEN;
+    set_config(2, 16, 6, '1, lengths);
+    build_source(0);
+    burst_beats = 0;
+    open_session();
+    burst_base       = source_handshakes;
+    packet_beats     = 2 + stim_beats(cfg_warmup, MAX_CHAIN_LEN, cfg_chans);
+    burst_beats      = longint'(2 * PARTS * packet_beats);
+    source_valid_pct = 100;
+    sink_ready_pct   = 100;
+    busy_margin      = 2 * shift_div + 24;
+    busy_check       = 1;
+    source_enable    = 1;
+    wait (source_handshakes - burst_base >= burst_beats);
+    consumer_run = 1;
+    finish_session();
+    if (burst_stalls != 0) fail($sformatf("%0d ingress stall cycles with room", burst_stalls));
+  endtask
+
+  // Slow source: the next pattern trickles in while the model waits on it,
+  // so the window must not start before the warm-up words are present
+  task automatic starved_session(int chan_sel, int valid_pct);
+    int lengths[MAX_PARTS];
+    foreach (lengths[p]) lengths[p] = $urandom_range(MAX_CHAIN_LEN, 8);
+    lengths[$urandom_range(PARTS-1, 0)] = MAX_CHAIN_LEN;
+    set_config(chan_sel, 63, 6, '1, lengths);
+    normal_session(valid_pct, 100, 1);
+  endtask
+
+  // Sink held off until the model stalls on a full egress FIFO
+  task automatic egress_full_session();
+    int     lengths       [MAX_PARTS];
+    longint stalls_before;
+    foreach (lengths[p]) lengths[p] = MAX_CHAIN_LEN;
+    set_config(2, 8, 8, '1, lengths);
+    build_source(1);
+    open_session();
+    source_valid_pct = 100;
+    sink_ready_pct   = 100;
+    sink_hold        = 1;
+    busy_margin      = 2 * shift_div + 24;
+    busy_check       = 1;
+    source_enable    = 1;
+    consumer_run     = 1;
+    stalls_before    = resp_stalls;
+    wait (resp_stalls > stalls_before + 64);
+    wait_core(50);
+    sink_hold = 0;
+    finish_session();
+  endtask
+
+  // Beats outside a session are discarded and flagged
+  task automatic stray_case();
+    longint dropped_before;
+    longint stray_before;
+    longint count;
+    dropped_before = longint'(ingress_dropped);
+    stray_before   = stray_seen;
+    count          = longint'($urandom_range(12, 3));
+    source_q.delete();
+    for (longint i = 0; i < count; i++)
+      source_q.push_back('{data: {$urandom(), $urandom()}, last: 1});
+    source_valid_pct = 100;
+    source_enable    = 1;
+    wait (source_q.size() == 0);
+    wait_core(6);
+    source_enable = 0;
+    if (longint'(ingress_dropped) - dropped_before != count) begin
+      fail($sformatf(
+           "stray beats dropped %0d of %0d", longint'(ingress_dropped) - dropped_before, count));
+    end
+    if (stray_seen - stray_before != count) fail("stray beats not flagged");
+  endtask
+
+  typedef enum int {
+    INJECT_TYPE,
+    INJECT_PART,
+    INJECT_INDEX,
+    INJECT_BEATS,
+    INJECT_TLAST_HEAD0,
+    INJECT_TLAST_HEAD1,
+    INJECT_TLAST_EARLY,
+    INJECT_TLAST_MISSING,
+    INJECT_TLAST_END,
+    INJECT_AFTER_LAST,
+    INJECT_LAST_INDEX,
+    INJECT_COUNT
+  } inject_e;
+
+  // Beat position of every header in the source queue
+  function automatic void header_positions(ref int heads[$]);
+    int pos;
+    heads.delete();
+    pos = 0;
+    while (pos < source_q.size()) begin
+      heads.push_back(pos);
+      pos += 2 + int'(source_q[pos].data[27:16]);
+    end
+  endfunction
+
+  function automatic int expected_code(inject_e inject);
+    case (inject)
+      INJECT_TYPE:                          return 1;
+      INJECT_PART:                          return 2;
+      INJECT_INDEX:                         return 3;
+      INJECT_BEATS:                         return 4;
+      INJECT_AFTER_LAST, INJECT_LAST_INDEX: return 6;
+      INJECT_COUNT:                         return 7;
+      default:                              return 5;
+    endcase
+  endfunction
+
+  function automatic void inject_error(inject_e inject);
+    int heads  [$];
+    int victim;
+    int pos;
+    int part;
+    int beats;
+    header_positions(heads);
+
+    // Victim: a pattern packet past the first pattern
+    victim = heads[$urandom_range(heads.size()-2, $countones(cfg_part_en))];
+    part   = int'(source_q[victim].data[10:8]);
+    beats  = int'(source_q[victim].data[27:16]);
+    case (inject)
+      INJECT_TYPE:          source_q[victim].data[3:0] = 4'h3 + 4'($urandom_range(4, 0));
+      INJECT_PART: begin
+        int idle_part;
+        idle_part = 0;
+        for (int p = 0; p < PARTS; p++) if (!cfg_part_en[p]) idle_part = p;
+        source_q[victim].data[10:8] = 3'(idle_part);
+      end
+      INJECT_INDEX:         source_q[victim].data[63:32] += 32'($urandom_range(3, 1));
+      INJECT_BEATS: begin
+        source_q[victim].data[27:16]  = 12'(beats + 1);
+        source_q[victim+1+beats].last = 0;
+        source_q.insert(victim + 2 + beats, '{data: {$urandom(), $urandom()}, last: 1});
+      end
+      INJECT_TLAST_HEAD0:   source_q[victim].last = 1;
+      INJECT_TLAST_HEAD1:   source_q[victim+1].last = 1;
+      INJECT_TLAST_EARLY:   source_q[victim+2].last = 1;
+      INJECT_TLAST_MISSING: source_q[victim+1+beats].last = 0;
+      INJECT_TLAST_END:     source_q[heads[heads.size()-1]+1].last = 0;
+      INJECT_AFTER_LAST: begin
+        // Repeat the partition's last packet with the next index
+        int last_head;
+        last_head = 0;
+        foreach (heads[i]) begin
+          if (int'(source_q[heads[i]].data[3:0]) == 1 && int'(source_q[heads[i]].data[10:8]) ==
+              part)
+            last_head = heads[i];
+        end
+        pos = heads[heads.size()-1];
+        for (int b = 0; b < 2 + beats; b++) source_q.insert(pos + b, source_q[last_head+b]);
+        source_q[pos].data[63:32] = 32'(cfg_patterns);
+      end
+      INJECT_LAST_INDEX: begin
+        foreach (heads[i]) begin
+          if (int'(source_q[heads[i]].data[3:0]) == 1 && int'(source_q[heads[i]].data[10:8]) ==
+              part && int'(source_q[heads[i]].data[63:32]) == cfg_patterns - 2)
+            source_q[heads[i]].data[28] = 1;
+        end
+      end
+      INJECT_COUNT:         source_q[heads[heads.size()-1]].data[63:32] = 32'(cfg_patterns + 1);
+      default:              ;
+    endcase
+    source_total = source_q.size();
+  endfunction
+
+  // One protocol error, found by the parser, then abort and clear
+  task automatic error_session(inject_e inject);
+    proto_ref_s             reference;
+    beat_s                  sent_copy         [        $];
+    longint                 dropped_before;
+    longint                 handshakes_before;
+    longint                 stray_before;
+    longint                 closed_before;
+    longint                 after_error;
+    int                     guard;
+    int                     lengths           [MAX_PARTS];
+    bit         [PARTS-1:0] enable;
+
+    // Two partitions or more, one left idle for the partition error
+    enable          = PARTS'($urandom()) | PARTS'(3);
+    enable[PARTS-1] = 1'b0;
+    foreach (lengths[p]) lengths[p] = $urandom_range(96, 40);
+    set_config($urandom_range(2, 0), $urandom_range(12, 0), 5, enable, lengths);
+    build_source(1);
+    inject_error(inject);
+    sent_copy = source_q;
+    reference =
+        proto_reference(sent_copy, MAX_PARTS'(cfg_part_en), PARTS, cfg_warmup, cfg_chans, cfg_len);
+    if (!reference.found || reference.code != expected_code(inject)) begin
+      $fatal(1, "testbench: injection %0d gave reference code %0d", inject, reference.code);
+    end
+
+    dropped_before    = longint'(ingress_dropped);
+    handshakes_before = source_handshakes;
+    stray_before      = stray_seen;
+    closed_before     = closed_handshakes;
+    check_last        = (inject != INJECT_LAST_INDEX);
+    open_session();
+    source_valid_pct = ($urandom_range(1, 0) != 0) ? 100 : 60;
+    sink_ready_pct   = 80;
+    source_enable    = 1;
+    consumer_run     = 1;
+
+    guard            = 0;
+    while (proto_seen == 0 && guard < SESSION_LIMIT) begin
+      @(posedge core_clk);
+      guard++;
+    end
+    if (proto_seen == 0)
+      $fatal(1, "FAIL wjr_stream_port_tb: no protocol error for case %0d", inject);
+    if (seen_code != reference.code) begin
+      fail($sformatf("protocol code %0d expected %0d (case %0d)", seen_code, reference.code, inject
+           ));
+    end
+    if (seen_part != reference.part) begin
+      fail($sformatf("protocol partition %0d expected %0d", seen_part, reference.part));
+    end
+    if (seen_headers != reference.headers) begin
+      fail($sformatf("protocol header count %0d expected %0d", seen_headers, reference.headers));
+    end
+
+    // Abort, keep discarding for a while, then close and clear
+    @(posedge core_clk);
+    abort <= 1'b1;
+    @(posedge core_clk);
+    abort <= 1'b0;
+    consumer_run = 0;
+    repeat (40) begin
+      @(posedge core_clk);
+      if (s_tvalid && !s_tready) fail("tready low after a protocol error");
+    end
+    session_open <= 1'b0;
+    wait_core(30);
+    source_enable = 0;
+    wait_core(4);
+    sink_zero_ok = 1;
+    clear_step();
+
+    // Every beat after the offending one is dropped, and those taken after
+    // the session closed are stray
+    after_error = source_handshakes - handshakes_before - (longint'(reference.beat) + 1);
+    if (longint'(ingress_dropped) - dropped_before != after_error) begin
+      fail(
+          $sformatf(
+          "dropped %0d beats, expected %0d", longint'(ingress_dropped) - dropped_before, after_error
+          ));
+    end
+    if (proto_seen != 1) fail("protocol error reported more than once");
+    if (stray_seen - stray_before != closed_handshakes - closed_before) begin
+      fail("stray count after a protocol error");
+    end
+    check_last = 1;
+    error_cases++;
+    source_q.delete();
+  endtask
+
+  // Abort with the sink stalled inside a packet: the packet is finished with
+  // zeros once the clear step has emptied its FIFO, and nothing follows it
+  task automatic abort_session();
+    int     lengths          [MAX_PARTS];
+    longint discarded_before;
+    longint started_at_abort;
+    int     guard;
+    foreach (lengths[p]) lengths[p] = $urandom_range(MAX_CHAIN_LEN, 96);
+    set_config(2, 4, 8, PARTS'($urandom()) | PARTS'(1), lengths);
+    build_source(1);
+    discarded_before = longint'(egress_discarded);
+    open_session();
+    source_valid_pct = 100;
+    sink_ready_pct   = 70;
+    source_enable    = 1;
+    consumer_run     = 1;
+
+    // Stall the sink on a payload beat that is not the last
+    guard            = 0;
+    while (guard < SESSION_LIMIT &&
+           !(packets_started >= 2 && sink_beat >= 2 && sink_left > 2 && m_tvalid)) begin
+      @(posedge core_clk);
+      guard++;
+    end
+    if (guard >= SESSION_LIMIT) $fatal(1, "FAIL wjr_stream_port_tb: no packet to abort");
+    sink_hold = 1;
+
+    // Let complete packets pile up behind the stalled one
+    guard     = 0;
+    while (guard < SESSION_LIMIT && completed_total < packets_started + 3) begin
+      @(posedge core_clk);
+      guard++;
+    end
+    @(posedge core_clk);
+    abort <= 1'b1;
+    consumer_run = 0;
+    @(posedge core_clk);
+    abort        <= 1'b0;
+    session_open <= 1'b0;
+    source_enable = 0;
+    wait_core(64 + 8 * shift_div);
+    started_at_abort = packets_started;
+    sink_zero_ok     = 1;
+
+    // Clear with the sink still held, then let it drain
+    fork
+      clear_step();
+      begin
+        wait_core(20);
+        sink_hold = 0;
+      end
+    join
+    wait_core(200);
+    if (sink_beat != 0) fail("aborted egress packet not finished");
+    if (packets_started != started_at_abort) fail("egress packet started after an abort");
+    if (completed_total - packets_started < 3) fail("abort case without waiting packets");
+    if (longint'(egress_discarded) - discarded_before != completed_total - packets_started) begin
+      fail($sformatf(
+           "discarded %0d packets, expected %0d",
+           longint'(egress_discarded) - discarded_before,
+           completed_total - packets_started
+           ));
+    end
+    abort_cases++;
+    source_q.delete();
+  endtask
+
+  // Core reset in mid-traffic, then a new session whose first beat is taken
+  // in the first cycle after the reset ends
+  task automatic reset_session();
+    int guard;
+    random_config();
+    build_source(1);
+    open_session();
+    source_valid_pct = 60;
+    sink_ready_pct   = 60;
+    source_enable    = 1;
+    consumer_run     = 1;
+    wait (slot_pos > slots.size() / 3);
+    @(posedge core_clk);
+    reset_pin_n <= 1'b0;
+    consumer_run  = 0;
+    source_enable = 0;
+    wait (!core_rst_n && !shift_rst_n);
+    source_restart = 1;
+    wait_core(3);
+    source_restart = 0;
+
+    // Next session presented while the port is still in reset
+    random_config();
+    build_source(1);
+    reset_scoreboard();
+    build_slots();
+    session_open <= 1'b1;
+    source_valid_pct  = 100;
+    sink_ready_pct    = 60;
+    source_enable     = 1;
+    first_accept_time = 0;
+    wait_core(6);
+    reset_pin_n <= 1'b1;
+    guard = 0;
+    while (!core_rst_n && guard < 1000) begin
+      @(posedge core_clk);
+      guard++;
+    end
+    @(posedge core_clk);
+    @(posedge core_clk);
+    if (first_accept_time != reset_release_time + 2 * CORE_HALF_PS) begin
+      fail($sformatf(
+           "first beat after reset taken at %0t, reset ended at %0t",
+           first_accept_time,
+           reset_release_time
+           ));
+    end
+    source_valid_pct = 60;
+    busy_margin      = 2 * shift_div + 24;
+    busy_check       = 1;
+    wait (shift_rst_n);
+    consumer_run = 1;
+    finish_session();
+    reset_cases++;
+  endtask
+
+  // ==========================================================================
+  // Test sequence
+  // ==========================================================================
+  initial begin
+    int        lengths     [MAX_PARTS];
+    static int source_rates[        4] = '{100, 60, 30, 15};
+    wait_core(4);
+    reset_pin_n <= 1'b1;
+    wait (core_rst_n);
+    wait_core(4);
+    if (!s_tready) fail("tready low after reset");
+
+    throughput_session();
+
+    // Full-size set at 60% source valid with random egress backpressure
+    foreach (lengths[p]) lengths[p] = MAX_CHAIN_LEN;
+    set_config(2, 16, 8, '1, lengths);
+    normal_session(60, 50, 1);
+
+    egress_full_session();
+    stray_case();
+    starved_session(2, 15);
+    starved_session(0, 10);
+    starved_session(1, 25);
+
+    for (int i = 0; i < 10; i++) begin
+      random_config();
+      normal_session(source_rates[$urandom_range(3, 0)], $urandom_range(100, 20), 1);
+    end
+
+    for (int c = INJECT_TYPE; c <= INJECT_COUNT; c++) begin
+      error_session(inject_e'(c));
+    end
+
+    abort_session();
+    reset_session();
+
+    // A clean session after the special cases
+    random_config();
+    normal_session(60, 70, 1);
+    stray_case();
+
+    if (errors == 0 && window_stalls == 0 && idle_violations == 0 && burst_stalls == 0) begin
+      $display("PASS wjr_stream_port_tb div=%0d seed=%0d: %0d sessions, %0d error cases,",
+               shift_div, seed, sessions_run, error_cases);
+      $display("  %0d abort, %0d reset, %0d channel cycles, %0d masks, %0d packets, %0d words,",
+               abort_cases, reset_cases, stim_checked, masks_checked, packets_checked,
+               resp_checked);
+      $display("  %0d ingress beats, %0d egress beats, %0d stall slots, %0d response stalls,",
+               ingress_beats, egress_beats, stall_slots, resp_stalls);
+      $display("  %0d round-robin checks", rr_checks);
+      $finish;
+    end else begin
+      $display("FAIL wjr_stream_port_tb div=%0d seed=%0d: %0d errors", shift_div, seed, errors);
+      $display("  window stalls %0d, egress idle violations %0d, ingress burst stalls %0d",
+               window_stalls, idle_violations, burst_stalls);
+      $fatal(1);
+    end
+  end
+
+  // Cycle watchdog over the whole run
+  initial begin
+    wait_core(40 * SESSION_LIMIT);
+    $fatal(1, "FAIL wjr_stream_port_tb: run watchdog");
+  end
+
+endmodule

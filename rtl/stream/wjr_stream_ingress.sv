@@ -1,0 +1,514 @@
+// ============================================================================
+// wjr_stream_ingress.sv : Ingress packet parser, checker and credits
+// ============================================================================
+
+module wjr_stream_ingress
+  import wjr_lbist_pkg::AXIS_WIDTH;
+  import wjr_lbist_pkg::BEAT_CNT_WIDTH;
+  import wjr_lbist_pkg::CHAIN_LEN_WIDTH;
+  import wjr_lbist_pkg::FIFO_DEPTH;
+  import wjr_lbist_pkg::MASK_QUEUE_DEPTH;
+  import wjr_lbist_pkg::PATTERN_WIDTH;
+  import wjr_lbist_pkg::WARMUP_WIDTH;
+  import wjr_lbist_pkg::PKT_END;
+  import wjr_lbist_pkg::PKT_PATTERN;
+  import wjr_lbist_pkg::chan_mode_e;
+  import wjr_stream_pkg::*;
+#(
+  parameter int unsigned NUM_PARTITIONS = wjr_lbist_pkg::NUM_PARTITIONS
+) (
+  input  logic                                                     i_clk,
+  input  logic                                                     i_rst_n,
+  // AXI4-Stream slave
+  input  logic                                                     i_s_axis_tvalid,
+  output logic                                                     o_s_axis_tready,
+  input  logic       [        AXIS_WIDTH-1:0]                      i_s_axis_tdata,
+  input  logic                                                     i_s_axis_tlast,
+  // Static configuration
+  input  logic       [    NUM_PARTITIONS-1:0]                      i_part_en,
+  input  chan_mode_e                                               i_chan_mode,
+  input  logic       [      WARMUP_WIDTH-1:0]                      i_warmup,
+  input  logic       [    NUM_PARTITIONS-1:0][CHAIN_LEN_WIDTH-1:0] i_chain_len,
+  // Session
+  input  logic                                                     i_session_open,
+  // Ingress FIFO write sides
+  output logic       [    NUM_PARTITIONS-1:0]                      o_fifo_valid,
+  input  logic       [    NUM_PARTITIONS-1:0]                      i_fifo_ready,
+  output logic       [        AXIS_WIDTH-1:0]                      o_fifo_data,
+  input  logic       [    NUM_PARTITIONS-1:0][    LEVEL_WIDTH-1:0] i_fifo_level,
+  // Mask entries freed on the shift side
+  input  logic       [    NUM_PARTITIONS-1:0]                      i_mask_free,
+  // Status
+  output logic                                                     o_proto_error,
+  output logic       [  PROTO_CODE_WIDTH-1:0]                      o_proto_code,
+  output logic       [    HDR_PART_WIDTH-1:0]                      o_proto_part,
+  output logic       [HEADER_COUNT_WIDTH-1:0]                      o_proto_headers,
+  output logic                                                     o_end_of_set,
+  output logic       [     COUNTER_WIDTH-1:0]                      o_dropped,
+  output logic                                                     o_stray
+);
+
+  localparam int unsigned SKID_DEPTH = 2;
+  localparam int unsigned MASK_COUNT_WIDTH = $clog2(MASK_QUEUE_DEPTH + 1);
+  localparam int unsigned ROOM_WIDTH = LEVEL_WIDTH + 2;
+
+  typedef logic [PATTERN_WIDTH-1:0] index_t;
+  typedef logic [MASK_COUNT_WIDTH-1:0] mask_count_t;
+  typedef logic [ROOM_WIDTH-1:0] room_t;
+  typedef logic [HEADER_COUNT_WIDTH-1:0] header_count_t;
+
+  typedef struct packed {
+    logic  stray;
+    logic  last;
+    beat_t data;
+  } skid_entry_t;
+
+  typedef enum logic [1:0] {
+    ST_HEAD0,
+    ST_HEAD1,
+    ST_PAYLOAD,
+    ST_DISCARD
+  } parse_state_e;
+
+  // ==========================================================================
+  // Per-partition sizes
+  // ==========================================================================
+  beats_t [NUM_PARTITIONS-1:0] payload_beats_r;
+  room_t  [NUM_PARTITIONS-1:0] room_limit_r;
+
+  always_ff @(posedge i_clk) begin
+    for (int p = 0; p < NUM_PARTITIONS; p++) begin
+      payload_beats_r[p] <= beats_for(cycles_t'(i_warmup) + cycles_t'(i_chain_len[p]), i_chan_mode);
+      room_limit_r[p] <= room_t'(FIFO_DEPTH) - room_t'(payload_beats_r[p]) - room_t'(1);
+    end
+  end
+
+  // ==========================================================================
+  // Input skid buffer
+  // ==========================================================================
+  skid_entry_t [SKID_DEPTH-1:0] skid_r;
+  skid_entry_t [SKID_DEPTH-1:0] skid_nxt;
+  logic        [           1:0] skid_count_r;
+  logic        [           1:0] skid_count_nxt;
+  logic                         tready_r;
+  logic                         in_take;
+  logic                         head_valid;
+  skid_entry_t                  head;
+  logic                         head_take;
+  logic                         skid_slot;
+
+  assign o_s_axis_tready = tready_r;
+  assign in_take         = i_s_axis_tvalid & tready_r;
+  assign head_valid      = (skid_count_r != 2'd0);
+  assign head            = skid_r[0];
+
+  // tready is only high with a free entry, so the slot is 0 or 1
+  assign skid_slot       = skid_count_r[0] & ~head_take;
+
+  always_comb begin
+    skid_nxt = skid_r;
+    if (head_take) begin
+      skid_nxt[0] = skid_r[1];
+    end
+    if (in_take) begin
+      skid_nxt[skid_slot] = '{
+          stray: ~i_session_open,
+          last: i_s_axis_tlast,
+          data: i_s_axis_tdata
+      };
+    end
+  end
+
+  assign skid_count_nxt = skid_count_r + 2'(in_take) - 2'(head_take);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      skid_count_r <= 2'd0;
+      tready_r     <= 1'b0;
+    end else begin
+      skid_count_r <= skid_count_nxt;
+      tready_r     <= (skid_count_nxt < 2'(SKID_DEPTH));
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    skid_r <= skid_nxt;
+  end
+
+  // ==========================================================================
+  // Session state
+  // ==========================================================================
+  parse_state_e                       state_r;
+  parse_state_e                       state_nxt;
+  index_t        [NUM_PARTITIONS-1:0] expected_r;
+  logic          [NUM_PARTITIONS-1:0] done_r;
+  mask_count_t   [NUM_PARTITIONS-1:0] mask_used_r;
+  logic          [NUM_PARTITIONS-1:0] credit_ok_r;
+  logic                               last_known_r;
+  index_t                             last_index_r;
+  header_count_t                      headers_r;
+  beats_t                             beats_left_r;
+
+  // Registered header beat 0
+  proto_code_e                        head_code_r;
+  logic          [HDR_PART_WIDTH-1:0] head_part_r;
+  logic                               head_is_end_r;
+  logic                               head_flag_r;
+  index_t                             head_index_r;
+
+  // ==========================================================================
+  // Header beat 0 checks
+  // ==========================================================================
+  logic          [HDR_TYPE_WIDTH-1:0] beat_type;
+  logic          [HDR_PART_WIDTH-1:0] beat_part;
+  beats_t                             beat_beats;
+  logic                               beat_flag;
+  index_t                             beat_index;
+  logic                               part_valid;
+  logic                               part_active;
+  logic                               part_done;
+  index_t                             part_expected;
+  beats_t                             part_beats;
+  logic                               index_match;
+  logic                               index_is_last;
+  logic                               index_past_last;
+  logic                               last_conflict;
+  logic          [NUM_PARTITIONS-1:0] count_mismatch;
+  logic          [HDR_PART_WIDTH-1:0] mismatch_part;
+  proto_code_e                        beat0_code;
+  logic          [HDR_PART_WIDTH-1:0] beat0_part;
+
+  assign beat_type  = head.data[HDR_TYPE_LSB+:HDR_TYPE_WIDTH];
+  assign beat_part  = head.data[HDR_PART_LSB+:HDR_PART_WIDTH];
+  assign beat_beats = head.data[HDR_BEATS_LSB+:BEAT_CNT_WIDTH];
+  assign beat_flag  = head.data[HDR_LAST_BIT];
+  assign beat_index = head.data[HDR_INDEX_LSB+:PATTERN_WIDTH];
+
+  // Partition lookups
+  always_comb begin
+    part_valid    = 1'b0;
+    part_active   = 1'b0;
+    part_done     = 1'b0;
+    part_expected = '0;
+    part_beats    = '0;
+    for (int p = 0; p < NUM_PARTITIONS; p++) begin
+      if (beat_part == HDR_PART_WIDTH'(p)) begin
+        part_valid    = 1'b1;
+        part_active   = i_part_en[p];
+        part_done     = done_r[p];
+        part_expected = expected_r[p];
+        part_beats    = payload_beats_r[p];
+      end
+    end
+  end
+
+  // Each compare below is one 32-bit operation on registered inputs
+  assign index_match = (beat_index == part_expected);
+  assign index_is_last = (beat_index == last_index_r);
+  assign index_past_last = (beat_index >= last_index_r);
+
+  assign last_conflict = part_done |
+      (last_known_r & (beat_flag ? ~index_is_last : index_past_last));
+
+  // End-of-set count against every active partition
+  always_comb begin
+    mismatch_part = '0;
+    for (int p = NUM_PARTITIONS - 1; p >= 0; p--) begin
+      count_mismatch[p] = i_part_en[p] & (~done_r[p] | (expected_r[p] != beat_index));
+      if (count_mismatch[p]) begin
+        mismatch_part = HDR_PART_WIDTH'(p);
+      end
+    end
+  end
+
+  // Lowest code wins
+  always_comb begin
+    beat0_code = PROTO_NONE;
+    beat0_part = beat_part;
+    if (beat_type == PKT_PATTERN) begin
+      if (!(part_valid && part_active)) begin
+        beat0_code = PROTO_PART;
+      end else if (!index_match) begin
+        beat0_code = PROTO_INDEX;
+      end else if (beat_beats != part_beats) begin
+        beat0_code = PROTO_BEATS;
+      end else if (head.last) begin
+        beat0_code = PROTO_TLAST;
+      end else if (last_conflict) begin
+        beat0_code = PROTO_LAST;
+      end
+    end else if (beat_type == PKT_END) begin
+      if (beat_beats != '0) begin
+        beat0_code = PROTO_BEATS;
+      end else if (head.last) begin
+        beat0_code = PROTO_TLAST;
+      end else if (|count_mismatch) begin
+        beat0_code = PROTO_COUNT;
+        beat0_part = mismatch_part;
+      end
+    end else begin
+      beat0_code = PROTO_TYPE;
+    end
+  end
+
+  // ==========================================================================
+  // Parser
+  // ==========================================================================
+  logic                             drop;
+  logic                             take_head0;
+  logic                             accept_pattern;
+  logic                             accept_end;
+  logic                             write_payload;
+  logic                             error_now;
+  proto_code_e                      error_code;
+  logic                             head_credit;
+  logic        [NUM_PARTITIONS-1:0] part_onehot;
+
+  always_comb begin
+    part_onehot = '0;
+    head_credit = 1'b0;
+    for (int p = 0; p < NUM_PARTITIONS; p++) begin
+      if (head_part_r == HDR_PART_WIDTH'(p)) begin
+        part_onehot[p] = 1'b1;
+        head_credit    = credit_ok_r[p];
+      end
+    end
+  end
+
+  always_comb begin
+    state_nxt      = state_r;
+    head_take      = 1'b0;
+    drop           = 1'b0;
+    take_head0     = 1'b0;
+    accept_pattern = 1'b0;
+    accept_end     = 1'b0;
+    write_payload  = 1'b0;
+    error_now      = 1'b0;
+    error_code     = PROTO_NONE;
+
+    if (!i_session_open) begin
+      state_nxt = ST_HEAD0;
+      head_take = head_valid;
+      drop      = head_valid;
+    end else if (head_valid && head.stray) begin
+      head_take = 1'b1;
+      drop      = 1'b1;
+    end else begin
+      case (state_r)
+        ST_HEAD0: begin
+          if (head_valid) begin
+            head_take  = 1'b1;
+            take_head0 = 1'b1;
+            state_nxt  = ST_HEAD1;
+          end
+        end
+
+        // A beat 0 error leaves beat 1 in the skid buffer, to be dropped
+        ST_HEAD1: begin
+          if (head_code_r != PROTO_NONE) begin
+            error_now  = 1'b1;
+            error_code = head_code_r;
+            state_nxt  = ST_DISCARD;
+          end else if (head_valid) begin
+            if (head.last == head_is_end_r) begin
+              head_take = head_is_end_r | head_credit;
+              if (head_is_end_r) begin
+                accept_end = 1'b1;
+                state_nxt  = ST_HEAD0;
+              end else if (head_credit) begin
+                accept_pattern = 1'b1;
+                state_nxt      = ST_PAYLOAD;
+              end
+            end else begin
+              head_take  = 1'b1;
+              error_now  = 1'b1;
+              error_code = PROTO_TLAST;
+              state_nxt  = ST_DISCARD;
+            end
+          end
+        end
+
+        ST_PAYLOAD: begin
+          if (head_valid) begin
+            head_take     = 1'b1;
+            write_payload = 1'b1;
+            if (head.last != (beats_left_r == beats_t'(1))) begin
+              error_now  = 1'b1;
+              error_code = PROTO_TLAST;
+              state_nxt  = ST_DISCARD;
+            end else if (head.last) begin
+              state_nxt = ST_HEAD0;
+            end
+          end
+        end
+
+        default: begin
+          head_take = head_valid;
+          drop      = head_valid;
+        end
+      endcase
+    end
+  end
+
+  // FIFO writes
+  always_comb begin
+    o_fifo_valid = '0;
+    if (accept_pattern || write_payload) begin
+      o_fifo_valid = part_onehot;
+    end
+  end
+
+  assign o_fifo_data = accept_pattern ?
+      AXIS_WIDTH'({head_flag_r, head.data[HDR_MASK_LSB+:MASK_WIDTH]}) : head.data;
+
+  // Header beat 0 registers
+  always_ff @(posedge i_clk) begin
+    if (take_head0) begin
+      head_code_r   <= beat0_code;
+      head_part_r   <= beat0_part;
+      head_is_end_r <= (beat_type == PKT_END);
+      head_flag_r   <= beat_flag;
+      head_index_r  <= beat_index;
+    end
+  end
+
+  // Session state is held at its start value while no session runs, so the
+  // credits reload only once the clear step has emptied the FIFOs
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !i_session_open) begin
+      state_r      <= ST_HEAD0;
+      expected_r   <= '0;
+      done_r       <= '0;
+      last_known_r <= 1'b0;
+      last_index_r <= '0;
+      headers_r    <= '0;
+      beats_left_r <= '0;
+    end else begin
+      state_r <= state_nxt;
+
+      if (accept_pattern) begin
+        for (int p = 0; p < NUM_PARTITIONS; p++) begin
+          if (part_onehot[p]) begin
+            expected_r[p] <= head_index_r + index_t'(1);
+            done_r[p]     <= head_flag_r;
+            beats_left_r  <= payload_beats_r[p];
+          end
+        end
+        if (head_flag_r && !last_known_r) begin
+          last_known_r <= 1'b1;
+          last_index_r <= head_index_r;
+        end
+      end else if (write_payload) begin
+        beats_left_r <= beats_left_r - beats_t'(1);
+      end
+
+      if ((accept_pattern || accept_end) && (headers_r != '1)) begin
+        headers_r <= headers_r + header_count_t'(1);
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Credits
+  // ==========================================================================
+  always_ff @(posedge i_clk) begin
+    for (int p = 0; p < NUM_PARTITIONS; p++) begin
+      if (!i_rst_n || !i_session_open) begin
+        mask_used_r[p] <= '0;
+        credit_ok_r[p] <= 1'b0;
+      end else begin
+        case ({
+          accept_pattern & part_onehot[p], i_mask_free[p] & (mask_used_r[p] != '0)
+        })
+          2'b10:   mask_used_r[p] <= mask_used_r[p] + mask_count_t'(1);
+          2'b01:   mask_used_r[p] <= mask_used_r[p] - mask_count_t'(1);
+          default: mask_used_r[p] <= mask_used_r[p];
+        endcase
+
+        // Words still owed by the packet being written count as used
+        credit_ok_r[p] <= (mask_used_r[p] < mask_count_t'(MASK_QUEUE_DEPTH)) &
+            ((room_t'(i_fifo_level[p]) +
+              ((state_r == ST_PAYLOAD && part_onehot[p]) ? room_t'(beats_left_r) : '0))
+             <= room_limit_r[p]) & ~room_limit_r[p][ROOM_WIDTH-1];
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Status
+  // ==========================================================================
+  logic                               proto_error_r;
+  proto_code_e                        proto_code_r;
+  logic          [HDR_PART_WIDTH-1:0] proto_part_r;
+  header_count_t                      proto_headers_r;
+  logic                               end_of_set_r;
+  logic          [ COUNTER_WIDTH-1:0] dropped_r;
+  logic                               stray_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      proto_error_r   <= 1'b0;
+      proto_code_r    <= PROTO_NONE;
+      proto_part_r    <= '0;
+      proto_headers_r <= '0;
+      end_of_set_r    <= 1'b0;
+      dropped_r       <= '0;
+      stray_r         <= 1'b0;
+    end else begin
+      proto_error_r <= error_now;
+      if (error_now) begin
+        proto_code_r    <= error_code;
+        proto_part_r    <= head_part_r;
+        proto_headers_r <= headers_r;
+      end
+      end_of_set_r <= accept_end;
+      if (drop) begin
+        dropped_r <= dropped_r + COUNTER_WIDTH'(1);
+      end
+      stray_r <= drop & head.stray;
+    end
+  end
+
+  assign o_proto_error   = proto_error_r;
+  assign o_proto_code    = proto_code_r;
+  assign o_proto_part    = proto_part_r;
+  assign o_proto_headers = proto_headers_r;
+  assign o_end_of_set    = end_of_set_r;
+  assign o_dropped       = dropped_r;
+  assign o_stray         = stray_r;
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+`ifndef SYNTHESIS
+`ifndef FORMAL
+  // No transfer while in reset
+  a_tready_reset :
+  assert property (@(posedge i_clk) !i_rst_n |=> !o_s_axis_tready);
+
+  a_skid_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) skid_count_r <= 2'(SKID_DEPTH));
+
+  for (genvar p = 0; p < NUM_PARTITIONS; p++) begin : g_mask_bound
+    a_mask_bound :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      mask_used_r[p] <= mask_count_t'(MASK_QUEUE_DEPTH));
+  end
+
+  // Credit keeps every write inside its FIFO
+  a_fifo_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_fifo_valid & ~i_fifo_ready) == '0);
+
+  a_fifo_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_fifo_valid));
+
+  a_pattern_active :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    accept_pattern |-> (part_onehot & i_part_en) != '0);
+
+  a_payload_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) write_payload |-> beats_left_r != '0);
+`endif
+`endif
+
+endmodule
