@@ -1,0 +1,112 @@
+# ============================================================================
+# model.mk : Reference model, galois checks and decompressor/MISR unit tests
+# ============================================================================
+
+MODEL_BUILD  := build/model
+DECOMP_BUILD := build/decomp
+MISR_BUILD   := build/misr
+MODEL_SEED   ?= 3
+MODEL_PYTHON ?= python3
+
+MODEL_VFLAGS := --binary --timing --assert --timescale 1ns/1ps \
+                --x-assign unique --x-initial unique -O2 -j 0 \
+                -Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD
+
+MODEL_RUN := +verilator+rand+reset+2 +verilator+seed+$(MODEL_SEED) +SEED=$(MODEL_SEED)
+
+MODEL_PKGS  := rtl/pkg/wjr_lbist_pkg.sv rtl/pkg/wjr_lbist_tables_pkg.sv dv/model/wjr_ref_pkg.sv
+MODEL_SLICE := $(shell grep -hv '^\s*//' rtl/slice.f 2>/dev/null | grep '\.sv')
+MODEL_PY    := $(wildcard dv/py/*.py)
+
+# Shared pattern set of the stream and tester tests
+PATTERN_ARGS ?= --lengths 32 --chains 512 --patterns 4
+
+.PHONY: test-polys test-model test-decomp test-misr test-encoding encoding model-patterns
+TEST_TARGETS += test-polys test-model test-decomp test-misr test-encoding
+
+# Fails unless the PASS line of $(2) appears in log $(1)
+define model_pass
+	grep -E '^(PASS|FAIL|ERROR)|%Error' $(1) | head -40; \
+	  grep -q '^PASS $(2)' $(1) || { echo "FAIL $(2): no PASS line"; exit 1; }
+endef
+
+# ============================================================================
+# Polynomials and tables
+# ============================================================================
+test-polys:
+	@mkdir -p $(MODEL_BUILD)
+	$(MODEL_PYTHON) dv/py/check_polys.py > $(MODEL_BUILD)/polys.log 2>&1; \
+	  $(call model_pass,$(MODEL_BUILD)/polys.log,check_polys)
+
+# ============================================================================
+# Reference model against the galois matrix model
+# ============================================================================
+$(MODEL_BUILD)/selftest/Vwjr_ref_selftest: $(MODEL_PKGS) dv/model/wjr_ref_selftest.sv
+	@mkdir -p $(MODEL_BUILD)/selftest
+	verilator $(MODEL_VFLAGS) --top-module wjr_ref_selftest -Mdir $(MODEL_BUILD)/selftest/obj \
+	  -o ../Vwjr_ref_selftest $^ > $(MODEL_BUILD)/selftest/build.log 2>&1 \
+	  || { tail -40 $(MODEL_BUILD)/selftest/build.log; exit 1; }
+
+test-model: $(MODEL_BUILD)/selftest/Vwjr_ref_selftest
+	$(MODEL_PYTHON) dv/py/encode.py patterns --lengths 20,13 --chains 128 --patterns 3 --ragged 4 \
+	  --out $(MODEL_BUILD)/selftest/patterns > $(MODEL_BUILD)/selftest/patterns.log 2>&1; \
+	  $(call model_pass,$(MODEL_BUILD)/selftest/patterns.log,encode patterns)
+	$< $(MODEL_RUN) +dump=$(MODEL_BUILD)/selftest.trace +patterns=$(MODEL_BUILD)/selftest/patterns \
+	  > $(MODEL_BUILD)/selftest/run.log 2>&1; \
+	  $(call model_pass,$(MODEL_BUILD)/selftest/run.log,wjr_ref_selftest)
+	$(MODEL_PYTHON) dv/py/check_model.py $(MODEL_BUILD)/selftest.trace > $(MODEL_BUILD)/check_model.log 2>&1; \
+	  $(call model_pass,$(MODEL_BUILD)/check_model.log,check_model)
+
+# ============================================================================
+# Decompressor unit test
+# ============================================================================
+$(DECOMP_BUILD)/Vwjr_decomp_tb: $(MODEL_PKGS) $(MODEL_SLICE) rtl/slice.f dv/unit/decomp/wjr_decomp_tb.sv
+	@mkdir -p $(DECOMP_BUILD)
+	verilator $(MODEL_VFLAGS) --top-module wjr_decomp_tb -Mdir $(DECOMP_BUILD)/obj \
+	  -o ../Vwjr_decomp_tb $(MODEL_SLICE) dv/model/wjr_ref_pkg.sv dv/unit/decomp/wjr_decomp_tb.sv \
+	  > $(DECOMP_BUILD)/build.log 2>&1 || { tail -40 $(DECOMP_BUILD)/build.log; exit 1; }
+
+test-decomp: $(DECOMP_BUILD)/Vwjr_decomp_tb
+	$< $(MODEL_RUN) +trace=$(DECOMP_BUILD)/trace.txt > $(DECOMP_BUILD)/test.log 2>&1; \
+	  $(call model_pass,$(DECOMP_BUILD)/test.log,wjr_decomp_tb)
+	$(MODEL_PYTHON) dv/py/check_decomp.py $(DECOMP_BUILD)/trace.txt > $(DECOMP_BUILD)/check.log 2>&1; \
+	  $(call model_pass,$(DECOMP_BUILD)/check.log,check_decomp)
+
+# ============================================================================
+# Compactor and MISR unit test
+# ============================================================================
+$(MISR_BUILD)/Vwjr_misr_tb: $(MODEL_PKGS) $(MODEL_SLICE) rtl/slice.f dv/unit/misr/wjr_misr_tb.sv
+	@mkdir -p $(MISR_BUILD)
+	verilator $(MODEL_VFLAGS) --top-module wjr_misr_tb -Mdir $(MISR_BUILD)/obj \
+	  -o ../Vwjr_misr_tb $(MODEL_SLICE) dv/model/wjr_ref_pkg.sv dv/unit/misr/wjr_misr_tb.sv \
+	  > $(MISR_BUILD)/build.log 2>&1 || { tail -40 $(MISR_BUILD)/build.log; exit 1; }
+
+test-misr: $(MISR_BUILD)/Vwjr_misr_tb
+	$< $(MODEL_RUN) +dump=$(MISR_BUILD)/misr.dump > $(MISR_BUILD)/test.log 2>&1; \
+	  $(call model_pass,$(MISR_BUILD)/test.log,wjr_misr_tb)
+	$(MODEL_PYTHON) dv/py/misr_div.py --self-test $(MISR_BUILD)/misr.dump > $(MISR_BUILD)/division.log 2>&1; \
+	  $(call model_pass,$(MISR_BUILD)/division.log,misr_div)
+
+# ============================================================================
+# Cube encoding
+# ============================================================================
+# The solver against the dense galois solve, then the rates. The rate figures
+# are reported against the target and never fail the run.
+test-encoding:
+	@mkdir -p $(MODEL_BUILD)
+	$(MODEL_PYTHON) dv/py/encode.py check > $(MODEL_BUILD)/encode_check.log 2>&1; \
+	  $(call model_pass,$(MODEL_BUILD)/encode_check.log,encode check)
+	$(MAKE) --no-print-directory encoding
+
+encoding:
+	@mkdir -p $(MODEL_BUILD)
+	$(MODEL_PYTHON) dv/py/encode.py rates > $(MODEL_BUILD)/encoding.txt 2>&1; status=$$?; \
+	  cat $(MODEL_BUILD)/encoding.txt; \
+	  [ $$status -eq 0 ] && grep -q '^PASS encode rates' $(MODEL_BUILD)/encoding.txt \
+	  || { echo "FAIL encoding: the rate run did not complete"; exit 1; }
+
+model-patterns:
+	@mkdir -p $(MODEL_BUILD)
+	$(MODEL_PYTHON) dv/py/encode.py patterns $(PATTERN_ARGS) --out $(MODEL_BUILD)/patterns \
+	  > $(MODEL_BUILD)/patterns.log 2>&1; \
+	  $(call model_pass,$(MODEL_BUILD)/patterns.log,encode patterns)
