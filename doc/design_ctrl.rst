@@ -1,0 +1,338 @@
+=====================================================
+Wajir-LBIST Session Control and Register File Design
+=====================================================
+
+.. sectnum::
+
+Modules
+=======
+
+Session control runs in the core domain and owns the session from the start
+command to the final status. The register file holds the configuration and
+serves the APB port. The fail path moves fail records from the shift domain
+into a log that software reads through a window. The modules are listed
+below.
+
+====================== ========== ===========================================
+Module                 Domain     Function
+====================== ========== ===========================================
+``wjr_regfile``        core       APB4 slave, configuration, sticky errors
+                                  and events, interrupt, read windows
+``wjr_lbist_ctrl``     core       Start checks, session state machine,
+                                  safety-manager handshake, grant timeout,
+                                  run watchdog, abort causes, clear step,
+                                  result and status
+``wjr_fail_collect``   shift      Golden results, record slots, one record
+                                  per cycle into an 8-entry dual-clock FIFO
+                                  of 128-bit words, clear acknowledge
+``wjr_fail_log``       core       Log of 64 records in a 128 x 64 RAM,
+                                  ``FAIL_COUNT``, ``FAIL_LOST``, read port
+====================== ========== ===========================================
+
+The package ``wjr_lbist_regs_pkg`` holds the address map, the field
+positions, the configuration struct ``cfg_t``, the status struct, the table
+entry types and the fail record type. The C header ``wjr_lbist_regs.h``
+mirrors the map for software.
+
+Register File
+=============
+
+Access pipeline
+---------------
+
+The decode, the error checks and the read data are registered in every
+selected cycle that does not complete the transfer, so the access phase works
+from flops only and ``PREADY`` is high in the first access cycle. These
+capture registers are not reset. A setup phase that falls inside the core
+reset is therefore still decoded, and its access completes in the first
+cycle after the reset ends. ``PREADY`` is low while the core domain is in
+reset.
+
+The two read windows start their storage read in the setup cycle and take one
+wait cycle. The fail log window reads the RAM of ``wjr_fail_log`` at word
+``2 * FAIL_SELECT + PADDR[3]``. A record at or above ``FAIL_COUNT`` reads
+zero. The snapshot window drives ``o_snap_rd_en`` and ``o_snap_rd_addr`` and
+returns ``i_snap_rd_data`` of the next cycle.
+
+A write completes with ``PSLVERR`` and changes nothing in the cases below.
+
+* The address is not in the map. This includes every address with
+  ``PADDR[1:0]`` not zero, and ``PIN_MAP`` and ``DESKEW`` in the
+  central-compute build.
+* The register is read-only.
+* ``PSTRB`` is not all ones.
+* The register is locked and ``STATUS.BUSY`` is high. This also sets
+  ``ERROR.LOCKED_WRITE``.
+
+A read completes with ``PSLVERR`` only for an address that is not in the map.
+
+Commands and sticky bits
+------------------------
+
+A ``CMD`` write drives ``o_cmd_start``, ``o_cmd_abort`` or ``o_cmd_restart``
+in the cycle of its access phase, and the session controller acts on it in
+the same cycle. Every access that follows reads the state after the command:
+``STATUS.BUSY`` set and ``STATUS.DONE`` cleared by an accepted start, or the
+error bit of a refused one. The controller's error bits, ``EVENT.DONE`` and
+the fail log clear reach their registers with the same edge as the state
+change, so no read sees one without the other.
+
+``ERROR`` and ``EVENT`` are write-one-to-clear. A bit that is set in the cycle
+in which it is cleared stays set. ``o_irq`` is registered and follows the
+enabled bits one cycle later.
+
+Reset values and field widths
+-----------------------------
+
+Every configuration register resets to zero, so a start after reset is
+refused with ``ERROR.CONFIG`` until partitions are enabled. The field widths
+that the Interface Specification leaves open are given in the table below.
+
+================= ======= =====================================================
+Register          Bits    Note
+================= ======= =====================================================
+``SNAP_SELECT``   4:0     One of 32 snapshots
+``FAIL_SELECT``   5:0     One of 64 records, not locked
+``CHAIN_LEN[p]``  8:0     Values above ``MAX_CHAIN_LEN`` are stored and refused
+                          at the start
+``MASK_TABLE``    \+12    Reserved word, reads zero, a write is accepted
+``SNAP_STATUS``   31:0    Value of ``i_snap_status``
+================= ======= =====================================================
+
+Session State Machine
+=====================
+
+The states of ``wjr_lbist_ctrl`` are listed below in the order a session
+passes them. ``STATUS.BUSY`` is high in every state except ``IDLE``.
+
+=============== ====================================================== =====================================
+State           Outputs                                                Leaves when
+=============== ====================================================== =====================================
+``IDLE``        none                                                   a start passes the checks
+``GRANT_LOW``   none (LBIST)                                           ``i_sm_gnt`` reads low
+``GRANT``       ``o_sm_req``                                           grant seen, timeout, or abort
+``TAKE``        ``o_clk_take``, ``o_session_open`` (stream)            ``i_clk_taken``, or abort
+``RUN``         ``o_clk_take``, ``o_run``, ``o_session_open``          ``i_run_done`` and, in stream mode,
+                                                                       an end-of-set seen, or abort
+``RELEASE``     ``o_run``                                              at least 3 cycles passed and
+                                                                       ``i_clk_released`` without
+                                                                       ``i_clk_taken``
+``SETTLE``      ``o_run``                                              fail path settled and log idle,
+                                                                       egress idle in stream mode, or abort
+``CLEAR``       ``o_clear``, ``o_egress_clear``                        sequencer and fail path acknowledge,
+                                                                       and in the central-compute build
+                                                                       egress and ingress are idle
+``CLEAR_END``   none                                                   both acknowledges are low
+``EXIT``        ``o_sm_req``, ``o_sm_done``, ``o_sm_pass`` (LBIST)     ``i_sm_gnt`` reads low
+=============== ====================================================== =====================================
+
+Stream and tester sessions go from ``IDLE`` straight to ``TAKE`` and from
+``CLEAR_END`` straight to ``IDLE``. An aborted session skips ``SETTLE``.
+
+The ``RELEASE`` state waits three cycles before it trusts
+``i_clk_released``. The clock controller must drop ``o_clk_released`` within
+two core cycles of a rising ``o_clk_take`` or an ``o_abort`` pulse.
+
+Start Checks
+============
+
+A start or restart is handled in the cycle of its ``CMD`` write. It is
+refused with ``ERROR.START_REFUSED`` while busy or with ``CTRL.MODE`` = 0.
+Otherwise it is refused with ``ERROR.CONFIG`` when any of the conditions
+below holds. The conditions are registered once from the configuration, which
+is enough because a ``CMD`` access phase is at least one cycle after the
+access phase of any configuration write.
+
+* No partition is enabled.
+* An enabled partition has ``CHAIN_LEN`` of 0 or above ``MAX_CHAIN_LEN``.
+* Slot 0 of the capture program is disabled, an enabled slot follows a
+  disabled one, or two enabled slots name the same domain.
+* ``SHIFT_DIV`` or ``CHAN_MODE`` is 3, in every mode.
+* The mode is stream in the camera build or tester in the central-compute
+  build.
+* Tester mode in the camera build, with an enabled partition whose pins
+  ``base`` to ``base + C - 1`` pass pin 15 or overlap those of another enabled
+  partition.
+* LBIST mode with ``PATTERN_COUNT`` of 0.
+* A restart with ``CTRL.MODE`` other than LBIST.
+
+``START`` and ``ABORT`` written together act as an abort. ``START`` and
+``RESTART`` written together start a restart.
+
+Safety-Manager Handshake
+========================
+
+Cycles below are core cycles and are counted from the first cycle in which
+``o_sm_req`` is high.
+
+* The request rises in the cycle after ``i_sm_gnt`` is sampled low in
+  ``GRANT_LOW``.
+* A grant sampled high in any of cycles 0 to ``GRANT_TIMEOUT - 1`` is taken,
+  and ``o_clk_take`` rises in the next cycle. With ``GRANT_TIMEOUT`` = 0 the
+  request waits without limit.
+* If the grant is still low in cycle ``GRANT_TIMEOUT - 1``, the request is
+  low from cycle ``GRANT_TIMEOUT`` on and the result is ``GNT_TO``.
+* After a normal LBIST end, ``o_sm_done`` and ``o_sm_pass`` rise in
+  ``EXIT``, after the clear step. When the grant is sampled low, request,
+  done and pass are low in the next cycle and busy falls with them.
+* A grant sampled low between the grant and ``o_sm_done`` is a revocation.
+  ``o_abort`` is high in the next cycle. The request stays high until the
+  cycle after ``i_clk_released`` is accepted, and done stays low.
+* Once the request has fallen without a result (grant timeout or abort), a
+  grant that rises is answered with ``o_sm_done`` high and ``o_sm_pass`` low
+  from the next cycle until the cycle after the grant is sampled low. A grant
+  that was already high when the request fell is waited out without a done.
+  Busy stays high until the grant reads low.
+
+Run Watchdog and Aborts
+=======================
+
+With ``RUN_WATCHDOG`` = ``N`` nonzero, the watchdog starts when
+``o_clk_take`` rises and runs until the clear step begins. If it has not been
+stopped, ``o_abort`` rises exactly ``N x 1024`` cycles after ``o_clk_take``
+rose (or only ``o_stream_abort`` when the clocks are already back). A 10-bit
+prescaler and a 32-bit down counter implement it, each with its end flag
+registered one step ahead, so no 32-bit decrement feeds a compare in the same
+cycle. The grant timeout counter works the same way.
+
+An abort cause counts while the session is live, which is from the accepted
+start until the outcome is fixed and the controller reaches ``EXIT``. Causes
+that arrive in the same cycle all set their ``ERROR`` bits, and the lowest
+cause code is reported in ``STATUS.CAUSE``. Causes that arrive after the
+outcome is fixed are ignored. ``ERROR.PROTOCOL`` and ``ERROR.STRAY_DATA`` are
+set by their inputs at any time. The action depends on the state, as listed
+below.
+
+=================================== ===============================================================
+State at the abort                  Action
+=================================== ===============================================================
+``GRANT_LOW``, ``GRANT``            Request falls, no clock abort, go to ``CLEAR``
+``TAKE``, ``RUN``, ``RELEASE``      ``o_abort`` and, in stream mode, ``o_stream_abort`` pulse in
+                                    the next cycle, take and session open fall, wait for the release
+``SETTLE``                          ``o_stream_abort`` in stream mode, go to ``CLEAR``
+``CLEAR``, ``CLEAR_END``            Outcome only
+=================================== ===============================================================
+
+Normal End and Clear Step
+=========================
+
+A normal session ends in the order below.
+
+1. ``i_run_done`` is seen, and in stream mode an end-of-set has been seen
+   during the session. ``o_clk_take`` falls.
+2. The clock controller reports its release. ``STATUS.CLOCKS`` falls.
+3. The fail path reports settled: in LBIST mode every active partition has
+   its golden result, every record has reached the core side and the log is
+   idle. In stream mode the egress is idle as well. The golden results are
+   sampled here.
+4. ``o_clear`` and ``o_egress_clear`` rise and the session stops accepting
+   packets. The fail log flushes the record FIFO.
+5. The sequencer and the fail path acknowledge, and the stream port reports
+   egress and ingress idle. The MISR values are sampled for ``MISR[p]``
+   and ``o_clear`` falls.
+6. Both acknowledges fall. A stream or tester session then ends. An LBIST
+   session raises ``o_sm_done`` and ``o_sm_pass`` and ends when the grant
+   falls.
+
+``STATUS.DONE``, ``STATUS.RESULT``, ``STATUS.CAUSE``, ``RESULT`` and
+``EVENT.DONE`` change in the cycle in which ``STATUS.BUSY`` falls. Until then
+they hold the values of the previous session, except ``STATUS.DONE``, which
+an accepted start clears. ``RESULT`` holds pass and fail bits only after an
+LBIST session that was not aborted.
+
+Fail Path
+=========
+
+Record collection
+-----------------
+
+``wjr_fail_collect`` has one record slot per partition for the golden compare
+and one for checkpoints. A mismatch of an active partition fills its slot,
+and all slots filled in one cycle are kept. An output register takes the
+lowest filled slot whenever it is free or its record enters the FIFO, so one
+record leaves per shift cycle, lowest partition first, golden before
+checkpoint. Checkpoints of one partition are at least 16 observation steps
+apart, so a slot is always empty when its next record arrives, and an
+assertion checks it.
+
+A golden record takes its signature from ``i_misr`` when it leaves its slot.
+The MISR must hold its value from the golden compare until the next session
+starts. A checkpoint record is stored in its slot with its pattern, step and
+signature.
+
+``o_settled`` is a single synchronized bit, high when no slot or output
+record is pending, the FIFO write side is empty, and, in LBIST mode, every
+active partition has its golden result. The golden result vectors are stable
+while it is high. On ``i_clear`` every slot and result is dropped, the log
+flushes the FIFO read side, and ``o_clear_ack`` rises once the write side
+sees the FIFO empty.
+
+Log
+---
+
+``wjr_fail_log`` writes a record in two cycles, the low word first, and
+counts it on the second word, so the read window never shows half a record.
+Records beyond 64 are counted in ``FAIL_LOST`` (saturating) and set
+``ERROR.FAIL_OVERFLOW``. Every stored record sets ``EVENT.FAIL``. An accepted
+start clears the count and ``FAIL_LOST``. The record format is given below.
+
+======= ======== =============================================================
+Word    Bits     Field
+======= ======== =============================================================
+0       2:0      Partition
+0       5:4      Kind: 1 checkpoint, 2 golden
+0       23:16    Observation step (golden: ``CHAIN_LEN[p] - 1``)
+0       63:32    Pattern index (golden: ``PATTERN_COUNT - 1``)
+1       63:0     Observed signature
+======= ======== =============================================================
+
+Verification
+============
+
+``make test-ctrl`` builds the testbench ``wjr_ctrl_tb`` in both builds and
+runs it from a random initial state with assertions on. It holds the four
+modules above with behavioural stand-ins for the clock controller, the
+sequencer, the stream port and the safety manager, written from the
+interfaces of those units. The register expectations come from a map model
+of the Interface Specification in the testbench. The tests are listed below.
+
+======================= =======================================================
+Test                    Checks
+======================= =======================================================
+reset values            Every mapped address after reset, wait cycles, every
+                        unmapped and unaligned address with ``PSLVERR``
+access rules            Every RW field written and read back, no aliasing,
+                        RO and partial writes refused and without effect
+W1C and interrupt       Clear of one bit, set winning over clear, enables
+start checks            Every refusal cause, a refused start right after the
+                        write that makes the configuration invalid
+LBIST pass, fail        Handshake order and timing, result, ``RESULT``,
+                        ``MISR``, fail records through the window
+grant revoked           Abort one cycle after the grant falls, request after
+                        the release, no done
+grant timeout           Request high for exactly ``GRANT_TIMEOUT`` cycles
+grant at the timeout    Grant in the last cycle taken, grant one cycle later
+                        answered with done and pass low, retry refused while
+                        busy, retry after the grant fell, grant high at start
+run watchdog            Abort exactly ``2 x 1024`` cycles after the take, and
+                        a stuck egress ended without a clock abort
+software abort          In the grant wait, in the run, in the clear step
+locking                 Locked writes refused, unlocked writes taken, a
+                        locked write right behind the start
+stream session          Wait for end-of-set and egress, protocol error
+functional reset        Cause, and simultaneous causes
+fail log                64 records stored, the rest lost, same-cycle records
+                        in partition order, clear by a start
+flush on abort          Abort with records held on both sides of the FIFO,
+                        clear held until the flush ends, none of them seen
+                        by the next session
+core reset              Mid-session reset, accesses in the first cycle after
+                        reset, a window access across a reset
+tester pins (camera)    Pin range and overlap checks, tester abort causes
+random                  40 sessions of random kind and timing
+======================= =======================================================
+
+Monitors in the testbench check on every cycle that the request rises only
+with the grant low, the clocks are taken only after a grant, the clear runs
+only with the clocks released and ends only after every acknowledge, and no
+session step runs while busy is low.

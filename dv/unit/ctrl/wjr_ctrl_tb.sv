@@ -1,0 +1,1892 @@
+// ============================================================================
+// wjr_ctrl_tb.sv : Register file and session control unit testbench
+// ============================================================================
+
+`timescale 1ns / 1ps
+
+module wjr_ctrl_tb;
+
+  import wjr_lbist_pkg::*;
+  import wjr_lbist_regs_pkg::*;
+
+`ifdef WJR_CAMERA
+  localparam bit CAMERA = 1'b1;
+`else
+  localparam bit CAMERA = 1'b0;
+`endif
+
+  localparam realtime CORE_HALF = 1.042ns;
+  localparam longint MAX_CYCLES = 600000;
+  localparam int unsigned NP = NUM_PARTITIONS;
+  localparam int unsigned RANDOM_RUNS = 40;
+  localparam int unsigned SEED = 32'h5EED_C7A1;
+
+  localparam logic [2:0] R_NONE = 3'd0;
+  localparam logic [2:0] R_PASS = 3'd1;
+  localparam logic [2:0] R_FAIL = 3'd2;
+  localparam logic [2:0] R_INCOMPLETE = 3'd3;
+  localparam logic [2:0] R_GNT_TO = 3'd4;
+  localparam logic [2:0] R_COMPLETE = 3'd5;
+
+  // ==========================================================================
+  // Clocks and resets
+  // ==========================================================================
+  logic core_clk = 1'b0;
+  logic shift_clk = 1'b0;
+  logic core_rst_n = 1'b0;
+  logic shift_rst_n = 1'b0;
+  logic shift_rst_meta = 1'b0;
+  logic shift_stop;
+
+  always #(CORE_HALF) core_clk = ~core_clk;
+
+  // The divider keeps toggling through reset and stops briefly on an abort
+  always @(posedge core_clk) begin
+    if (shift_stop !== 1'b1) begin
+      shift_clk <= ~shift_clk;
+    end
+  end
+
+  always @(posedge shift_clk) begin
+    shift_rst_meta <= core_rst_n;
+    shift_rst_n    <= shift_rst_meta;
+  end
+
+  // ==========================================================================
+  // Design under test and stand-ins
+  // ==========================================================================
+  logic                                   psel = 1'b0;
+  logic                                   penable = 1'b0;
+  logic                                   pwrite = 1'b0;
+  logic      [                11:0]       paddr = '0;
+  logic      [                31:0]       pwdata = '0;
+  logic      [                 3:0]       pstrb = '0;
+  logic      [                 2:0]       pprot = '0;
+  logic      [                31:0]       prdata;
+  logic                                   pready;
+  logic                                   pslverr;
+
+  cfg_t                                   cfg;
+  logic                                   cmd_start;
+  logic                                   cmd_abort;
+  logic                                   cmd_restart;
+  logic                                   busy;
+  status_t                                status;
+  logic      [              NP-1:0]       result_pass;
+  logic      [              NP-1:0]       result_fail;
+  logic      [              NP-1:0][63:0] misr_core;
+  logic      [      NUM_ERRORS-1:0]       ctrl_error_set;
+  logic      [      NUM_ERRORS-1:0]       error_set;
+  logic                                   event_done;
+  logic                                   irq;
+
+  logic                                   sm_req;
+  logic                                   sm_gnt;
+  logic                                   sm_done;
+  logic                                   sm_pass;
+  logic                                   clk_take;
+  logic                                   clk_taken;
+  logic                                   clk_abort;
+  logic                                   clk_released;
+  logic                                   func_reset = 1'b0;
+  logic                                   func_reset_aligned = 1'b0;
+  bit                                     func_reset_with_abort = 1'b0;
+  logic                                   run;
+  logic                                   run_done;
+  logic                                   restart;
+  logic                                   clear;
+  logic                                   seq_clear_ack;
+  logic                                   session_open;
+  logic                                   end_of_set;
+  logic                                   proto_error;
+  logic      [                 3:0]       proto_code;
+  logic      [                 2:0]       proto_part;
+  logic      [                15:0]       proto_headers;
+  logic                                   stray;
+  logic                                   egress_idle;
+  logic                                   ingress_idle;
+  logic                                   stream_abort;
+  logic                                   egress_clear;
+  logic                                   capture_miss = 1'b0;
+  logic                                   tap_reset = 1'b0;
+  logic                                   tester_clk_lost = 1'b0;
+  logic                                   stray_tb = 1'b0;
+
+  logic                                   fail_settled;
+  logic      [              NP-1:0]       golden_pass;
+  logic      [              NP-1:0]       golden_fail;
+  logic                                   fail_log_idle;
+  logic                                   fail_clear_ack;
+  logic                                   log_clear;
+  logic      [              NP-1:0]       compare_valid;
+  logic      [              NP-1:0]       compare_match;
+  logic      [              NP-1:0][63:0] misr_shift;
+  logic      [              NP-1:0]       ckpt_valid = '0;
+  logic      [              NP-1:0]       ckpt_match = '0;
+  logic      [              NP-1:0][31:0] ckpt_pattern = '0;
+  logic      [              NP-1:0][ 7:0] ckpt_step = '0;
+  logic      [              NP-1:0][63:0] ckpt_signature = '0;
+  logic                                   rec_valid;
+  logic                                   rec_ready;
+  logic                                   log_stall = 1'b0;
+  fail_rec_t                              rec_data;
+  logic                                   fail_rd_en;
+  logic      [ FAIL_ADDR_WIDTH-1:0]       fail_rd_addr;
+  logic      [                63:0]       fail_rd_data;
+  logic      [FAIL_COUNT_WIDTH-1:0]       fail_count;
+  logic      [                31:0]       fail_lost;
+  logic                                   fail_event;
+  logic                                   fail_overflow;
+  logic                                   snap_rd_en;
+  logic      [ SNAP_WORD_WIDTH-1:0]       snap_rd_addr;
+
+  // Pass-through status values
+  logic      [                31:0]       pattern_index_tb = 32'h0000_1234;
+  logic      [                31:0]       ingress_dropped_tb = 32'h0BAD_BEA7;
+  logic      [                31:0]       egress_discarded_tb = 32'h0000_0D15;
+  logic      [                31:0]       snap_status_tb = 32'h8000_0003;
+  logic      [                31:0]       capture_stats_tb = 32'h0000_0010;
+
+  assign error_set = ctrl_error_set | (NUM_ERRORS'(fail_overflow) << ERR_FAIL_OVERFLOW);
+
+  wjr_regfile #(
+    .CAMERA(CAMERA)
+  ) u_regfile (
+    .i_clk             (core_clk),
+    .i_rst_n           (core_rst_n),
+    .i_apb_psel        (psel),
+    .i_apb_penable     (penable),
+    .i_apb_pwrite      (pwrite),
+    .i_apb_paddr       (paddr),
+    .i_apb_pwdata      (pwdata),
+    .i_apb_pstrb       (pstrb),
+    .i_apb_pprot       (pprot),
+    .o_apb_prdata      (prdata),
+    .o_apb_pready      (pready),
+    .o_apb_pslverr     (pslverr),
+    .o_cfg             (cfg),
+    .o_cmd_start       (cmd_start),
+    .o_cmd_abort       (cmd_abort),
+    .o_cmd_restart     (cmd_restart),
+    .i_busy            (busy),
+    .i_status          (status),
+    .i_pattern_index   (pattern_index_tb),
+    .i_result_pass     (result_pass),
+    .i_result_fail     (result_fail),
+    .i_misr            (misr_core),
+    .i_proto_error     (proto_error),
+    .i_proto_code      (proto_code),
+    .i_proto_part      (proto_part),
+    .i_proto_headers   (proto_headers),
+    .i_ingress_dropped (ingress_dropped_tb),
+    .i_egress_discarded(egress_discarded_tb),
+    .i_fail_count      (fail_count),
+    .i_fail_lost       (fail_lost),
+    .o_fail_rd_en      (fail_rd_en),
+    .o_fail_rd_addr    (fail_rd_addr),
+    .i_fail_rd_data    (fail_rd_data),
+    .i_snap_status     (snap_status_tb),
+    .o_snap_rd_en      (snap_rd_en),
+    .o_snap_rd_addr    (snap_rd_addr),
+    .i_snap_rd_data    ('0),
+    .i_capture_stats   (capture_stats_tb),
+    .i_error_set       (error_set),
+    .i_event_set       ({fail_event, event_done}),
+    .o_irq             (irq)
+  );
+
+  wjr_lbist_ctrl #(
+    .CAMERA(CAMERA)
+  ) u_ctrl (
+    .i_clk            (core_clk),
+    .i_rst_n          (core_rst_n),
+    .i_cfg            (cfg),
+    .i_cmd_start      (cmd_start),
+    .i_cmd_abort      (cmd_abort),
+    .i_cmd_restart    (cmd_restart),
+    .o_busy           (busy),
+    .o_status         (status),
+    .o_result_pass    (result_pass),
+    .o_result_fail    (result_fail),
+    .o_misr           (misr_core),
+    .o_error_set      (ctrl_error_set),
+    .o_event_done     (event_done),
+    .o_sm_req         (sm_req),
+    .i_sm_gnt         (sm_gnt),
+    .o_sm_done        (sm_done),
+    .o_sm_pass        (sm_pass),
+    .o_clk_take       (clk_take),
+    .i_clk_taken      (clk_taken),
+    .o_abort          (clk_abort),
+    .i_clk_released   (clk_released),
+    .i_func_reset     (func_reset | func_reset_aligned),
+    .o_run            (run),
+    .i_run_done       (run_done),
+    .o_restart        (restart),
+    .o_clear          (clear),
+    .i_clear_ack      (seq_clear_ack),
+    .o_session_open   (session_open),
+    .i_end_of_set     (end_of_set),
+    .i_proto_error    (proto_error),
+    .i_stray          (stray | stray_tb),
+    .i_egress_idle    (egress_idle),
+    .i_ingress_idle   (ingress_idle),
+    .o_stream_abort   (stream_abort),
+    .o_egress_clear   (egress_clear),
+    .i_capture_miss   (capture_miss),
+    .i_tap_reset      (tap_reset),
+    .i_tester_clk_lost(tester_clk_lost),
+    .i_fail_settled   (fail_settled),
+    .i_golden_pass    (golden_pass),
+    .i_golden_fail    (golden_fail),
+    .i_fail_log_idle  (fail_log_idle),
+    .i_fail_clear_ack (fail_clear_ack),
+    .o_log_clear      (log_clear),
+    .i_misr           (misr_shift)
+  );
+
+  wjr_fail_collect u_collect (
+    .i_clk           (shift_clk),
+    .i_rst_n         (shift_rst_n),
+    .i_core_clk      (core_clk),
+    .i_core_rst_n    (core_rst_n),
+    .i_mode          (cfg.mode),
+    .i_part_en       (cfg.part_en),
+    .i_chain_len     (cfg.chain_len),
+    .i_pattern_count (cfg.pattern_count),
+    .i_compare_valid (compare_valid),
+    .i_compare_match (compare_match),
+    .i_misr          (misr_shift),
+    .i_ckpt_valid    (ckpt_valid),
+    .i_ckpt_match    (ckpt_match),
+    .i_ckpt_pattern  (ckpt_pattern),
+    .i_ckpt_step     (ckpt_step),
+    .i_ckpt_signature(ckpt_signature),
+    .o_golden_pass   (golden_pass),
+    .o_golden_fail   (golden_fail),
+    .o_settled       (fail_settled),
+    .i_clear         (clear),
+    .o_clear_ack     (fail_clear_ack),
+    .o_rec_valid     (rec_valid),
+    .i_rec_ready     (rec_ready & ~log_stall),
+    .o_rec_data      (rec_data)
+  );
+
+  wjr_fail_log u_log (
+    .i_clk       (core_clk),
+    .i_rst_n     (core_rst_n),
+    .i_rec_valid (rec_valid & ~log_stall),
+    .o_rec_ready (rec_ready),
+    .i_rec_data  (rec_data),
+    .i_log_clear (log_clear),
+    .i_flush     (clear),
+    .o_idle      (fail_log_idle),
+    .i_rd_en     (fail_rd_en),
+    .i_rd_addr   (fail_rd_addr),
+    .o_rd_data   (fail_rd_data),
+    .o_count     (fail_count),
+    .o_lost      (fail_lost),
+    .o_event_fail(fail_event),
+    .o_overflow  (fail_overflow)
+  );
+
+  wjr_ctrl_tb_clk u_clk (
+    .i_clk         (core_clk),
+    .i_rst_n       (core_rst_n),
+    .i_clk_take    (clk_take),
+    .i_abort       (clk_abort),
+    .o_clk_taken   (clk_taken),
+    .o_clk_released(clk_released),
+    .o_shift_stop  (shift_stop)
+  );
+
+  wjr_ctrl_tb_seq u_seq (
+    .i_core_clk     (core_clk),
+    .i_core_rst_n   (core_rst_n),
+    .i_shift_clk    (shift_clk),
+    .i_shift_rst_n  (shift_rst_n),
+    .i_run          (run),
+    .i_clear        (clear),
+    .o_run_done     (run_done),
+    .o_clear_ack    (seq_clear_ack),
+    .i_mode         (cfg.mode),
+    .i_part_en      (cfg.part_en),
+    .o_compare_valid(compare_valid),
+    .o_compare_match(compare_match),
+    .o_misr         (misr_shift)
+  );
+
+  wjr_ctrl_tb_stream u_stream (
+    .i_clk          (core_clk),
+    .i_rst_n        (core_rst_n),
+    .i_session_open (session_open),
+    .i_stream_abort (stream_abort),
+    .i_egress_clear (egress_clear),
+    .o_end_of_set   (end_of_set),
+    .o_proto_error  (proto_error),
+    .o_proto_code   (proto_code),
+    .o_proto_part   (proto_part),
+    .o_proto_headers(proto_headers),
+    .o_stray        (stray),
+    .o_egress_idle  (egress_idle),
+    .o_ingress_idle (ingress_idle)
+  );
+
+  wjr_ctrl_tb_sm u_sm (
+    .i_clk  (core_clk),
+    .i_rst_n(core_rst_n),
+    .i_req  (sm_req),
+    .o_gnt  (sm_gnt),
+    .i_done (sm_done),
+    .i_pass (sm_pass)
+  );
+
+  // ==========================================================================
+  // Checks and cycle watchdog
+  // ==========================================================================
+  int unsigned checks = 0;
+  int unsigned fails = 0;
+  int unsigned sessions = 0;
+  string       test_name = "reset";
+  longint      cyc = 0;
+
+  string       last_test = "";
+
+  always @(posedge core_clk) begin
+    if (test_name != last_test) begin
+      $display("[cycle %0d] %s", cyc, test_name);
+      last_test = test_name;
+    end
+  end
+
+  function automatic void check(input bit ok, input string msg);
+    checks++;
+    if (!ok) begin
+      fails++;
+      $display("[%0t] FAIL (%s): %s", $time, test_name, msg);
+    end
+  endfunction
+
+  function automatic void check_eq(input logic [63:0] got, input logic [63:0] exp,
+                                   input string msg);
+    checks++;
+    if (got !== exp) begin
+      fails++;
+      $display("[%0t] FAIL (%s): %s: got 0x%0h, expected 0x%0h", $time, test_name, msg, got, exp);
+    end
+  endfunction
+
+  function automatic void monitor_fail(input string msg);
+    fails++;
+    $display("[%0t] FAIL (%s, monitor): %s", $time, test_name, msg);
+  endfunction
+
+  // A functional reset placed in the cycle in which the abort command arrives
+  always @(negedge core_clk) begin
+    func_reset_aligned = func_reset_with_abort && cmd_abort;
+    if (func_reset_aligned) func_reset_with_abort = 1'b0;
+  end
+
+  // ==========================================================================
+  // Monitor
+  // ==========================================================================
+  // Sampled on the rising edge, so every value belongs to cycle cyc.
+  longint      t_req_rise = -1;
+  longint      t_req_fall = -1;
+  longint      t_gnt_rise = -1;
+  longint      t_gnt_fall = -1;
+  longint      t_take_rise = -1;
+  longint      t_abort = -1;
+  longint      t_released = -1;
+  longint      t_clear_rise = -1;
+  longint      t_clear_fall = -1;
+  longint      t_done_rise = -1;
+  longint      t_done_fall = -1;
+  longint      t_busy_rise = -1;
+  longint      t_busy_fall = -1;
+  longint      t_status_done = -1;
+  longint      t_egress_idle = -1;
+  int unsigned abort_count = 0;
+  int unsigned take_count = 0;
+  int unsigned req_count = 0;
+  bit          granted_seen = 1'b0;
+  logic        req_q = 1'b0;
+  logic        gnt_q = 1'b0;
+  logic        take_q = 1'b0;
+  logic        clear_q = 1'b0;
+  logic        done_q = 1'b0;
+  logic        busy_q = 1'b0;
+  logic        released_q = 1'b1;
+  logic        status_done_q = 1'b0;
+  logic        egress_idle_q = 1'b1;
+  logic        seq_ack_q = 1'b0;
+  logic        fail_ack_q = 1'b0;
+  logic        run_q = 1'b0;
+
+  always @(posedge core_clk) begin
+    if (core_rst_n) begin
+      if (sm_req && !req_q) begin
+        t_req_rise = cyc;
+        req_count++;
+        if (gnt_q) monitor_fail("request rose while the grant read high");
+      end
+      if (!sm_req && req_q) t_req_fall = cyc;
+      if (sm_gnt && !gnt_q) t_gnt_rise = cyc;
+      if (!sm_gnt && gnt_q) t_gnt_fall = cyc;
+      if (sm_req && sm_gnt) granted_seen = 1'b1;
+      if (!sm_req && !sm_gnt) granted_seen = 1'b0;
+
+      if (clk_take && !take_q) begin
+        t_take_rise = cyc;
+        take_count++;
+        if (u_ctrl.mode_r == MODE_LBIST && !granted_seen)
+          monitor_fail("clocks taken without grant");
+      end
+      if (clk_abort) begin
+        t_abort = cyc;
+        abort_count++;
+        if (!take_q && released_q) monitor_fail("abort sent with the clocks already back");
+      end
+      if (clk_released && !released_q) t_released = cyc;
+
+      if (clear && !clear_q) begin
+        t_clear_rise = cyc;
+        if (!clk_released || clk_taken) monitor_fail("clear with the clocks not released");
+      end
+      if (!clear && clear_q) begin
+        t_clear_fall = cyc;
+        if (!(seq_ack_q && fail_ack_q)) monitor_fail("clear fell before both acknowledges");
+        if (!CAMERA && !(egress_idle_q && ingress_idle))
+          monitor_fail("clear fell with the stream port busy");
+      end
+      if (clear && (!clk_released || clk_taken || clk_take))
+        monitor_fail("clear while clocks are taken");
+
+      if ((clk_take || run || clear || sm_req || sm_done || session_open) && !busy) begin
+        monitor_fail("session step while not busy");
+      end
+      if (run && !run_q && !clk_taken) monitor_fail("run before the clocks are taken");
+
+      if (status.done && !status_done_q) begin
+        t_status_done = cyc;
+        if (seq_clear_ack || fail_clear_ack || clear)
+          monitor_fail("status done before the clear ended");
+      end
+      if (sm_done && !done_q) t_done_rise = cyc;
+      if (!sm_done && done_q) t_done_fall = cyc;
+      if (busy && !busy_q) t_busy_rise = cyc;
+      if (!busy && busy_q) t_busy_fall = cyc;
+      if (egress_idle && !egress_idle_q && !clear) t_egress_idle = cyc;
+      if (sm_pass && !sm_done) monitor_fail("pass without done");
+    end
+
+    req_q         = sm_req;
+    gnt_q         = sm_gnt;
+    take_q        = clk_take;
+    clear_q       = clear;
+    done_q        = sm_done;
+    busy_q        = busy;
+    released_q    = clk_released;
+    status_done_q = status.done;
+    egress_idle_q = egress_idle;
+    seq_ack_q     = seq_clear_ack;
+    fail_ack_q    = fail_clear_ack;
+    run_q         = run;
+    cyc++;
+
+    if (cyc > MAX_CYCLES) begin
+      $display("FAIL: cycle watchdog expired after %0d core cycles in test %s", cyc, test_name);
+      $fatal(1);
+    end
+  end
+
+  // ==========================================================================
+  // APB master
+  // ==========================================================================
+  // Drives on the falling edge. A transfer that starts at the time the last
+  // one ended follows it with no idle cycle.
+  logic           apb_complete = 1'b0;
+  logic    [31:0] apb_rdata_s;
+  logic           apb_err_s;
+  realtime        apb_end_time = -1.0;
+
+  always @(posedge core_clk) begin
+    apb_complete <= psel && penable && pready;
+    if (psel && penable && pready) begin
+      apb_rdata_s <= prdata;
+      apb_err_s   <= pslverr;
+    end
+  end
+
+  task automatic apb_xfer(input bit write, input logic [11:0] addr, input logic [31:0] data,
+                          input logic [3:0] strb, output logic [31:0] rdata, output bit err,
+                          output int unsigned waits);
+    if ($realtime != apb_end_time) @(negedge core_clk);
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = write;
+    paddr   = addr;
+    pwdata  = write ? data : 32'h0;
+    pstrb   = write ? strb : 4'h0;
+    @(negedge core_clk);
+    penable = 1'b1;
+    waits   = 0;
+    @(negedge core_clk);
+    while (!apb_complete) begin
+      waits++;
+      if (waits > 100) begin
+        check(1'b0, $sformatf("APB transfer to 0x%03h never completed", addr));
+        break;
+      end
+      @(negedge core_clk);
+    end
+    rdata        = apb_rdata_s;
+    err          = apb_err_s;
+    psel         = 1'b0;
+    penable      = 1'b0;
+    apb_end_time = $realtime;
+  endtask
+
+  task automatic wr(input logic [11:0] addr, input logic [31:0] data);
+    logic        [31:0] rdata;
+    bit                 err;
+    int unsigned        waits;
+    apb_xfer(1'b1, addr, data, 4'hF, rdata, err, waits);
+    check(!err, $sformatf("write to 0x%03h completed with PSLVERR", addr));
+  endtask
+
+  task automatic wr_expect(input logic [11:0] addr, input logic [31:0] data, input logic [3:0] strb,
+                           input bit exp_err);
+    logic        [31:0] rdata;
+    bit                 err;
+    int unsigned        waits;
+    apb_xfer(1'b1, addr, data, strb, rdata, err, waits);
+    check(err == exp_err, $sformatf("write to 0x%03h: PSLVERR %0d, expected %0d", addr, err, exp_err
+          ));
+  endtask
+
+  task automatic rd(input logic [11:0] addr, output logic [31:0] data);
+    bit          err;
+    int unsigned waits;
+    apb_xfer(1'b0, addr, 32'h0, 4'h0, data, err, waits);
+    check(!err, $sformatf("read of 0x%03h completed with PSLVERR", addr));
+  endtask
+
+  task automatic rd_check(input logic [11:0] addr, input logic [31:0] exp, input string what);
+    logic [31:0] data;
+    rd(addr, data);
+    check_eq(data, exp, $sformatf("%s (0x%03h)", what, addr));
+  endtask
+
+  // ==========================================================================
+  // Register map model
+  // ==========================================================================
+  typedef enum int {
+    ACC_RO,
+    ACC_RW,
+    ACC_WO,
+    ACC_W1C,
+    ACC_NONE
+  } acc_e;
+
+  typedef struct {
+    logic [11:0] addr;
+    acc_e        acc;
+    bit          locked;
+    logic [31:0] mask;
+    logic [31:0] value;
+    bit          window;
+  } reg_t;
+
+  reg_t map[$];
+
+  function automatic void map_add(input logic [11:0] addr, input acc_e acc, input bit locked,
+                                  input logic [31:0] mask, input logic [31:0] value,
+                                  input bit window);
+    reg_t r;
+    r.addr   = addr;
+    r.acc    = acc;
+    r.locked = locked;
+    r.mask   = mask;
+    r.value  = value;
+    r.window = window;
+    map.push_back(r);
+  endfunction
+
+  function automatic logic [31:0] map_value(input logic [11:0] addr);
+    foreach (map[i]) begin
+      if (map[i].addr == addr) return map[i].value;
+    end
+    return 'x;
+  endfunction
+
+  function automatic logic [31:0] build_value();
+    return 32'(NP) | (32'(NUM_CHAINS) << 8) | (32'(MAX_CHAIN_LEN) << 20) | (32'(CAMERA) << 31);
+  endfunction
+
+  function automatic void map_build();
+    map.delete();
+    map_add(12'h000, ACC_RO, 0, '0, 32'h574A_4C42, 0);
+    map_add(12'h004, ACC_RO, 0, '0, build_value(), 0);
+    map_add(12'h008, ACC_RW, 1, 32'h0000_0003, '0, 0);
+    map_add(12'h00C, ACC_WO, 0, '0, '0, 0);
+    map_add(12'h010, ACC_RO, 0, '0, '0, 0);
+    map_add(12'h014, ACC_W1C, 0, 32'h0000_7FFF, '0, 0);
+    map_add(12'h018, ACC_W1C, 0, 32'h0000_0003, '0, 0);
+    map_add(12'h01C, ACC_RW, 0, 32'h0003_7FFF, '0, 0);
+    map_add(12'h020, ACC_RW, 1, 32'((1 << NP) - 1), '0, 0);
+    map_add(12'h024, ACC_RW, 1, 32'h003F_0733, '0, 0);
+    map_add(12'h028, ACC_RW, 1, 32'h0000_3F77, '0, 0);
+    map_add(12'h02C, ACC_RW, 1, 32'h1F1F_1F1F, '0, 0);
+    for (int a = 12'h030; a <= 12'h040; a += 4) map_add(12'(a), ACC_RW, 1, '1, '0, 0);
+    map_add(12'h044, ACC_RO, 0, '0, pattern_index_tb, 0);
+    map_add(12'h048, ACC_RO, 0, '0, '0, 0);
+    map_add(12'h04C, ACC_RO, 0, '0, '0, 0);
+    map_add(12'h050, ACC_RO, 0, '0, ingress_dropped_tb, 0);
+    map_add(12'h054, ACC_RO, 0, '0, egress_discarded_tb, 0);
+    map_add(12'h058, ACC_RO, 0, '0, '0, 0);
+    map_add(12'h05C, ACC_RO, 0, '0, '0, 0);
+    map_add(12'h060, ACC_RW, 1, 32'h0000_001F, '0, 0);
+    map_add(12'h064, ACC_RO, 0, '0, snap_status_tb, 0);
+    map_add(12'h068, ACC_RW, 0, 32'h0000_003F, '0, 0);
+    map_add(12'h06C, ACC_RO, 0, '0, capture_stats_tb, 0);
+    map_add(12'h070, CAMERA ? ACC_RW : ACC_NONE, 1, '1, '0, 0);
+    for (int a = 12'h074; a < 12'h080; a += 4) map_add(12'(a), ACC_NONE, 0, '0, '0, 0);
+    for (int p = 0; p < 8; p++) begin
+      map_add(12'(12'h080 + 4 * p), ACC_RW, 1, p < NP ? 32'h0000_01FF : '0, '0, 0);
+      map_add(12'(12'h0A0 + 4 * p), ACC_RW, 1, p < NP ? 32'hFFFF_FFFF : '0, '0, 0);
+    end
+    map_add(12'h0C0, CAMERA ? ACC_RW : ACC_NONE, 1, 32'h7777_7777, '0, 0);
+    map_add(12'h0C4, CAMERA ? ACC_RW : ACC_NONE, 1, 32'h7777_7777, '0, 0);
+    for (int a = 12'h0C8; a < 12'h100; a += 4) map_add(12'(a), ACC_NONE, 0, '0, '0, 0);
+    for (int a = 12'h100; a < 12'h180; a += 4) map_add(12'(a), ACC_RW, 1, '1, '0, 0);
+    for (int a = 12'h180; a < 12'h1C0; a += 4) begin
+      map_add(12'(a), ACC_RW, 1, ((a - 12'h180) / 8 < NP) ? '1 : '0, '0, 0);
+    end
+    for (int a = 12'h1C0; a < 12'h200; a += 4) map_add(12'(a), ACC_RO, 0, '0, '0, 0);
+    for (int e = 0; e < 16; e++) begin
+      map_add(12'(12'h200 + 16 * e), ACC_RW, 1, '1, '0, 0);
+      map_add(12'(12'h204 + 16 * e), ACC_RW, 1, 32'h8000_0007, '0, 0);
+      map_add(12'(12'h208 + 16 * e), ACC_RW, 1, '1, '0, 0);
+      map_add(12'(12'h20C + 16 * e), ACC_RW, 1, '0, '0, 0);
+      map_add(12'(12'h300 + 16 * e), ACC_RW, 1, '1, '0, 0);
+      map_add(12'(12'h304 + 16 * e), ACC_RW, 1, 32'h8000_07FF, '0, 0);
+      map_add(12'(12'h308 + 16 * e), ACC_RW, 1, '1, '0, 0);
+      map_add(12'(12'h30C + 16 * e), ACC_RW, 1, '1, '0, 0);
+    end
+    for (int a = 12'h400; a < 12'h500; a += 4) map_add(12'(a), ACC_RO, 0, '0, '0, 1);
+    for (int a = 12'h500; a < 12'h510; a += 4) map_add(12'(a), ACC_RO, 0, '0, '0, 1);
+    for (int a = 12'h510; a < 12'h540; a += 4) map_add(12'(a), ACC_NONE, 0, '0, '0, 0);
+    map_add(12'h7FC, ACC_NONE, 0, '0, '0, 0);
+    map_add(12'h800, ACC_NONE, 0, '0, '0, 0);
+    map_add(12'hFFC, ACC_NONE, 0, '0, '0, 0);
+  endfunction
+
+  // ==========================================================================
+  // Session helpers
+  // ==========================================================================
+  logic [NP-1:0]      part_en_tb;
+  logic [NP-1:0][8:0] chain_len_tb;
+  logic [  31:0]      pattern_count_tb;
+
+  task automatic clear_sticky();
+    wr(ADDR_ERROR, 32'h7FFF);
+    wr(ADDR_EVENT, 32'h3);
+  endtask
+
+  task automatic program_session(input logic [NP-1:0] part_en, input logic [31:0] patterns,
+                                 input logic [31:0] grant_timeout, input logic [31:0] watchdog);
+    part_en_tb       = part_en;
+    pattern_count_tb = patterns;
+    wr(ADDR_PART_ENABLE, 32'(part_en));
+    for (int p = 0; p < NP; p++) begin
+      chain_len_tb[p] = 9'(1 + ($urandom % MAX_CHAIN_LEN));
+      wr(12'(ADDR_CHAIN_LEN + 4 * p), 32'(chain_len_tb[p]));
+    end
+    wr(ADDR_SHIFT_CFG, 32'h0008_0020);
+    wr(ADDR_WINDOW_CFG, 32'h0000_0011);
+    wr(ADDR_CAPTURE_CFG, 32'h0013_1012);
+    wr(ADDR_PATTERN_COUNT, patterns);
+    wr(ADDR_GRANT_TIMEOUT, grant_timeout);
+    wr(ADDR_RUN_WATCHDOG, watchdog);
+  endtask
+
+  task automatic start_session(input mode_e mode);
+    wr(ADDR_CTRL, 32'(mode));
+    wr(ADDR_CMD, 32'h1);
+    sessions++;
+  endtask
+
+  task automatic wait_idle(input int unsigned limit);
+    int unsigned n = 0;
+    @(negedge core_clk);
+    while (busy || cmd_start) begin
+      @(negedge core_clk);
+      n++;
+      if (n > limit) begin
+        check(1'b0, "session did not end in time");
+        break;
+      end
+    end
+    // Let the monitor record the last edges
+    wait_cycles(2);
+  endtask
+
+  task automatic wait_cycles(input int unsigned n);
+    repeat (n) @(negedge core_clk);
+  endtask
+
+  task automatic wait_state(input int unsigned state, input int unsigned limit);
+    int unsigned n = 0;
+    while (int'(u_ctrl.state_r) != state) begin
+      @(negedge core_clk);
+      n++;
+      if (n > limit) begin
+        check(1'b0, $sformatf("state %0d never reached", state));
+        break;
+      end
+    end
+  endtask
+
+  task automatic check_status(input logic [2:0] result, input logic [3:0] cause);
+    logic [31:0] data;
+    rd(ADDR_STATUS, data);
+    check_eq(data[0], 1'b0, "STATUS.BUSY after the session");
+    check_eq(data[1], 1'b0, "STATUS.CLOCKS after the session");
+    check_eq(data[2], 1'b1, "STATUS.DONE after the session");
+    check_eq(data[6:4], result, "STATUS.RESULT");
+    check_eq(data[11:8], cause, "STATUS.CAUSE");
+  endtask
+
+  task automatic check_errors(input logic [14:0] expected);
+    logic [31:0] data;
+    rd(ADDR_ERROR, data);
+    check_eq(data, 32'(expected), "ERROR bits");
+    wr(ADDR_ERROR, 32'h7FFF);
+  endtask
+
+  function automatic logic [63:0] random64();
+    return {$urandom, $urandom};
+  endfunction
+
+  task automatic seq_plan(input int unsigned run_cycles, input logic [NP-1:0] match);
+    u_seq.run_cycles = run_cycles;
+    u_seq.match_plan = match;
+    u_seq.hang       = 1'b0;
+    for (int p = 0; p < NP; p++) u_seq.misr_plan[p] = random64();
+  endtask
+
+  task automatic check_misr_registers();
+    for (int p = 0; p < NP; p++) begin
+      rd_check(12'(ADDR_MISR + 8 * p), u_seq.misr_plan[p][31:0], $sformatf("MISR[%0d] low", p));
+      rd_check(12'(ADDR_MISR + 8 * p + 4), u_seq.misr_plan[p][63:32], $sformatf("MISR[%0d] high", p
+               ));
+    end
+  endtask
+
+  // Read one fail record through the window, checking the window's wait cycle
+  task automatic read_record(input int unsigned index, output logic [127:0] record);
+    logic        [31:0] data;
+    bit                 err;
+    int unsigned        waits;
+    wr(ADDR_FAIL_SELECT, 32'(index));
+    for (int w = 0; w < 4; w++) begin
+      apb_xfer(1'b0, 12'(ADDR_FAIL_DATA + 4 * w), '0, '0, data, err, waits);
+      check(!err && waits == 1, $sformatf(
+            "FAIL_DATA+%0d: error %0d, %0d wait cycles", 4 * w, err, waits));
+      record[32*w+:32] = data;
+    end
+  endtask
+
+  function automatic logic [127:0] expected_record(
+      input int unsigned part, input int unsigned kind, input int unsigned step,
+      input logic [31:0] pattern, input logic [63:0] signature);
+    logic [127:0] r = '0;
+    r[2:0]    = 3'(part);
+    r[5:4]    = 2'(kind);
+    r[23:16]  = 8'(step);
+    r[63:32]  = pattern;
+    r[127:64] = signature;
+    return r;
+  endfunction
+
+  // ==========================================================================
+  // Tests
+  // ==========================================================================
+  task automatic test_reset_values();
+    logic        [31:0] data;
+    bit                 err;
+    int unsigned        waits;
+    test_name = "reset values";
+    map_build();
+    foreach (map[i]) begin
+      apb_xfer(1'b0, map[i].addr, '0, '0, data, err, waits);
+      if (map[i].acc == ACC_NONE) begin
+        check(err, $sformatf("read of unmapped 0x%03h without PSLVERR", map[i].addr));
+      end else begin
+        check(!err, $sformatf("read of 0x%03h with PSLVERR", map[i].addr));
+        check_eq(data, map[i].value, $sformatf("reset value of 0x%03h", map[i].addr));
+        check_eq(waits, map[i].window ? 1 : 0, $sformatf("wait cycles of 0x%03h", map[i].addr));
+      end
+    end
+    // Unaligned addresses are not in the map
+    apb_xfer(1'b0, 12'h001, '0, '0, data, err, waits);
+    check(err, "unaligned read without PSLVERR");
+    apb_xfer(1'b1, 12'h102, 32'h1, 4'hF, data, err, waits);
+    check(err, "unaligned write without PSLVERR");
+    rd_check(12'h100, 32'h0, "seed word after unaligned write");
+    check_eq(irq, 1'b0, "interrupt after reset");
+  endtask
+
+  task automatic test_access_rules();
+    logic        [31:0] data;
+    logic        [31:0] value;
+    bit                 err;
+    int unsigned        waits;
+    test_name = "access rules";
+    foreach (map[i]) begin
+      value = $urandom;
+      unique case (map[i].acc)
+        ACC_RW: begin
+          wr_expect(map[i].addr, value, 4'hF, 1'b0);
+          map[i].value = value & map[i].mask;
+          rd_check(map[i].addr, map[i].value, "RW readback");
+          // A partial write changes nothing
+          wr_expect(map[i].addr, ~value, 4'b0111, 1'b1);
+          rd_check(map[i].addr, map[i].value, "after a partial write");
+        end
+        ACC_RO: begin
+          wr_expect(map[i].addr, value, 4'hF, 1'b1);
+          if (!map[i].window) rd_check(map[i].addr, map[i].value, "RO after a write");
+        end
+        ACC_NONE: begin
+          wr_expect(map[i].addr, value, 4'hF, 1'b1);
+        end
+        default: begin
+        end
+      endcase
+    end
+
+    // Every register still holds its own value
+    foreach (map[i]) begin
+      if (map[i].acc == ACC_RW) rd_check(map[i].addr, map[i].value, "no aliasing");
+    end
+
+    // The configuration port carries the fields
+    check_eq(cfg.part_en, map[8].value[NP-1:0], "cfg.part_en");
+    check_eq(cfg.warmup, map[9].value[21:16], "cfg.warmup");
+    check_eq(cfg.capture[1].domain, map[11].value[9:8], "cfg.capture[1].domain");
+    check_eq(cfg.seed[3], {map_value(12'h11C), map_value(12'h118)}, "cfg.seed[3]");
+    check_eq(cfg.golden[NP-1][63:32], map_value(12'(12'h184 + 8 * (NP - 1))), "cfg.golden");
+    check_eq(cfg.checkpoint[5].step, map_value(12'h354) & 32'hFF, "cfg.checkpoint[5].step");
+    check_eq(cfg.mask_table[15].valid, map_value(12'h2F4) >> 31, "cfg.mask_table[15].valid");
+
+    // The command register reads zero, and its write-only bits act once
+    rd_check(ADDR_CMD, 32'h0, "CMD reads zero");
+
+    // A write with PSTRB not all ones to CMD does nothing
+    wr(ADDR_CTRL, 32'(MODE_FUNCTIONAL));
+    clear_sticky();
+    wr_expect(ADDR_CMD, 32'h1, 4'h1, 1'b1);
+    rd_check(ADDR_ERROR, 32'h0, "partial CMD write has no effect");
+
+    // Restore zero configuration
+    foreach (map[i]) begin
+      if (map[i].acc == ACC_RW) begin
+        wr(map[i].addr, 32'h0);
+        map[i].value = '0;
+      end
+    end
+  endtask
+
+  task automatic test_sticky_irq();
+    logic        [31:0] data;
+    bit                 err;
+    int unsigned        waits;
+    test_name = "W1C and interrupt";
+    clear_sticky();
+
+    // Start in functional mode is refused
+    wr(ADDR_CTRL, 32'(MODE_FUNCTIONAL));
+    wr(ADDR_CMD, 32'h1);
+    rd_check(ADDR_ERROR, 32'(1 << ERR_START_REFUSED), "START_REFUSED");
+    check(!busy, "no session in functional mode");
+
+    // Restart in functional mode is refused the same way
+    wr(ADDR_CMD, 32'h4);
+    rd_check(ADDR_ERROR, 32'(1 << ERR_START_REFUSED), "restart in functional mode");
+
+    // The interrupt follows the enabled bits
+    check_eq(irq, 1'b0, "interrupt disabled");
+    wr(ADDR_IRQ_ENABLE, 32'(1 << ERR_START_REFUSED));
+    wait_cycles(2);
+    check_eq(irq, 1'b1, "interrupt enabled");
+
+    // Writing zero clears nothing, writing the bit clears it
+    wr(ADDR_ERROR, 32'h0);
+    rd_check(ADDR_ERROR, 32'(1 << ERR_START_REFUSED), "W1C of zero");
+    stray_tb = 1'b1;
+    @(negedge core_clk);
+    stray_tb = 1'b0;
+    wr(ADDR_ERROR, 32'(1 << ERR_START_REFUSED));
+    rd_check(ADDR_ERROR, 32'(1 << ERR_STRAY_DATA), "W1C clears only its bit");
+    wait_cycles(2);
+    check_eq(irq, 1'b0, "interrupt after clearing");
+
+    // A set in the cycle of its clear wins
+    apb_end_time = -1.0;
+    @(negedge core_clk);
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = 1'b1;
+    paddr   = ADDR_ERROR;
+    pwdata  = 32'(1 << ERR_STRAY_DATA);
+    pstrb   = 4'hF;
+    @(negedge core_clk);
+    penable  = 1'b1;
+    stray_tb = 1'b1;
+    @(negedge core_clk);
+    stray_tb = 1'b0;
+    check(apb_complete && !apb_err_s, "W1C write completed");
+    psel    = 1'b0;
+    penable = 1'b0;
+    rd_check(ADDR_ERROR, 32'(1 << ERR_STRAY_DATA), "set wins over a clear in the same cycle");
+
+    // Event enables
+    wr(ADDR_ERROR, 32'h7FFF);
+    wr(ADDR_IRQ_ENABLE, 32'h0003_0000);
+    rd_check(ADDR_IRQ_ENABLE, 32'h0003_0000, "IRQ_ENABLE events");
+    check_eq(irq, 1'b0, "no event pending");
+    wr(ADDR_IRQ_ENABLE, 32'h0);
+  endtask
+
+  task automatic test_start_checks();
+    logic [31:0] data;
+    test_name = "start checks";
+    clear_sticky();
+    program_session('1, 10, 0, 0);
+    wr(ADDR_CTRL, 32'(MODE_LBIST));
+
+    // Each invalid field is refused with ERROR.CONFIG
+    wr(ADDR_PART_ENABLE, 32'h0);
+    wr(ADDR_CMD, 32'h1);
+    wait_cycles(3);
+    check(!busy, "no active partition refused");
+    check_errors(15'(1 << ERR_CONFIG));
+    wr(ADDR_PART_ENABLE, 32'(part_en_tb));
+
+    wr(ADDR_CHAIN_LEN + 4 * (NP - 1), 32'd0);
+    wr(ADDR_CMD, 32'h1);
+    wait_cycles(3);
+    check(!busy, "chain length 0 refused");
+    check_errors(15'(1 << ERR_CONFIG));
+    wr(ADDR_CHAIN_LEN + 4 * (NP - 1), 32'(MAX_CHAIN_LEN + 1));
+    wr(ADDR_CMD, 32'h1);
+    wait_cycles(3);
+    check(!busy, "chain length above MAX refused");
+    check_errors(15'(1 << ERR_CONFIG));
+
+    // An inactive partition's length is not checked
+    wr(ADDR_PART_ENABLE, 32'(part_en_tb & ~(1 << (NP - 1))));
+    wr(ADDR_GRANT_TIMEOUT, 32'd4);
+    u_sm.refuse = 1'b1;
+    wr(ADDR_CMD, 32'h1);
+    wait_cycles(3);
+    check(busy, "inactive partition's length ignored");
+    wait_idle(200);
+    check_status(R_GNT_TO, 4'd0);
+    check_errors(15'(1 << ERR_GRANT_TIMEOUT));
+    u_sm.refuse = 1'b0;
+    wr(ADDR_PART_ENABLE, 32'(part_en_tb));
+    wr(ADDR_CHAIN_LEN + 4 * (NP - 1), 32'(MAX_CHAIN_LEN));
+
+    // Capture programs: slot 0 off, a gap, a gap after slot 0, a repeated domain
+    begin
+      logic [31:0] bad_programs[4] = '{32'h0000_0000, 32'h0000_1200, 32'h0013_0012, 32'h0000_1212};
+      foreach (bad_programs[k]) begin
+        wr(ADDR_CAPTURE_CFG, bad_programs[k]);
+        wr(ADDR_CMD, 32'h1);
+        wait_cycles(3);
+        check(!busy, $sformatf("capture program 0x%08h refused", bad_programs[k]));
+        check_errors(15'(1 << ERR_CONFIG));
+      end
+    end
+    wr(ADDR_CAPTURE_CFG, 32'h1310_1112);
+
+    // Shift ratio and channel mode 3
+    wr(ADDR_SHIFT_CFG, 32'h0000_0003);
+    wr(ADDR_CMD, 32'h1);
+    wait_cycles(3);
+    check(!busy, "SHIFT_DIV 3 refused");
+    check_errors(15'(1 << ERR_CONFIG));
+    wr(ADDR_SHIFT_CFG, 32'h0000_0030);
+    wr(ADDR_CMD, 32'h1);
+    wait_cycles(3);
+    check(!busy, "CHAN_MODE 3 refused");
+    check_errors(15'(1 << ERR_CONFIG));
+    wr(ADDR_SHIFT_CFG, 32'h0000_0020);
+
+    // No patterns
+    wr(ADDR_PATTERN_COUNT, 32'd0);
+    wr(ADDR_CMD, 32'h1);
+    wait_cycles(3);
+    check(!busy, "PATTERN_COUNT 0 refused");
+    check_errors(15'(1 << ERR_CONFIG));
+    wr(ADDR_PATTERN_COUNT, 32'd10);
+
+    // The mode the build lacks
+    wr(ADDR_CTRL, CAMERA ? 32'(MODE_STREAM) : 32'(MODE_TESTER));
+    wr(ADDR_CMD, 32'h1);
+    wait_cycles(3);
+    check(!busy, "missing mode refused");
+    check_errors(15'(1 << ERR_CONFIG));
+
+    // A restart outside LBIST mode
+    wr(ADDR_CTRL, CAMERA ? 32'(MODE_TESTER) : 32'(MODE_STREAM));
+    wr(ADDR_CMD, 32'h4);
+    wait_cycles(3);
+    check(!busy, "restart outside LBIST refused");
+    check_errors(15'(1 << ERR_CONFIG));
+
+    // A configuration write directly followed by a start is seen by the check
+    wr(ADDR_CTRL, 32'(MODE_LBIST));
+    wr(ADDR_CHAIN_LEN, 32'd0);
+    wr(ADDR_CMD, 32'h1);
+    wait_cycles(3);
+    check(!busy, "back-to-back invalid write and start refused");
+    check_errors(15'(1 << ERR_CONFIG));
+    wr(ADDR_CHAIN_LEN, 32'(chain_len_tb[0]));
+
+    // START and ABORT together while idle do nothing
+    wr(ADDR_CMD, 32'h3);
+    wait_cycles(3);
+    check(!busy, "start with abort while idle");
+    check_errors(15'h0);
+
+    // Abort while idle has no effect
+    wr(ADDR_CMD, 32'h2);
+    wait_cycles(3);
+    check_errors(15'h0);
+  endtask
+
+  task automatic test_lbist_pass();
+    logic [31:0] data;
+    test_name = "LBIST pass";
+    clear_sticky();
+    program_session(NP'('1), 100, 0, 0);
+    seq_plan(60, '1);
+    u_sm.manual        = 1'b0;
+    u_sm.refuse        = 1'b0;
+    u_sm.grant_delay   = 7;
+    u_sm.release_delay = 3;
+    u_sm.revoke_after  = 0;
+    begin
+      int unsigned dones = u_sm.dones;
+      int unsigned aborts = abort_count;
+      start_session(MODE_LBIST);
+      wait_idle(20000);
+      check_eq(u_sm.dones, dones + 1, "one done seen by the safety manager");
+      check_eq(u_sm.last_pass, 1'b1, "pass seen by the safety manager");
+      check_eq(abort_count, aborts, "no abort");
+    end
+    check(t_take_rise > t_gnt_rise, "clocks taken after the grant");
+    check(t_clear_rise > t_released, "clear after the clocks are back");
+    check(t_done_rise > t_clear_fall, "done after the clear step");
+    check_eq(t_req_fall, t_done_fall, "request and done fall together");
+    check_eq(t_req_fall, t_gnt_fall + 1, "request falls in the cycle after the grant");
+    check_eq(t_busy_fall, t_req_fall, "busy until the handshake ends");
+    check_eq(t_status_done, t_busy_fall, "status done when busy falls");
+    check_status(R_PASS, 4'd0);
+    rd_check(ADDR_RESULT, 32'(part_en_tb), "RESULT pass bits");
+    rd_check(ADDR_EVENT, 32'h1, "EVENT.DONE");
+    rd_check(ADDR_FAIL_COUNT, 32'h0, "no fail record");
+    check_misr_registers();
+    check_errors(15'h0);
+    wr(ADDR_EVENT, 32'h1);
+    rd_check(ADDR_EVENT, 32'h0, "EVENT.DONE cleared");
+  endtask
+
+  task automatic test_lbist_fail();
+    logic        [ 127:0] record;
+    logic        [NP-1:0] part_en;
+    logic        [NP-1:0] match;
+    logic        [NP-1:0] fail_parts;
+    int unsigned          index;
+    test_name = "LBIST fail";
+    clear_sticky();
+    part_en     = NP'('1);
+    part_en[1]  = 1'b0;
+    match       = NP'('1);
+    match[1]    = 1'b0;
+    match[NP-1] = 1'b0;
+    match[2]    = 1'b0;
+    fail_parts  = ~match & part_en;
+    program_session(part_en, 33, 0, 0);
+    seq_plan(50, match);
+    u_sm.grant_delay = 3;
+    start_session(MODE_LBIST);
+    wait_idle(20000);
+    check_eq(u_sm.last_pass, 1'b0, "fail seen by the safety manager");
+    check_status(R_FAIL, 4'd0);
+    rd_check(ADDR_RESULT, 32'(part_en & match) | (32'(fail_parts) << 8), "RESULT bits");
+    rd_check(ADDR_FAIL_COUNT, 32'($countones(fail_parts)), "FAIL_COUNT");
+    rd_check(ADDR_EVENT, 32'h3, "EVENT.DONE and FAIL");
+    index = 0;
+    for (int p = 0; p < NP; p++) begin
+      if (fail_parts[p]) begin
+        read_record(index, record);
+        check_eq(record[63:0], expected_record(p, 2, chain_len_tb[p] - 1, 32'd32, '0), $sformatf(
+                 "record %0d fields", index));
+        check_eq(record[127:64], u_seq.misr_plan[p], $sformatf("record %0d signature", index));
+        index++;
+      end
+    end
+    // A record above FAIL_COUNT reads zero
+    read_record(index, record);
+    check_eq(record[63:0], 64'h0, "unused record low");
+    check_eq(record[127:64], 64'h0, "unused record high");
+    check_errors(15'h0);
+    wr(ADDR_EVENT, 32'h3);
+  endtask
+
+  task automatic test_revoke();
+    test_name = "grant revoked";
+    clear_sticky();
+    program_session(NP'('1), 100, 0, 0);
+    seq_plan(3000, '1);
+    u_sm.grant_delay  = 4;
+    u_sm.revoke_after = 40;
+    begin
+      int unsigned aborts = abort_count;
+      int unsigned dones = u_sm.dones;
+      start_session(MODE_LBIST);
+      wait_idle(20000);
+      check_eq(abort_count, aborts + 1, "one abort");
+      check_eq(u_sm.dones, dones, "no done after a revocation");
+    end
+    check_eq(t_abort, t_gnt_fall + 1, "abort in the cycle after the grant fell");
+    check(t_req_fall > t_released, "request falls once the clocks are back");
+    check_eq(t_req_fall, t_released + 1, "request falls in the cycle after the release");
+    check_status(R_INCOMPLETE, 4'(CAUSE_GRANT_REVOKED));
+    rd_check(ADDR_RESULT, 32'h0, "RESULT empty after an abort");
+    check_errors(15'(1 << ERR_GRANT_REVOKED));
+    u_sm.revoke_after = 0;
+    wr(ADDR_EVENT, 32'h3);
+  endtask
+
+  task automatic test_grant_timeout();
+    test_name = "grant timeout";
+    clear_sticky();
+    program_session(NP'('1), 100, 20, 0);
+    u_sm.refuse = 1'b1;
+    begin
+      int unsigned takes = take_count;
+      start_session(MODE_LBIST);
+      wait_idle(2000);
+      check_eq(take_count, takes, "no clocks taken");
+    end
+    check_eq(t_req_fall - t_req_rise, 20, "request high for GRANT_TIMEOUT cycles");
+    check_status(R_GNT_TO, 4'd0);
+    check_errors(15'(1 << ERR_GRANT_TIMEOUT));
+    u_sm.refuse = 1'b0;
+    wr(ADDR_EVENT, 32'h3);
+  endtask
+
+  // The grant is raised so that it is first sampled high offset cycles after
+  // the request rose
+  task automatic manual_grant_after_request(input int unsigned offset);
+    int unsigned n = 0;
+    @(negedge core_clk);
+    while (!sm_req) begin
+      @(negedge core_clk);
+      n++;
+      if (n > 1000) begin
+        check(1'b0, "request never rose");
+        break;
+      end
+    end
+    repeat (offset) @(negedge core_clk);
+    u_sm.manual_gnt = 1'b1;
+  endtask
+
+  task automatic test_grant_edges();
+    localparam int unsigned T = 16;
+    int unsigned takes;
+    test_name = "grant at the timeout";
+    clear_sticky();
+    program_session(NP'('1), 100, T, 0);
+    seq_plan(40, '1);
+    u_sm.manual     = 1'b1;
+    u_sm.manual_gnt = 1'b0;
+
+    // Grant in the last cycle of the timeout is taken
+    start_session(MODE_LBIST);
+    manual_grant_after_request(T - 1);
+    wait_state(9, 20000);
+    check(sm_done && sm_pass && sm_req, "done and pass after a grant in the last cycle");
+    wait_cycles(2);
+    u_sm.manual_gnt = 1'b0;
+    wait_idle(100);
+    check_status(R_PASS, 4'd0);
+    check_errors(15'h0);
+
+    // Grant one cycle later is answered with done and pass low
+    test_name = "late grant and retry";
+    takes     = take_count;
+    start_session(MODE_LBIST);
+    manual_grant_after_request(T);
+    wait_cycles(3);
+    check(!sm_req && sm_done && !sm_pass, "late grant answered with done, pass low");
+    check(busy, "busy until the grant falls");
+
+    // An immediate software retry is refused while busy
+    wr(ADDR_CMD, 32'h1);
+    wait_cycles(20);
+    check(busy && !sm_req && sm_done, "retry refused while the grant is high");
+    check_eq(take_count, takes, "clocks never taken for the late grant");
+    u_sm.manual_gnt = 1'b0;
+    wait_idle(200);
+    check_eq(t_done_fall, t_gnt_fall + 1, "done falls in the cycle after the grant");
+    check_status(R_GNT_TO, 4'd0);
+    check_errors(15'((1 << ERR_GRANT_TIMEOUT) | (1 << ERR_START_REFUSED)));
+
+    // The retry then runs normally
+    start_session(MODE_LBIST);
+    manual_grant_after_request(2);
+    wait_state(9, 20000);
+    check(sm_pass, "retry passes");
+    u_sm.manual_gnt = 1'b0;
+    wait_idle(100);
+    check_status(R_PASS, 4'd0);
+
+    // A grant still high at the start holds the request back
+    test_name       = "grant high at start";
+    u_sm.manual_gnt = 1'b1;
+    start_session(MODE_LBIST);
+    wait_cycles(30);
+    check(busy && !sm_req, "request waits for the grant to fall");
+    u_sm.manual_gnt = 1'b0;
+    wait_cycles(4);
+    check(sm_req, "request rises after the grant fell");
+    u_sm.manual_gnt = 1'b1;
+    wait_state(9, 20000);
+    u_sm.manual_gnt = 1'b0;
+    wait_idle(100);
+    check_status(R_PASS, 4'd0);
+    check_errors(15'h0);
+    u_sm.manual = 1'b0;
+    wr(ADDR_EVENT, 32'h3);
+  endtask
+
+  task automatic test_watchdog();
+    test_name = "run watchdog";
+    clear_sticky();
+    program_session(NP'('1), 100, 0, 2);
+    seq_plan(40, '1);
+    u_seq.hang = 1'b1;
+    start_session(MODE_LBIST);
+    wait_idle(20000);
+    check_eq(t_abort - t_take_rise, 2 * 1024, "abort RUN_WATCHDOG x 1024 cycles after the take");
+    check_status(R_INCOMPLETE, 4'(CAUSE_RUN_TIMEOUT));
+    check_errors(15'(1 << ERR_RUN_TIMEOUT));
+    u_seq.hang = 1'b0;
+    wr(ADDR_EVENT, 32'h3);
+  endtask
+
+  task automatic test_sw_abort();
+    int unsigned aborts;
+    test_name = "software abort";
+    clear_sticky();
+    program_session(NP'('1), 100, 0, 0);
+
+    // While waiting for the grant: no clock abort, request falls
+    u_sm.refuse = 1'b1;
+    aborts      = abort_count;
+    start_session(MODE_LBIST);
+    wait_cycles(20);
+    check(sm_req, "request waiting");
+    wr(ADDR_CMD, 32'h2);
+    wait_idle(500);
+    check_eq(abort_count, aborts, "no clock abort before the clocks are taken");
+    check_status(R_INCOMPLETE, 4'(CAUSE_SW_ABORT));
+    check_errors(15'(1 << ERR_SW_ABORT));
+    u_sm.refuse = 1'b0;
+
+    // During the run, START and ABORT together abort
+    seq_plan(3000, '1);
+    start_session(MODE_LBIST);
+    wait_state(4, 5000);
+    wait_cycles(50);
+    aborts = abort_count;
+    wr(ADDR_CMD, 32'h3);
+    wait_idle(2000);
+    check_eq(abort_count, aborts + 1, "one clock abort");
+    check_status(R_INCOMPLETE, 4'(CAUSE_SW_ABORT));
+    check_errors(15'(1 << ERR_SW_ABORT));
+
+    // During the clear step the outcome still changes to incomplete, and a
+    // grant that was already high when the request fell gets no done
+    seq_plan(20, '1);
+    u_seq.clear_delay  = 60;
+    u_sm.release_delay = 30;
+    begin
+      int unsigned dones = u_sm.dones;
+      start_session(MODE_LBIST);
+      wait_state(7, 5000);
+      wr(ADDR_CMD, 32'h2);
+      wait_idle(2000);
+      check_eq(u_sm.dones, dones, "no done for an aborted run");
+    end
+    u_sm.release_delay = 3;
+    check_status(R_INCOMPLETE, 4'(CAUSE_SW_ABORT));
+    check_errors(15'(1 << ERR_SW_ABORT));
+    u_seq.clear_delay = 6;
+    wr(ADDR_EVENT, 32'h3);
+  endtask
+
+  task automatic test_locking();
+    logic [31:0] data;
+    test_name = "locking";
+    clear_sticky();
+    program_session(NP'('1), 100, 0, 0);
+    u_sm.refuse = 1'b1;
+    start_session(MODE_LBIST);
+    wait_cycles(5);
+    check(busy, "session running");
+    rd(ADDR_STATUS, data);
+    check_eq(data[2:0], 3'b001, "STATUS busy, clocks not taken, done cleared");
+
+    wr_expect(ADDR_CHAIN_LEN, 32'h55, 4'hF, 1'b1);
+    rd_check(ADDR_CHAIN_LEN, 32'(chain_len_tb[0]), "locked CHAIN_LEN unchanged");
+    wr_expect(ADDR_SEED + 8, 32'h1234, 4'hF, 1'b1);
+    wr_expect(ADDR_CTRL, 32'h2, 4'hF, 1'b1);
+    wr_expect(ADDR_SNAP_SELECT, 32'h2, 4'hF, 1'b1);
+    wr_expect(ADDR_MASK_TABLE + 4, 32'h8000_0001, 4'hF, 1'b1);
+    rd_check(ADDR_CTRL, 32'(MODE_LBIST), "locked CTRL unchanged");
+    wr_expect(ADDR_IRQ_ENABLE, 32'h0001_0000, 4'hF, 1'b0);
+    wr_expect(ADDR_FAIL_SELECT, 32'h5, 4'hF, 1'b0);
+    rd_check(ADDR_FAIL_SELECT, 32'h5, "FAIL_SELECT is not locked");
+    wr(ADDR_CMD, 32'h1);
+    check_errors(15'((1 << ERR_LOCKED_WRITE) | (1 << ERR_START_REFUSED)));
+    wr(ADDR_CMD, 32'h2);
+    wait_idle(500);
+    u_sm.refuse = 1'b0;
+    clear_sticky();
+    wr(ADDR_IRQ_ENABLE, 32'h0);
+
+    // A locked write right behind the start, with no idle cycle, is refused
+    test_name   = "lock after start";
+    u_sm.refuse = 1'b1;
+    wr(ADDR_CTRL, 32'(MODE_LBIST));
+    wr(ADDR_CMD, 32'h1);
+    wr_expect(ADDR_PART_ENABLE, 32'h1, 4'hF, 1'b1);
+    rd_check(ADDR_PART_ENABLE, 32'(part_en_tb), "PART_ENABLE unchanged");
+    sessions++;
+    wr(ADDR_CMD, 32'h2);
+    wait_idle(500);
+    check_errors(15'((1 << ERR_LOCKED_WRITE) | (1 << ERR_SW_ABORT)));
+    u_sm.refuse = 1'b0;
+    wr(ADDR_EVENT, 32'h3);
+  endtask
+
+  task automatic test_stream();
+    logic        [31:0] data;
+    int unsigned        aborts;
+    test_name = "stream session";
+    clear_sticky();
+    program_session(NP'('1), 0, 0, 0);
+    seq_plan(80, '1);
+
+    // The session waits for the end-of-set packet and the egress
+    start_session(MODE_STREAM);
+    wait_cycles(3);
+    check(session_open, "session open");
+    wait_cycles(400);
+    check(run_done && busy && clk_taken, "no end without the end-of-set packet");
+    u_stream.set_egress_busy(150);
+    u_stream.pulse_end_of_set();
+    wait_idle(3000);
+    check(t_clear_rise > t_egress_idle, $sformatf(
+          "clear (%0d) after the egress drained (%0d)", t_clear_rise, t_egress_idle));
+    check_status(R_COMPLETE, 4'd0);
+    rd_check(ADDR_RESULT, 32'h0, "no RESULT bits in stream mode");
+    check_errors(15'h0);
+    check_misr_registers();
+
+    // A protocol error aborts and records its information
+    test_name = "protocol error";
+    aborts    = abort_count;
+    begin
+      int unsigned stream_aborts = u_stream.aborts;
+      seq_plan(3000, '1);
+      start_session(MODE_STREAM);
+      wait_state(4, 5000);
+      wait_cycles(10);
+      u_stream.pulse_proto_error(4'd3, 3'd5, 16'h0123);
+      wait_idle(3000);
+      check_eq(u_stream.aborts, stream_aborts + 1, "stream abort sent");
+    end
+    check_eq(abort_count, aborts + 1, "clock abort sent");
+    check_status(R_INCOMPLETE, 4'(CAUSE_PROTOCOL));
+    rd_check(ADDR_PROTO_INFO, 32'h0123_0503, "PROTO_INFO");
+    check_errors(15'(1 << ERR_PROTOCOL));
+
+    // A stuck egress ends by the watchdog, without a clock abort
+    test_name = "stream watchdog";
+    wr(ADDR_RUN_WATCHDOG, 32'd1);
+    seq_plan(40, '1);
+    u_stream.egress_stuck = 1'b1;
+    aborts                = abort_count;
+    start_session(MODE_STREAM);
+    u_stream.pulse_end_of_set();
+    wait_idle(5000);
+    check_eq(abort_count, aborts, "no clock abort after the release");
+    check_status(R_INCOMPLETE, 4'(CAUSE_RUN_TIMEOUT));
+    check_errors(15'(1 << ERR_RUN_TIMEOUT));
+    u_stream.egress_stuck = 1'b0;
+    wr(ADDR_RUN_WATCHDOG, 32'd0);
+    wr(ADDR_EVENT, 32'h3);
+  endtask
+
+  task automatic test_func_reset();
+    test_name = "functional reset";
+    clear_sticky();
+    program_session(NP'('1), 100, 0, 0);
+    seq_plan(3000, '1);
+    start_session(MODE_LBIST);
+    wait_state(4, 5000);
+    wait_cycles(20);
+    @(negedge core_clk);
+    func_reset = 1'b1;
+    @(negedge core_clk);
+    func_reset = 1'b0;
+    wait_idle(3000);
+    check_status(R_INCOMPLETE, 4'(CAUSE_FUNC_RESET));
+    check_errors(15'(1 << ERR_FUNC_RESET));
+
+    // A functional reset in the cycle of a software abort: the lower code wins
+    test_name = "simultaneous causes";
+    start_session(MODE_LBIST);
+    wait_state(4, 5000);
+    wait_cycles(20);
+    func_reset_with_abort = 1'b1;
+    wr(ADDR_CMD, 32'h2);
+    wait_idle(3000);
+    check(!func_reset_with_abort, "functional reset placed in the abort cycle");
+    check_status(R_INCOMPLETE, 4'(CAUSE_SW_ABORT));
+    check_errors(15'((1 << ERR_SW_ABORT) | (1 << ERR_FUNC_RESET)));
+    wr(ADDR_EVENT, 32'h3);
+  endtask
+
+  task automatic test_fail_log();
+    localparam int unsigned BURSTS = 8;
+    logic        [ 127:0]       record;
+    logic        [NP-1:0]       match;
+    logic        [NP-1:0][63:0] burst_sig    [BURSTS];
+    int unsigned                golden_fails;
+    test_name = "fail log";
+    clear_sticky();
+    program_session(NP'('1), 77, 0, 0);
+    match        = NP'('1);
+    match[0]     = 1'b0;
+    match[3]     = 1'b0;
+    golden_fails = 2;
+    seq_plan(BURSTS * 30 + 100, match);
+    start_session(MODE_LBIST);
+    wait_state(4, 5000);
+
+    // Checkpoint mismatches of every partition in one shift cycle
+    for (int b = 0; b < BURSTS; b++) begin
+      repeat (30) @(negedge shift_clk);
+      for (int p = 0; p < NP; p++) begin
+        burst_sig[b][p]   = random64();
+        ckpt_pattern[p]   = 32'(1000 + b);
+        ckpt_step[p]      = 8'(16 * b + p);
+        ckpt_signature[p] = burst_sig[b][p];
+      end
+      ckpt_valid = '1;
+      ckpt_match = '0;
+      // One partition matches in the first burst and leaves no record
+      if (b == 0) ckpt_match[1] = 1'b1;
+      @(negedge shift_clk);
+      ckpt_valid = '0;
+    end
+    wait_idle(20000);
+    check_status(R_FAIL, 4'd0);
+    rd_check(ADDR_FAIL_COUNT, 32'd64, "FAIL_COUNT saturates at 64");
+    rd_check(ADDR_FAIL_LOST, 32'(BURSTS * NP - 1 + golden_fails - 64), "FAIL_LOST");
+    check_errors(15'(1 << ERR_FAIL_OVERFLOW));
+
+    // Records of one cycle are stored lowest partition first
+    begin
+      int unsigned index = 0;
+      for (int b = 0; b < BURSTS && index < 64; b++) begin
+        for (int p = 0; p < NP && index < 64; p++) begin
+          if (b == 0 && p == 1) continue;
+          if (index % 7 == 0 || index == 63) begin
+            read_record(index, record);
+            check_eq(record[63:0], expected_record(p, 1, 16 * b + p, 32'(1000 + b), '0), $sformatf(
+                     "checkpoint record %0d fields", index));
+            check_eq(record[127:64], burst_sig[b][p], $sformatf(
+                     "checkpoint record %0d signature", index));
+          end
+          index++;
+        end
+      end
+    end
+
+    // The last stored record is the golden mismatch of partition 0
+    read_record(63, record);
+    check_eq(record[63:0], expected_record(0, 2, chain_len_tb[0] - 1, 32'd76, '0),
+             "golden record after the checkpoints");
+    check_eq(record[127:64], u_seq.misr_plan[0], "golden record signature");
+
+    // The next start clears the log
+    u_sm.refuse = 1'b1;
+    start_session(MODE_LBIST);
+    wait_cycles(4);
+    rd_check(ADDR_FAIL_COUNT, 32'd0, "FAIL_COUNT cleared by a start");
+    rd_check(ADDR_FAIL_LOST, 32'd0, "FAIL_LOST cleared by a start");
+    wr(ADDR_CMD, 32'h2);
+    wait_idle(500);
+    u_sm.refuse = 1'b0;
+    clear_sticky();
+  endtask
+
+  // An abort with records queued on both sides: the clear waits for the
+  // flush, and the next session sees none of them
+  task automatic test_clear_flush();
+    logic [ 127:0] record;
+    logic [NP-1:0] match;
+    test_name = "clear with records in flight";
+    clear_sticky();
+    program_session(NP'('1), 40, 0, 0);
+    seq_plan(3000, '1);
+    u_seq.clear_delay = 1;
+    log_stall         = 1'b1;
+    start_session(MODE_LBIST);
+    wait_state(4, 5000);
+    for (int b = 0; b < 2; b++) begin
+      repeat (20) @(negedge shift_clk);
+      for (int p = 0; p < NP; p++) begin
+        ckpt_pattern[p]   = 32'(500 + b);
+        ckpt_step[p]      = 8'(p);
+        ckpt_signature[p] = random64();
+      end
+      ckpt_valid = '1;
+      ckpt_match = '0;
+      @(negedge shift_clk);
+      ckpt_valid = '0;
+    end
+    repeat (20) @(negedge shift_clk);
+    check(rec_valid && !fail_settled, "records queued before the abort");
+    wr(ADDR_CMD, 32'h2);
+    wait_state(7, 2000);
+    log_stall = 1'b0;
+    wait_idle(2000);
+    check(t_clear_fall > t_clear_rise + 8, "clear held for the flush");
+    check_status(R_INCOMPLETE, 4'(CAUSE_SW_ABORT));
+    rd_check(ADDR_FAIL_COUNT, 32'd0, "no record of the flushed session stored");
+    check_errors(15'(1 << ERR_SW_ABORT));
+
+    // The next session stores only its own records
+    match             = NP'('1);
+    match[NP-1]       = 1'b0;
+    u_seq.clear_delay = 6;
+    seq_plan(40, match);
+    start_session(MODE_LBIST);
+    wait_idle(20000);
+    check_status(R_FAIL, 4'd0);
+    rd_check(ADDR_FAIL_COUNT, 32'd1, "only the new record");
+    read_record(0, record);
+    check_eq(record[63:0], expected_record(NP - 1, 2, chain_len_tb[NP-1] - 1, 32'd39, '0),
+             "new golden record");
+    clear_sticky();
+  endtask
+
+  // Core reset in mid-session, then accesses in the first cycle after reset
+  task automatic test_core_reset();
+    logic [31:0] data;
+    test_name = "core reset";
+    clear_sticky();
+    program_session(NP'('1), 100, 0, 0);
+    seq_plan(5000, '1);
+    start_session(MODE_LBIST);
+    wait_state(4, 5000);
+    wait_cycles(30);
+
+    // The internal core reset lasts until the shift domain has seen it
+    @(negedge core_clk);
+    core_rst_n = 1'b0;
+    @(negedge core_clk);
+    @(negedge core_clk);
+    check(!pready && !sm_req && !sm_done && !clk_take && !busy && !session_open && !clear,
+          "outputs low in reset");
+
+    // Setup phase inside reset, access phase in the first cycle after it
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = 1'b0;
+    paddr   = ADDR_ID;
+    repeat (8) @(negedge core_clk);
+    check(!pready, "PREADY low in reset");
+    core_rst_n = 1'b1;
+    penable    = 1'b1;
+    @(negedge core_clk);
+    check(apb_complete, "read completes in the first cycle after reset");
+    check_eq(apb_rdata_s, ID_VALUE, "ID read in the first cycle after reset");
+    check(!apb_err_s, "no error in the first cycle after reset");
+
+    // Back-to-back write and window read
+    paddr   = ADDR_IRQ_ENABLE;
+    pwrite  = 1'b1;
+    pwdata  = 32'h0002_0000;
+    pstrb   = 4'hF;
+    penable = 1'b0;
+    @(negedge core_clk);
+    penable = 1'b1;
+    @(negedge core_clk);
+    check(apb_complete && !apb_err_s, "write after reset");
+    psel         = 1'b0;
+    penable      = 1'b0;
+    apb_end_time = $realtime;
+
+    rd_check(ADDR_IRQ_ENABLE, 32'h0002_0000, "IRQ_ENABLE written after reset");
+    wr(ADDR_IRQ_ENABLE, 32'h0);
+    rd_check(ADDR_STATUS, 32'h0, "STATUS reset");
+    rd_check(ADDR_CTRL, 32'h0, "CTRL reset");
+    rd_check(ADDR_PART_ENABLE, 32'h0, "PART_ENABLE reset");
+    rd_check(ADDR_ERROR, 32'h0, "ERROR reset");
+    rd_check(ADDR_MISR, 32'h0, "MISR reset");
+    check(!sm_req && !busy && !clk_take, "session gone");
+
+    // Reset during a window access: the access completes after reset
+    test_name = "core reset in a window access";
+    wait_cycles(10);
+    @(negedge core_clk);
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = 1'b0;
+    paddr   = ADDR_FAIL_DATA;
+    @(negedge core_clk);
+    penable    = 1'b1;
+    core_rst_n = 1'b0;
+    repeat (10) @(negedge core_clk);
+    core_rst_n = 1'b1;
+    @(negedge core_clk);
+    check(!apb_complete, "window access waits one cycle after reset");
+    @(negedge core_clk);
+    check(apb_complete && !apb_err_s && apb_rdata_s == 32'h0, "window access after reset");
+    psel         = 1'b0;
+    penable      = 1'b0;
+    apb_end_time = $realtime;
+
+    // The shift domain follows before the next session
+    wait_cycles(10);
+    program_session(NP'('1), 100, 0, 0);
+    seq_plan(30, '1);
+    start_session(MODE_LBIST);
+    wait_idle(20000);
+    check_status(R_PASS, 4'd0);
+    check_errors(15'h0);
+    wr(ADDR_EVENT, 32'h3);
+  endtask
+
+  task automatic test_camera();
+`ifdef WJR_CAMERA
+    test_name = "tester pins";
+    clear_sticky();
+    program_session(NP'('1), 0, 0, 0);
+    seq_plan(60, '1);
+    wr(ADDR_CTRL, 32'(MODE_TESTER));
+
+    // Eight channels: two partitions fit, a third exceeds the pins
+    wr(ADDR_SHIFT_CFG, 32'h0000_0020);
+    wr(ADDR_PART_ENABLE, 32'h3);
+    wr(ADDR_PIN_MAP, 32'hFFFF_FF80);
+    wr(ADDR_CMD, 32'h1);
+    wait_cycles(3);
+    check(busy, "pins 0-7 and 8-15 accepted");
+    sessions++;
+    wait_idle(20000);
+    check_status(R_COMPLETE, 4'd0);
+
+    wr(ADDR_PIN_MAP, 32'h0000_0040);
+    wr(ADDR_CMD, 32'h1);
+    wait_cycles(3);
+    check(!busy, "overlapping pins refused");
+    wr(ADDR_PIN_MAP, 32'h0000_00C0);
+    wr(ADDR_CMD, 32'h1);
+    wait_cycles(3);
+    check(!busy, "pins beyond 16 refused");
+    check_errors(15'(1 << ERR_CONFIG));
+
+    // Two channels: eight partitions side by side
+    wr(ADDR_SHIFT_CFG, 32'h0000_0000);
+    wr(ADDR_PART_ENABLE, 32'hFF);
+    wr(ADDR_PIN_MAP, 32'hECA8_6420);
+    wr(ADDR_CMD, 32'h1);
+    wait_cycles(3);
+    check(busy, "eight partitions at two channels accepted");
+    sessions++;
+    wait_idle(20000);
+    check_status(R_COMPLETE, 4'd0);
+    wr(ADDR_PIN_MAP, 32'hECA8_6421);
+    wr(ADDR_CMD, 32'h1);
+    wait_cycles(3);
+    check(!busy, "overlap at two channels refused");
+    check_errors(15'(1 << ERR_CONFIG));
+    wr(ADDR_PIN_MAP, 32'hECA8_6420);
+
+    // Tester abort causes
+    begin
+      int unsigned codes[3] = '{4, 7, 8};
+      int unsigned bits [3] = '{ERR_CAPTURE_MISS, ERR_TAP_RESET, ERR_TESTER_CLOCK};
+      for (int k = 0; k < 3; k++) begin
+        test_name = $sformatf("tester cause %0d", codes[k]);
+        seq_plan(3000, '1);
+        start_session(MODE_TESTER);
+        wait_state(4, 5000);
+        wait_cycles(10);
+        @(negedge core_clk);
+        capture_miss    = (k == 0);
+        tap_reset       = (k == 1);
+        tester_clk_lost = (k == 2);
+        @(negedge core_clk);
+        capture_miss    = 1'b0;
+        tap_reset       = 1'b0;
+        tester_clk_lost = 1'b0;
+        wait_idle(3000);
+        check_status(R_INCOMPLETE, 4'(codes[k]));
+        check_errors(15'(1 << bits[k]));
+      end
+    end
+    wr(ADDR_EVENT, 32'h3);
+`endif
+  endtask
+
+  // Random sessions: a scenario with random timing, checked against its outcome
+  task automatic test_random();
+    logic        [  31:0] data;
+    int unsigned          kind;
+    logic        [   2:0] exp_result;
+    logic        [   3:0] exp_cause;
+    logic        [NP-1:0] part_en;
+    logic        [NP-1:0] match;
+    for (int n = 0; n < RANDOM_RUNS; n++) begin
+      kind      = $urandom % 7;
+      test_name = $sformatf("random %0d kind %0d", n, kind);
+      part_en   = NP'($urandom);
+      if (part_en == '0) part_en[0] = 1'b1;
+      match                = NP'($urandom) | NP'($urandom);
+      u_clk.take_delay     = 2 + $urandom % 12;
+      u_clk.release_delay  = 2 + $urandom % 20;
+      u_clk.abort_release  = 10 + $urandom % 30;
+      u_seq.clear_delay    = 2 + $urandom % 30;
+      u_stream.flush_delay = 1 + $urandom % 40;
+      u_sm.grant_delay     = 1 + $urandom % 20;
+      u_sm.release_delay   = 1 + $urandom % 10;
+      program_session(part_en, 1 + $urandom % 1000, 0, 0);
+      seq_plan(10 + $urandom % 200, match);
+      clear_sticky();
+      if (CAMERA && (kind == 4 || kind == 5)) kind = 0;
+      unique case (kind)
+        0, 1: begin
+          if (kind == 1) u_seq.match_plan = NP'('1);
+          start_session(MODE_LBIST);
+          wait_idle(30000);
+          exp_result = ((match | ~part_en) == NP'('1) || kind == 1) ? R_PASS : R_FAIL;
+          check_status(exp_result, 4'd0);
+          rd_check(ADDR_FAIL_COUNT, 32'($countones(~u_seq.match_plan & part_en)), "FAIL_COUNT");
+        end
+        2: begin
+          u_sm.revoke_after = 1 + $urandom % 100;
+          u_seq.run_cycles  = 200;
+          start_session(MODE_LBIST);
+          wait_idle(30000);
+          u_sm.revoke_after = 0;
+          check_status(R_INCOMPLETE, 4'(CAUSE_GRANT_REVOKED));
+        end
+        3: begin
+          u_seq.run_cycles = 400;
+          start_session(MODE_LBIST);
+          wait_cycles($urandom % 300);
+          wr(ADDR_CMD, 32'h2);
+          wait_idle(30000);
+          check_status(R_INCOMPLETE, 4'(CAUSE_SW_ABORT));
+        end
+        4: begin
+          start_session(MODE_STREAM);
+          u_stream.set_egress_busy($urandom % 200);
+          u_stream.pulse_end_of_set();
+          wait_idle(30000);
+          check_status(R_COMPLETE, 4'd0);
+        end
+        5: begin
+          u_seq.run_cycles = 400;
+          start_session(MODE_STREAM);
+          wait_cycles($urandom % 300);
+          u_stream.pulse_proto_error(4'($urandom), 3'($urandom), 16'($urandom));
+          wait_idle(30000);
+          check_status(R_INCOMPLETE, 4'(CAUSE_PROTOCOL));
+        end
+        default: begin
+          wr(ADDR_GRANT_TIMEOUT, 32'(1 + $urandom % 30));
+          u_sm.refuse = 1'b1;
+          start_session(MODE_LBIST);
+          wait_idle(30000);
+          u_sm.refuse = 1'b0;
+          check_status(R_GNT_TO, 4'd0);
+        end
+      endcase
+      check(!sm_req && !sm_done && !sm_pass && !clk_take && !clear && !session_open,
+            "handshake and controls idle between sessions");
+    end
+    clear_sticky();
+  endtask
+
+  // ==========================================================================
+  // Sequence
+  // ==========================================================================
+  string build_name;
+
+  initial begin
+    void'($urandom(SEED));
+    for (int p = 0; p < NP; p++) chain_len_tb[p] = 9'd1;
+    repeat (8) @(negedge core_clk);
+    core_rst_n = 1'b1;
+    repeat (8) @(negedge core_clk);
+
+    test_reset_values();
+    test_access_rules();
+    test_sticky_irq();
+    test_start_checks();
+    test_lbist_pass();
+    test_lbist_fail();
+    test_revoke();
+    test_grant_timeout();
+    test_grant_edges();
+    test_watchdog();
+    test_sw_abort();
+    test_locking();
+    if (!CAMERA) test_stream();
+    test_func_reset();
+    test_fail_log();
+    test_clear_flush();
+    test_core_reset();
+    test_camera();
+    test_random();
+
+    fails += u_clk.errors + u_stream.errors;
+    build_name = CAMERA ? "camera" : "central-compute";
+    if (fails == 0) begin
+      $display("PASS: wjr_ctrl_tb, %s build, %0d checks, %0d sessions, %0d core cycles",
+               build_name, checks, sessions, cyc);
+    end else begin
+      $display("FAIL: wjr_ctrl_tb, %s build, %0d of %0d checks failed", build_name, fails, checks);
+      $fatal(1);
+    end
+    $finish;
+  end
+
+endmodule

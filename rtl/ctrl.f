@@ -1,0 +1,4 @@
+rtl/ctrl/wjr_regfile.sv
+rtl/ctrl/wjr_lbist_ctrl.sv
+rtl/ctrl/wjr_fail_collect.sv
+rtl/ctrl/wjr_fail_log.sv

@@ -1,0 +1,271 @@
+// ============================================================================
+// wjr_fail_collect.sv : Shift-side fail record queue and crossing
+// ============================================================================
+
+module wjr_fail_collect
+  import wjr_lbist_pkg::*;
+  import wjr_lbist_regs_pkg::*;
+#(
+  parameter int unsigned RECORD_DEPTH = 8
+) (
+  // Shift domain
+  input  logic                                                i_clk,
+  input  logic                                                i_rst_n,
+  // Core domain
+  input  logic                                                i_core_clk,
+  input  logic                                                i_core_rst_n,
+  // Static configuration
+  input  mode_e                                               i_mode,
+  input  logic      [NUM_PARTITIONS-1:0]                      i_part_en,
+  input  logic      [NUM_PARTITIONS-1:0][CHAIN_LEN_WIDTH-1:0] i_chain_len,
+  input  logic      [ PATTERN_WIDTH-1:0]                      i_pattern_count,
+  // Golden compare, with the MISR static from the compare to the clear
+  input  logic      [NUM_PARTITIONS-1:0]                      i_compare_valid,
+  input  logic      [NUM_PARTITIONS-1:0]                      i_compare_match,
+  input  logic      [NUM_PARTITIONS-1:0][     MISR_WIDTH-1:0] i_misr,
+  // Checkpoint compare
+  input  logic      [NUM_PARTITIONS-1:0]                      i_ckpt_valid,
+  input  logic      [NUM_PARTITIONS-1:0]                      i_ckpt_match,
+  input  logic      [NUM_PARTITIONS-1:0][  PATTERN_WIDTH-1:0] i_ckpt_pattern,
+  input  logic      [NUM_PARTITIONS-1:0][     STEP_WIDTH-1:0] i_ckpt_step,
+  input  logic      [NUM_PARTITIONS-1:0][     MISR_WIDTH-1:0] i_ckpt_signature,
+  // Golden results, static once o_settled is seen
+  output logic      [NUM_PARTITIONS-1:0]                      o_golden_pass,
+  output logic      [NUM_PARTITIONS-1:0]                      o_golden_fail,
+  // Core side
+  output logic                                                o_settled,
+  input  logic                                                i_clear,
+  output logic                                                o_clear_ack,
+  output logic                                                o_rec_valid,
+  input  logic                                                i_rec_ready,
+  output fail_rec_t                                           o_rec_data
+);
+
+  localparam int unsigned NUM_SLOTS = 2 * NUM_PARTITIONS;
+  localparam int unsigned SLOT_WIDTH = $clog2(NUM_SLOTS);
+  localparam int unsigned LEVEL_WIDTH = $clog2(RECORD_DEPTH) + 1;
+
+  // ==========================================================================
+  // Clear request
+  // ==========================================================================
+  logic clear;
+  logic clear_ack_r;
+
+  wjr_sync_bit #(
+    .WIDTH      (1),
+    .STAGES     (2),
+    .RESET_VALUE(1'b0)
+  ) u_clear_sync (
+    .i_clk  (i_clk),
+    .i_rst_n(i_rst_n),
+    .i_d    (i_clear),
+    .o_q    (clear)
+  );
+
+  // ==========================================================================
+  // Record slots
+  // ==========================================================================
+  // Slot p holds the golden record of partition p and slot NUM_PARTITIONS+p
+  // its checkpoint record. Checkpoints of one partition are 16 observation
+  // steps apart, so a slot is always free again before its next record.
+  logic [     NUM_SLOTS-1:0]                    pending_r;
+  logic [     NUM_SLOTS-1:0]                    arrive;
+  logic [NUM_PARTITIONS-1:0][PATTERN_WIDTH-1:0] ckpt_pattern_r;
+  logic [NUM_PARTITIONS-1:0][   STEP_WIDTH-1:0] ckpt_step_r;
+  logic [NUM_PARTITIONS-1:0][   MISR_WIDTH-1:0] ckpt_signature_r;
+  logic [ PATTERN_WIDTH-1:0]                    golden_pattern_r;
+
+  always_comb begin
+    for (int unsigned p = 0; p < NUM_PARTITIONS; p++) begin
+      arrive[p]                = ~clear & i_part_en[p] & i_compare_valid[p] & ~i_compare_match[p];
+      arrive[NUM_PARTITIONS+p] = ~clear & i_part_en[p] & i_ckpt_valid[p] & ~i_ckpt_match[p];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    golden_pattern_r <= i_pattern_count - 1'b1;
+    for (int unsigned p = 0; p < NUM_PARTITIONS; p++) begin
+      if (arrive[NUM_PARTITIONS+p]) begin
+        ckpt_pattern_r[p]   <= i_ckpt_pattern[p];
+        ckpt_step_r[p]      <= i_ckpt_step[p];
+        ckpt_signature_r[p] <= i_ckpt_signature[p];
+      end
+    end
+  end
+
+  // Lowest pending slot first
+  logic                       select_any;
+  logic      [SLOT_WIDTH-1:0] select;
+  fail_rec_t                  select_rec;
+  logic      [PART_WIDTH-1:0] select_part;
+
+  always_comb begin
+    select_any = |pending_r;
+    select     = '0;
+    for (int s = NUM_SLOTS - 1; s >= 0; s--) begin
+      if (pending_r[s]) begin
+        select = SLOT_WIDTH'(s);
+      end
+    end
+  end
+
+  assign select_part = select[PART_WIDTH-1:0];
+
+  always_comb begin
+    select_rec      = '0;
+    select_rec.part = 3'(select_part);
+    if (select < SLOT_WIDTH'(NUM_PARTITIONS)) begin
+      select_rec.kind      = FAIL_KIND_GOLDEN;
+      select_rec.pattern   = golden_pattern_r;
+      select_rec.step      = STEP_WIDTH'(i_chain_len[select_part] - 1'b1);
+      select_rec.signature = i_misr[select_part];
+    end else begin
+      select_rec.kind      = FAIL_KIND_CHECKPOINT;
+      select_rec.pattern   = ckpt_pattern_r[select_part];
+      select_rec.step      = ckpt_step_r[select_part];
+      select_rec.signature = ckpt_signature_r[select_part];
+    end
+  end
+
+  // ==========================================================================
+  // Output stage into the FIFO
+  // ==========================================================================
+  logic      out_valid_r;
+  fail_rec_t out_rec_r;
+  logic      wr_valid;
+  logic      wr_ready;
+  logic      wr_empty;
+  logic      load;
+
+  assign wr_valid = out_valid_r & ~clear;
+  assign load     = select_any & (~out_valid_r | wr_ready) & ~clear;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pending_r   <= '0;
+      out_valid_r <= 1'b0;
+    end else if (clear) begin
+      pending_r   <= '0;
+      out_valid_r <= 1'b0;
+    end else begin
+      pending_r <= (pending_r & ~(NUM_SLOTS'(load) << select)) | arrive;
+      if (load) begin
+        out_valid_r <= 1'b1;
+      end else if (wr_ready) begin
+        out_valid_r <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (load) begin
+      out_rec_r <= select_rec;
+    end
+  end
+
+  logic [LEVEL_WIDTH-1:0] wr_level_unused;
+  logic [LEVEL_WIDTH-1:0] rd_level_unused;
+  logic                   unused_levels;
+
+  assign unused_levels = ^{wr_level_unused, rd_level_unused};
+
+  wjr_fifo_dc #(
+    .WIDTH(FAIL_REC_WIDTH),
+    .DEPTH(RECORD_DEPTH)
+  ) u_fifo (
+    .i_wr_clk  (i_clk),
+    .i_wr_rst_n(i_rst_n),
+    .i_wr_valid(wr_valid),
+    .o_wr_ready(wr_ready),
+    .i_wr_data (out_rec_r),
+    .o_wr_level(wr_level_unused),
+    .o_wr_empty(wr_empty),
+    .i_rd_clk  (i_core_clk),
+    .i_rd_rst_n(i_core_rst_n),
+    .o_rd_valid(o_rec_valid),
+    .i_rd_ready(i_rec_ready),
+    .o_rd_data (o_rec_data),
+    .o_rd_level(rd_level_unused),
+    .i_rd_flush(i_clear)
+  );
+
+  // ==========================================================================
+  // Golden results and settle status
+  // ==========================================================================
+  logic [NUM_PARTITIONS-1:0] seen_r;
+  logic [NUM_PARTITIONS-1:0] pass_r;
+  logic [NUM_PARTITIONS-1:0] fail_r;
+  logic                      settled_r;
+  logic                      empty;
+
+  assign empty = ~|pending_r & ~out_valid_r & wr_empty;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      seen_r      <= '0;
+      pass_r      <= '0;
+      fail_r      <= '0;
+      settled_r   <= 1'b0;
+      clear_ack_r <= 1'b0;
+    end else begin
+      if (clear) begin
+        seen_r <= '0;
+        pass_r <= '0;
+        fail_r <= '0;
+      end else begin
+        for (int unsigned p = 0; p < NUM_PARTITIONS; p++) begin
+          if (i_part_en[p] && i_compare_valid[p]) begin
+            seen_r[p] <= 1'b1;
+            pass_r[p] <= i_compare_match[p];
+            fail_r[p] <= ~i_compare_match[p];
+          end
+        end
+      end
+
+      // The results are complete and every record has reached the core side
+      settled_r   <= ((i_mode != MODE_LBIST) | (&(seen_r | ~i_part_en))) & empty & ~clear;
+      clear_ack_r <= clear & empty;
+    end
+  end
+
+  assign o_golden_pass = pass_r;
+  assign o_golden_fail = fail_r;
+
+  // ==========================================================================
+  // Status into the core domain
+  // ==========================================================================
+  wjr_sync_bit #(
+    .WIDTH      (2),
+    .STAGES     (2),
+    .RESET_VALUE(2'b00)
+  ) u_status_sync (
+    .i_clk  (i_core_clk),
+    .i_rst_n(i_core_rst_n),
+    .i_d    ({settled_r, clear_ack_r}),
+    .o_q    ({o_settled, o_clear_ack})
+  );
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+`ifndef SYNTHESIS
+  // A slot is free when its next record arrives
+  a_slot_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (arrive & pending_r & ~(NUM_SLOTS'(load) << select)) == '0);
+
+  // A loaded record is held until the FIFO takes it
+  a_out_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || clear)
+    out_valid_r && !wr_ready |=> out_valid_r && $stable(
+      out_rec_r
+  ));
+
+  // The acknowledge is given only with nothing left on the shift side
+  a_ack_empty :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) clear_ack_r |-> $past(
+      ~|pending_r && !out_valid_r
+  ));
+`endif
+
+endmodule

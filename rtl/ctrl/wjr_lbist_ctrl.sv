@@ -1,0 +1,762 @@
+// ============================================================================
+// wjr_lbist_ctrl.sv : Session control and safety-manager handshake
+// ============================================================================
+
+module wjr_lbist_ctrl
+  import wjr_lbist_pkg::*;
+  import wjr_lbist_regs_pkg::*;
+#(
+  parameter bit CAMERA = 1'b0
+) (
+  input  logic                               i_clk,
+  input  logic                               i_rst_n,
+  // Register file, of whose configuration only the session fields are used
+  /* verilator lint_off UNUSEDSIGNAL */
+  input  cfg_t                               i_cfg,
+  /* verilator lint_on UNUSEDSIGNAL */
+  input  logic                               i_cmd_start,
+  input  logic                               i_cmd_abort,
+  input  logic                               i_cmd_restart,
+  output logic                               o_busy,
+  output status_t                            o_status,
+  output logic    [NUM_PARTITIONS-1:0]       o_result_pass,
+  output logic    [NUM_PARTITIONS-1:0]       o_result_fail,
+  output logic    [NUM_PARTITIONS-1:0][63:0] o_misr,
+  output logic    [    NUM_ERRORS-1:0]       o_error_set,
+  output logic                               o_event_done,
+  // Safety manager
+  output logic                               o_sm_req,
+  input  logic                               i_sm_gnt,
+  output logic                               o_sm_done,
+  output logic                               o_sm_pass,
+  // Clock controller
+  output logic                               o_clk_take,
+  input  logic                               i_clk_taken,
+  output logic                               o_abort,
+  input  logic                               i_clk_released,
+  input  logic                               i_func_reset,
+  // Sequencer
+  output logic                               o_run,
+  input  logic                               i_run_done,
+  output logic                               o_restart,
+  output logic                               o_clear,
+  input  logic                               i_clear_ack,
+  // Stream port
+  output logic                               o_session_open,
+  input  logic                               i_end_of_set,
+  input  logic                               i_proto_error,
+  input  logic                               i_stray,
+  input  logic                               i_egress_idle,
+  input  logic                               i_ingress_idle,
+  output logic                               o_stream_abort,
+  output logic                               o_egress_clear,
+  // Tester session
+  input  logic                               i_capture_miss,
+  input  logic                               i_tap_reset,
+  input  logic                               i_tester_clk_lost,
+  // Fail path
+  input  logic                               i_fail_settled,
+  input  logic    [NUM_PARTITIONS-1:0]       i_golden_pass,
+  input  logic    [NUM_PARTITIONS-1:0]       i_golden_fail,
+  input  logic                               i_fail_log_idle,
+  input  logic                               i_fail_clear_ack,
+  output logic                               o_log_clear,
+  // Signatures, static once the clear step is acknowledged
+  input  logic    [NUM_PARTITIONS-1:0][63:0] i_misr
+);
+
+  localparam int unsigned PRESCALE_WIDTH = 10;
+  localparam int unsigned RELEASE_MIN = 3;
+  localparam int unsigned RELEASE_CNT_WIDTH = $clog2(RELEASE_MIN + 1);
+  localparam int unsigned PIN_SUM_WIDTH = PIN_BASE_WIDTH + 1;
+  localparam logic [PRESCALE_WIDTH-1:0] PRESCALE_LAST_M1 = PRESCALE_WIDTH'(2 ** PRESCALE_WIDTH - 2);
+
+  typedef enum logic [3:0] {
+    S_IDLE      = 4'd0,
+    S_GRANT_LOW = 4'd1,
+    S_GRANT     = 4'd2,
+    S_TAKE      = 4'd3,
+    S_RUN       = 4'd4,
+    S_RELEASE   = 4'd5,
+    S_SETTLE    = 4'd6,
+    S_CLEAR     = 4'd7,
+    S_CLEAR_END = 4'd8,
+    S_EXIT      = 4'd9
+  } state_e;
+
+  // ==========================================================================
+  // Start checks
+  // ==========================================================================
+  // The configuration changes only by APB writes, and a start arrives at
+  // least one cycle after the last one, so the checks take one register
+  // stage.
+  logic                      config_bad_r;
+  logic                      gto_enabled_r;
+  logic                      gto_is_one_r;
+  logic                      wd_enabled_r;
+  logic                      wd_is_one_r;
+
+  logic [NUM_PARTITIONS-1:0] len_bad;
+  logic                      capture_bad;
+  logic                      pins_bad;
+  logic [ PIN_SUM_WIDTH-1:0] channels;
+
+  always_comb begin
+    for (int unsigned p = 0; p < NUM_PARTITIONS; p++) begin
+      len_bad[p] = i_cfg.part_en[p]
+                 & ((i_cfg.chain_len[p] == '0)
+                 | (i_cfg.chain_len[p] > CHAIN_LEN_WIDTH'(MAX_CHAIN_LEN)));
+    end
+  end
+
+  // Enabled slots must be 0 to n-1 and name different domains
+  always_comb begin
+    capture_bad = ~i_cfg.capture[0].enable;
+    for (int unsigned s = 1; s < NUM_CAPTURE_SLOTS; s++) begin
+      if (i_cfg.capture[s].enable && !i_cfg.capture[s-1].enable) begin
+        capture_bad = 1'b1;
+      end
+      for (int unsigned t = 0; t < s; t++) begin
+        if (i_cfg.capture[s].enable && i_cfg.capture[t].enable
+            && (i_cfg.capture[s].domain == i_cfg.capture[t].domain)) begin
+          capture_bad = 1'b1;
+        end
+      end
+    end
+  end
+
+  // Tester pin ranges of active partitions must fit 16 pins and not overlap
+  always_comb begin
+    unique case (i_cfg.chan_mode)
+      CHAN_2:  channels = PIN_SUM_WIDTH'(2);
+      CHAN_4:  channels = PIN_SUM_WIDTH'(4);
+      default: channels = PIN_SUM_WIDTH'(8);
+    endcase
+
+    pins_bad = 1'b0;
+    for (int unsigned p = 0; p < NUM_PARTITIONS; p++) begin
+      if (i_cfg.part_en[p]
+          && (PIN_SUM_WIDTH'(i_cfg.pin_base[p]) + channels > PIN_SUM_WIDTH'(NUM_TESTER_PINS))) begin
+        pins_bad = 1'b1;
+      end
+      for (int unsigned q = 0; q < p; q++) begin
+        if (i_cfg.part_en[p] && i_cfg.part_en[q]
+            && (PIN_SUM_WIDTH'(i_cfg.pin_base[p]) < PIN_SUM_WIDTH'(i_cfg.pin_base[q]) + channels)
+            && (PIN_SUM_WIDTH'(i_cfg.pin_base[q]) < PIN_SUM_WIDTH'(i_cfg.pin_base[p]) + channels))
+        begin
+          pins_bad = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      config_bad_r  <= 1'b1;
+      gto_enabled_r <= 1'b0;
+      gto_is_one_r  <= 1'b0;
+      wd_enabled_r  <= 1'b0;
+      wd_is_one_r   <= 1'b0;
+    end else begin
+      config_bad_r  <= (i_cfg.part_en == '0)
+                     | (|len_bad)
+                     | capture_bad
+                     | (i_cfg.shift_div == shift_div_e'(2'd3))
+                     | (i_cfg.chan_mode == chan_mode_e'(2'd3))
+                     | ((i_cfg.mode == MODE_STREAM) & CAMERA)
+                     | ((i_cfg.mode == MODE_TESTER) & ~CAMERA)
+                     | ((i_cfg.mode == MODE_TESTER) & CAMERA & pins_bad)
+                     | ((i_cfg.mode == MODE_LBIST) & (i_cfg.pattern_count == '0));
+      gto_enabled_r <= (i_cfg.grant_timeout != '0);
+      gto_is_one_r <= (i_cfg.grant_timeout == 32'd1);
+      wd_enabled_r <= (i_cfg.run_watchdog != '0);
+      wd_is_one_r <= (i_cfg.run_watchdog == 32'd1);
+    end
+  end
+
+  // ==========================================================================
+  // Session state
+  // ==========================================================================
+  state_e                                state_r;
+  state_e                                state_nxt;
+  mode_e                                 mode_r;
+  mode_e                                 mode_nxt;
+  logic                                  restart_r;
+  logic                                  restart_nxt;
+  logic                                  ended_r;
+  logic                                  ended_nxt;
+  result_e                               end_result_r;
+  result_e                               end_result_nxt;
+  cause_e                                end_cause_r;
+  cause_e                                end_cause_nxt;
+  logic                                  granted_r;
+  logic                                  granted_nxt;
+  logic                                  eos_seen_r;
+  logic                                  eos_seen_nxt;
+  logic    [RELEASE_CNT_WIDTH-1:0]       release_count_r;
+  logic    [RELEASE_CNT_WIDTH-1:0]       release_count_nxt;
+
+  // Handshake and unit controls
+  logic                                  req_r;
+  logic                                  req_nxt;
+  logic                                  gnt_seen_r;
+  logic                                  done_r;
+  logic                                  done_nxt;
+  logic                                  pass_r;
+  logic                                  pass_nxt;
+  logic                                  clk_take_r;
+  logic                                  clk_take_nxt;
+  logic                                  run_r;
+  logic                                  run_nxt;
+  logic                                  clear_r;
+  logic                                  clear_nxt;
+  logic                                  session_open_r;
+  logic                                  session_open_nxt;
+  logic                                  abort_r;
+  logic                                  abort_nxt;
+  logic                                  stream_abort_r;
+  logic                                  stream_abort_nxt;
+  logic                                  log_clear_nxt;
+  logic    [       NUM_ERRORS-1:0]       error_set_nxt;
+  logic                                  event_done_nxt;
+
+  // Status and results
+  logic                                  clocks_r;
+  logic                                  clocks_nxt;
+  logic                                  status_done_r;
+  logic                                  status_done_nxt;
+  result_e                               status_result_r;
+  result_e                               status_result_nxt;
+  cause_e                                status_cause_r;
+  cause_e                                status_cause_nxt;
+  logic    [   NUM_PARTITIONS-1:0]       result_pass_r;
+  logic    [   NUM_PARTITIONS-1:0]       result_pass_nxt;
+  logic    [   NUM_PARTITIONS-1:0]       result_fail_r;
+  logic    [   NUM_PARTITIONS-1:0]       result_fail_nxt;
+  logic    [   NUM_PARTITIONS-1:0]       golden_pass_r;
+  logic    [   NUM_PARTITIONS-1:0]       golden_fail_r;
+  logic                                  all_pass_r;
+  logic                                  golden_sample;
+  logic                                  misr_sample;
+  logic    [   NUM_PARTITIONS-1:0][63:0] misr_r;
+
+  // Counters
+  logic                                  gto_load;
+  logic                                  gto_step;
+  logic    [                 31:0]       gto_count_r;
+  logic                                  gto_last_r;
+  logic                                  gto_expire;
+  logic                                  wd_start;
+  logic                                  wd_active_r;
+  logic    [   PRESCALE_WIDTH-1:0]       wd_prescale_r;
+  logic                                  wd_prescale_top_r;
+  logic    [                 31:0]       wd_units_r;
+  logic                                  wd_units_last_r;
+  logic                                  wd_expire;
+
+  // ==========================================================================
+  // Abort causes
+  // ==========================================================================
+  logic                                  lbist;
+  logic                                  stream;
+  logic                                  tester;
+  logic                                  live;
+  logic                                  clocks_phase;
+  logic    [         NUM_CAUSES:1]       cause_hit;
+  logic                                  abort_hit;
+  cause_e                                abort_cause;
+  logic    [       NUM_ERRORS-1:0]       cause_errors;
+  logic                                  start_cmd;
+
+  assign lbist        = (mode_r == MODE_LBIST);
+  assign stream       = (mode_r == MODE_STREAM);
+  assign tester       = (mode_r == MODE_TESTER);
+
+  // A session can be aborted until its outcome is fixed, but not while it
+  // only waits for the grant to fall after the outcome is reported
+  assign live         = ~ended_r & (state_r != S_IDLE) & (state_r != S_EXIT);
+  assign clocks_phase = (state_r == S_TAKE) | (state_r == S_RUN) | (state_r == S_RELEASE);
+
+  assign wd_expire    = wd_active_r & wd_enabled_r & wd_prescale_top_r & wd_units_last_r;
+  assign gto_expire   = gto_enabled_r & gto_last_r & ~i_sm_gnt;
+
+  always_comb begin
+    cause_hit                      = '0;
+    cause_hit[CAUSE_SW_ABORT]      = i_cmd_abort;
+    cause_hit[CAUSE_GRANT_REVOKED] = lbist & granted_r & ~i_sm_gnt;
+    cause_hit[CAUSE_PROTOCOL]      = stream & session_open_r & i_proto_error;
+    cause_hit[CAUSE_CAPTURE_MISS]  = tester & i_capture_miss;
+    cause_hit[CAUSE_RUN_TIMEOUT]   = wd_expire;
+    cause_hit[CAUSE_FUNC_RESET]    = clocks_phase & i_func_reset;
+    cause_hit[CAUSE_TAP_RESET]     = tester & i_tap_reset;
+    cause_hit[CAUSE_TESTER_CLOCK]  = tester & i_tester_clk_lost;
+  end
+
+  assign abort_hit = live & (|cause_hit);
+
+  // Simultaneous causes: the lowest code is reported, every one sets its bit
+  always_comb begin
+    abort_cause = CAUSE_NONE;
+    for (int unsigned c = NUM_CAUSES; c >= 1; c--) begin
+      if (cause_hit[c]) begin
+        abort_cause = cause_e'(c);
+      end
+    end
+  end
+
+  always_comb begin
+    cause_errors                    = '0;
+    cause_errors[ERR_SW_ABORT]      = cause_hit[CAUSE_SW_ABORT];
+    cause_errors[ERR_GRANT_REVOKED] = cause_hit[CAUSE_GRANT_REVOKED];
+    cause_errors[ERR_PROTOCOL]      = cause_hit[CAUSE_PROTOCOL];
+    cause_errors[ERR_CAPTURE_MISS]  = cause_hit[CAUSE_CAPTURE_MISS];
+    cause_errors[ERR_RUN_TIMEOUT]   = cause_hit[CAUSE_RUN_TIMEOUT];
+    cause_errors[ERR_FUNC_RESET]    = cause_hit[CAUSE_FUNC_RESET];
+    cause_errors[ERR_TAP_RESET]     = cause_hit[CAUSE_TAP_RESET];
+    cause_errors[ERR_TESTER_CLOCK]  = cause_hit[CAUSE_TESTER_CLOCK];
+  end
+
+  // START and ABORT written together abort
+  assign start_cmd = (i_cmd_start | i_cmd_restart) & ~i_cmd_abort;
+
+  // ==========================================================================
+  // Next state
+  // ==========================================================================
+  always_comb begin
+    state_nxt                     = state_r;
+    mode_nxt                      = mode_r;
+    restart_nxt                   = restart_r;
+    ended_nxt                     = ended_r;
+    end_result_nxt                = end_result_r;
+    end_cause_nxt                 = end_cause_r;
+    granted_nxt                   = granted_r;
+    eos_seen_nxt                  = eos_seen_r;
+    release_count_nxt             = release_count_r;
+    req_nxt                       = req_r;
+    done_nxt                      = done_r;
+    pass_nxt                      = pass_r;
+    clk_take_nxt                  = clk_take_r;
+    run_nxt                       = run_r;
+    clear_nxt                     = clear_r;
+    session_open_nxt              = session_open_r;
+    clocks_nxt                    = clocks_r;
+    status_done_nxt               = status_done_r;
+    status_result_nxt             = status_result_r;
+    status_cause_nxt              = status_cause_r;
+    result_pass_nxt               = result_pass_r;
+    result_fail_nxt               = result_fail_r;
+    abort_nxt                     = 1'b0;
+    stream_abort_nxt              = 1'b0;
+    log_clear_nxt                 = 1'b0;
+    event_done_nxt                = 1'b0;
+    error_set_nxt                 = '0;
+    golden_sample                 = 1'b0;
+    misr_sample                   = 1'b0;
+    gto_load                      = 1'b0;
+    gto_step                      = 1'b0;
+    wd_start                      = 1'b0;
+
+    // Errors that need no session
+    error_set_nxt[ERR_PROTOCOL]   = i_proto_error;
+    error_set_nxt[ERR_STRAY_DATA] = i_stray;
+
+    if (start_cmd && (state_r != S_IDLE)) begin
+      error_set_nxt[ERR_START_REFUSED] = 1'b1;
+    end
+
+    if (stream && session_open_r && i_end_of_set) begin
+      eos_seen_nxt = 1'b1;
+    end
+
+    // Outcome of an abort
+    if (abort_hit) begin
+      ended_nxt      = 1'b1;
+      end_result_nxt = RESULT_INCOMPLETE;
+      end_cause_nxt  = abort_cause;
+      error_set_nxt  = error_set_nxt | cause_errors;
+    end
+
+    unique case (state_r)
+      S_IDLE: begin
+        if (start_cmd) begin
+          if (i_cfg.mode == MODE_FUNCTIONAL) begin
+            error_set_nxt[ERR_START_REFUSED] = 1'b1;
+          end else if (config_bad_r || (i_cmd_restart && (i_cfg.mode != MODE_LBIST))) begin
+            error_set_nxt[ERR_CONFIG] = 1'b1;
+          end else begin
+            mode_nxt        = i_cfg.mode;
+            restart_nxt     = i_cmd_restart;
+            ended_nxt       = 1'b0;
+            end_result_nxt  = RESULT_NONE;
+            end_cause_nxt   = CAUSE_NONE;
+            granted_nxt     = 1'b0;
+            eos_seen_nxt    = 1'b0;
+            status_done_nxt = 1'b0;
+            log_clear_nxt   = 1'b1;
+            if (i_cfg.mode == MODE_LBIST) begin
+              state_nxt = S_GRANT_LOW;
+            end else begin
+              state_nxt        = S_TAKE;
+              clk_take_nxt     = 1'b1;
+              clocks_nxt       = 1'b1;
+              session_open_nxt = (i_cfg.mode == MODE_STREAM);
+              wd_start         = 1'b1;
+            end
+          end
+        end
+      end
+
+      // The request rises only while the grant reads low
+      S_GRANT_LOW: begin
+        if (abort_hit) begin
+          state_nxt = S_CLEAR;
+        end else if (!i_sm_gnt) begin
+          req_nxt   = 1'b1;
+          gto_load  = 1'b1;
+          state_nxt = S_GRANT;
+        end
+      end
+
+      S_GRANT: begin
+        if (abort_hit) begin
+          state_nxt = S_CLEAR;
+        end else if (i_sm_gnt) begin
+          granted_nxt  = 1'b1;
+          clk_take_nxt = 1'b1;
+          clocks_nxt   = 1'b1;
+          wd_start     = 1'b1;
+          state_nxt    = S_TAKE;
+        end else if (gto_expire) begin
+          ended_nxt                        = 1'b1;
+          end_result_nxt                   = RESULT_GNT_TIMEOUT;
+          error_set_nxt[ERR_GRANT_TIMEOUT] = 1'b1;
+          state_nxt                        = S_CLEAR;
+        end else begin
+          gto_step = 1'b1;
+        end
+      end
+
+      S_TAKE, S_RUN: begin
+        if (abort_hit) begin
+          abort_nxt         = 1'b1;
+          stream_abort_nxt  = stream;
+          clk_take_nxt      = 1'b0;
+          session_open_nxt  = 1'b0;
+          release_count_nxt = '0;
+          state_nxt         = S_RELEASE;
+        end else if (state_r == S_TAKE) begin
+          if (i_clk_taken) begin
+            run_nxt   = 1'b1;
+            state_nxt = S_RUN;
+          end
+        end else if (i_run_done && (!stream || eos_seen_r)) begin
+          clk_take_nxt      = 1'b0;
+          release_count_nxt = '0;
+          state_nxt         = S_RELEASE;
+        end
+      end
+
+      // The release status is trusted only after the controller has had
+      // RELEASE_MIN cycles to react to the dropped take or the abort
+      S_RELEASE: begin
+        if (release_count_r != RELEASE_CNT_WIDTH'(RELEASE_MIN)) begin
+          release_count_nxt = release_count_r + 1'b1;
+        end
+        if (abort_hit) begin
+          abort_nxt         = 1'b1;
+          stream_abort_nxt  = stream;
+          session_open_nxt  = 1'b0;
+          release_count_nxt = '0;
+        end else if ((release_count_r == RELEASE_CNT_WIDTH'(RELEASE_MIN))
+                     && i_clk_released && !i_clk_taken) begin
+          clocks_nxt = 1'b0;
+          state_nxt  = ended_r ? S_CLEAR : S_SETTLE;
+        end
+      end
+
+      S_SETTLE: begin
+        if (abort_hit) begin
+          stream_abort_nxt = stream;
+          session_open_nxt = 1'b0;
+          state_nxt        = S_CLEAR;
+        end else if (i_fail_settled && i_fail_log_idle && (!stream || i_egress_idle)) begin
+          golden_sample = 1'b1;
+          state_nxt     = S_CLEAR;
+        end
+      end
+
+      S_CLEAR: begin
+        if (i_clear_ack && i_fail_clear_ack && (CAMERA || (i_egress_idle && i_ingress_idle))) begin
+          misr_sample = 1'b1;
+          state_nxt   = S_CLEAR_END;
+        end
+      end
+
+      S_CLEAR_END: begin
+        if (!i_clear_ack && !i_fail_clear_ack) begin
+          if (lbist) begin
+            state_nxt = S_EXIT;
+            done_nxt  = ~ended_nxt;
+            pass_nxt  = ~ended_nxt & all_pass_r;
+          end else begin
+            state_nxt = S_IDLE;
+          end
+        end
+      end
+
+      // Four-phase exit: request, done and pass fall together
+      S_EXIT: begin
+        if (!i_sm_gnt) begin
+          req_nxt   = 1'b0;
+          done_nxt  = 1'b0;
+          pass_nxt  = 1'b0;
+          state_nxt = S_IDLE;
+        end
+      end
+
+      default: begin
+        state_nxt = S_IDLE;
+      end
+    endcase
+
+    // Unit controls that follow the state
+    if ((state_nxt == S_CLEAR) || (state_nxt == S_CLEAR_END) || (state_nxt == S_EXIT)) begin
+      run_nxt          = 1'b0;
+      session_open_nxt = 1'b0;
+    end
+    clear_nxt = (state_nxt == S_CLEAR);
+
+    // A request of an aborted or timed-out run falls once the clocks are back
+    if (ended_nxt && ((state_nxt == S_CLEAR) || (state_nxt == S_CLEAR_END)
+                      || (state_nxt == S_EXIT))) begin
+      req_nxt = 1'b0;
+    end
+
+    // A grant that rises after the request fell without a result is answered
+    // with done and pass low until it falls. A grant that was already high
+    // when the request fell is only waited out.
+    if (lbist && ended_r && !req_r && (state_r != S_IDLE)) begin
+      done_nxt = i_sm_gnt & (done_r | ~gnt_seen_r) & (state_nxt != S_IDLE);
+      pass_nxt = 1'b0;
+    end
+
+    // Status update when the session has fully ended
+    if ((state_r != S_IDLE) && (state_nxt == S_IDLE)) begin
+      status_done_nxt = 1'b1;
+      event_done_nxt  = 1'b1;
+      result_pass_nxt = '0;
+      result_fail_nxt = '0;
+      if (ended_nxt) begin
+        status_result_nxt = end_result_nxt;
+        status_cause_nxt  = end_cause_nxt;
+      end else if (lbist) begin
+        status_result_nxt = all_pass_r ? RESULT_PASS : RESULT_FAIL;
+        status_cause_nxt  = CAUSE_NONE;
+        result_pass_nxt   = golden_pass_r;
+        result_fail_nxt   = golden_fail_r;
+      end else begin
+        status_result_nxt = result_e'(RESULT_CODE_COMPLETE);
+        status_cause_nxt  = CAUSE_NONE;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Registers
+  // ==========================================================================
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r         <= S_IDLE;
+      mode_r          <= MODE_FUNCTIONAL;
+      restart_r       <= 1'b0;
+      ended_r         <= 1'b0;
+      end_result_r    <= RESULT_NONE;
+      end_cause_r     <= CAUSE_NONE;
+      granted_r       <= 1'b0;
+      eos_seen_r      <= 1'b0;
+      release_count_r <= '0;
+      req_r           <= 1'b0;
+      gnt_seen_r      <= 1'b0;
+      done_r          <= 1'b0;
+      pass_r          <= 1'b0;
+      clk_take_r      <= 1'b0;
+      run_r           <= 1'b0;
+      clear_r         <= 1'b0;
+      session_open_r  <= 1'b0;
+      abort_r         <= 1'b0;
+      stream_abort_r  <= 1'b0;
+      clocks_r        <= 1'b0;
+      status_done_r   <= 1'b0;
+      status_result_r <= RESULT_NONE;
+      status_cause_r  <= CAUSE_NONE;
+      result_pass_r   <= '0;
+      result_fail_r   <= '0;
+      golden_pass_r   <= '0;
+      golden_fail_r   <= '0;
+      all_pass_r      <= 1'b0;
+      misr_r          <= '0;
+    end else begin
+      state_r         <= state_nxt;
+      mode_r          <= mode_nxt;
+      restart_r       <= restart_nxt;
+      ended_r         <= ended_nxt;
+      end_result_r    <= end_result_nxt;
+      end_cause_r     <= end_cause_nxt;
+      granted_r       <= granted_nxt;
+      eos_seen_r      <= eos_seen_nxt;
+      release_count_r <= release_count_nxt;
+      req_r           <= req_nxt;
+      gnt_seen_r      <= i_sm_gnt;
+      done_r          <= done_nxt;
+      pass_r          <= pass_nxt;
+      clk_take_r      <= clk_take_nxt;
+      run_r           <= run_nxt;
+      clear_r         <= clear_nxt;
+      session_open_r  <= session_open_nxt;
+      abort_r         <= abort_nxt;
+      stream_abort_r  <= stream_abort_nxt;
+      clocks_r        <= clocks_nxt;
+      status_done_r   <= status_done_nxt;
+      status_result_r <= status_result_nxt;
+      status_cause_r  <= status_cause_nxt;
+      result_pass_r   <= result_pass_nxt;
+      result_fail_r   <= result_fail_nxt;
+
+      // Quasi-static shift-domain values, stable once settled or cleared
+      if (log_clear_nxt) begin
+        golden_pass_r <= '0;
+        golden_fail_r <= '0;
+        all_pass_r    <= 1'b0;
+      end else if (golden_sample && lbist) begin
+        golden_pass_r <= i_golden_pass & i_cfg.part_en;
+        golden_fail_r <= i_golden_fail & i_cfg.part_en;
+        all_pass_r    <= (&(i_golden_pass | ~i_cfg.part_en)) & ~|(i_golden_fail & i_cfg.part_en);
+      end
+
+      if (misr_sample) begin
+        misr_r <= i_misr;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Grant timeout and run watchdog
+  // ==========================================================================
+  // Both count down with a zero flag registered one step ahead, so no 32-bit
+  // decrement feeds a 32-bit compare in the same cycle.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      gto_count_r <= '0;
+      gto_last_r  <= 1'b0;
+    end else if (gto_load) begin
+      gto_count_r <= i_cfg.grant_timeout;
+      gto_last_r  <= gto_is_one_r;
+    end else if (gto_step) begin
+      gto_count_r <= gto_count_r - 1'b1;
+      gto_last_r  <= (gto_count_r == 32'd2);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wd_active_r       <= 1'b0;
+      wd_prescale_r     <= '0;
+      wd_prescale_top_r <= 1'b0;
+      wd_units_r        <= '0;
+      wd_units_last_r   <= 1'b0;
+    end else if (wd_start) begin
+      wd_active_r       <= 1'b1;
+      wd_prescale_r     <= '0;
+      wd_prescale_top_r <= 1'b0;
+      wd_units_r        <= i_cfg.run_watchdog;
+      wd_units_last_r   <= wd_is_one_r;
+    end else if (wd_active_r) begin
+      wd_active_r       <= (state_nxt == S_TAKE) | (state_nxt == S_RUN)
+                         | (state_nxt == S_RELEASE) | (state_nxt == S_SETTLE);
+      wd_prescale_r <= wd_prescale_r + 1'b1;
+      wd_prescale_top_r <= (wd_prescale_r == PRESCALE_LAST_M1);
+      if (wd_prescale_top_r) begin
+        wd_units_r      <= wd_units_r - 1'b1;
+        wd_units_last_r <= (wd_units_r == 32'd2);
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Outputs
+  // ==========================================================================
+  // Errors, the done event and the log clear reach their registers in the
+  // cycle of the state change, so a read never sees them apart.
+  assign o_busy          = (state_r != S_IDLE);
+  assign o_status.clocks = clocks_r;
+  assign o_status.done   = status_done_r;
+  assign o_status.result = status_result_r;
+  assign o_status.cause  = status_cause_r;
+  assign o_result_pass   = result_pass_r;
+  assign o_result_fail   = result_fail_r;
+  assign o_misr          = misr_r;
+  assign o_error_set     = error_set_nxt;
+  assign o_event_done    = event_done_nxt;
+  assign o_sm_req        = req_r;
+  assign o_sm_done       = done_r;
+  assign o_sm_pass       = pass_r;
+  assign o_clk_take      = clk_take_r;
+  assign o_abort         = abort_r;
+  assign o_run           = run_r;
+  assign o_restart       = restart_r & o_busy;
+  assign o_clear         = clear_r;
+  assign o_session_open  = session_open_r;
+  assign o_stream_abort  = stream_abort_r;
+  assign o_egress_clear  = clear_r;
+  assign o_log_clear     = log_clear_nxt;
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+`ifndef SYNTHESIS
+  // Request rises only with the grant low
+  a_req_rise :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(o_sm_req) |-> !$past(i_sm_gnt));
+
+  // Done without request only as the late-grant answer, never passing
+  a_done_without_req :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_sm_done && !o_sm_req |-> !o_sm_pass && ended_r);
+
+  a_pass_with_done :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_sm_pass |-> o_sm_done);
+
+  // Request, done and pass fall together once the grant is seen low
+  a_exit_together :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_sm_req && o_sm_done && !i_sm_gnt |=> !o_sm_req && !o_sm_done && !o_sm_pass);
+
+  // No clock take in LBIST without a grant
+  a_take_granted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_clk_take && (mode_r == MODE_LBIST) |-> granted_r);
+
+  // Busy while any step runs
+  a_busy_steps :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_clk_take || o_run || o_clear || o_sm_req || o_sm_done || o_session_open |-> o_busy);
+
+  // Clear only with the clocks handed back
+  a_clear_released :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_clear |-> !o_clk_take && !clocks_r && !o_session_open && !o_run);
+
+  // Abort and clear-side pulses last one cycle
+  a_abort_pulse :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_abort |=> !o_abort);
+
+  // An aborted session never reports pass
+  a_abort_never_pass :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ended_r |-> !o_sm_pass);
+
+  // The outcome is fixed once reported
+  a_status_on_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(status_done_r) |-> !o_busy);
+`endif
+
+endmodule
