@@ -1,0 +1,1133 @@
+// ============================================================================
+// wjr_clk_ctrl_tb.sv : Clock controller self-checking testbench
+// ============================================================================
+
+`timescale 1ps / 1ps
+
+module wjr_clk_ctrl_tb;
+  import wjr_lbist_pkg::*;
+
+  // ==========================================================================
+  // Settings
+  // ==========================================================================
+  // 480 MHz core clock, 1042 ps high and 1041 ps low
+  localparam int unsigned CORE_HIGH = 1042;
+  localparam int unsigned CORE_LOW = 1041;
+  localparam int unsigned CORE_PERIOD = CORE_HIGH + CORE_LOW;
+  localparam int unsigned MIN_LOW = CORE_LOW - 1;
+  localparam int unsigned ABORT_LIMIT = 64;
+  localparam int unsigned RELEASE_LIMIT = 16;
+  localparam int unsigned WAIT_LIMIT = 4000;
+  localparam int unsigned CAPTURE_LIMIT = 200;
+  localparam longint WATCHDOG_CYCLES = 3_000_000;
+  localparam int unsigned BUDGET_ROUNDS = 240;
+  // A functional run this long cannot be a capture train
+  localparam int unsigned RUN_MIN = MAX_PULSES + 2;
+
+  // Functional clock half periods in ps
+  localparam int unsigned HALF_480 = 1041;
+  localparam int unsigned HALF_200 = 2500;
+  localparam int unsigned HALF_50 = 10000;
+
+  typedef int unsigned counts_t[NUM_PARTITIONS][NUM_DOMAINS];
+
+  // ==========================================================================
+  // Clocks
+  // ==========================================================================
+  logic                          core_clk;
+  logic        [NUM_DOMAINS-1:0] func_clk;
+  int unsigned                   func_high       [NUM_DOMAINS];
+  int unsigned                   func_low        [NUM_DOMAINS];
+  int unsigned                   func_delay      [NUM_DOMAINS];
+  longint                        func_rise_t     [NUM_DOMAINS];
+  longint                        func_prev_rise_t[NUM_DOMAINS];
+  longint                        func_fall_t     [NUM_DOMAINS];
+
+  initial begin
+    core_clk = 1'b0;
+    forever begin
+      #(CORE_LOW);
+      core_clk = 1'b1;
+      #(CORE_HIGH);
+      core_clk = 1'b0;
+    end
+  end
+
+  for (genvar d = 0; d < NUM_DOMAINS; d++) begin : g_func_clk
+    initial begin
+      func_clk[d] = 1'b0;
+      #(1 + 317 * d);
+      forever begin
+        func_prev_rise_t[d] = func_rise_t[d];
+        func_rise_t[d]      = $time;
+        func_clk[d]         = 1'b1;
+        #(func_high[d]);
+        func_fall_t[d] = $time;
+        func_clk[d]    = 1'b0;
+        #(func_low[d] + func_delay[d]);
+        func_delay[d] = 0;
+      end
+    end
+  end
+
+  // Period of one functional clock, taken at its next edge
+  function automatic void set_func(int unsigned domain, int unsigned half);
+    func_high[domain] = half;
+    func_low[domain]  = half;
+  endfunction
+
+  // Moves the phase of every functional clock by a random amount
+  function automatic void shuffle_phases();
+    for (int d = 0; d < NUM_DOMAINS; d++) begin
+      func_delay[d] = $urandom_range(2 * func_low[d]);
+    end
+  endfunction
+
+  // ==========================================================================
+  // DUT
+  // ==========================================================================
+  logic                                                core_rst_n;
+  logic          [   NUM_DOMAINS-1:0]                  func_rst_n;
+  logic                                                core_rst_int_n;
+  logic                                                clk_shift;
+  logic                                                shift_rst_n;
+  shift_div_e                                          shift_div;
+  logic          [NUM_PARTITIONS-1:0]                  part_en;
+  logic                                                clk_take;
+  logic                                                clk_taken;
+  logic                                                abort;
+  logic                                                clk_released;
+  logic                                                func_reset;
+  logic          [  DOMAIN_WIDTH-1:0]                  func_reset_domain;
+  logic                                                advance;
+  logic                                                scan_en_seq;
+  logic                                                capture_start;
+  capture_prog_t                                       capture_prog;
+  logic                                                capture_done;
+  logic          [NUM_PARTITIONS-1:0][NUM_DOMAINS-1:0] part_clk;
+  logic          [NUM_PARTITIONS-1:0]                  scan_en;
+  logic          [NUM_PARTITIONS-1:0]                  test_mode;
+
+  wjr_clk_ctrl u_dut (
+    .i_core_clk         (core_clk),
+    .i_core_rst_n       (core_rst_n),
+    .i_func_clk         (func_clk),
+    .i_func_rst_n       (func_rst_n),
+    .i_tester_clk       (1'b0),
+    .i_tester_sel       (1'b0),
+    .o_core_rst_n       (core_rst_int_n),
+    .o_clk_shift        (clk_shift),
+    .o_shift_rst_n      (shift_rst_n),
+    .i_shift_div        (shift_div),
+    .i_part_en          (part_en),
+    .i_clk_take         (clk_take),
+    .o_clk_taken        (clk_taken),
+    .i_abort            (abort),
+    .o_clk_released     (clk_released),
+    .o_func_reset       (func_reset),
+    .o_func_reset_domain(func_reset_domain),
+    .i_advance          (advance),
+    .i_scan_en          (scan_en_seq),
+    .i_capture_start    (capture_start),
+    .i_capture_prog     (capture_prog),
+    .o_capture_done     (capture_done),
+    .o_part_clk         (part_clk),
+    .o_scan_en          (scan_en),
+    .o_test_mode        (test_mode)
+  );
+
+  // ==========================================================================
+  // Results
+  // ==========================================================================
+  int unsigned errors;
+  int unsigned sessions;
+  int unsigned captures;
+  int unsigned loads;
+  int unsigned aborts;
+  int unsigned func_resets;
+  int unsigned core_resets;
+  longint      pulses_checked;
+  int unsigned abort_return_max;
+  int unsigned reset_return_max;
+  int unsigned release_return_max;
+  int unsigned reset_release_max;
+  int unsigned budget_min;
+  int unsigned budget_max;
+  longint      budget_sum;
+  int unsigned budget_count;
+  int unsigned budget_hist        [32];
+  int unsigned other_min;
+  int unsigned other_max;
+
+  task automatic fail(string text);
+    $display("ERROR %s at %0t", text, $time);
+    errors++;
+  endtask
+
+  // ==========================================================================
+  // Partition clock monitor
+  // ==========================================================================
+  // Every pulse must be one whole high phase of exactly one source clock:
+  // it rises with that source and falls with the same source.
+  longint      shift_rise_t;
+  longint      shift_fall_t;
+  bit          monitor_on;
+  bit          window_phase;
+  bit          load_phase;
+  counts_t     shift_cnt;
+  counts_t     func_cnt;
+  longint      last_part_func_rise[NUM_PARTITIONS][NUM_DOMAINS];
+  longint      run_start          [NUM_PARTITIONS][NUM_DOMAINS];
+  int unsigned run_len            [NUM_PARTITIONS][NUM_DOMAINS];
+  longint      returned_t         [NUM_PARTITIONS][NUM_DOMAINS];
+  int unsigned return_run;
+
+  always @(posedge clk_shift) shift_rise_t = $time;
+  always @(negedge clk_shift) shift_fall_t = $time;
+
+  task automatic classify_pulse(int unsigned p, int unsigned d, longint rise, longint fall);
+    bit from_func;
+    bit from_shift;
+    #1;
+    from_func  = (func_rise_t[d] == rise) && (func_fall_t[d] == fall);
+    from_shift = (shift_rise_t == rise) && (shift_fall_t == fall);
+    // Coincident sources are told apart by the phase of the session
+    if (from_func && from_shift) begin
+      if (load_phase) from_func = 1'b0;
+      else from_shift = 1'b0;
+    end
+    pulses_checked++;
+    if (from_func) begin
+      func_cnt[p][d]++;
+      if (last_part_func_rise[p][d] == func_prev_rise_t[d]) begin
+        run_len[p][d]++;
+      end else begin
+        run_start[p][d] = rise;
+        run_len[p][d]   = 1;
+      end
+      last_part_func_rise[p][d] = rise;
+      // First functional run since the return was armed
+      if (returned_t[p][d] == -1 && run_len[p][d] >= return_run) begin
+        returned_t[p][d] = run_start[p][d];
+      end
+    end else if (from_shift) begin
+      shift_cnt[p][d]++;
+      if (fall - rise < CORE_PERIOD - 1) begin
+        fail($sformatf("p%0d d%0d: shift pulse of %0d ps", p, d, fall - rise));
+      end
+    end else begin
+      fail($sformatf(
+           "p%0d d%0d: pulse %0d..%0d is not one whole pulse of a source", p, d, rise, fall));
+    end
+  endtask
+
+  for (genvar p = 0; p < NUM_PARTITIONS; p++) begin : g_mon_part
+    for (genvar d = 0; d < NUM_DOMAINS; d++) begin : g_mon_domain
+      longint rise_t = -1;
+      longint fall_t = -1;
+
+      always @(posedge part_clk[p][d]) begin
+        rise_t = monitor_on ? $time : -1;
+        if (monitor_on && fall_t >= 0 && rise_t - fall_t < MIN_LOW) begin
+          fail($sformatf("p%0d d%0d: low phase of %0d ps", p, d, rise_t - fall_t));
+        end
+      end
+
+      always @(negedge part_clk[p][d]) begin
+        fall_t = monitor_on ? $time : -1;
+        if (monitor_on && rise_t >= 0) begin
+          fork
+            classify_pulse(p, d, rise_t, fall_t);
+          join_none
+        end
+      end
+    end
+  end
+
+  function automatic counts_t snapshot(input counts_t counts);
+    return counts;
+  endfunction
+
+  // ==========================================================================
+  // Watchdog
+  // ==========================================================================
+  longint core_cycles;
+
+  always @(posedge core_clk) begin
+    core_cycles++;
+    if (core_cycles > WATCHDOG_CYCLES) begin
+      $display("FAIL wjr_clk_ctrl_tb: cycle watchdog after %0d core cycles", core_cycles);
+      $fatal(1);
+    end
+  end
+
+  // ==========================================================================
+  // Core-side control
+  // ==========================================================================
+  task automatic core_wait(int unsigned cycles);
+    repeat (cycles) @(posedge core_clk);
+  endtask
+
+  task automatic take_clocks();
+    int unsigned n = 0;
+    @(posedge core_clk);
+    clk_take <= 1'b1;
+    while (!clk_taken) begin
+      @(posedge core_clk);
+      if (++n > WAIT_LIMIT) begin
+        fail("clocks never taken");
+        return;
+      end
+    end
+    @(posedge core_clk);
+    if (test_mode != part_en) fail($sformatf("test mode %b, expected %b", test_mode, part_en));
+    sessions++;
+  endtask
+
+  task automatic wait_released();
+    int unsigned n = 0;
+    while (!clk_released) begin
+      @(posedge core_clk);
+      if (++n > WAIT_LIMIT) begin
+        fail("clocks never released");
+        return;
+      end
+    end
+  endtask
+
+  task automatic release_clocks();
+    @(posedge core_clk);
+    clk_take <= 1'b0;
+    @(posedge core_clk);
+    wait_released();
+  endtask
+
+  // Records the start of the next functional run of every partition clock
+  function automatic void arm_return(int unsigned run);
+    return_run = run;
+    for (int p = 0; p < NUM_PARTITIONS; p++) begin
+      for (int d = 0; d < NUM_DOMAINS; d++) returned_t[p][d] = -1;
+    end
+  endfunction
+
+  // Abort sampled by the next core edge, which is returned
+  task automatic pulse_abort(output longint seen_t);
+    @(posedge core_clk);
+    abort <= 1'b1;
+    @(posedge core_clk);
+    seen_t = $time;
+    arm_return(RUN_MIN);
+    abort <= 1'b0;
+    aborts++;
+  endtask
+
+  // Set by every fall of the internal core reset
+  bit int_reset_seen;
+
+  always @(negedge core_rst_int_n) int_reset_seen = 1'b1;
+
+  // Edges from the one that samples the pin high to the end of the internal
+  // reset, which after a short pin pulse may not even have begun yet
+  task automatic measure_release(output int unsigned cycles);
+    @(posedge core_clk);
+    cycles = 0;
+    #1;
+    while (!(int_reset_seen && core_rst_int_n) && cycles < WAIT_LIMIT) begin
+      @(posedge core_clk);
+      #1;
+      cycles++;
+    end
+    if (cycles > reset_release_max) reset_release_max = cycles;
+    if (cycles > RELEASE_LIMIT) fail($sformatf("internal reset ended after %0d cycles", cycles));
+    if (shift_rst_n) fail("shift domain left reset before the core");
+  endtask
+
+  // ==========================================================================
+  // Shift-side sequencer model
+  // ==========================================================================
+  bit seq_abandon;
+
+  task automatic seq_reset();
+    advance     <= 1'b0;
+    scan_en_seq <= 1'b1;
+    load_phase   = 1'b0;
+    window_phase = 1'b0;
+    seq_abandon  = 1'b0;
+  endtask
+
+  // Active partitions shift once per advance, in every domain
+  task automatic seq_load(int unsigned length, int unsigned stall_pct, bit tight = 1'b0);
+    counts_t     start_counts;
+    counts_t     func_start;
+    int unsigned issued = 0;
+    start_counts = snapshot(shift_cnt);
+    func_start   = snapshot(func_cnt);
+    load_phase   = 1'b1;
+    while (issued < length && !seq_abandon) begin
+      @(posedge clk_shift);
+      if ($urandom_range(99) >= stall_pct) begin
+        advance <= 1'b1;
+        issued++;
+      end else begin
+        advance <= 1'b0;
+      end
+    end
+    @(posedge clk_shift);
+    advance <= 1'b0;
+    if (!tight) repeat (2) @(posedge clk_shift);
+    load_phase = 1'b0;
+    if (seq_abandon) return;
+    if (tight) begin
+      // Last pulse lands on the next edge
+      fork
+        begin
+          repeat (2) @(posedge clk_shift);
+          check_load(start_counts, func_start, issued, 1'b1);
+        end
+      join_none
+      return;
+    end
+    check_load(start_counts, func_start, issued, 1'b0);
+  endtask
+
+  // A tight load is followed by an early window, whose capture pulses may
+  // already have started when this check runs, so only its shift pulses count
+  task automatic check_load(counts_t start_counts, counts_t func_start, int unsigned issued,
+                            bit shift_only);
+    loads++;
+    for (int p = 0; p < NUM_PARTITIONS; p++) begin
+      for (int d = 0; d < NUM_DOMAINS; d++) begin
+        int unsigned expected = part_en[p] ? issued : 0;
+        if (shift_cnt[p][d] - start_counts[p][d] != expected) begin
+          fail($sformatf(
+               "p%0d d%0d: %0d shift pulses in a load of %0d advances",
+               p,
+               d,
+               shift_cnt[p][d] - start_counts[p][d],
+               expected
+               ));
+        end
+        if (!shift_only && func_cnt[p][d] != func_start[p][d]) begin
+          fail($sformatf("p%0d d%0d: functional pulse during a load", p, d));
+        end
+      end
+    end
+  endtask
+
+  function automatic int unsigned programmed_pulses(int unsigned domain);
+    for (int s = 0; s < NUM_CAPTURE_SLOTS; s++) begin
+      if (capture_prog[s].enable && capture_prog[s].domain == domain) begin
+        return capture_prog[s].pulses_m1 + 1;
+      end
+    end
+    return 0;
+  endfunction
+
+  // Window: scan enable falls, one settle cycle, capture, scan enable rises.
+  // Returns the shift cycles from the start toggle to the done pulse. An early
+  // window issues the start right after the last advance, ahead of the
+  // sequencer's own timing, to press on the shift-gate interlock.
+  task automatic seq_window(output int unsigned latency, input bit early = 1'b0);
+    counts_t     func_before;
+    counts_t     shift_before;
+    int unsigned cycles = 0;
+    latency      = 0;
+    func_before  = snapshot(func_cnt);
+    shift_before = snapshot(shift_cnt);
+    window_phase = 1'b1;
+    if (early) begin
+      capture_start <= ~capture_start;
+      @(posedge clk_shift);
+      scan_en_seq <= 1'b0;
+    end else begin
+      @(posedge clk_shift);
+      scan_en_seq <= 1'b0;
+      repeat (2) @(posedge clk_shift);
+      capture_start <= ~capture_start;
+    end
+    forever begin
+      @(posedge clk_shift);
+      cycles++;
+      // The last shift pulse of a tight load ends inside an early window
+      if (early && cycles == 2) shift_before = snapshot(shift_cnt);
+      if (seq_abandon) begin
+        window_phase = 1'b0;
+        return;
+      end
+      if (capture_done) break;
+      if (cycles > CAPTURE_LIMIT) begin
+        fail("capture done never seen");
+        window_phase = 1'b0;
+        return;
+      end
+    end
+    latency = cycles - 1;
+    scan_en_seq <= 1'b1;
+    repeat (2) @(posedge clk_shift);
+    window_phase = 1'b0;
+    captures++;
+    for (int p = 0; p < NUM_PARTITIONS; p++) begin
+      for (int d = 0; d < NUM_DOMAINS; d++) begin
+        int unsigned expected = part_en[p] ? programmed_pulses(d) : 0;
+        if (func_cnt[p][d] - func_before[p][d] != expected) begin
+          fail($sformatf(
+               "p%0d d%0d: %0d capture pulses, programmed %0d",
+               p,
+               d,
+               func_cnt[p][d] - func_before[p][d],
+               expected
+               ));
+        end
+        if (shift_cnt[p][d] != shift_before[p][d]) begin
+          fail($sformatf("p%0d d%0d: shift pulse inside a capture window", p, d));
+        end
+      end
+    end
+  endtask
+
+  // ==========================================================================
+  // Checks of functional mode
+  // ==========================================================================
+  function automatic int unsigned slowest_half();
+    int unsigned half = 0;
+    for (int d = 0; d < NUM_DOMAINS; d++) begin
+      if (func_high[d] > half) half = func_high[d];
+    end
+    return half;
+  endfunction
+
+  // Every partition clock has followed its functional clock since `since`
+  task automatic check_functional(string tag, longint since);
+    longint settle_ps = 8 * slowest_half();
+    #(settle_ps);
+    for (int p = 0; p < NUM_PARTITIONS; p++) begin
+      for (int d = 0; d < NUM_DOMAINS; d++) begin
+        if (last_part_func_rise[p][d] != func_rise_t[d]
+            && last_part_func_rise[p][d] != func_prev_rise_t[d]) begin
+          fail($sformatf("%s: p%0d d%0d does not follow its functional clock", tag, p, d));
+        end else if (run_start[p][d] > since) begin
+          fail($sformatf(
+               "%s: p%0d d%0d functional only from %0t, expected by %0t",
+               tag,
+               p,
+               d,
+               run_start[p][d],
+               since
+               ));
+        end
+      end
+    end
+    if (scan_en != '0) fail($sformatf("%s: scan enable %b in functional mode", tag, scan_en));
+    if (test_mode != '0) fail($sformatf("%s: test mode %b in functional mode", tag, test_mode));
+  endtask
+
+  // Functional clocks back within ABORT_LIMIT core cycles of the edge that saw
+  // the abort, with a run of return_run pulses starting by then
+  typedef enum int {
+    RETURN_ABORT,
+    RETURN_RESET,
+    RETURN_RELEASE
+  } return_kind_e;
+
+  task automatic check_abort_return(string tag, longint seen_t, bit check_now,
+                                    return_kind_e kind = RETURN_ABORT);
+    longint      limit_t = seen_t + longint'(ABORT_LIMIT) * CORE_PERIOD;
+    int unsigned cycles;
+    #1;
+    if (check_now && scan_en != '0) begin
+      fail($sformatf("%s: scan enable %b after the abort edge", tag, scan_en));
+    end
+    if (check_now && clk_taken) fail($sformatf("%s: clocks still taken after the abort edge", tag));
+    while ($time < limit_t + 2 * (return_run + 1) * slowest_half() + 10) @(posedge core_clk);
+    for (int p = 0; p < NUM_PARTITIONS; p++) begin
+      for (int d = 0; d < NUM_DOMAINS; d++) begin
+        if (returned_t[p][d] < 0 || returned_t[p][d] > limit_t) begin
+          fail($sformatf(
+               "%s: p%0d d%0d functional from %0t, limit %0t", tag, p, d, returned_t[p][d], limit_t
+               ));
+        end else if (returned_t[p][d] > seen_t) begin
+          cycles = int'((returned_t[p][d] - seen_t + CORE_PERIOD - 1) / CORE_PERIOD);
+          case (kind)
+            RETURN_RESET:   if (cycles > reset_return_max) reset_return_max = cycles;
+            RETURN_RELEASE: if (cycles > release_return_max) release_return_max = cycles;
+            default:        if (cycles > abort_return_max) abort_return_max = cycles;
+          endcase
+        end
+      end
+    end
+  endtask
+
+  // ==========================================================================
+  // Programs
+  // ==========================================================================
+  function automatic capture_prog_t random_prog(int unsigned slots, int unsigned max_pulses);
+    capture_prog_t prog;
+    int unsigned   order[$];
+    for (int d = 0; d < NUM_DOMAINS; d++) order.push_back(d);
+    order.shuffle();
+    prog = '0;
+    for (int s = 0; s < int'(slots); s++) begin
+      prog[s].enable    = 1'b1;
+      prog[s].domain    = DOMAIN_WIDTH'(order[s]);
+      prog[s].pulses_m1 = PULSE_CNT_WIDTH'($urandom_range(max_pulses - 1));
+    end
+    return prog;
+  endfunction
+
+  function automatic logic [NUM_PARTITIONS-1:0] random_parts();
+    logic [NUM_PARTITIONS-1:0] parts;
+    do parts = NUM_PARTITIONS'($urandom); while (parts == '0);
+    return parts;
+  endfunction
+
+  // Config changes only between sessions
+  task automatic configure(shift_div_e div, logic [NUM_PARTITIONS-1:0] parts, capture_prog_t prog);
+    @(posedge core_clk);
+    shift_div    <= div;
+    part_en      <= parts;
+    capture_prog <= prog;
+    @(posedge core_clk);
+  endtask
+
+  // ==========================================================================
+  // Scenarios
+  // ==========================================================================
+  task automatic power_up();
+    int unsigned shift_edges = 0;
+    int unsigned high_cycles = 0;
+    core_rst_n     = 1'b0;
+    func_rst_n     = '0;
+    int_reset_seen = 1'b1;
+    core_wait(6);
+    func_rst_n = '1;
+    fork
+      begin
+        repeat (24) @(posedge core_clk);
+      end
+      begin
+        repeat (24) @(posedge clk_shift) shift_edges++;
+      end
+    join_any
+    if (shift_edges < 8) fail($sformatf("clk_shift gave %0d edges in reset", shift_edges));
+    @(posedge core_clk);
+    core_rst_n <= 1'b1;
+    measure_release(high_cycles);
+    monitor_on = 1'b1;
+    wait_released();
+    check_functional("power-up", $time + 4 * slowest_half());
+  endtask
+
+  // Random programs at mixed functional clocks
+  task automatic mixed_sessions(int unsigned count, shift_div_e div);
+    for (int n = 0; n < int'(count); n++) begin
+      int unsigned latency;
+      configure(div, random_parts(), random_prog($urandom_range(1, NUM_CAPTURE_SLOTS), MAX_PULSES));
+      shuffle_phases();
+      take_clocks();
+      seq_reset();
+      seq_load(MAX_CHAIN_LEN / 16, 0);
+      seq_window(latency);
+      for (int k = 0; k < 4; k++) begin
+        seq_load($urandom_range(4, 40), $urandom_range(0, 50));
+        shuffle_phases();
+        seq_window(latency);
+        if (latency < other_min) other_min = latency;
+        if (latency > other_max) other_max = latency;
+      end
+      seq_load(8, 20);
+      release_clocks();
+      check_functional($sformatf("session %0d", n), $time);
+    end
+  endtask
+
+  // Capture starts issued on the edge of the last advance
+  task automatic early_start_sessions(shift_div_e div);
+    int unsigned latency;
+    configure(div, random_parts(), random_prog($urandom_range(1, NUM_CAPTURE_SLOTS), MAX_PULSES));
+    shuffle_phases();
+    take_clocks();
+    seq_reset();
+    for (int k = 0; k < 6; k++) begin
+      seq_load($urandom_range(4, 24), 10, 1'b1);
+      seq_window(latency, 1'b1);
+      shuffle_phases();
+    end
+    seq_load(4, 0);
+    release_clocks();
+    check_functional("early start", $time);
+  endtask
+
+  // The take withdrawn while advances run: no abort, the divider keeps going.
+  // An aligned release reaches the session flop on a rising edge of
+  // clk_shift, so the last shift pulse is a whole high phase after it.
+  task automatic release_during_shift(shift_div_e div, bit aligned);
+    longint seen_t;
+    configure(div, random_parts(), random_prog(2, 2));
+    shuffle_phases();
+    take_clocks();
+    seq_reset();
+    fork
+      begin
+        int unsigned latency;
+        while (!seq_abandon) begin
+          seq_load($urandom_range(16, 60), 0);
+          if (!seq_abandon) seq_window(latency);
+        end
+      end
+      begin
+        int unsigned ratio = (div == SHIFT_DIV_2) ? 2 : (div == SHIFT_DIV_4) ? 4 : 8;
+        while (!load_phase) @(posedge core_clk);
+        core_wait($urandom_range(3, 40));
+        if (aligned) begin
+          @(posedge clk_shift);
+          core_wait(ratio - 1);
+        end
+        clk_take <= 1'b0;
+        @(posedge core_clk);
+        seen_t = $time;
+        arm_return(RUN_MIN);
+        seq_abandon = 1'b1;
+        check_abort_return("release during shift", seen_t, 1'b1, RETURN_RELEASE);
+        check_functional("release during shift", $time);
+      end
+    join
+    wait_released();
+    seq_reset();
+    core_wait(8);
+  endtask
+
+  // Four slots of two pulses at 480 MHz, the capture window budget case
+  task automatic budget_sessions();
+    for (int d = 0; d < NUM_DOMAINS; d++) set_func(d, HALF_480);
+    for (int n = 0; n < 4; n++) begin
+      capture_prog_t prog;
+      prog = random_prog(NUM_CAPTURE_SLOTS, 1);
+      for (int s = 0; s < NUM_CAPTURE_SLOTS; s++) prog[s].pulses_m1 = 2'd1;
+      configure(SHIFT_DIV_2, random_parts(), prog);
+      take_clocks();
+      seq_reset();
+      for (int k = 0; k < int'(BUDGET_ROUNDS / 4); k++) begin
+        int unsigned latency;
+        shuffle_phases();
+        seq_load($urandom_range(2, 12), 10);
+        seq_window(latency);
+        budget_count++;
+        budget_sum += latency;
+        if (latency < budget_min) budget_min = latency;
+        if (latency > budget_max) budget_max = latency;
+        if (latency < 32) budget_hist[latency]++;
+      end
+      release_clocks();
+    end
+  endtask
+
+  // Shift clock period during a load at each ratio
+  task automatic ratio_check(shift_div_e div);
+    int unsigned expected = (div == SHIFT_DIV_2) ? 2 : (div == SHIFT_DIV_4) ? 4 : 8;
+    longint      last_t;
+    configure(div, random_parts(), random_prog(2, 2));
+    take_clocks();
+    seq_reset();
+    @(posedge clk_shift);
+    last_t = $time;
+    for (int k = 0; k < 16; k++) begin
+      @(posedge clk_shift);
+      if ($time - last_t != longint'(expected) * CORE_PERIOD) begin
+        fail($sformatf("clk_shift period %0d ps at ratio %0d", $time - last_t, expected));
+      end
+      last_t = $time;
+    end
+    release_clocks();
+  endtask
+
+  typedef enum int {
+    AT_SHIFT,
+    AT_DOUBLE_PULSE,
+    AT_BETWEEN_SLOTS,
+    AT_TAKE
+  } abort_point_e;
+
+  // Abort from the core while the sequencer model runs
+  task automatic abort_session(abort_point_e point, shift_div_e div);
+    longint                             seen_t;
+    capture_prog_t                      prog;
+    logic          [NUM_PARTITIONS-1:0] parts;
+    int unsigned                        slow;
+    int unsigned                        fast;
+    int unsigned                        watch_p;
+    parts   = random_parts();
+    watch_p = 0;
+    while (!parts[watch_p]) watch_p++;
+    // Domains 0 and 3 run at 480 MHz, domain 2 at 50 MHz
+    fast = 0;
+    slow = 2;
+    prog = '0;
+    case (point)
+      AT_DOUBLE_PULSE: begin
+        prog[0] = '{
+            enable: 1'b1,
+            domain: DOMAIN_WIDTH'(slow),
+            pulses_m1: 2'(1 + $urandom_range(2))
+        };
+        prog[1] = '{enable: 1'b1, domain: DOMAIN_WIDTH'(fast), pulses_m1: 2'd1};
+      end
+      AT_BETWEEN_SLOTS: begin
+        prog[0] = '{enable: 1'b1, domain: DOMAIN_WIDTH'(fast), pulses_m1: 2'd0};
+        prog[1] = '{enable: 1'b1, domain: DOMAIN_WIDTH'(slow), pulses_m1: 2'd1};
+        prog[2] = '{enable: 1'b1, domain: DOMAIN_WIDTH'(1), pulses_m1: 2'd1};
+      end
+      default: prog = random_prog($urandom_range(1, NUM_CAPTURE_SLOTS), MAX_PULSES);
+    endcase
+    configure(div, parts, prog);
+    shuffle_phases();
+    if (point == AT_TAKE) begin
+      @(posedge core_clk);
+      clk_take <= 1'b1;
+      core_wait($urandom_range(1, 12));
+      pulse_abort(seen_t);
+      check_abort_return("abort at take", seen_t, 1'b1);
+      check_functional("abort at take", $time);
+    end else begin
+      take_clocks();
+      seq_reset();
+      fork
+        begin
+          int unsigned latency;
+          while (!seq_abandon) begin
+            seq_load($urandom_range(8, 40), 20);
+            if (!seq_abandon) seq_window(latency);
+          end
+        end
+        begin
+          case (point)
+            AT_SHIFT: begin
+              int unsigned target = shift_cnt[watch_p][0] + $urandom_range(3, 60);
+              while (!(load_phase && shift_cnt[watch_p][0] >= target)) @(posedge core_clk);
+            end
+            AT_DOUBLE_PULSE: begin
+              while (!window_phase) @(posedge core_clk);
+              @(posedge part_clk[watch_p][slow]);
+            end
+            default: begin
+              int unsigned pulses_seen;
+              while (!window_phase) @(posedge core_clk);
+              pulses_seen = func_cnt[watch_p][fast];
+              while (func_cnt[watch_p][fast] == pulses_seen) @(posedge core_clk);
+            end
+          endcase
+          pulse_abort(seen_t);
+          seq_abandon = 1'b1;
+          check_abort_return($sformatf("abort %s", point.name()), seen_t, 1'b1);
+          check_functional($sformatf("abort %s", point.name()), $time);
+        end
+      join
+    end
+    wait_released();
+    @(posedge core_clk);
+    clk_take <= 1'b0;
+    seq_reset();
+    // The sequencer clear step resets its capture toggle at random
+    if ($urandom_range(1)) capture_start <= 1'b0;
+    core_wait(8);
+    if (!clk_released) fail("clocks not released after an abort");
+  endtask
+
+  // Functional reset of one domain during shift: reported, then aborted
+  task automatic func_reset_session(shift_div_e div);
+    longint      seen_t;
+    int unsigned domain = $urandom_range(NUM_DOMAINS - 1);
+    configure(div, random_parts(), random_prog($urandom_range(1, NUM_CAPTURE_SLOTS), 2));
+    take_clocks();
+    seq_reset();
+    fork
+      begin
+        int unsigned latency;
+        while (!seq_abandon) begin
+          seq_load($urandom_range(8, 40), 20);
+          if (!seq_abandon) seq_window(latency);
+        end
+      end
+      begin
+        int unsigned n = 0;
+        while (!load_phase) @(posedge core_clk);
+        core_wait($urandom_range(2, 30));
+        func_rst_n[domain] = 1'b0;
+        fork
+          begin
+            #($urandom_range(1, 3) * func_high[domain] * 2);
+            func_rst_n[domain] = 1'b1;
+          end
+        join_none
+        while (!func_reset) begin
+          @(posedge core_clk);
+          if (++n > WAIT_LIMIT) begin
+            fail("functional reset never reported");
+            break;
+          end
+        end
+        if (func_reset && func_reset_domain != DOMAIN_WIDTH'(domain)) begin
+          fail($sformatf(
+               "functional reset reported for domain %0d, expected %0d", func_reset_domain, domain
+               ));
+        end
+        func_resets++;
+        pulse_abort(seen_t);
+        seq_abandon = 1'b1;
+        check_abort_return("functional reset", seen_t, 1'b1);
+        check_functional("functional reset", $time);
+      end
+    join
+    wait_released();
+    @(posedge core_clk);
+    clk_take <= 1'b0;
+    seq_reset();
+    core_wait(8);
+  endtask
+
+  // Functional reset outside a session: no report, the clocks keep running,
+  // and a capture in that domain works as soon as the next session starts
+  task automatic func_reset_idle();
+    int unsigned   domain = $urandom_range(NUM_DOMAINS - 1);
+    longint        start_t;
+    bit            reported = 1'b0;
+    int unsigned   latency;
+    capture_prog_t prog;
+    start_t            = $time;
+    func_rst_n[domain] = 1'b0;
+    repeat (12) begin
+      @(posedge core_clk);
+      if (func_reset) reported = 1'b1;
+    end
+    func_rst_n[domain] = 1'b1;
+    if (reported) fail("functional reset reported outside a session");
+    check_functional("functional reset while idle", start_t);
+    prog    = '0;
+    prog[0] = '{enable: 1'b1, domain: DOMAIN_WIDTH'(domain), pulses_m1: 2'd1};
+    configure(SHIFT_DIV_2, random_parts(), prog);
+    take_clocks();
+    seq_reset();
+    seq_load(6, 0);
+    seq_window(latency);
+    release_clocks();
+    check_functional("capture after a functional reset", $time);
+  endtask
+
+  // Core reset in mid-session, with the pin sampled low for low_cycles edges.
+  // With take_first the controller asks for the clocks again in the first
+  // cycle after the internal reset ends.
+  task automatic core_reset_session(shift_div_e div, bit in_window, bit take_first,
+                                    int unsigned low_cycles);
+    longint      seen_t;
+    int unsigned shift_edges = 0;
+    int unsigned high_cycles = 0;
+    int unsigned latency;
+    configure(div, random_parts(), random_prog($urandom_range(1, NUM_CAPTURE_SLOTS), 3));
+    take_clocks();
+    seq_reset();
+    fork
+      begin
+        while (!seq_abandon) begin
+          seq_load($urandom_range(8, 40), 20);
+          if (!seq_abandon) seq_window(latency);
+        end
+      end
+      begin
+        if (in_window) begin
+          while (!window_phase) @(posedge core_clk);
+          core_wait($urandom_range(2, 8));
+        end else begin
+          while (!load_phase) @(posedge core_clk);
+          core_wait($urandom_range(2, 30));
+        end
+        @(posedge core_clk);
+        core_rst_n <= 1'b0;
+        int_reset_seen = 1'b0;
+        @(posedge core_clk);
+        seen_t = $time;
+        // Loads only: every functional pulse after the reset is a returned clock
+        arm_return(in_window ? RUN_MIN : 1);
+        core_resets++;
+        seq_abandon = 1'b1;
+        // The controller is held in reset with the rest of the core
+        clk_take <= 1'b0;
+        abort    <= 1'b0;
+        fork
+          begin
+            if (low_cycles > 1) core_wait(low_cycles - 1);
+            core_rst_n <= 1'b1;
+            measure_release(high_cycles);
+            if (take_first) clk_take <= 1'b1;
+          end
+          begin
+            // Session flop reset two edges after the pin is sampled low
+            core_wait(2);
+            #1;
+            if (scan_en != '0) fail($sformatf("scan enable %b in a core reset", scan_en));
+            if (test_mode != '0) fail($sformatf("test mode %b in a core reset", test_mode));
+          end
+          begin
+            if (low_cycles >= 8) begin
+              fork
+                begin
+                  repeat (low_cycles) @(posedge clk_shift) shift_edges++;
+                end
+                begin
+                  core_wait(low_cycles);
+                end
+              join_any
+              if (shift_edges < low_cycles / 2 - 2) begin
+                fail($sformatf(
+                     "clk_shift gave %0d edges in %0d core cycles of reset", shift_edges, low_cycles
+                     ));
+              end
+            end
+          end
+        join
+        check_abort_return("core reset", seen_t, 1'b0, RETURN_RESET);
+      end
+    join
+    seq_reset();
+    if (!take_first) begin
+      check_functional("core reset", $time);
+      @(posedge core_clk);
+      clk_take <= 1'b1;
+    end
+    begin
+      int unsigned n = 0;
+      while (!clk_taken) begin
+        @(posedge core_clk);
+        if (++n > WAIT_LIMIT) begin
+          fail("take after a core reset never completed");
+          break;
+        end
+      end
+    end
+    sessions++;
+    seq_load(12, 10);
+    seq_window(latency);
+    release_clocks();
+    check_functional("after core reset", $time);
+  endtask
+
+  // ==========================================================================
+  // Main
+  // ==========================================================================
+  initial begin
+    int unsigned seed;
+    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+    void'($urandom(seed));
+
+    errors             = 0;
+    monitor_on         = 1'b0;
+    budget_min         = '1;
+    other_min          = '1;
+    abort_return_max   = 0;
+    reset_return_max   = 0;
+    release_return_max = 0;
+    reset_release_max  = 0;
+    for (int d = 0; d < NUM_DOMAINS; d++) begin
+      func_delay[d]       = 0;
+      func_rise_t[d]      = -10;
+      func_prev_rise_t[d] = -20;
+      func_fall_t[d]      = -10;
+    end
+    for (int p = 0; p < NUM_PARTITIONS; p++) begin
+      for (int d = 0; d < NUM_DOMAINS; d++) begin
+        shift_cnt[p][d]           = 0;
+        func_cnt[p][d]            = 0;
+        last_part_func_rise[p][d] = -1;
+        run_start[p][d]           = 0;
+        run_len[p][d]             = 0;
+        returned_t[p][d]          = -2;
+      end
+    end
+    set_func(0, HALF_480);
+    set_func(1, HALF_200);
+    set_func(2, HALF_50);
+    set_func(3, HALF_480 + 3);
+    shift_div     = SHIFT_DIV_2;
+    part_en       = '1;
+    capture_prog  = '0;
+    clk_take      = 1'b0;
+    abort         = 1'b0;
+    advance       = 1'b0;
+    scan_en_seq   = 1'b1;
+    capture_start = 1'b0;
+
+    power_up();
+
+    mixed_sessions(6, SHIFT_DIV_2);
+    ratio_check(SHIFT_DIV_2);
+    ratio_check(SHIFT_DIV_4);
+    ratio_check(SHIFT_DIV_8);
+    mixed_sessions(2, SHIFT_DIV_4);
+    mixed_sessions(2, SHIFT_DIV_8);
+
+    for (int n = 0; n < 3; n++) begin
+      abort_session(AT_SHIFT, SHIFT_DIV_2);
+      abort_session(AT_DOUBLE_PULSE, SHIFT_DIV_2);
+      abort_session(AT_BETWEEN_SLOTS, SHIFT_DIV_2);
+      abort_session(AT_TAKE, SHIFT_DIV_2);
+    end
+    abort_session(AT_SHIFT, SHIFT_DIV_8);
+    abort_session(AT_DOUBLE_PULSE, SHIFT_DIV_8);
+    abort_session(AT_SHIFT, SHIFT_DIV_4);
+
+    early_start_sessions(SHIFT_DIV_2);
+    early_start_sessions(SHIFT_DIV_4);
+    early_start_sessions(SHIFT_DIV_8);
+    for (int n = 0; n < 3; n++) begin
+      release_during_shift(SHIFT_DIV_8, 1'b0);
+      release_during_shift(SHIFT_DIV_4, 1'b0);
+      release_during_shift(SHIFT_DIV_2, 1'b0);
+    end
+    for (int n = 0; n < 8; n++) release_during_shift(SHIFT_DIV_8, 1'b1);
+    for (int n = 0; n < 3; n++) release_during_shift(SHIFT_DIV_4, 1'b1);
+
+    for (int n = 0; n < 3; n++) func_reset_session(SHIFT_DIV_2);
+    func_reset_session(SHIFT_DIV_8);
+    func_reset_idle();
+
+    core_reset_session(SHIFT_DIV_2, 1'b0, 1'b1, $urandom_range(8, 20));
+    core_reset_session(SHIFT_DIV_2, 1'b1, 1'b0, $urandom_range(8, 20));
+    core_reset_session(SHIFT_DIV_8, 1'b0, 1'b1, $urandom_range(8, 20));
+    core_reset_session(SHIFT_DIV_4, 1'b1, 1'b0, $urandom_range(8, 20));
+    for (int n = 0; n < 3; n++) begin
+      core_reset_session(SHIFT_DIV_8, 1'b0, 1'b1, 1);
+      core_reset_session(SHIFT_DIV_2, 1'b0, 1'b0, 2);
+      core_reset_session(SHIFT_DIV_4, 1'b1, 1'b0, 1);
+      core_reset_session(SHIFT_DIV_2, 1'b0, 1'b1, $urandom_range(3, 6));
+    end
+
+    mixed_sessions(2, SHIFT_DIV_2);
+    budget_sessions();
+
+    $display(
+        "Capture start to done, 4 slots x 2 pulses at 480 MHz, shift/2: min %0d avg %0.2f max %0d shift cycles over %0d captures",
+        budget_min, real'(budget_sum) / real'(budget_count), budget_max, budget_count);
+    for (int k = 0; k < 32; k++) begin
+      if (budget_hist[k] != 0) $display("  %2d cycles: %0d", k, budget_hist[k]);
+    end
+    $display(
+        "Capture start to done, random programs at 480/200/50/480 MHz: min %0d max %0d shift cycles",
+        other_min, other_max);
+    $display("Functional clocks back after an abort: at most %0d core cycles (limit %0d)",
+             abort_return_max, ABORT_LIMIT);
+    $display(
+        "Functional clocks back after a core reset, from the pin sampled low: at most %0d core cycles",
+        reset_return_max);
+    $display("Functional clocks back after a release during shift: at most %0d core cycles",
+             release_return_max);
+    $display("Internal core reset released at most %0d core cycles after the pin (limit %0d)",
+             reset_release_max, RELEASE_LIMIT);
+    if (errors == 0) begin
+      $display(
+          "PASS wjr_clk_ctrl_tb: %0d sessions, %0d loads, %0d captures, %0d aborts, %0d functional resets, %0d core resets, %0d pulses checked",
+          sessions, loads, captures, aborts, func_resets, core_resets, pulses_checked);
+    end else begin
+      $display("FAIL wjr_clk_ctrl_tb: %0d errors", errors);
+    end
+    $finish;
+  end
+
+endmodule

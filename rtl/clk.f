@@ -1,0 +1,5 @@
+rtl/clk/wjr_reset_ctrl.sv
+rtl/clk/wjr_shift_div.sv
+rtl/clk/wjr_pulse_gen.sv
+rtl/clk/wjr_occ.sv
+rtl/clk/wjr_clk_ctrl.sv

@@ -1,0 +1,113 @@
+// ============================================================================
+// wjr_pulse_gen.sv : Capture pulse train of one functional domain
+// ============================================================================
+
+module wjr_pulse_gen
+  import wjr_lbist_pkg::*;
+(
+  input  logic                       i_clk,
+  input  logic                       i_rst_n,
+  input  logic                       i_start,
+  input  logic                       i_armed,
+  input  logic                       i_shift_busy,
+  input  logic [PULSE_CNT_WIDTH-1:0] i_pulses_m1,
+  output logic                       o_pulse_en,
+  output logic                       o_done
+);
+
+  localparam int unsigned SYNC_STAGES = 2;
+
+  // ==========================================================================
+  // Start toggle
+  // ==========================================================================
+  logic start_sync;
+
+  // Not reset by the functional reset: the generator copies the synchronized
+  // toggle while idle, so a reset can never make a stale toggle look new.
+  wjr_sync_bit #(
+    .WIDTH      (1),
+    .STAGES     (SYNC_STAGES),
+    .RESET_VALUE(1'b0)
+  ) u_start_sync (
+    .i_clk  (i_clk),
+    .i_rst_n(1'b1),
+    .i_d    (i_start),
+    .o_q    (start_sync)
+  );
+
+  // ==========================================================================
+  // Pulse train
+  // ==========================================================================
+  logic                       start_seen_r;
+  logic                       train_r;
+  logic [PULSE_CNT_WIDTH-1:0] remaining_r;
+  logic                       done_r;
+  logic                       start_go;
+
+  // The first pulse is enabled straight from the synchronizer output, which
+  // saves one functional cycle in every slot of the capture window.
+  assign start_go = i_armed & ~i_shift_busy & ~train_r & (start_sync ^ start_seen_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      start_seen_r <= start_sync;
+      train_r      <= 1'b0;
+      remaining_r  <= '0;
+      done_r       <= 1'b0;
+    end else if (!i_armed) begin
+      start_seen_r <= start_sync;
+      train_r      <= 1'b0;
+      remaining_r  <= '0;
+    end else if (train_r) begin
+      // Done toggles on the edge of the last pulse
+      if (remaining_r == '0) begin
+        train_r <= 1'b0;
+        done_r  <= ~done_r;
+      end else begin
+        remaining_r <= remaining_r - 1'b1;
+      end
+    end else if (start_go) begin
+      start_seen_r <= start_sync;
+      if (i_pulses_m1 == '0) begin
+        done_r <= ~done_r;
+      end else begin
+        train_r     <= 1'b1;
+        remaining_r <= i_pulses_m1 - 1'b1;
+      end
+    end
+  end
+
+  assign o_pulse_en = start_go | (train_r & i_armed);
+  assign o_done     = done_r;
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+`ifndef SYNTHESIS
+  logic [PULSE_CNT_WIDTH:0] enabled_cycles_r;
+
+  // Pulse-enabled cycles since the last start
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      enabled_cycles_r <= '0;
+    end else if (start_go) begin
+      enabled_cycles_r <= (PULSE_CNT_WIDTH + 1)'(1);
+    end else if (o_pulse_en) begin
+      enabled_cycles_r <= enabled_cycles_r + 1'b1;
+    end
+  end
+
+  // Exactly the programmed number of pulses before done toggles
+  a_pulse_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $changed(
+      done_r
+  ) && $past(
+      i_rst_n
+  ) |-> enabled_cycles_r == i_pulses_m1 + 1'b1);
+
+  // No capture pulse while the shift gate may be open
+  a_no_pulse_when_busy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_pulse_en && i_shift_busy));
+`endif
+
+endmodule

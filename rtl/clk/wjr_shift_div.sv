@@ -1,0 +1,85 @@
+// ============================================================================
+// wjr_shift_div.sv : Shift clock divider with stop and restart
+// ============================================================================
+
+module wjr_shift_div
+  import wjr_lbist_pkg::*;
+(
+  input  logic       i_clk,
+  input  logic       i_rst_n,
+  input  logic       i_force_div2,
+  input  shift_div_e i_ratio,
+  input  logic       i_stop,
+  output logic       o_clk
+);
+
+  localparam int unsigned PHASE_CNT_WIDTH = 2;
+
+  typedef logic [PHASE_CNT_WIDTH-1:0] phase_cnt_t;
+
+  // ==========================================================================
+  // Phase length
+  // ==========================================================================
+  phase_cnt_t phase_last;
+
+  always_comb begin
+    phase_last = '0;
+    if (!i_force_div2) begin
+      case (i_ratio)
+        SHIFT_DIV_4: phase_last = phase_cnt_t'(1);
+        SHIFT_DIV_8: phase_last = phase_cnt_t'(3);
+        default:     phase_last = '0;
+      endcase
+    end
+  end
+
+  // ==========================================================================
+  // Divider
+  // ==========================================================================
+  logic       clk_r;
+  logic       rst_seen_r;
+  phase_cnt_t phase_cnt_r;
+  logic       restart;
+
+  // A release of the reset starts a fresh low phase. This also gives the
+  // divider a known phase in a simulation that starts from unknown values.
+  assign restart = i_rst_n & ~rst_seen_r;
+
+  // Reset follower
+  always_ff @(posedge i_clk) begin
+    rst_seen_r <= i_rst_n;
+  end
+
+  // The reset branch keeps the clock toggling at ratio 2, because the shift
+  // domain takes its own reset from this clock.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      clk_r       <= ~clk_r;
+      phase_cnt_r <= '0;
+    end else if (restart || i_stop) begin
+      clk_r       <= 1'b0;
+      phase_cnt_r <= '0;
+    end else if (phase_cnt_r >= phase_last) begin
+      clk_r       <= ~clk_r;
+      phase_cnt_r <= '0;
+    end else begin
+      phase_cnt_r <= phase_cnt_r + 1'b1;
+    end
+  end
+
+  assign o_clk = clk_r;
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+`ifndef SYNTHESIS
+  // Keeps toggling through reset
+  a_toggle_in_reset :
+  assert property (@(posedge i_clk) !i_rst_n |=> clk_r != $past(clk_r));
+
+  // Low one edge after a stop and held low
+  a_stop_low :
+  assert property (@(posedge i_clk) i_rst_n && i_stop |=> !clk_r);
+`endif
+
+endmodule

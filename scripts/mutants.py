@@ -1,0 +1,261 @@
+#!/usr/bin/env python3
+# ============================================================================
+# mutants.py : Draw and run one-line RTL mutants
+# ============================================================================
+"""Draw one-line RTL faults and run each against its unit's test.
+
+draw N   appends N new rows (half control, half data logic) to the table,
+         drawing lines with shuf from a fixed random source.
+run      applies each row to a copy of the tracked tree and runs its test.
+"""
+
+import argparse
+import csv
+import hashlib
+import os
+import re
+import shutil
+import subprocess
+import sys
+import tempfile
+from concurrent.futures import ThreadPoolExecutor
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parent.parent
+TABLE = ROOT / "dv" / "mutants" / "mutants.csv"
+FIELDS = ["id", "unit", "kind", "file", "line", "old", "new", "test", "waiver"]
+
+# Unit folders and the test that must catch a fault in them
+UNITS = {
+    "common": "test-fifo-dc",
+    "slice": "test-decomp",
+    "clk": "test-clk",
+    "seq": "test-seq",
+    "stream": "test-stream",
+    "ctrl": "test-ctrl",
+}
+
+# Fixed operator list, tried in this order on each drawn line
+OPERATORS = [
+    ("==", "!="),
+    ("!=", "=="),
+    ("&&", "||"),
+    ("||", "&&"),
+    (" < ", " <= "),
+    (" > ", " >= "),
+    (" >= ", " > "),
+    (" + 1", " - 1"),
+    (" - 1", " + 1"),
+    (" & ", " | "),
+    (" | ", " & "),
+    (" ^ ", " & "),
+    ("1'b1", "1'b0"),
+    ("1'b0", "1'b1"),
+    ("~", ""),
+    ("!", ""),
+]
+
+CONTROL = re.compile(r"\b(if|case|else)\b|state|valid|ready|_en\b|==|!=|&&|\|\|")
+SKIP = re.compile(
+    r"^\s*(//|input|output|inout|logic|localparam|parameter|module|endmodule|typedef|"
+    r"import|package|endpackage|`|assert|assume|cover|\.|genvar|function|endfunction)"
+)
+SEED = b"wajir-lbist mutants"
+
+
+def apply_operator(text):
+    for old, new in OPERATORS:
+        if old == "!" and ("!=" in text):
+            continue
+        if old in text:
+            return old, new
+    return None
+
+
+def candidates(unit):
+    rows = []
+    for path in sorted((ROOT / "rtl" / unit).glob("*.sv")):
+        if path.name.endswith("_pkg.sv"):
+            continue
+        in_body = False
+        for number, text in enumerate(path.read_text().splitlines(), start=1):
+            if re.match(r"^\s*\);", text):
+                in_body = True
+                continue
+            if "`ifndef SYNTHESIS" in text:
+                in_body = False
+            if not in_body or SKIP.match(text) or not text.strip():
+                continue
+            code = text.split("//")[0]
+            if apply_operator(code) is None:
+                continue
+            kind = "control" if CONTROL.search(code) else "data"
+            rows.append((kind, f"{unit}|{path.relative_to(ROOT)}|{number}"))
+    return rows
+
+
+def random_source():
+    # shuf reads this file as its entropy, so every draw repeats exactly.
+    handle = tempfile.NamedTemporaryFile(delete=False)
+    block = SEED
+    for _ in range(4096):
+        block = hashlib.sha256(block).digest()
+        handle.write(block)
+    handle.close()
+    return handle.name
+
+
+def shuf(lines, count, source):
+    result = subprocess.run(
+        ["shuf", "-n", str(count), f"--random-source={source}"],
+        input="\n".join(lines) + "\n",
+        capture_output=True,
+        text=True,
+        check=True,
+    )
+    return [line for line in result.stdout.splitlines() if line]
+
+
+def read_table():
+    if not TABLE.exists():
+        return []
+    with TABLE.open() as handle:
+        return [row for row in csv.DictReader(filter(lambda l: not l.startswith("#"), handle))]
+
+
+def write_table(rows):
+    TABLE.parent.mkdir(parents=True, exist_ok=True)
+    with TABLE.open("w", newline="") as handle:
+        handle.write("# Deliberate test bugs: one-line RTL faults, each applied to a copy of the\n")
+        handle.write("# tree and run against the named test. Rows are only ever added.\n")
+        writer = csv.DictWriter(handle, fieldnames=FIELDS)
+        writer.writeheader()
+        writer.writerows(rows)
+
+
+def draw(count):
+    rows = read_table()
+    taken = {(row["file"], row["line"]) for row in rows}
+    pool = {"control": [], "data": []}
+    for unit in UNITS:
+        for kind, key in candidates(unit):
+            unit_name, file_name, number = key.split("|")
+            if (file_name, number) not in taken:
+                pool[kind].append(key)
+    source = random_source()
+    try:
+        picked = []
+        half = count // 2
+        picked += [("control", key) for key in shuf(pool["control"], half, source)]
+        picked += [("data", key) for key in shuf(pool["data"], count - half, source)]
+    finally:
+        os.unlink(source)
+    next_id = len(rows) + 1
+    for kind, key in picked:
+        unit, file_name, number = key.split("|")
+        text = (ROOT / file_name).read_text().splitlines()[int(number) - 1]
+        old, new = apply_operator(text.split("//")[0])
+        test = UNITS[unit]
+        if unit == "common" and "fifo" not in file_name:
+            test = "test-clk-prims"
+        rows.append(
+            {
+                "id": f"M{next_id:02d}",
+                "unit": unit,
+                "kind": kind,
+                "file": file_name,
+                "line": number,
+                "old": text.strip(),
+                "new": text.replace(old, new, 1).strip(),
+                "test": test,
+                "waiver": "",
+            }
+        )
+        next_id += 1
+    write_table(rows)
+    print(f"{len(picked)} rows added, {len(rows)} in the table")
+
+
+def tracked_files():
+    result = subprocess.run(
+        ["git", "ls-files"], cwd=ROOT, capture_output=True, text=True, check=True
+    )
+    return [line for line in result.stdout.splitlines() if line]
+
+
+def run_one(row, work, timeout):
+    copy = work / row["id"]
+    if copy.exists():
+        shutil.rmtree(copy)
+    for name in tracked_files():
+        target = copy / name
+        target.parent.mkdir(parents=True, exist_ok=True)
+        shutil.copy2(ROOT / name, target)
+    path = copy / row["file"]
+    lines = path.read_text().splitlines(keepends=True)
+    index = int(row["line"]) - 1
+    if index >= len(lines) or lines[index].strip() != row["old"]:
+        return row, "line gone", ""
+    indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + row["new"] + "\n"
+    path.write_text("".join(lines))
+    try:
+        result = subprocess.run(
+            ["make", "-C", str(copy), row["test"]],
+            capture_output=True,
+            text=True,
+            timeout=timeout,
+        )
+    except subprocess.TimeoutExpired:
+        return row, "timeout", ""
+    log = result.stdout + result.stderr
+    (work / f"{row['id']}.log").write_text(log)
+    if result.returncode == 0:
+        return row, "survived", log
+    if "Exiting due to" in log or ": error:" in log:
+        return row, "build error", log
+    return row, "killed", log
+
+
+def run(ids, units, jobs, timeout):
+    rows = read_table()
+    if ids:
+        rows = [row for row in rows if row["id"] in ids]
+    if units:
+        rows = [row for row in rows if row["unit"] in units]
+    if not rows:
+        print("no mutant rows selected")
+        return 1
+    work = ROOT / "build" / "mutants"
+    work.mkdir(parents=True, exist_ok=True)
+    failures = 0
+    with ThreadPoolExecutor(max_workers=jobs) as pool:
+        for row, verdict, _ in pool.map(lambda r: run_one(r, work, timeout), rows):
+            waived = bool(row["waiver"])
+            ok = verdict == "killed" or (verdict == "survived" and waived)
+            failures += 0 if ok else 1
+            note = f" (waived: {row['waiver']})" if waived else ""
+            print(f"{row['id']} {row['unit']:7s} {row['test']:14s} {verdict}{note}")
+    print(f"{len(rows) - failures} of {len(rows)} mutants killed or waived")
+    return 1 if failures else 0
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    sub = parser.add_subparsers(dest="command", required=True)
+    draw_parser = sub.add_parser("draw")
+    draw_parser.add_argument("count", type=int)
+    run_parser = sub.add_parser("run")
+    run_parser.add_argument("--ids", nargs="*", default=[])
+    run_parser.add_argument("--units", nargs="*", default=[])
+    run_parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    run_parser.add_argument("--timeout", type=int, default=900)
+    args = parser.parse_args()
+    if args.command == "draw":
+        draw(args.count)
+        return 0
+    return run(args.ids, args.units, args.jobs, args.timeout)
+
+
+if __name__ == "__main__":
+    sys.exit(main())
