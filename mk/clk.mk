@@ -2,9 +2,11 @@
 # clk.mk : Clock controller unit test
 # ============================================================================
 
-CLK_BUILD := build/clk
+CLK_BUILD := $(BUILD_DIR)/clk
 CLK_SEED  ?= 7
 
+# The C++ is built without optimization, because the build takes far longer
+# than the run
 CLK_VFLAGS := --binary --timing --assert --timescale 1ps/1ps \
               --x-assign unique --x-initial unique -O2 -j 4 -CFLAGS -O0 \
               -Wno-fatal -Wno-lint -Wno-style -Wno-MULTIDRIVEN -Wno-ZERODLY \
@@ -19,9 +21,9 @@ CLK_TB     := dv/unit/clk/wjr_clk_ctrl_tb.sv
 .PHONY: test-clk
 TEST_TARGETS += test-clk
 
-$(CLK_BUILD)/Vwjr_clk_ctrl_tb: $(CLK_RTL) $(CLK_TB) rtl/clk.f
+$(CLK_BUILD)/Vwjr_clk_ctrl_tb: $(CLK_RTL) $(CLK_TB) rtl/clk.f rtl/common.f
 	@mkdir -p $(CLK_BUILD)
-	verilator $(CLK_VFLAGS) --top-module wjr_clk_ctrl_tb -Mdir $(CLK_BUILD)/obj \
+	$(VERILATOR) $(CLK_VFLAGS) --top-module wjr_clk_ctrl_tb -Mdir $(CLK_BUILD)/obj \
 	  -o ../Vwjr_clk_ctrl_tb $(CLK_RTL) $(CLK_TB) > $(CLK_BUILD)/build.log 2>&1 \
 	  || { tail -40 $(CLK_BUILD)/build.log; exit 1; }
 

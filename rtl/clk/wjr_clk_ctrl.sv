@@ -4,7 +4,9 @@
 
 module wjr_clk_ctrl
   import wjr_lbist_pkg::*;
-(
+#(
+  parameter bit TESTER_CLOCK = 1'b0
+) (
   // Clocks and resets
   input  logic                                                i_core_clk,
   input  logic                                                i_core_rst_n,
@@ -38,7 +40,7 @@ module wjr_clk_ctrl
 
   localparam int unsigned SYNC_STAGES = 2;
   localparam int unsigned SETTLE_EDGES = 2;
-  localparam int unsigned SETTLE_WIDTH = 2;
+  localparam int unsigned SETTLE_CNT_WIDTH = 2;
   localparam int unsigned ABORT_LIMIT = 64;
 
   typedef enum logic [2:0] {
@@ -81,8 +83,7 @@ module wjr_clk_ctrl
   // Shift clock
   // ==========================================================================
   logic stop_r;
-  logic div_active;
-  logic tester_active;
+  logic source_ok;
 
   wjr_shift_div u_shift_div (
     .i_clk       (i_core_clk),
@@ -93,40 +94,56 @@ module wjr_clk_ctrl
     .o_clk       (div_clk)
   );
 
-  // The raw pin reset returns the mux to the divider without a tester edge
-  wjr_clk_mux2 u_shift_mux (
-    .i_clk0       (div_clk),
-    .i_clk1       (i_tester_clk),
-    .i_sel        (i_tester_sel),
-    .i_arst_n     (i_core_rst_n),
-    .i_force_off  (stop_r & i_tester_sel),
-    .o_clk        (clk_shift),
-    .o_sel0_active(div_active),
-    .o_sel1_active(tester_active)
-  );
+  // Camera build: the raw pin reset returns the mux to the divider without a
+  // tester edge
+  if (TESTER_CLOCK) begin : g_tester_mux
+    logic div_active;
+    logic tester_active;
+
+    wjr_clk_mux2 u_shift_mux (
+      .i_clk0       (div_clk),
+      .i_clk1       (i_tester_clk),
+      .i_sel        (i_tester_sel),
+      .i_arst_n     (i_core_rst_n),
+      .i_force_off  (stop_r & i_tester_sel),
+      .o_clk        (clk_shift),
+      .o_sel0_active(div_active),
+      .o_sel1_active(tester_active)
+    );
+
+    assign source_ok = i_tester_sel ? tester_active : div_active;
+  end else begin : g_divider_only
+    // The tester ports exist in both builds and have no load here
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic tester_unused;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    assign tester_unused = i_tester_clk ^ i_tester_sel;
+    assign clk_shift     = div_clk;
+    assign source_ok     = 1'b1;
+  end
 
   assign o_clk_shift = clk_shift;
 
   // ==========================================================================
   // Hand-over and abort sequencing
   // ==========================================================================
-  state_e                    state_r;
-  state_e                    state_nxt;
-  logic                      take_r;
-  logic                      take_nxt;
-  logic                      session_r;
-  logic                      session_nxt;
-  logic                      stop_nxt;
-  logic   [SETTLE_WIDTH-1:0] settle_r;
-  logic   [SETTLE_WIDTH-1:0] settle_nxt;
-  logic                      div_prev_r;
-  logic                      div_rise;
-  logic   [ NUM_DOMAINS-1:0] shift_ready;
-  logic   [ NUM_DOMAINS-1:0] ready_core;
-  logic                      all_ready;
-  logic                      all_func;
-  logic                      in_session;
-  logic                      source_ok;
+  state_e                        state_r;
+  state_e                        state_nxt;
+  logic                          take_r;
+  logic                          take_nxt;
+  logic                          session_r;
+  logic                          session_nxt;
+  logic                          stop_nxt;
+  logic   [SETTLE_CNT_WIDTH-1:0] settle_r;
+  logic   [SETTLE_CNT_WIDTH-1:0] settle_nxt;
+  logic                          div_prev_r;
+  logic                          div_rise;
+  logic   [     NUM_DOMAINS-1:0] shift_ready;
+  logic   [     NUM_DOMAINS-1:0] ready_core;
+  logic                          all_ready;
+  logic                          all_func;
+  logic                          in_session;
 
   // Left without reset: the core must always see the live branch state of
   // every OCC, also while a reset is still propagating through it.
@@ -145,7 +162,6 @@ module wjr_clk_ctrl
   assign all_func   = ~|ready_core;
   assign in_session = (state_r == ST_TAKE) || (state_r == ST_SETTLE) || (state_r == ST_SESSION);
   assign div_rise   = div_clk & ~div_prev_r;
-  assign source_ok  = i_tester_sel ? tester_active : div_active;
 
   always_comb begin
     state_nxt   = state_r;
@@ -187,7 +203,7 @@ module wjr_clk_ctrl
           // One whole shift period with both branches off
           if (div_rise) begin
             settle_nxt = settle_r + 1'b1;
-            if (settle_r == SETTLE_WIDTH'(SETTLE_EDGES - 1)) begin
+            if (settle_r == SETTLE_CNT_WIDTH'(SETTLE_EDGES - 1)) begin
               state_nxt   = ST_SESSION;
               session_nxt = 1'b1;
             end
@@ -445,37 +461,47 @@ module wjr_clk_ctrl
 `ifndef SYNTHESIS
   logic in_abort;
   logic was_abort_r;
+  logic check_off;
+  bit   reset_seen;
 
-  assign in_abort = (state_r == ST_ABORT);
+  assign in_abort  = (state_r == ST_ABORT);
+  assign check_off = !core_pin_rst_n || !reset_seen;
 
   always_ff @(posedge i_core_clk) begin
     was_abort_r <= in_abort;
   end
 
+  // Checked once the core has been reset, not on power-up values
+  initial reset_seen = 1'b0;
+
+  always @(posedge i_core_clk) begin
+    if (!core_pin_rst_n) reset_seen <= 1'b1;
+  end
+
   // Session flop clears at the edge that sees the abort
   a_abort_session :
-  assert property (@(posedge i_core_clk) disable iff (!core_pin_rst_n)
+  assert property (@(posedge i_core_clk) disable iff (check_off)
     i_abort && in_session |=> !session_r && stop_r);
 
   // Divider low one edge later and held until every OCC is back
   a_abort_divider :
-  assert property (@(posedge i_core_clk) disable iff (!core_pin_rst_n)
+  assert property (@(posedge i_core_clk) disable iff (check_off)
     i_abort && in_session |-> ##2 !div_clk);
 
   a_abort_stopped :
-  assert property (@(posedge i_core_clk) disable iff (!core_pin_rst_n)
+  assert property (@(posedge i_core_clk) disable iff (check_off)
     in_abort && was_abort_r |-> !div_clk);
 
   // Every OCC is back on its functional branch, as the core sees it, within
   // ABORT_LIMIT core cycles of an abort. This holds for functional clocks of
   // 50 MHz and faster.
   a_abort_bound :
-  assert property (@(posedge i_core_clk) disable iff (!core_pin_rst_n)
+  assert property (@(posedge i_core_clk) disable iff (check_off)
     in_abort && !was_abort_r |-> ##[1:ABORT_LIMIT] !in_abort);
 
   // The session never runs with a functional branch open
   a_session_ready :
-  assert property (@(posedge i_core_clk) disable iff (!core_pin_rst_n) session_r |-> all_ready);
+  assert property (@(posedge i_core_clk) disable iff (check_off) session_r |-> all_ready);
 `endif
 
 endmodule

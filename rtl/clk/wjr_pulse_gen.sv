@@ -85,9 +85,25 @@ module wjr_pulse_gen
   // ==========================================================================
 `ifndef SYNTHESIS
   logic [PULSE_CNT_WIDTH:0] enabled_cycles_r;
+  logic                     check_off;
+  bit                       reset_seen;
+
+  // Checked once the domain has been reset, not on power-up values
+  initial reset_seen = 1'b0;
+
+  always @(posedge i_clk) begin
+    if (!i_rst_n) reset_seen <= 1'b1;
+  end
+
+  assign check_off = !i_rst_n || !reset_seen;
+
+  logic done_prev_r;
+  logic rst_prev_r;
 
   // Pulse-enabled cycles since the last start
   always_ff @(posedge i_clk) begin
+    done_prev_r <= done_r;
+    rst_prev_r  <= i_rst_n;
     if (!i_rst_n) begin
       enabled_cycles_r <= '0;
     end else if (start_go) begin
@@ -99,15 +115,12 @@ module wjr_pulse_gen
 
   // Exactly the programmed number of pulses before done toggles
   a_pulse_count :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $changed(
-      done_r
-  ) && $past(
-      i_rst_n
-  ) |-> enabled_cycles_r == i_pulses_m1 + 1'b1);
+  assert property (@(posedge i_clk) disable iff (check_off)
+    done_r != done_prev_r && rst_prev_r |-> enabled_cycles_r == i_pulses_m1 + 1'b1);
 
   // No capture pulse while the shift gate may be open
   a_no_pulse_when_busy :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_pulse_en && i_shift_busy));
+  assert property (@(posedge i_clk) disable iff (check_off) !(o_pulse_en && i_shift_busy));
 `endif
 
 endmodule

@@ -132,9 +132,22 @@ module wjr_reset_ctrl
   // Assertions
   // ==========================================================================
 `ifndef SYNTHESIS
+  bit reset_seen;
+
+  // Checked once the pin reset has been seen, not on power-up values
+  initial reset_seen = 1'b0;
+
+  always @(posedge i_core_clk) begin
+    if (!core_pin_rst_n) reset_seen <= 1'b1;
+  end
+
   // Core released only while the shift domain is seen in reset
   a_core_after_shift :
-  assert property (@(posedge i_core_clk) $rose(core_rst_r) |-> !$past(shift_rst_core_n));
+  assert property (@(posedge i_core_clk) disable iff (!reset_seen) $rose(
+      core_rst_r
+  ) |-> !$past(
+      shift_rst_core_n
+  ));
 
   // Internal reset ends within RELEASE_MAX cycles of the pin sampled high
   a_release_bound :

@@ -612,6 +612,7 @@ module wjr_clk_ctrl_tb;
     @(posedge core_clk);
     core_rst_n <= 1'b1;
     measure_release(high_cycles);
+    $asserton(0);
     monitor_on = 1'b1;
     wait_released();
     check_functional("power-up", $time + 4 * slowest_half());
@@ -884,6 +885,44 @@ module wjr_clk_ctrl_tb;
     core_wait(8);
   endtask
 
+  // Two domains held in reset across a take: reported once, lower domain
+  task automatic func_reset_at_take();
+    longint      seen_t;
+    int unsigned low = $urandom_range(NUM_DOMAINS - 2);
+    int unsigned high = $urandom_range(low + 1, NUM_DOMAINS - 1);
+    int unsigned reports = 0;
+    int unsigned n = 0;
+    configure(SHIFT_DIV_2, random_parts(), random_prog(1, 1));
+    func_rst_n[low]  = 1'b0;
+    func_rst_n[high] = 1'b0;
+    core_wait(40);
+    @(posedge core_clk);
+    clk_take <= 1'b1;
+    while (!func_reset && n < WAIT_LIMIT) begin
+      @(posedge core_clk);
+      n++;
+    end
+    if (!func_reset) fail("functional reset at take never reported");
+    else if (func_reset_domain != DOMAIN_WIDTH'(low)) begin
+      fail($sformatf(
+           "functional reset reported for domain %0d, expected %0d", func_reset_domain, low));
+    end
+    func_resets++;
+    pulse_abort(seen_t);
+    check_abort_return("functional reset at take", seen_t, 1'b1);
+    for (int k = 0; k < 40; k++) begin
+      @(posedge core_clk);
+      if (func_reset) reports++;
+    end
+    if (reports != 0) fail("functional reset reported twice in one session");
+    func_rst_n[low]  = 1'b1;
+    func_rst_n[high] = 1'b1;
+    wait_released();
+    @(posedge core_clk);
+    clk_take <= 1'b0;
+    core_wait(8);
+  endtask
+
   // Functional reset outside a session: no report, the clocks keep running,
   // and a capture in that domain works as soon as the next session starts
   task automatic func_reset_idle();
@@ -1012,6 +1051,10 @@ module wjr_clk_ctrl_tb;
   // ==========================================================================
   // Main
   // ==========================================================================
+  // The immediate assertions of the clock gate and mux wrappers see the
+  // random power-up values at time 0, so assertions start after power-up reset.
+  initial $assertoff(0);
+
   initial begin
     int unsigned seed;
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
@@ -1086,6 +1129,7 @@ module wjr_clk_ctrl_tb;
 
     for (int n = 0; n < 3; n++) func_reset_session(SHIFT_DIV_2);
     func_reset_session(SHIFT_DIV_8);
+    for (int n = 0; n < 3; n++) func_reset_at_take();
     func_reset_idle();
 
     core_reset_session(SHIFT_DIV_2, 1'b0, 1'b1, $urandom_range(8, 20));

@@ -1,0 +1,424 @@
+==========================
+Clock Controller Design
+==========================
+
+.. sectnum::
+
+Design
+======
+
+The clock controller ``wjr_clk_ctrl`` owns every clock that reaches the
+partitions. It makes ``clk_shift`` from the core clock, switches each of the
+four functional domains between its functional clock and ``clk_shift`` through
+one on-chip clock controller (OCC), gives the capture pulse trains, gates each
+partition clock, and returns the clocks to functional mode on an abort
+without waiting for the shift domain. It also synchronizes the core, shift and
+functional resets and holds the core in reset until the shift domain has taken
+its own. The behaviour at the ports follows the Wajir-LBIST Interface
+Specification, sections Clocks and resets, Clock control and Session end and
+abort.
+
+The unit is made of the modules below, listed in ``rtl/clk.f``.
+
+================== ============================================================
+Module             Contents
+================== ============================================================
+``wjr_clk_ctrl``   Top level: hand-over and abort state machine, session flop,
+                   shift-gate status, capture chain routing, scan enable and
+                   test mode, functional reset report
+``wjr_reset_ctrl`` Core, shift and functional reset synchronizers, shift reset
+                   acknowledge, internal core reset
+``wjr_shift_div``  Divider by 2, 4 or 8 with stop and clean restart
+``wjr_occ``        One OCC: branch interlock, shift and functional branch
+                   gates, one gate per partition
+``wjr_pulse_gen``  Capture pulse train of one domain, inside its OCC
+================== ============================================================
+
+Shared primitives are used only through their wrappers: ``wjr_clk_gate``,
+``wjr_clk_mux2``, ``wjr_sync_bit`` and ``wjr_rst_sync``.
+
+Ports
+=====
+
+``wjr_clk_ctrl`` takes the parameter below.
+
+================ ======= ======================================================
+Parameter        Default Meaning
+================ ======= ======================================================
+``TESTER_CLOCK`` 0       1 builds the tester-clock mux (camera build)
+================ ======= ======================================================
+
+The ports of ``wjr_clk_ctrl`` are listed below. ``P`` is ``NUM_PARTITIONS``
+and ``D`` is ``NUM_DOMAINS`` (4).
+
+========================== === ====== =======================================================
+Port                       Dir Width  Description
+========================== === ====== =======================================================
+``i_core_clk``             in  1      Core clock
+``i_core_rst_n``           in  1      Core reset pin, raw
+``i_func_clk``             in  D      Functional clocks
+``i_func_rst_n``           in  D      Functional reset pins, raw
+``i_tester_clk``           in  1      Tester shift clock, no load unless ``TESTER_CLOCK`` is 1
+``i_tester_sel``           in  1      Static, selects the tester clock, no load unless ``TESTER_CLOCK`` is 1
+``o_core_rst_n``           out 1      Internal core reset, released after the shift acknowledge
+``o_clk_shift``            out 1      Shift clock
+``o_shift_rst_n``          out 1      Shift-domain reset
+``i_shift_div``            in  2      Static, ``SHIFT_CFG.SHIFT_DIV``
+``i_part_en``              in  P      Static, ``PART_ENABLE``
+``i_clk_take``             in  1      Core level, take the clocks for a session
+``o_clk_taken``            out 1      Core level, every OCC on its shift branch and the session flop set
+``i_abort``                in  1      Core pulse, abort the session
+``o_clk_released``         out 1      Core level, every OCC functional and ``clk_shift`` running
+``o_func_reset``           out 1      Core pulse, a functional reset was seen while the clocks are taken
+``o_func_reset_domain``    out 2      Domain of ``o_func_reset``
+``i_advance``              in  1      Shift, registered advance enable of the sequencer
+``i_scan_en``              in  1      Shift, registered scan enable of the sequencer
+``i_capture_start``        in  1      Shift, capture start toggle
+``i_capture_prog``         in  4x5    Static, ``CAPTURE_CFG``
+``o_capture_done``         out 1      Shift pulse, done of the last capture slot
+``o_part_clk``             out P x D  Partition clocks
+``o_scan_en``              out P      Scan enable of each partition
+``o_test_mode``            out P      Partition is under test
+========================== === ====== =======================================================
+
+The static inputs are locked while a session runs and cross into the shift
+and functional domains as quasi-static values, without synchronizers.
+
+Shift Clock
+===========
+
+``wjr_shift_div`` toggles a core-domain register. In each phase a two-bit
+counter counts up to the half ratio (1, 2 or 4 core cycles), so every phase
+lasts at least one core cycle and ``clk_shift`` has a 50% duty cycle. A new
+ratio is taken at the end of a phase. It can only change between sessions,
+because ``SHIFT_CFG`` is locked while one runs.
+
+The divider has the behaviour below at reset, stop and restart.
+
+============================ ==================================================
+Event                        Behaviour
+============================ ==================================================
+Core reset (synchronized)    The clock toggles every core cycle (ratio 2), so
+                             the shift domain samples its reset
+Internal reset still active  Ratio 2 regardless of ``i_shift_div``
+First cycle out of reset     A fresh low phase starts
+Stop (abort)                 Low at the next core edge and held
+Release of the stop          A full low phase, then normal toggling
+============================ ==================================================
+
+A stop ends a high phase early. At ratio 4 or 8 the last shift pulse of an
+aborted session can therefore be one core cycle long. That is the high time
+at ratio 2, which every shift-domain flop meets anyway. The first cycle out of
+reset also gives the divider a known phase when a simulation starts from
+unknown register values.
+
+With ``TESTER_CLOCK`` set (camera build), ``wjr_clk_mux2`` selects
+``i_tester_clk`` when ``i_tester_sel`` is set. The raw ``i_core_rst_n`` is its
+asynchronous reset, which returns it to the divider without a tester-clock
+edge, and ``i_force_off`` is driven by the abort stop in tester mode. In the
+central-compute build ``clk_shift`` is the divider register itself, with no
+gate in its path.
+
+OCC
+===
+
+Each OCC has two latch-based gates whose outputs are ORed: the shift gate on
+``clk_shift`` and the functional gate on ``i_func_clk[d]``. Behind the OR,
+each partition has its own gate, open for every partition in functional mode
+and only for the active partitions during a session. The gate enables are
+listed below.
+
+========================= ============================================================
+Gate                      Enable
+========================= ============================================================
+Shift gate                ``i_advance`` AND session flop AND the OCC's shift-ready
+                          status as seen in the core
+Functional gate           (``func_branch`` OR capture pulse enable) AND NOT
+                          shift-gate status (functional-domain copy)
+Partition gate ``p``      ``func_branch`` OR ``i_part_en[p]``
+========================= ============================================================
+
+``func_branch`` is a functional-domain register loaded every cycle with
+NOT take AND NOT shift-gate status, both taken from the core through one
+two-flop synchronizer. ``shift_ready`` follows NOT ``func_branch`` one cycle
+later and returns to the core through another two-flop synchronizer. None of
+these flops is reset. They only follow the core's take request and shift-gate
+status, so neither a functional reset nor a core reset can open the functional
+gate while a shift gate may still be enabled. This is the one deliberate
+exception to the rule that control state is reset.
+
+The shift-gate status ``shift_busy`` is a core register that models the shift
+gate latches. It is set by ``i_advance`` AND the session flop and held while
+``clk_shift`` is high, and it clears one core cycle after a low cycle without
+an enable. Because ``clk_shift`` is a core register, the model is exact up to
+that one cycle, and it is late only where that is safe.
+
+The partition gate enables change only together with ``func_branch``, which
+moves at a functional clock edge while the shift branch is closed. Each
+partition gate latch therefore sees its enable change in step with the clock
+that drives it.
+
+Capture Chain
+=============
+
+The pulse generator of a domain takes its start toggle through a two-flop
+synchronizer. A start is taken when the OCC is armed (take seen and functional
+branch closed), the shift-gate status is clear and no train is running. The
+first pulse is enabled straight from the synchronizer output, and the others
+from a train register and a counter, so a slot of ``n`` pulses holds the gate
+enable for exactly ``n`` cycles. The done toggle flips on the edge of the last
+pulse. Outside a session the generator copies the synchronized start, so a
+stale toggle or a change of the program between sessions never starts a
+train. A train stops at a pulse boundary when the take is withdrawn, and its
+done then does not toggle.
+
+The routing is a static select from ``CAPTURE_CFG``. The domain of slot 0
+takes ``i_capture_start``, the domain of slot ``s`` takes the done toggle of
+the domain of slot ``s-1``, and a domain without a slot takes a constant. The
+done toggle of the last enabled slot returns through a two-flop synchronizer
+in the shift domain. ``o_capture_done`` is the change of that toggle, passed
+only while a capture started in this session is outstanding.
+
+One slot of ``n`` pulses takes ``n + 1`` functional cycles plus up to one
+cycle of phase from its start toggle to its done toggle. For four slots of two
+pulses at 480 MHz and a 240 MHz shift clock this gives between 7 and 10 shift
+cycles from the cycle in which ``i_capture_start`` toggles to the cycle of
+``o_capture_done``. The measured figures are in `Verification`_.
+
+Hand-over
+=========
+
+A take runs the steps below. The state names are those of the core state
+machine.
+
+1. ``ST_FUNC``: ``i_clk_take`` rises. The take register sets and
+   ``o_clk_released`` falls at the same edge.
+2. In every domain the take arrives after two functional cycles and
+   ``func_branch`` clears at the next edge. The pulse of that edge is the last
+   functional pulse, because the gate latch takes the cleared enable in the
+   following low phase. The gates of inactive partitions close at the same
+   edge.
+3. ``shift_ready`` rises one functional cycle later and reaches the core two
+   core cycles after that.
+4. ``ST_TAKE`` to ``ST_SETTLE``: when every OCC is seen ready, the controller
+   waits for two rising edges of ``clk_shift``, so both branches stay off for
+   at least one whole shift period.
+5. ``ST_SESSION``: the session flop sets. ``o_clk_taken`` and
+   ``o_test_mode[p]`` of every active partition rise, and ``o_scan_en[p]``
+   follows the sequencer's scan enable through its register stage.
+
+A release (``i_clk_take`` low) clears the take register and the session flop
+at the next edge and enters ``ST_RELEASE``. The shift gates close at the end
+of any high phase in progress, ``shift_busy`` clears, and in every domain
+``func_branch`` sets three functional edges after the later of the two
+changes. ``o_clk_released`` rises when the core sees every OCC functional.
+
+Abort
+=====
+
+An abort in ``ST_TAKE``, ``ST_SETTLE`` or ``ST_SESSION`` runs as follows.
+Edge ``c`` is the core edge that samples ``i_abort``.
+
+=============== ==============================================================
+Core edge       Event
+=============== ==============================================================
+``c``           Session flop, take register and test mode clear, stop sets.
+                ``o_scan_en`` falls and every shift gate closes at the end of
+                any high phase in progress.
+``c + 1``       ``clk_shift`` is low and held.
+``c + 2``       ``shift_busy`` clears.
+``c + 2`` on    In every domain, edge ``f1`` after ``c + 2`` loads the
+                synchronizer, ``f2`` its second stage, ``f3`` sets
+                ``func_branch`` and opens every partition gate, and ``f4`` is
+                the first functional pulse. A train in progress stops at a
+                pulse boundary by ``f3``.
+later           ``shift_ready`` falls at ``f4`` and reaches the core two core
+                cycles later. When every OCC is seen functional, the stop
+                clears (``ST_DONE``), ``clk_shift`` restarts with a full low
+                phase and ``o_clk_released`` rises.
+=============== ==============================================================
+
+With ``T_f`` the functional clock period, ``f1`` comes at most ``T_f`` after
+``c + 2``, so the first functional pulse comes at most 2 core cycles plus
+``4 T_f`` after ``c``. At 50 MHz ``T_f`` is 9.6 core cycles, which gives
+40.4 core cycles against the limit of 64. At 480 MHz it gives 6 core cycles.
+The functional clocks are therefore back within 64 core cycles for every
+functional clock of 50 MHz and faster. An abort in ``ST_DONE``,
+``ST_FUNC`` or ``ST_RELEASE`` has no effect, and after an abort the
+controller waits in ``ST_DONE`` until ``i_clk_take`` is low.
+
+A core reset takes the same return path. The session flop, take register and
+stop are reset two core edges after the pin is sampled low, and the divider
+keeps toggling, so the first functional pulse comes at most 4 core cycles plus
+``4 T_f`` after that sample.
+
+Resets
+======
+
+Each reset has the effects below.
+
+===================== =========================================================
+Reset                 Effect in the clock controller
+===================== =========================================================
+``i_core_rst_n``      Synchronized in two stages. The state machine, session
+                      flop, take register, stop, test mode and functional
+                      reset report reset. The divider runs at ratio 2 and the
+                      OCCs return to functional as on an abort.
+                      ``o_core_rst_n`` falls one cycle later.
+Shift reset           The internal core reset synchronized to ``clk_shift``.
+                      Scan enable register and capture done detection reset.
+``i_func_rst_n[d]``   Synchronized in domain ``d``. The pulse generator
+                      returns to idle. The interlock flops are not reset, so
+                      the functional branch does not open during a session.
+                      During ``ST_TAKE``, ``ST_SETTLE`` and ``ST_SESSION`` the
+                      reset is reported once on ``o_func_reset`` with the
+                      lowest domain in reset, and the session controller
+                      aborts.
+===================== =========================================================
+
+The internal core reset is released only while the core sees the shift reset
+asserted. The copy of the internal reset that feeds the shift synchronizer is
+moved only on core edges where ``clk_shift`` falls. ``clk_shift`` is itself a
+core register, so this copy never changes on the edge that samples it.
+
+When the shift domain is already in reset as the pin is released, which is the
+case after every reset longer than a few cycles, ``o_core_rst_n`` rises 2 core
+cycles after the pin is first sampled high. The longest case is a pin reset of
+one sample, where the shift domain has not yet seen the reset. Counted from
+the edge that samples the pin high, the internal reset falls at edge 1, the
+copy has moved and ``clk_shift`` rises at edge 5 at the latest, the second
+stage of the shift synchronizer takes the reset at edge 7, the acknowledge
+synchronizer passes it at edge 9, and ``o_core_rst_n`` rises at edge 10. The
+specification allows 16.
+
+The functional reset seen by the core is stretched by three functional cycles
+before its two-flop core synchronizer, so even a reset of one 480 MHz cycle is
+reported.
+
+Timing Notes
+============
+
+The notes below concern paths that need care in synthesis and timing.
+
+* ``clk_shift`` is a generated clock, the register output of the divider
+  (through the clock mux in the camera build). Paths between core registers
+  and shift registers are synchronous to it. The session flop and
+  ``i_advance`` reach the shift gate latches in the same edge relation as a
+  core-to-shift data path, and ``i_advance`` reaches ``shift_busy`` as a
+  shift-to-core path of one core cycle.
+* The capture routing selects from ``CAPTURE_CFG`` ahead of each start
+  synchronizer. The select is static during a session.
+* The interlock synchronizers and ``func_branch`` carry no reset. In a
+  simulation that starts from unknown values they become known two to three
+  cycles after their sources, which are reset.
+
+Verification
+============
+
+The unit testbench ``dv/unit/clk/wjr_clk_ctrl_tb.sv`` runs with ``make
+test-clk`` (Verilator, random initial state, fixed seed). Assertions are
+turned on when the power-up reset ends, because the immediate assertions of
+the gate wrappers react to the random register values at time zero. The
+testbench drives the controller with a model of the sequencer in the shift
+domain and of the session controller in the core domain. The core clock runs
+at 480 MHz, and the functional clocks at 480, 200, 50 and 480 MHz, with their
+phases moved at random before sessions and captures.
+
+A monitor on all 32 partition clocks checks that every pulse is one whole high
+phase of one source clock, rising and falling with it, and that no low phase
+is shorter than a 480 MHz half period. It counts shift and capture pulses per
+partition and domain. The expected counts come from the advances the model
+issued and from the capture program. The testbench covers the cases below.
+
+============================== ==================================================
+Case                           Checks
+============================== ==================================================
+Sessions at ratios 2, 4, 8     Shift pulses per load equal the advances on active
+                               partitions and zero elsewhere, with no functional
+                               pulse. Capture pulses per window equal the program
+                               (1 to 4 slots, 1 to 4 pulses, random order).
+                               ``clk_shift`` period.
+Early capture start            Start issued on the edge of the last advance, so
+                               the shift-gate status has to hold the train back
+Release during shift           Take withdrawn while advances run, also on the
+                               edge where ``clk_shift`` rises at ratio 8
+Abort                          During shift, during a train of 2 to 4 pulses at
+                               50 MHz, between slots and during the take. Scan
+                               enable low after the abort edge, functional runs
+                               on every partition clock within 64 core cycles
+Functional reset               During shift, reported with its domain, then
+                               aborted. Two domains held in reset across a take,
+                               reported once with the lower domain. While idle,
+                               not reported, the clock keeps running, and a
+                               capture in that domain works in the next session.
+Core reset                     In a load and in a window, with the pin low for
+                               1 to 20 samples. Scan enable and test mode low two
+                               cycles after the pin is sampled, ``clk_shift``
+                               toggling, release within 16 cycles, shift after
+                               core, functional runs within 64 cycles, and a take
+                               in the first cycle after the internal reset ends
+Capture budget                 Four slots of two pulses at 480 MHz, ratio 2, 240
+                               captures
+============================== ==================================================
+
+The results of ``make test-clk`` with its default seed are listed below. The
+same run passes with 28 other seeds.
+
+================================================== ===================================
+Measurement                                        Result
+================================================== ===================================
+Capture start to done, 4 slots of 2 pulses         8 to 9 shift cycles, mean 8.55
+at 480 MHz, 240 MHz shift
+Capture start to done, random programs at          3 to 32 shift cycles
+480/200/50/480 MHz
+Functional clocks back after an abort              at most 39 core cycles
+Functional clocks back after a core reset,         at most 40 core cycles
+from the pin sampled low
+Functional clocks back after a release during      at most 43 core cycles
+shift
+Internal core reset after the pin is sampled high  at most 10 core cycles
+================================================== ===================================
+
+The assertions below are in the RTL. Each one is checked from the first reset
+of its domain on. The gate wrapper also asserts that each latch enable
+changes only while its clock is low.
+
+========================== =================== ================================================
+Assertion                  Module              Property
+========================== =================== ================================================
+``a_exclusive_func``       ``wjr_occ``         Shift and functional gate latches never both
+``a_exclusive_shift``                          enabled, from the first core reset release on
+``a_pulse_count``          ``wjr_pulse_gen``   Done toggles after exactly the programmed
+                                               number of enabled cycles
+``a_no_pulse_when_busy``   ``wjr_pulse_gen``   No capture enable while the shift gate may be
+                                               open
+``a_abort_session``        ``wjr_clk_ctrl``    Session flop clear and stop set after an abort
+``a_abort_divider``        ``wjr_clk_ctrl``    ``clk_shift`` low two edges after an abort
+``a_abort_stopped``        ``wjr_clk_ctrl``    ``clk_shift`` held low during the abort
+``a_abort_bound``          ``wjr_clk_ctrl``    Every OCC seen functional within 64 core cycles
+                                               (functional clocks of 50 MHz and faster)
+``a_session_ready``        ``wjr_clk_ctrl``    No session with a functional branch open
+``a_core_after_shift``     ``wjr_reset_ctrl``  Core released only while the shift reset is
+                                               seen
+``a_release_bound``        ``wjr_reset_ctrl``  Internal reset ends within 16 cycles of the pin
+``a_toggle_in_reset``      ``wjr_shift_div``   Divider toggles through reset
+``a_stop_low``             ``wjr_shift_div``   Low one edge after a stop
+========================== =================== ================================================
+
+Limitations
+===========
+
+* Every functional clock must run for the hand-over and for the return after
+  an abort, because each OCC confirms its branch change in its own domain. A
+  stopped functional clock stalls the hand-over or the return, and with it
+  the session controller.
+* The tester-clock path (``TESTER_CLOCK`` = 1) is lint-clean but not yet
+  simulated. The shift-gate status models the gate latches with the divided
+  clock, so in tester mode it is not exact, and the stopped-tester-clock
+  detection is not part of this unit.
+* After an abort a capture train continues for up to two functional cycles
+  until the withdrawn take reaches its domain, and it stops at a pulse
+  boundary. The functional clock follows within two more cycles.
+* A functional reset of the domain of slot ``s`` during a capture resets its
+  done toggle, which can start the train of slot ``s+1`` once. The session is
+  being aborted for that reset, and the train gives whole pulses only.
