@@ -1,0 +1,344 @@
+// ============================================================================
+// wjr_lbist_cc_tb.sv : Central-compute build top-level testbench
+// ============================================================================
+
+`timescale 1ps / 1ps
+
+module wjr_lbist_cc_tb;
+
+  import wjr_lbist_pkg::NUM_DOMAINS;
+  import wjr_lbist_pkg::MAX_CHAIN_LEN;
+  import wjr_tb_pkg::*;
+  import wjr_tb_predict_pkg::*;
+
+  localparam int unsigned NUM_PARTITIONS = wjr_lbist_pkg::NUM_PARTITIONS;
+  localparam int unsigned NUM_CHAINS = wjr_lbist_pkg::NUM_CHAINS;
+
+  // ==========================================================================
+  // Clocks, resets and watchdog
+  // ==========================================================================
+  logic                   core_clk;
+  logic [NUM_DOMAINS-1:0] func_clk;
+  logic                   tester_clk;
+  logic                   tck;
+  logic                   core_rst_n = 1'b0;
+  logic [NUM_DOMAINS-1:0] func_rst_n = '0;
+
+  wjr_tb_clk_src u_clk (
+    .o_core_clk  (core_clk),
+    .o_func_clk  (func_clk),
+    .o_tester_clk(tester_clk),
+    .o_tck       (tck)
+  );
+
+  longint core_cycle = 0;
+  longint watchdog_limit = 400000;
+
+  always @(posedge core_clk) begin
+    core_cycle++;
+    if (core_cycle > watchdog_limit) begin
+      $display("FAIL %s: cycle watchdog expired after %0d core cycles", test_name, watchdog_limit);
+      $finish;
+    end
+  end
+
+  // ==========================================================================
+  // Design
+  // ==========================================================================
+  logic                                       apb_psel;
+  logic                                       apb_penable;
+  logic                                       apb_pwrite;
+  logic [              11:0]                  apb_paddr;
+  logic [              31:0]                  apb_pwdata;
+  logic [               3:0]                  apb_pstrb;
+  logic [               2:0]                  apb_pprot;
+  logic [              31:0]                  apb_prdata;
+  logic                                       apb_pready;
+  logic                                       apb_pslverr;
+  logic                                       sm_req;
+  logic                                       sm_gnt;
+  logic                                       sm_done;
+  logic                                       sm_pass;
+  logic                                       irq;
+  logic                                       s_tvalid;
+  logic                                       s_tready;
+  logic [              63:0]                  s_tdata;
+  logic                                       s_tlast;
+  logic                                       m_tvalid;
+  logic                                       m_tready;
+  logic [              63:0]                  m_tdata;
+  logic                                       m_tlast;
+  logic [NUM_PARTITIONS-1:0][NUM_DOMAINS-1:0] part_clk;
+  logic [NUM_PARTITIONS-1:0]                  scan_en;
+  logic [NUM_PARTITIONS-1:0]                  test_mode;
+  logic [NUM_PARTITIONS-1:0][ NUM_CHAINS-1:0] scan_in;
+  logic [NUM_PARTITIONS-1:0][ NUM_CHAINS-1:0] scan_out;
+
+  wjr_lbist_cc u_dut (
+    .i_core_clk     (core_clk),
+    .i_core_rst_n   (core_rst_n),
+    .i_func_clk     (func_clk),
+    .i_func_rst_n   (func_rst_n),
+    .i_apb_psel     (apb_psel),
+    .i_apb_penable  (apb_penable),
+    .i_apb_pwrite   (apb_pwrite),
+    .i_apb_paddr    (apb_paddr),
+    .i_apb_pwdata   (apb_pwdata),
+    .i_apb_pstrb    (apb_pstrb),
+    .i_apb_pprot    (apb_pprot),
+    .o_apb_prdata   (apb_prdata),
+    .o_apb_pready   (apb_pready),
+    .o_apb_pslverr  (apb_pslverr),
+    .o_sm_req       (sm_req),
+    .i_sm_gnt       (sm_gnt),
+    .o_sm_done      (sm_done),
+    .o_sm_pass      (sm_pass),
+    .o_irq          (irq),
+    .i_s_axis_tvalid(s_tvalid),
+    .o_s_axis_tready(s_tready),
+    .i_s_axis_tdata (s_tdata),
+    .i_s_axis_tlast (s_tlast),
+    .o_m_axis_tvalid(m_tvalid),
+    .i_m_axis_tready(m_tready),
+    .o_m_axis_tdata (m_tdata),
+    .o_m_axis_tlast (m_tlast),
+    .o_part_clk     (part_clk),
+    .o_scan_en      (scan_en),
+    .o_test_mode    (test_mode),
+    .o_scan_in      (scan_in),
+    .i_scan_out     (scan_out)
+  );
+
+  // ==========================================================================
+  // Outside devices
+  // ==========================================================================
+  wjr_tb_apb_master u_apb (
+    .i_clk    (core_clk),
+    .o_psel   (apb_psel),
+    .o_penable(apb_penable),
+    .o_pwrite (apb_pwrite),
+    .o_paddr  (apb_paddr),
+    .o_pwdata (apb_pwdata),
+    .o_pstrb  (apb_pstrb),
+    .o_pprot  (apb_pprot),
+    .i_prdata (apb_prdata),
+    .i_pready (apb_pready),
+    .i_pslverr(apb_pslverr)
+  );
+
+  wjr_tb_safety_mgr u_sm (
+    .i_clk  (core_clk),
+    .i_rst_n(core_rst_n),
+    .i_req  (sm_req),
+    .o_gnt  (sm_gnt),
+    .i_done (sm_done),
+    .i_pass (sm_pass)
+  );
+
+  wjr_tb_dma_src u_src (
+    .i_clk   (core_clk),
+    .i_rst_n (core_rst_n),
+    .o_tvalid(s_tvalid),
+    .i_tready(s_tready),
+    .o_tdata (s_tdata),
+    .o_tlast (s_tlast)
+  );
+
+  wjr_tb_dma_sink u_sink (
+    .i_clk   (core_clk),
+    .i_rst_n (core_rst_n),
+    .i_tvalid(m_tvalid),
+    .o_tready(m_tready),
+    .i_tdata (m_tdata),
+    .i_tlast (m_tlast)
+  );
+
+  wjr_tb_clk_mon #(
+    .NUM_PARTITIONS(NUM_PARTITIONS)
+  ) u_mon (
+    .i_part_clk (part_clk),
+    .i_scan_en  (scan_en),
+    .i_test_mode(test_mode)
+  );
+
+  // ==========================================================================
+  // Partitions and their window records
+  // ==========================================================================
+  // The state of every partition is copied when scan enable falls (the load
+  // just completed) and when it rises again (the capture just taken).
+  wjr_tb_part_state part_state[NUM_PARTITIONS];
+  wjr_tb_part_state loaded    [NUM_PARTITIONS] [$];
+  wjr_tb_part_state captured  [NUM_PARTITIONS] [$];
+
+  for (genvar p = 0; p < NUM_PARTITIONS; p++) begin : g_part
+    wjr_tb_partition #(
+      .NUM_CHAINS(NUM_CHAINS)
+    ) u_part (
+      .i_part_clk (part_clk[p]),
+      .i_scan_en  (scan_en[p]),
+      .i_test_mode(test_mode[p]),
+      .i_scan_in  (scan_in[p]),
+      .o_scan_out (scan_out[p])
+    );
+
+    bit window_open = 1'b0;
+
+    initial part_state[p] = u_part.state;
+
+    always @(negedge scan_en[p]) begin
+      if (test_mode[p]) begin
+        wjr_tb_part_state copy;
+        copy = new(NUM_CHAINS);
+        copy.copy_from(u_part.state);
+        loaded[p].push_back(copy);
+        window_open = 1'b1;
+      end
+    end
+
+    always @(posedge scan_en[p]) begin
+      if (window_open) begin
+        wjr_tb_part_state copy;
+        copy = new(NUM_CHAINS);
+        copy.copy_from(u_part.state);
+        captured[p].push_back(copy);
+        note($sformatf("partition %0d window %0d done", p, captured[p].size() - 1));
+      end
+      window_open = 1'b0;
+    end
+
+    always @(negedge test_mode[p]) window_open = 1'b0;
+  end
+
+  // Handshake trace for debugging
+  always @(sm_req or sm_gnt or sm_done or sm_pass) begin
+    if (verbose) note($sformatf("req %b gnt %b done %b pass %b", sm_req, sm_gnt, sm_done, sm_pass));
+  end
+
+  // ==========================================================================
+  // Common test steps
+  // ==========================================================================
+  string       test_name = "wjr_lbist_cc_tb";
+  bit          verbose = 1'b0;
+  int unsigned failures = 0;
+  int unsigned checks = 0;
+
+  function automatic void check(bit condition, string what);
+    checks++;
+    if (!condition) begin
+      failures++;
+      $display("ERROR %s: %s", test_name, what);
+    end
+  endfunction
+
+  // The clock monitor and the design assertions start once reset has been
+  // applied for a few cycles, because before that the design holds random
+  // state that the power-up reset clears.
+  initial $assertoff(0);
+
+  task automatic apply_reset(int unsigned cycles);
+    core_rst_n = 1'b0;
+    func_rst_n = '0;
+    repeat (cycles) @(posedge core_clk);
+    $asserton(0);
+    u_mon.enable = 1'b1;
+    u_mon.clear_results();
+    repeat (4) @(posedge core_clk);
+    @(negedge core_clk);
+    core_rst_n = 1'b1;
+    func_rst_n = '1;
+  endtask
+
+  // A register access without PREADY ends the test, because every later
+  // step depends on it.
+  task automatic read_reg(logic [11:0] address, output logic [31:0] data);
+    u_apb.read(address, data);
+    if (u_apb.hung) finish_test("");
+  endtask
+
+  task automatic write_reg(logic [11:0] address, logic [31:0] data);
+    u_apb.write(address, data);
+    if (u_apb.hung) finish_test("");
+  endtask
+
+  function automatic void note(string text);
+    if (verbose) $display("INFO %s: cycle %0d: %s", test_name, core_cycle, text);
+  endfunction
+
+  // Polls STATUS until BUSY reads low
+  task automatic wait_idle(int unsigned poll_cycles, output logic [31:0] status);
+    forever begin
+      read_reg(REG_STATUS, status);
+      if (!status[0]) break;
+      repeat (poll_cycles) @(posedge core_clk);
+    end
+  endtask
+
+  function automatic void clear_records();
+    for (int p = 0; p < NUM_PARTITIONS; p++) begin
+      loaded[p].delete();
+      captured[p].delete();
+    end
+    u_mon.clear_results();
+  endfunction
+
+  // Models every functional clock at one period, phases spread
+  task automatic set_func_clocks(int unsigned period);
+    for (int d = 0; d < NUM_DOMAINS; d++) begin
+      u_clk.set_func(d, period, 211 + 263 * d);
+      u_mon.func_high[d] = (period + 1) / 2;
+      u_mon.func_low[d]  = period / 2;
+    end
+  endtask
+
+  // Shift clock at core / ratio, high and low phases of ratio/2 core cycles
+  function automatic void set_shift_ratio(int unsigned ratio);
+    int unsigned core_period = u_clk.core_high + u_clk.core_low;
+    u_mon.shift_high = core_period * ratio / 2;
+    u_mon.shift_low  = core_period * ratio / 2;
+  endfunction
+
+  function automatic int unsigned monitor_errors();
+    return u_mon.errors + u_apb.errors + u_sm.errors + u_sink.protocol_errors;
+  endfunction
+
+  task automatic finish_test(string measured);
+    string verdict;
+    repeat (20) @(posedge core_clk);
+    check(monitor_errors() == 0, $sformatf(
+          "models reported errors: clock %0d, APB %0d, SM %0d, AXIS %0d",
+          u_mon.errors,
+          u_apb.errors,
+          u_sm.errors,
+          u_sink.protocol_errors
+          ));
+    verdict = (failures == 0) ? "PASS" : "FAIL";
+    $display("%s %s: %0d checks, %0d failed, %0d core cycles%s", verdict, test_name, checks,
+             failures, core_cycle, measured);
+    $finish;
+  endtask
+
+  // ==========================================================================
+  // Tests
+  // ==========================================================================
+  `include "wjr_test_stream_single.svh"
+  `include "wjr_test_lbist_single.svh"
+
+  initial begin
+    string name;
+    if (!$value$plusargs("TEST=%s", name)) name = "stream_single";
+    if ($value$plusargs("WATCHDOG=%d", watchdog_limit)) begin
+    end
+    verbose   = $test$plusargs("VERBOSE");
+    test_name = name;
+    #1;
+    case (name)
+      "stream_single": test_stream_single();
+      "lbist_single":  test_lbist_single();
+      default: begin
+        $display("FAIL %s: unknown test", name);
+        $finish;
+      end
+    endcase
+  end
+
+endmodule

@@ -1,0 +1,154 @@
+// ============================================================================
+// wjr_tb_safety_mgr.sv : Safety manager with grant, revoke and delay
+// ============================================================================
+
+module wjr_tb_safety_mgr (
+  input  logic i_clk,
+  input  logic i_rst_n,
+  input  logic i_req,
+  output logic o_gnt,
+  input  logic i_done,
+  input  logic i_pass
+);
+
+  // ==========================================================================
+  // Commands
+  // ==========================================================================
+  // grant_delay   core cycles from the request to the grant
+  // revoke_after  core cycles from the grant to a revocation, 0 for none
+  // release_delay core cycles from done to the grant falling
+  // refuse        never grant
+  int unsigned grant_delay = 8;
+  int unsigned revoke_after = 0;
+  int unsigned release_delay = 4;
+  bit          refuse = 1'b0;
+
+  // Record of the last run
+  int unsigned grants = 0;
+  int unsigned revocations = 0;
+  int unsigned dones = 0;
+  logic        last_pass = 1'b0;
+  longint      done_cycle = 0;
+  int unsigned errors = 0;
+
+  typedef enum int {
+    SM_IDLE,
+    SM_WAIT,
+    SM_GRANTED,
+    SM_RELEASE,
+    SM_REVOKED
+  } state_e;
+
+  initial o_gnt = 1'b0;
+
+  state_e      state = SM_IDLE;
+  int unsigned count = 0;
+  longint      cycle = 0;
+
+  // ==========================================================================
+  // Handshake
+  // ==========================================================================
+  always @(posedge i_clk) begin
+    cycle++;
+    if (!i_rst_n) begin
+      o_gnt <= 1'b0;
+      state <= SM_IDLE;
+      count <= 0;
+    end else begin
+      case (state)
+        SM_IDLE: begin
+          if (i_req && !refuse) begin
+            state <= SM_WAIT;
+            count <= 0;
+          end
+        end
+        SM_WAIT: begin
+          if (!i_req) begin
+            state <= SM_IDLE;
+          end else if (count + 1 >= grant_delay) begin
+            o_gnt <= 1'b1;
+            grants++;
+            state <= SM_GRANTED;
+            count <= 0;
+          end else begin
+            count <= count + 1;
+          end
+        end
+        SM_GRANTED: begin
+          if (i_done) begin
+            dones++;
+            last_pass  = i_pass;
+            done_cycle = cycle;
+            state <= SM_RELEASE;
+            count <= 0;
+          end else if (revoke_after != 0 && count + 1 >= revoke_after) begin
+            o_gnt <= 1'b0;
+            revocations++;
+            state <= SM_REVOKED;
+          end else begin
+            count <= count + 1;
+          end
+        end
+        SM_RELEASE: begin
+          if (count + 1 >= release_delay) o_gnt <= 1'b0;
+          else count <= count + 1;
+          if (!o_gnt && !i_req) state <= SM_IDLE;
+        end
+        SM_REVOKED: begin
+          if (!i_req) state <= SM_IDLE;
+        end
+        default: state <= SM_IDLE;
+      endcase
+    end
+  end
+
+  // ==========================================================================
+  // Protocol checks
+  // ==========================================================================
+  logic req_r = 1'b0;
+  logic gnt_r = 1'b0;
+  logic done_r = 1'b0;
+  logic pass_r = 1'b0;
+
+  always @(posedge i_clk) begin
+    if (i_rst_n) begin
+      if (i_req && !req_r && gnt_r) begin
+        $display("ERROR SM: request rose while the grant was high");
+        errors++;
+      end
+      if (i_done && !i_req) begin
+        $display("ERROR SM: done without a request");
+        errors++;
+      end
+      if (i_pass && !i_done) begin
+        $display("ERROR SM: pass without done");
+        errors++;
+      end
+      if (done_r && i_done && (i_pass != pass_r)) begin
+        $display("ERROR SM: pass changed while done was held");
+        errors++;
+      end
+      if (done_r && !i_done && gnt_r) begin
+        $display("ERROR SM: done fell while the grant was high");
+        errors++;
+      end
+      if ((done_r && !i_done && i_req) || (req_r && !i_req && i_done)) begin
+        $display("ERROR SM: request and done did not fall together");
+        errors++;
+      end
+      if (state == SM_REVOKED && i_done) begin
+        $display("ERROR SM: done after a revocation");
+        errors++;
+      end
+      if (req_r && !i_req && gnt_r && state != SM_REVOKED) begin
+        $display("ERROR SM: request fell while the grant was high");
+        errors++;
+      end
+    end
+    req_r  <= i_req;
+    gnt_r  <= o_gnt;
+    done_r <= i_done;
+    pass_r <= i_pass;
+  end
+
+endmodule
