@@ -12,7 +12,7 @@ include $(filter-out mk/common.mk,$(sort $(wildcard mk/*.mk)))
 
 .DEFAULT_GOAL := all
 
-.PHONY: all lint test elab formal format format-check clean
+.PHONY: all lint test elab mutants formal format format-check clean
 
 all: lint test elab
 
@@ -67,6 +67,14 @@ elab:
 	if [ -z "$(BUILD_JOBS)" ]; then echo "FAIL elab: no file list with a top line"; exit 1; fi; \
 	if [ -n "$$failed" ]; then echo "FAIL elab:$$failed"; exit 1; fi; \
 	echo "PASS elab: $(words $(BUILD_JOBS)) tops"
+
+# ============================================================================
+# Mutants
+# ============================================================================
+MUTANT_JOBS ?= 4
+
+mutants:
+	python3 scripts/mutants.py run --jobs $(MUTANT_JOBS)
 
 # ============================================================================
 # Formal

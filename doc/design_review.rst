@@ -59,8 +59,8 @@ or run that covers it with its current status.
      - A compression session starts with exactly ``W`` warm-up cycles with
        the chain clocks gated. The window after the last capture clears the
        rings and takes no channel data.
-     - Top-level stream test with ``W`` > 0 checking every bit of pattern 0
-       and of the last pattern.
+     - ``make test-top-stream`` (``W`` = 8, every loaded bit of every
+       pattern checked). Passes.
    * - DR-5
      - medium
      - The registered scan-out stage delayed the unload by one cycle. The
@@ -68,8 +68,8 @@ or run that covers it with its current status.
        current last bit.
      - The observation side runs exactly one advance behind the chain shift
        and gets its last step in the first cycle of the next window.
-     - Top-level stream test checking the first and last bit of every
-       response packet, and the LBIST signature test.
+     - ``make test-top-stream`` checks every bit of every response packet,
+       and ``make test-top-lbist`` the signatures. Both pass.
    * - DR-6
      - high
      - The divider stopped during a core reset, so the shift-domain reset
@@ -79,9 +79,9 @@ or run that covers it with its current status.
        reset waits for the shift domain's acknowledge. Scan enable and shift
        gates are qualified by a core-domain session flop that resets to zero.
        The clock mux returns to the divided clock without a tester-clock edge.
-     - Clock-controller unit test with a core reset in mid-session. Top-level
-       core reset in mid-session is not yet written. The camera build is not
-       built yet.
+     - ``make test-clk`` applies core resets in mid-session and passes.
+       Top-level core reset in mid-session is not yet written, and the
+       camera build is not built yet.
    * - DR-7
      - high
      - An abort left FIFOs, unpackers and packers mid-packet, so the next
@@ -89,23 +89,25 @@ or run that covers it with its current status.
      - Every session ends with a clear step that empties every FIFO side,
        unpacker, packer, mask queue, sequencer state and fail-record path.
        Credits reload after the acknowledge.
-     - Stream-port unit test of the clear after an abort. Top-level protocol
-       error and restart is not yet written.
+     - ``make test-stream`` runs protocol errors, an abort and the clear
+       between sessions, and passes. The top-level protocol error and
+       restart is not yet written.
    * - DR-8
      - medium
      - A grant arriving one cycle before the grant timeout was stranded, and
        an immediate retry took the clocks from live functional logic.
      - The handshake is four-phase on every exit. After a timeout the
        request falls and a late grant is answered with done and pass low.
-     - Session-control unit test with a grant one cycle before the timeout
-       and an immediate retry.
+     - ``make test-ctrl`` with a grant in the last timeout cycle followed by
+       an immediate retry. Passes.
    * - DR-9
      - medium
      - A dense GF(2) solve of each 1,310 by 2,112 cube system made the
        encoding figures take over an hour.
      - The encoder solves forward over the 64-bit ring state and is
        cross-checked against the dense solve on small cubes.
-     - ``make encoding``, with its run time.
+     - ``make test-encoding``: 300 cubes per figure in about 36 s, with 30
+       cubes cross-checked against the dense solve. Passes.
    * - DR-10
      - medium
      - One 1% cube set for 8 channels cannot pass through 2 or 4 channels,
@@ -130,8 +132,8 @@ or run that covers it with its current status.
        accepted only when both the FIFO and the mask queue have room. Under
        the stated order a partition holds at most the masks of patterns
        ``j-1`` to ``j+2`` during load ``j``.
-     - Stream-port unit test with that packet order. Top-level test not yet
-       written.
+     - Not yet written. The header gating on mask-entry room is in the
+       stream port.
    * - DR-13
      - high
      - A camera ECU powers up with TRST low and TCK static. A synchronous TAP
@@ -149,7 +151,8 @@ or run that covers it with its current status.
      - The branch interlock is outside the functional reset. The reset
        requests the normal abort, and the functional gate opens only after
        the shift gate is seen closed.
-     - Clock-controller unit test with a functional reset during shift.
+     - ``make test-clk`` with functional resets during shift, checking that
+       the branches never overlap. Passes.
    * - DR-15
      - high
      - A tester that stops its clock after the last cycle leaves the clock
@@ -167,8 +170,9 @@ or run that covers it with its current status.
      - After a normal session the clear waits for empty egress and
        fail-record paths. After an abort a started packet is completed
        through ``tlast`` with zero filler.
-     - Stream-port unit test of abort with a half-sent packet. Top-level
-       test not yet written.
+     - ``make test-stream`` aborts with packets piled up and checks the
+       zero-filled completion. Passes. The wait for empty egress at a normal
+       end has no top-level test yet.
    * - DR-17
      - medium
      - Checkpoints of two partitions at the same step were served by one

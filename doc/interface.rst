@@ -80,8 +80,10 @@ Ports
 Parameters
 ----------
 
-Both builds take the parameters below. The reduced layout build of two
-partitions of 128 chains is the same RTL with other values.
+The sizes below are set once for the whole design in the shared package, and
+the macros ``WJR_NUM_PARTITIONS``, ``WJR_NUM_CHAINS`` and ``WJR_MAX_CHAIN_LEN``
+override them at build time. The reduced layout build of two partitions of
+128 chains is the same RTL with other values.
 
 ================== ======= ==================================================
 Parameter          Default Meaning
@@ -131,6 +133,7 @@ Port                      Dir   Width                         Description
 ========================= ===== ============================= ==============================================
 
 ``i_func_clk[d]`` and ``i_func_rst_n[d]`` belong to functional domain ``d``.
+The APB and safety-manager ports are synchronous to ``i_core_clk``.
 ``o_part_clk[p][d]`` clocks the cells of domain ``d`` in partition ``p``.
 The scan ports of a partition change only on the rising edge of that
 partition's clocks during an advance, and ``i_scan_out`` is sampled on the
@@ -271,7 +274,7 @@ Partition slice
 Each partition has one slice. All slice state is in the shift domain. The
 constant tables that the slice uses (ring taps, injector stages, phase-shifter
 taps, MISR polynomial and injection stages, toggle-control polynomial and
-partition salts) are given under `Constant tables`_.
+partition salts) are given in the last section.
 
 Ring generator
 --------------
@@ -297,7 +300,8 @@ seed load         Ring and toggle-control LFSR from a seed (see `Seeds`_).
 step              One step as above, on a ring advance.
 ================= ============================================================
 
-A ring advance happens for partition ``p`` on every warm-up cycle and on
+A clear leaves the toggle-control LFSR unchanged. A ring advance happens for
+partition ``p`` on every warm-up cycle and on
 every advance of a load that is a real load cycle of ``p`` (see `Cells and padding`_). On
 pad cycles the ring holds.
 
@@ -320,7 +324,7 @@ also steps a 16-bit toggle-control LFSR ``t`` in Galois form
 instead of stepping when ``t[2:0] < w`` for the value of ``t`` before the
 step. The scan-in bits then repeat, with a hold probability of ``w/8``. With
 ``w`` = 0 the toggle-control LFSR does not step. Low-power fill has no effect
-in compression mode.
+on an advance that injects channel data, so it never acts in compression mode.
 
 Compactor
 ---------
@@ -353,7 +357,8 @@ The MISR has 64 stages ``m[63:0]`` in Galois form. On every observation step
   ``inj[MISR_INJ[j]] = o8[j]`` and every other bit of ``inj`` is zero.
 
 The MISR is cleared at the start of every session except a restart, which
-loads it from the snapshot. Written as polynomials over GF(2) with ``m[i]``
+loads it from the snapshot. Of clear, load and observation step in one cycle,
+clear wins over load and load over the step. Written as polynomials over GF(2) with ``m[i]``
 the coefficient of ``x^i``, the MISR after ``T`` observation steps from state
 ``M0`` is
 
@@ -472,10 +477,12 @@ whole mask word of that packet, so a stall can never fall inside a window. The
 window after the last pattern clears the rings, takes no channel data and
 waits for no stimulus.
 
-In tester mode the window has exactly ``WINDOW_CFG.WINDOW_MIN`` cycles, the
-warm-up takes the channel pins in the last ``W`` cycles of the window, and a
-capture program whose done has not been seen by then ends the session with
-cause ``CAPTURE_MISS``.
+In tester mode the window has exactly ``WINDOW_CFG.WINDOW_MIN`` cycles, which
+must be at least ``W + 1``. The warm-up takes the channel pins in the last
+``W`` cycles of the window, and a capture program whose done has not been seen
+in time for scan enable to rise and settle before the warm-up ends the session
+with cause ``CAPTURE_MISS``. A tester session runs ``PATTERN_COUNT`` patterns,
+and its per-pattern masks come from the mask table as in LBIST mode.
 
 Efficiency
 ----------
@@ -555,17 +562,17 @@ Seeds
 -----
 
 The seed table holds 16 entries ``SEED[0]`` to ``SEED[15]`` of 64 bits. From
-entry ``e`` partition ``p`` takes the ring seed
-``(e XOR PART_SALT[p]) | 1`` and the toggle-control seed
-``(e[63:48] XOR PART_SALT[p][63:48]) | 1``. The salts differ between
+the value ``v`` of an entry, partition ``p`` takes the ring seed
+``(v XOR PART_SALT[p]) | 1`` and the toggle-control seed
+``(v[63:48] XOR PART_SALT[p][63:48]) | 1``. The salts differ between
 partitions, so no two partitions run the same sequence from one entry, and
 the forced bit 0 keeps every ring out of the all-zero state.
 
 The run starts from entry 0. With ``RELOAD_INTERVAL`` = ``R`` nonzero, every
 ring and toggle-control LFSR is reloaded from the next entry (wrapping after
 entry 15) in window ``k-1`` for every pattern ``k`` that is a nonzero
-multiple of ``R``, so load ``k`` starts from the new seed. With ``R`` = 0 no
-reload happens.
+multiple of ``R`` and below ``N``, so load ``k`` starts from the new seed. No
+reload happens before the final pass, and with ``R`` = 0 none happens at all.
 
 Safety-manager handshake
 ------------------------
@@ -866,7 +873,8 @@ writes). The accesses below complete with ``PSLVERR`` and change nothing:
 * a write with ``PSTRB`` other than all ones,
 * a write to a locked register while ``STATUS.BUSY`` is high.
 
-Reads of write-only bits return zero. In the camera build the TAP's
+Reads of write-only bits return zero. Every configuration register resets to
+zero. An address that is not word aligned completes with ``PSLVERR``. In the camera build the TAP's
 register-access segment reaches the same map. When an APB and a TAP access
 arrive in the same cycle the APB access is served first and the TAP access in
 the next cycle, so a TAP read in that cycle returns the value after the APB
@@ -963,12 +971,19 @@ Bits    Field          Action
 ======= ============== ================================================
 
 A start or restart while ``STATUS.BUSY`` is high, or with ``CTRL.MODE`` = 0,
-is refused and sets ``ERROR.START_REFUSED``. A start with an invalid
+is refused and sets ``ERROR.START_REFUSED``. A restart with ``CTRL.MODE``
+other than LBIST is refused with ``ERROR.CONFIG``, and START and RESTART
+written together run a restart. A start with an invalid
 configuration (no active partition, a ``CHAIN_LEN`` of 0 or above
-``MAX_CHAIN_LEN``, an invalid capture program, a mode the build lacks, or a
+``MAX_CHAIN_LEN``, a ``PATTERN_COUNT`` of 0 in LBIST or tester mode, an
+invalid capture program, a ``SHIFT_CFG.SHIFT_DIV`` or ``SHIFT_CFG.CHAN_MODE``
+of 3, a ``WINDOW_MIN`` below ``W + 1`` in tester mode, a mode the build lacks, or a
 pin mapping that overlaps or exceeds 16 pins) is refused and sets
 ``ERROR.CONFIG``. Abort while idle has no effect. START and ABORT written
-together abort.
+together abort. When several abort causes arrive in one cycle, every one sets
+its ``ERROR`` bit and ``STATUS.CAUSE`` takes the lowest code. ``STATUS``,
+``RESULT`` and ``EVENT.DONE`` change in the cycle in which ``STATUS.BUSY``
+falls, which for LBIST is after the grant has fallen.
 
 ``STATUS`` reports the session.
 
@@ -1051,7 +1066,10 @@ bits 3:0, the partition in bits 10:8 and the number of headers accepted
 before the error in bits 31:16. ``CHAIN_LEN[p]`` bits 8:0 hold ``L_p``.
 ``STATIC_MASK[p]`` bit ``g`` masks group ``g``. ``SEED[e]``, ``GOLDEN[p]`` and
 ``MISR[p]`` are 64-bit values, low word first. ``MISR[p]`` reads the
-signature at the end of the last session.
+signature captured when the clear step of the last session was acknowledged.
+``PROTO_INFO`` holds the last protocol error since reset. ``SNAP_SELECT``
+uses bits 4:0 and ``FAIL_SELECT`` bits 5:0. A fail record at or above
+``FAIL_COUNT`` reads zero.
 
 A ``MASK_TABLE`` entry has four words: +0 pattern index, +4 partition in bits
 2:0 and valid in bit 31, +8 group mask, +12 reserved. A ``CHECKPOINT``
@@ -1067,7 +1085,7 @@ to 7 tester-clock cycles for each scan-in pin, pin ``8i+n`` in bits
 
 ``SNAP_DATA`` shows snapshot ``SNAP_SELECT``. Its global part is at 0x400:
 +0 pattern index ``k``, +4 seed-table pointer in bits 3:0 and mask-table
-pointer in bits 11:8, +8 patterns left to the next reload, +12 checkpoint
+pointer in bits 12:8 (16 when the table is used up), +8 patterns left to the next reload, +12 checkpoint
 pointer of partition ``p`` in bits ``4p+3:4p``. The part of partition ``p`` is
 at 0x410 + 24p: +0 and +4 ring state, +8 toggle-control state in bits 15:0,
 +12 and +16 MISR, +20 reserved.
@@ -1084,12 +1102,5 @@ stream carries 15.36 Gbit/s each way. The 64-bit ingress at 480 MHz carries
 30.72 Gbit/s, so the ingress uses about 53% of its beats including headers,
 mask words and warm-up, within the 60% that the DMA offers, and the egress
 about 50%.
-
-Constant tables
-===============
-
-The constant tables are generated, with a fixed seed, by the table generator
-of the repository, which also checks that both polynomials are primitive. The
-RTL package of tables and the tables below come from the same run.
 
 .. include:: gen/tables.rst

@@ -150,7 +150,7 @@ def draw(count):
         picked += [("data", key) for key in shuf(pool["data"], count - half, source)]
     finally:
         os.unlink(source)
-    next_id = len(rows) + 1
+    next_id = max((int(row["id"][1:]) for row in rows), default=0) + 1
     for kind, key in picked:
         unit, file_name, number = key.split("|")
         text = (ROOT / file_name).read_text().splitlines()[int(number) - 1]
