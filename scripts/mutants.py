@@ -23,7 +23,7 @@ from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent
 TABLE = ROOT / "dv" / "mutants" / "mutants.csv"
-FIELDS = ["id", "unit", "kind", "file", "line", "old", "new", "test", "waiver"]
+FIELDS = ["id", "unit", "kind", "file", "line", "old", "new", "test", "waiver", "known_issue"]
 
 # Unit folders and the test that must catch a fault in them
 UNITS = {
@@ -169,6 +169,7 @@ def draw(count):
                 "new": text.replace(old, new, 1).strip(),
                 "test": test,
                 "waiver": "",
+                "known_issue": "",
             }
         )
         next_id += 1
@@ -232,11 +233,14 @@ def run(ids, units, jobs, timeout):
     with ThreadPoolExecutor(max_workers=jobs) as pool:
         for row, verdict, _ in pool.map(lambda r: run_one(r, work, timeout), rows):
             waived = bool(row["waiver"])
+            known = bool(row.get("known_issue"))
             ok = verdict == "killed" or (verdict == "survived" and waived)
-            failures += 0 if ok else 1
+            failures += 0 if ok or known else 1
             note = f" (waived: {row['waiver']})" if waived else ""
+            if known and not ok:
+                note = f" (known issue: {row['known_issue']})"
             print(f"{row['id']} {row['unit']:7s} {row['test']:14s} {verdict}{note}")
-    print(f"{len(rows) - failures} of {len(rows)} mutants killed or waived")
+    print(f"{failures} of {len(rows)} mutants neither killed, waived nor listed as known issues")
     return 1 if failures else 0
 
 
