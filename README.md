@@ -109,5 +109,5 @@ target and every known weakness.
 - Every functional clock must run for a hand-over or an abort return to finish, because the clock controller has no timeout for a stopped functional clock.
 - The partition model's capture function mixes chains only within one group of 16, and each chain lies in one domain, so cross-group and cross-domain capture paths are not exercised.
 - The reference model and its Python checks were written together, so a misreading of the specification shared by both would not be caught.
-- Mutants M24 and M27 survived their unit tests and M21 timed out on wall clock in the last run. They stay in the table as known issues that do not fail `make mutants` until each gets a test or an equivalence proof. M17 is waived as equivalent, with its reason in the table.
+- Mutants M24, M27 and M31 survived their unit tests and M21 timed out on wall clock in the last run. They stay in the table as known issues that do not fail `make mutants` until each gets a test or an equivalence proof. M17 is waived as equivalent, with its reason in the table.
 
