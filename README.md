@@ -80,7 +80,10 @@ commit that carries this file.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Shift efficiency, 256-cell pattern, 240 MHz shift, four domains of two pulses at 480 MHz | at least 94% | 94.8% (270 shift cycles per pattern) | `make test-top-stream` |
+| Shift efficiency, 256-cell pattern, 240 MHz shift, four domains of two pulses at 480 MHz, 60% source valid | at least 94% with eight partitions | 94.8% (270 shift cycles per pattern) with one partition | `make test-top-stream` |
+| Capture start to done, four slots of two pulses at 480 MHz | within the 16-cycle window | 8 to 9 shift cycles | `make test-clk` |
+| Functional clocks back after an abort | within 64 core cycles | at most 39 core cycles | `make test-clk` |
+| LBIST pattern of 200 cells | reported | 212 shift cycles | `make test-top-lbist` |
 | Encoding rate, 1% care bits, 8 channels | at least 99% | 99.33% (298 of 300) | `make test-encoding` |
 | Encoding rate, 1.5% care bits, 8 channels | reported | 1.00% | `make test-encoding` |
 | Encoding rate, 1% and 1.5% care bits, 4 and 2 channels | reported | 0% (fewer channel variables than care bits) | `make test-encoding` |
