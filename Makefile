@@ -37,18 +37,16 @@ lint:
 # ============================================================================
 # Tests
 # ============================================================================
-# Every target runs even after a failure, and the known issues never fail
+# Every target runs even after a failure, side by side, and the known issues
+# never fail the target
 test:
-	@failed=""; \
-	for target in $(TEST_TARGETS); do \
-	  echo "=== $$target"; \
-	  $(MAKE) --no-print-directory $$target || failed="$$failed $$target"; \
-	done; \
-	for target in $(TEST_KNOWN_ISSUES); do \
-	  echo "=== $$target (known issue)"; \
-	  $(MAKE) --no-print-directory $$target || echo "KNOWN ISSUE $$target failed"; \
-	done; \
-	if [ -n "$$failed" ]; then echo "FAIL test:$$failed"; exit 1; fi; \
+	@$(MAKE) --no-print-directory --output-sync=target -k -j$(TEST_JOBS) $(TEST_TARGETS); \
+	status=$$?; \
+	if [ -n "$(strip $(TEST_KNOWN_ISSUES))" ]; then \
+	  $(MAKE) --no-print-directory --output-sync=target -k -j$(TEST_JOBS) $(TEST_KNOWN_ISSUES) \
+	    || echo "KNOWN ISSUE: a target of $(TEST_KNOWN_ISSUES) failed, as listed in the README"; \
+	fi; \
+	if [ $$status -ne 0 ]; then echo "FAIL test: see the FAIL lines above"; exit 1; fi; \
 	echo "PASS test: $(words $(TEST_TARGETS)) targets"
 
 # ============================================================================

@@ -705,6 +705,9 @@ Code  Cause             Event
 6     FUNC_RESET        ``i_func_rst_n[d]`` asserted during a session
 7     TAP_RESET         TAP reset during a tester session
 8     TESTER_CLOCK      Tester clock stopped during a tester session
+9     FUNC_CLOCK        A functional clock did not answer the clock
+                        hand-over or the return within
+                        ``FUNC_CLOCK_LIMIT`` core cycles
 ===== ================= ==================================================
 
 On an abort, in this order and without waiting for the shift domain:
@@ -726,6 +729,25 @@ In stream mode an egress packet whose header has left is completed through
 ``tlast``, with zero beats in place of the response that was not produced,
 before the egress FIFOs are cleared, and no new egress packet starts. The
 number of response packets discarded is added to ``EGRESS_DISCARDED``.
+
+Stopped functional clock
+------------------------
+
+A functional clock that stops never hangs the block. The clock hand-over at
+the start of a session and the return of every OCC to its functional branch
+at its end each have a limit of ``FUNC_CLOCK_LIMIT`` = 512 core cycles, which
+is more than 40 cycles of a 50 MHz functional clock. A hand-over that has not
+finished within the limit aborts the session with cause ``FUNC_CLOCK``. A
+return that has not finished within the limit ends the session with result
+``INCOMPL``, sets ``ERROR.FUNC_CLOCK`` and sets ``STATUS.CAUSE`` to
+``FUNC_CLOCK`` unless an earlier cause was already recorded. The clear step
+then runs as usual.
+
+The OCC of a stopped domain keeps its shift gate closed and its functional
+branch requested. Its functional gate opens through its own synchronizer on
+the edges of its clock once the clock runs again, so the partitions of that
+domain get their functional clock back without a shortened pulse. The OCCs
+of the other domains are not affected.
 
 Errors
 ------
@@ -1017,12 +1039,13 @@ Bits    Field            Set by
 12      START_REFUSED    Start while busy or in functional mode
 13      CONFIG           Start with an invalid configuration
 14      TESTER_CLOCK     Tester clock stopped during a tester session
+15      FUNC_CLOCK       Functional clock stopped during a hand-over
 ======= ================ ================================================
 
 ``EVENT`` holds sticky events, cleared by writing one: bit 0 DONE (a session
 ended), bit 1 FAIL (a fail record was written).
 
-``IRQ_ENABLE`` bits 14:0 enable the ``ERROR`` bits and bits 17:16 the
+``IRQ_ENABLE`` bits 15:0 enable the ``ERROR`` bits and bits 17:16 the
 ``EVENT`` bits. ``o_irq`` is high while any enabled bit is set.
 
 ``PART_ENABLE`` bits ``NUM_PARTITIONS-1:0`` select the active partitions.
@@ -1084,9 +1107,11 @@ to 7 tester-clock cycles for each scan-in pin, pin ``8i+n`` in bits
 ``4n+2:4n``.
 
 ``SNAP_DATA`` shows snapshot ``SNAP_SELECT``. Its global part is at 0x400:
-+0 pattern index ``k``, +4 seed-table pointer in bits 3:0 and mask-table
-pointer in bits 12:8 (16 when the table is used up), +8 patterns left to the next reload, +12 checkpoint
-pointer of partition ``p`` in bits ``4p+3:4p``. The part of partition ``p`` is
++0 pattern index ``k``, +4 seed-table pointer in bits 3:0, mask-table
+pointer in bits 12:8 (16 when the table is used up) and, in bit ``16+p``, a
+flag that partition ``p`` has used up the checkpoint table, +8 patterns left
+to the next reload, +12 checkpoint pointer of partition ``p`` in bits
+``4p+3:4p`` (the next entry that partition ``p`` examines). The part of partition ``p`` is
 at 0x410 + 24p: +0 and +4 ring state, +8 toggle-control state in bits 15:0,
 +12 and +16 MISR, +20 reserved.
 

@@ -31,3 +31,42 @@ FORMAL_TARGETS :=
 # Formatting
 # ============================================================================
 FORMAT_SOURCES := $(shell find rtl dv formal -name '*.sv' 2>/dev/null | sort)
+
+# ============================================================================
+# Simulation runs
+# ============================================================================
+TEST_JOBS ?= $(shell nproc)
+
+# $(call sim_test,TARGET,BINARY,TEST,SEEDS,PLUSARGS)
+# Defines TARGET, which runs the simulation BINARY once per seed with
+# +TEST=TEST, every seed as its own job so that make -j runs them side by
+# side. A run passes only with its "PASS TEST" line and no failed assertion,
+# and the target fails when any seed failed or left no log.
+define sim_test
+.PHONY: $(1) $(foreach seed,$(4),$(1)/seed$(seed))
+$(1): $(foreach seed,$(4),$(1)/seed$(seed))
+	@failed=""; for seed in $(4); do \
+	  test "$$$$(cat $(BUILD_DIR)/runs/$(1)_seed$$$$seed.status 2>/dev/null)" = 0 \
+	    || failed="$$$$failed $$$$seed"; \
+	done; \
+	if [ -n "$$$$failed" ]; then echo "FAIL $(1): seeds$$$$failed"; exit 1; fi; \
+	echo "PASS $(1): seeds $(4)"
+$(foreach seed,$(4),$(eval $(call sim_seed,$(1),$(2),$(3),$(seed),$(5))))
+endef
+
+define sim_seed
+$(1)/seed$(4): $(2)
+	@mkdir -p $(BUILD_DIR)/runs; log=$(BUILD_DIR)/runs/$(1)_seed$(4).log; \
+	rm -f $(BUILD_DIR)/runs/$(1)_seed$(4).status; \
+	$(2) +TEST=$(3) +SEED=$(4) +verilator+seed+$(4) +verilator+rand+reset+2 \
+	  +verilator+error+limit+1000 $(5) > $$$$log 2>&1; code=$$$$?; \
+	asserts=$$$$(grep -c -E '%Error' $$$$log); \
+	if grep -q '^PASS $(3):' $$$$log && [ $$$$asserts -eq 0 ] && [ $$$$code -eq 0 ]; then \
+	  grep '^PASS $(3):' $$$$log | sed "s/^PASS $(3):/PASS $(3) seed $(4):/"; \
+	  echo 0 > $(BUILD_DIR)/runs/$(1)_seed$(4).status; \
+	else \
+	  grep -E '^(FAIL|ERROR)' $$$$log | head -8; grep -m 3 -E '%Error' $$$$log; \
+	  echo "FAIL $(3) seed $(4): $$$$asserts assertion errors, exit $$$$code, see $$$$log"; \
+	  echo 1 > $(BUILD_DIR)/runs/$(1)_seed$(4).status; \
+	fi
+endef

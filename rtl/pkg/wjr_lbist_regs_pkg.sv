@@ -152,10 +152,11 @@ package wjr_lbist_regs_pkg;
     CAUSE_RUN_TIMEOUT   = 4'd5,
     CAUSE_FUNC_RESET    = 4'd6,
     CAUSE_TAP_RESET     = 4'd7,
-    CAUSE_TESTER_CLOCK  = 4'd8
+    CAUSE_TESTER_CLOCK  = 4'd8,
+    CAUSE_FUNC_CLOCK    = 4'd9
   } cause_e;
 
-  localparam int unsigned NUM_CAUSES = 8;
+  localparam int unsigned NUM_CAUSES = 9;
 
   // ERROR bits
   localparam int unsigned ERR_PROTOCOL = 0;
@@ -173,7 +174,8 @@ package wjr_lbist_regs_pkg;
   localparam int unsigned ERR_START_REFUSED = 12;
   localparam int unsigned ERR_CONFIG = 13;
   localparam int unsigned ERR_TESTER_CLOCK = 14;
-  localparam int unsigned NUM_ERRORS = 15;
+  localparam int unsigned ERR_FUNC_CLOCK = 15;
+  localparam int unsigned NUM_ERRORS = 16;
 
   // EVENT bits
   localparam int unsigned EVT_DONE = 0;
