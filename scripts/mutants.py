@@ -184,6 +184,17 @@ def tracked_files():
     return [line for line in result.stdout.splitlines() if line]
 
 
+def locate(lines, row):
+    """Index of the mutated line: at its recorded number, or else the one
+    line of the file that still holds its exact text (edits above it move
+    it without changing the fault)."""
+    index = int(row["line"]) - 1
+    if index < len(lines) and lines[index].strip() == row["old"]:
+        return index
+    matches = [n for n, text in enumerate(lines) if text.strip() == row["old"]]
+    return matches[0] if len(matches) == 1 else None
+
+
 def run_one(row, work, timeout):
     copy = work / row["id"]
     if copy.exists():
@@ -193,9 +204,11 @@ def run_one(row, work, timeout):
         target.parent.mkdir(parents=True, exist_ok=True)
         shutil.copy2(ROOT / name, target)
     path = copy / row["file"]
+    if not path.exists():
+        return row, "line gone", ""
     lines = path.read_text().splitlines(keepends=True)
-    index = int(row["line"]) - 1
-    if index >= len(lines) or lines[index].strip() != row["old"]:
+    index = locate(lines, row)
+    if index is None:
         return row, "line gone", ""
     indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"] + "\n"
