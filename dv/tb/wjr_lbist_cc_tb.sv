@@ -218,6 +218,7 @@ module wjr_lbist_cc_tb;
   // Common test steps
   // ==========================================================================
   string       test_name = "wjr_lbist_cc_tb";
+  int unsigned test_seed = 1;
   bit          verbose = 1'b0;
   int unsigned failures = 0;
   int unsigned checks = 0;
@@ -259,6 +260,16 @@ module wjr_lbist_cc_tb;
     u_apb.write(address, data);
     if (u_apb.hung) finish_test("");
   endtask
+
+  // Generator seed of one model in this run. Every +SEED gives every model
+  // its own sequence, so stimulus, masks, valid and ready all change.
+  function automatic logic [31:0] seed_of(logic [31:0] salt);
+    logic [31:0] mixed = salt ^ (test_seed * 32'h9E37_79B9);
+    mixed ^= mixed >> 15;
+    mixed *= 32'h2C1B_3C6D;
+    mixed ^= mixed >> 12;
+    return (mixed == 0) ? 32'h1 : mixed;
+  endfunction
 
   function automatic void note(string text);
     if (verbose) $display("INFO %s: cycle %0d: %s", test_name, core_cycle, text);
@@ -320,25 +331,27 @@ module wjr_lbist_cc_tb;
   // ==========================================================================
   // Tests
   // ==========================================================================
-  `include "wjr_test_stream_single.svh"
-  `include "wjr_test_lbist_single.svh"
+  // Each file holds the tests of one area and a task that runs a test by
+  // name, so the two areas never edit one file.
+  `include "wjr_tests_stream.svh"
+  `include "wjr_tests_lbist.svh"
 
   initial begin
     string name;
+    bit    known;
     if (!$value$plusargs("TEST=%s", name)) name = "stream_single";
+    if (!$value$plusargs("SEED=%d", test_seed)) test_seed = 1;
     if ($value$plusargs("WATCHDOG=%d", watchdog_limit)) begin
     end
     verbose   = $test$plusargs("VERBOSE");
     test_name = name;
     #1;
-    case (name)
-      "stream_single": test_stream_single();
-      "lbist_single":  test_lbist_single();
-      default: begin
-        $display("FAIL %s: unknown test", name);
-        $finish;
-      end
-    endcase
+    run_stream_test(name, known);
+    if (!known) run_lbist_test(name, known);
+    if (!known) begin
+      $display("FAIL %s: unknown test", name);
+      $finish;
+    end
   end
 
 endmodule

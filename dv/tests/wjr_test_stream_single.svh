@@ -14,7 +14,7 @@ task automatic test_stream_single();
   localparam int unsigned SHIFT_RATIO = 2;
   localparam int unsigned FUNC_PERIOD = 2083;
 
-  wjr_tb_random            generator = new(32'h5731_0001);
+  wjr_tb_random            generator = new(seed_of(32'h5731_0001));
   wjr_tb_predictor         predictor = new(PART, NUM_CHAINS);
   wjr_tb_part_state        expected_load                     [PATTERNS];
   wjr_tb_part_state        expected_capture                  [PATTERNS];
@@ -40,8 +40,8 @@ task automatic test_stream_single();
   if (!$test$plusargs("WATCHDOG")) watchdog_limit = 60000;
   set_func_clocks(FUNC_PERIOD);
   set_shift_ratio(SHIFT_RATIO);
-  u_src.seed(32'h0D0A_0001);
-  u_sink.seed(32'h0D0A_0002);
+  u_src.seed(seed_of(32'h0D0A_0001));
+  u_sink.seed(seed_of(32'h0D0A_0002));
   u_src.valid_percent  = 60;
   u_sink.ready_percent = 70;
 
@@ -294,6 +294,8 @@ task automatic test_stream_single();
       );
     end
     check(spans == PATTERNS - 1, $sformatf("%0d load starts measured", spans + 1));
+    check(spans != 0 && 100 * CHAIN_LEN >= 94 * worst, $sformatf(
+          "shift efficiency below 94%%: %0d shift cycles for a %0d-cell pattern", worst, CHAIN_LEN));
   end
 
   finish_test(measured);
