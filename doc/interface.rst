@@ -169,13 +169,13 @@ Port                      Dir   Width  Description
 ========================= ===== ====== ==========================================
 ``i_tck``                 in    1      TAP clock, 50 MHz
 ``i_trst_n``              in    1      TAP reset, active low, asynchronous
-``i_tms``                 in    1      TAP mode select
-``i_tdi``                 in    1      TAP data in
+``i_tms``                 in    1      TAP mode select, sampled on the rising TCK edge
+``i_tdi``                 in    1      TAP data in, sampled on the rising TCK edge
 ``o_tdo``                 out   1      TAP data out, changes on the falling TCK edge
 ``o_tdo_en``              out   1      TDO output enable
 ``i_tester_clk``          in    1      Tester shift clock, 100 MHz
-``i_tester_si``           in    16     Tester scan-in pins
-``o_tester_so``           out   16     Tester scan-out pins
+``i_tester_si``           in    16     Scan-in pins, sampled on the rising tester-clock edge
+``o_tester_so``           out   16     Scan-out pins, change after the rising tester-clock edge
 ========================= ===== ====== ==========================================
 
 Clocks and resets
@@ -866,6 +866,305 @@ keeps ``o_s_axis_tready`` high and discards beats until the next stream
 session starts, so the DMA never hangs. Discarded beats are counted in
 ``INGRESS_DROPPED``. Beats discarded outside a session also set
 ``ERROR.STRAY_DATA``.
+
+Test access port
+================
+
+The camera build has an IEEE 1149.1 TAP clocked by ``i_tck`` at 50 MHz. The
+controller has the sixteen standard states. ``i_tms`` and ``i_tdi`` are
+sampled on the rising edge of TCK, and ``o_tdo`` and ``o_tdo_en`` change on
+the falling edge. ``o_tdo_en`` is high from the falling edge in Shift-IR or
+Shift-DR until the falling edge after the controller has left that state, and
+``o_tdo`` reads zero while ``o_tdo_en`` is low.
+
+Instructions
+------------
+
+The instruction register has 4 bits. Capture-IR loads 0b0001, and
+Test-Logic-Reset selects IDCODE. The instructions are listed below, and every
+code not listed selects the bypass register.
+
+=========== ====== =========== ================================================
+Instruction Code   DR length   Data register
+=========== ====== =========== ================================================
+IDCODE      0x1    32          Identification, captures ``IDCODE``
+NETWORK     0x8    2 to 58     Register network (see `Register network`_)
+BYPASS      0xF    1           Bypass register, captures zero
+=========== ====== =========== ================================================
+
+``IDCODE`` is 0x1574_A001: version 1 in bits 31:28, part number 0x574A in bits
+27:12, a manufacturer identity of zero in bits 11:1, and bit 0 set.
+
+Every data register shifts towards TDO with bit 0 nearest TDO. In a scan of
+exactly the register length, captured bit ``i`` leaves on TDO in shift cycle
+``i`` (counted from 0) and the bit presented on TDI in shift cycle ``i``
+becomes bit ``i`` of the update. The instruction and every update register of
+the network take their new value on the rising TCK edge at which the
+controller leaves Update-IR or Update-DR.
+
+TAP reset
+---------
+
+``i_trst_n`` low resets the controller to Test-Logic-Reset, the instruction to
+IDCODE, both SIB update bits, the access request and the captured results of
+the register-access segment, all without a TCK edge. The release is
+synchronized to TCK. The controller ignores TMS on the first two rising TCK
+edges after ``i_trst_n`` rises and follows it from the third. Entering
+Test-Logic-Reset through TMS has the same effect on the next rising edge.
+
+The TAP is in reset while ``i_trst_n`` is low, while its release has not yet
+been synchronized, and while the controller is in Test-Logic-Reset. This level
+reaches the core domain through a two-flop synchronizer, at most three core
+cycles after it changes. A tester session in progress while the TAP is in
+reset, including one started while the TAP is already in reset, is aborted
+with cause ``TAP_RESET`` (see `Abort`_). Other sessions are not affected.
+
+Register network
+================
+
+With NETWORK selected, the data register is a chain of two segment insertion
+bits (SIBs). SIB 0 inserts the status segment and SIB 1 the register-access
+segment. The pin router has no segment of its own, because it is configured
+through the registers ``PIN_MAP`` and ``DESKEW``.
+
+A SIB is one shift bit and one update bit. Capture-DR loads the shift bit from
+the update bit, and Update-DR copies the shift bit into the update bit. While
+the update bit is one, the segment sits on the TDI side of its SIB. While it
+is zero the segment is left out of the chain and keeps its state. A change
+takes effect at the next Capture-DR. Both update bits reset to zero, so the
+chain is 2 bits long after a TAP reset.
+
+The bit positions of the chain in its four configurations are given below.
+
+====== ====== ====== =========================================================
+SIB 0  SIB 1  Length Positions
+====== ====== ====== =========================================================
+0      0      2      0 SIB 0, 1 SIB 1
+1      0      10     0 SIB 0, 8:1 status, 9 SIB 1
+0      1      50     0 SIB 0, 1 SIB 1, 49:2 access
+1      1      58     0 SIB 0, 8:1 status, 9 SIB 1, 57:10 access
+====== ====== ====== =========================================================
+
+Field bit ``b`` of a segment is at chain position ``b`` plus the position of
+the segment's bit 0 (1 for the status segment, 2 or 10 for the access
+segment).
+
+Status segment
+--------------
+
+The status segment has 8 bits, which are captured at Capture-DR and need no
+core access. Data shifted into it is ignored. The fields are listed below.
+
+===== ============== ==========================================================
+Bits  Field          Meaning
+===== ============== ==========================================================
+0     CORE_READY     The core domain is out of reset
+1     BUSY           ``STATUS.BUSY``
+2     START_READY    A tester session waits for its start marker (see
+                     `Tester session`_)
+3     STARTED        The start marker has been seen, until the clear step of
+                     the session
+4     ACCESS_BUSY    Equal to ``BUSY`` of the register-access segment
+7:5   Reserved       Zero
+===== ============== ==========================================================
+
+Bits 0 to 3 each cross into the TCK domain through their own two-flop
+synchronizer, so each lags its source by at most three TCK cycles and the
+bits are not sampled in the same instant.
+
+Register-access segment
+-----------------------
+
+The register-access segment has 48 bits and performs at most one access of
+the register map per Update-DR. The values captured at Capture-DR and the
+values taken at Update-DR are given below.
+
+===== ============== ===================================================
+Bits  Captured       Meaning
+===== ============== ===================================================
+0     BUSY           An access is in flight
+1     ERROR          The last access completed with an error
+2     OVERRUN        A request was ignored because BUSY was high
+3     Reserved       Zero
+35:4  RDATA          Read data of the last access, zero after a write
+47:36 ADDR           Address of the last access requested
+===== ============== ===================================================
+
+===== ============== ===================================================
+Bits  Updated        Meaning
+===== ============== ===================================================
+0     START          Request an access
+1     WRITE          Write when set, read when clear
+3:2   Reserved       Ignored
+35:4  WDATA          Write data
+47:36 ADDR           Byte address in the register map
+===== ============== ===================================================
+
+An Update-DR with the segment in the chain and START set requests one access
+at ``ADDR``. An Update-DR with START clear requests nothing, so the segment
+can be scanned to read a result or to close SIB 1. The request crosses into
+the core domain and is served by the register file under the rules of
+`Access`_, as an APB access with ``PSTRB`` all ones would be, and ERROR is set
+where APB would return ``PSLVERR``. When an APB and a TAP access arrive in the
+same core cycle, the APB access is served first.
+
+BUSY is high from the Update-DR edge that requests an access until the
+handshake with the core domain has returned to idle. While BUSY is high, the
+captured ERROR and RDATA still belong to the previous access. With the core
+clock at 480 MHz and the core domain out of reset, BUSY falls within 8 TCK
+cycles of that edge, so a host that spends 8 TCK cycles in Run-Test/Idle
+after the update captures the result in its next scan. A request while BUSY
+is high is ignored and sets OVERRUN. OVERRUN is cleared by the Capture-DR
+that shows it.
+
+A request that is in flight when the core domain is reset waits for the
+reset to end and is then performed, also if it had already been performed
+before the reset, and the host sees the result of the access after the
+reset. A request that is in flight when the TAP is reset is performed
+either once or not at all, within 8 TCK cycles of its Update-DR edge, and its
+result is never captured. After a TAP reset, ERROR, OVERRUN, RDATA and ADDR
+read zero and BUSY can read one for up to 8 TCK cycles.
+
+Pin router
+==========
+
+In a tester session the pin router connects the scan-in pins to the channels
+of the active partitions and their folded compactor outputs to the scan-out
+pins. It runs on ``clk_shift``, which the clock controller takes from
+``i_tester_clk`` for the whole of a tester session.
+
+Pin mapping
+-----------
+
+Partition ``p`` uses the scan-in pins ``PIN_MAP[p]`` to ``PIN_MAP[p] + C - 1``
+for its channels 0 to ``C - 1``, and the scan-out pins with the same numbers
+for its folded compactor outputs 0 to ``C - 1`` (``o2``, ``o4`` or ``o8``, see
+`Compactor`_). Sixteen pins serve two partitions at 8 channels, four at 4 and
+eight at 2. A start with mappings that overlap or exceed 16 pins is refused
+(see `Fields`_). Scan-in pins outside every active range are ignored, and
+scan-out pins outside every active range read zero. Outside a tester session
+every scan-out pin reads zero.
+
+Deskew and latency
+------------------
+
+Tester-clock cycles are numbered by their rising edges. Every scan-in pin is
+sampled on every rising edge, and the bit on a scan-in pin in cycle ``c`` is
+the value sampled at edge ``c``. Every scan-out pin changes only just after a
+rising edge, and the bit on a scan-out pin in cycle ``c`` is the value it
+holds from just after edge ``c`` to edge ``c + 1``.
+
+Scan-in pin ``n`` is delayed by ``D_n`` cycles, the value of its field in
+``DESKEW`` (0 to 7), so a tester can present the bits of a pin ``D_n`` cycles
+early. Scan-out pins have no deskew. The latencies are given below for every
+deskew setting.
+
+======= ========================= ==========================================
+``D_n`` Pin to ring               Compactor to pin
+======= ========================= ==========================================
+0       2                         1
+1       3                         1
+2       4                         1
+3       5                         1
+4       6                         1
+5       7                         1
+6       8                         1
+7       9                         1
+======= ========================= ==========================================
+
+Pin to ring is the number of cycles from the edge at which a channel bit is
+sampled on pin ``n`` to the edge at which the ring generator takes it, so a
+bit sampled at edge ``c`` enters the ring at edge ``c + 2 + D_n``. Compactor
+to pin is the number of cycles from the cycle of an observation step to the
+cycle in which its folded outputs are on the scan-out pins. The outputs of the
+observation step that the MISR absorbs at edge ``c`` are on the pins in cycle
+``c``.
+
+Tester session
+==============
+
+A tester session runs the timeline of `Pattern timeline`_ with the channel
+bits taken from the pins and exactly ``WINDOW_MIN`` cycles in every window.
+Its stimulus and responses are fixed to tester-clock cycles counted from a
+start marker that the tester drives on scan-in pin 0.
+
+Start
+-----
+
+A tester session is started as follows.
+
+1. The tester runs ``i_tester_clk`` at 100 MHz from before the start to the
+   end of the session, and holds scan-in pin 0 low.
+2. Through the register-access segment it writes the configuration, with
+   ``CTRL.MODE`` = 3, ``PATTERN_COUNT``, ``PIN_MAP`` and ``DESKEW``, and then
+   ``CMD.START``. A refused start sets ``ERROR.CONFIG`` or
+   ``ERROR.START_REFUSED`` as for APB.
+3. The block hands the clocks over, switches ``clk_shift`` to the tester
+   clock and runs the session start of the sequencer. It then waits, with
+   ``START_READY`` high in the status segment.
+4. The tester polls the status segment until ``START_READY`` reads one, and
+   then drives scan-in pin 0 high. The marker cycle ``M`` is the first cycle
+   in which pin 0 is sampled high while the block waits. ``START_READY`` falls
+   and ``STARTED`` rises. From then on pin 0 is an ordinary scan-in pin.
+
+A one on pin 0 outside the wait is ignored. Pin 0 must therefore be low from
+the start until ``START_READY`` has been read as one, because a marker taken
+earlier than the tester intended shifts every later cycle. The tester may
+wait any number of cycles before the marker. ``RUN_WATCHDOG``, when nonzero,
+counts them as part of the session.
+
+Stimulus cycles
+---------------
+
+With ``N`` = ``PATTERN_COUNT`` and the period ``P = L + WINDOW_MIN``, the tester
+presents stimulus cycle ``t`` of pattern ``k`` (the ``W + L_p`` cycles of a
+pattern as in `Pattern packet`_) for partition ``p`` as follows. Channel bit
+``b`` goes on scan-in pin ``n = PIN_MAP[p] + b`` in cycle
+
+* ``M + 9 - D_n + k*P + t`` for a warm-up cycle (``t < W``), and
+* ``M + 9 - D_n + k*P + t + L - L_p`` for real load cycle ``t - W``,
+
+for ``k`` = 0 to ``N - 1``. The bits of every other cycle are ignored. The
+ring takes each of these bits in the pop cycle ``M + 10 + k*P + t`` (or
+``+ L - L_p`` for a load cycle), and the loads start in the cycles
+``S_k = M + 10 + W + k*P`` for ``k`` = 0 to ``N``, where load ``N`` is the
+final pass.
+
+Response cycles
+---------------
+
+Observation step ``i`` (``i`` = 0 to ``L_p - 1``) of the response of pattern
+``k`` is taken during load ``k + 1`` or the final pass. Its folded output
+``b`` is on scan-out pin ``PIN_MAP[p] + b`` in cycle
+
+* ``M + 12 + W + (k+1)*P + i``
+
+for ``k`` = 0 to ``N - 1``. Every mapped scan-out pin reads zero in every other
+cycle, and no response is driven for the first load. The last response bit of
+the session is on the pins in cycle ``M + 11 + W + N*P + L``.
+
+Worked example
+--------------
+
+With ``W`` = 2, ``L`` = ``L_p`` = 4, ``WINDOW_MIN`` = 6 (``P`` = 10),
+``D_n`` = 0 and the marker in cycle 100, the tester drives the two warm-up
+cycles of pattern 0 in cycles 109 and 110 and its load cycles in 111 to 114.
+Pattern 1 follows in cycles 119 to 124. The response of pattern 0 is on the
+scan-out pins in cycles 124 to 127.
+
+End and abort
+-------------
+
+After the final pass the session ends as in `Normal end`_. The tester polls
+``BUSY`` in the status segment until it reads zero and then reads ``STATUS``,
+which shows result ``COMPLETE``, and ``MISR`` and the fail log through the
+register-access segment.
+
+A TAP reset, a tester clock that stops, or a capture that misses its window
+aborts the session with cause ``TAP_RESET``, ``TESTER_CLOCK`` or
+``CAPTURE_MISS`` (see `Abort`_). After an abort the scan-out pins carry no
+further response bits and read zero once the clear step has run, and
+``STARTED`` falls with the clear step.
 
 Fail log
 ========
