@@ -1086,7 +1086,8 @@ Tester session
 A tester session runs the timeline of `Pattern timeline`_ with the channel
 bits taken from the pins and exactly ``WINDOW_MIN`` cycles in every window.
 Its stimulus and responses are fixed to tester-clock cycles counted from a
-start marker that the tester drives on scan-in pin 0.
+start marker that the tester drives on scan-in pin 0. The sequencer holds the
+session before its first cycle ``s0`` until the marker has been seen.
 
 Start
 -----
@@ -1099,13 +1100,14 @@ A tester session is started as follows.
    ``CTRL.MODE`` = 3, ``PATTERN_COUNT``, ``PIN_MAP`` and ``DESKEW``, and then
    ``CMD.START``. A refused start sets ``ERROR.CONFIG`` or
    ``ERROR.START_REFUSED`` as for APB.
-3. The block hands the clocks over, switches ``clk_shift`` to the tester
-   clock and runs the session start of the sequencer. It then waits, with
-   ``START_READY`` high in the status segment.
+3. The block hands the clocks over and switches ``clk_shift`` to the tester
+   clock. The sequencer then waits before ``s0``, with ``START_READY`` high in
+   the status segment.
 4. The tester polls the status segment until ``START_READY`` reads one, and
-   then drives scan-in pin 0 high. The marker cycle ``M`` is the first cycle
-   in which pin 0 is sampled high while the block waits. ``START_READY`` falls
-   and ``STARTED`` rises. From then on pin 0 is an ordinary scan-in pin.
+   then drives scan-in pin 0 high. The marker cycle ``m`` is the first cycle
+   in which pin 0 is sampled high while the sequencer waits. The session
+   starts with ``s0 = m + 8``. ``START_READY`` falls and ``STARTED`` rises.
+   From then on pin 0 is an ordinary scan-in pin.
 
 A one on pin 0 outside the wait is ignored. Pin 0 must therefore be low from
 the start until ``START_READY`` has been read as one, because a marker taken
@@ -1116,19 +1118,21 @@ counts them as part of the session.
 Stimulus cycles
 ---------------
 
+The sequencer's cycles from ``s0`` on are those of the tester timeline in
+`Pattern timeline`_, and the pin latencies above turn them into pin cycles.
 With ``N`` = ``PATTERN_COUNT`` and the period ``P = L + WINDOW_MIN``, the tester
 presents stimulus cycle ``t`` of pattern ``k`` (the ``W + L_p`` cycles of a
 pattern as in `Pattern packet`_) for partition ``p`` as follows. Channel bit
 ``b`` goes on scan-in pin ``n = PIN_MAP[p] + b`` in cycle
 
-* ``M + 9 - D_n + k*P + t`` for a warm-up cycle (``t < W``), and
-* ``M + 9 - D_n + k*P + t + L - L_p`` for real load cycle ``t - W``,
+* ``m + 7 + WINDOW_MIN - W - D_n + k*P + t`` for a warm-up cycle
+  (``t < W``), and
+* ``m + 7 + WINDOW_MIN - W - D_n + k*P + t + L - L_p`` for real load cycle
+  ``t - W``,
 
-for ``k`` = 0 to ``N - 1``. The bits of every other cycle are ignored. The
-ring takes each of these bits in the pop cycle ``M + 10 + k*P + t`` (or
-``+ L - L_p`` for a load cycle), and the loads start in the cycles
-``S_k = M + 10 + W + k*P`` for ``k`` = 0 to ``N``, where load ``N`` is the
-final pass.
+for ``k`` = 0 to ``N - 1``. The bits of every other cycle, including the pad
+cycles of a partition with ``L_p < L``, are ignored. Every stimulus bit is
+sampled after the marker cycle.
 
 Response cycles
 ---------------
@@ -1137,20 +1141,20 @@ Observation step ``i`` (``i`` = 0 to ``L_p - 1``) of the response of pattern
 ``k`` is taken during load ``k + 1`` or the final pass. Its folded output
 ``b`` is on scan-out pin ``PIN_MAP[p] + b`` in cycle
 
-* ``M + 12 + W + (k+1)*P + i``
+* ``m + 10 + WINDOW_MIN + (k+1)*P + i``
 
 for ``k`` = 0 to ``N - 1``. Every mapped scan-out pin reads zero in every other
 cycle, and no response is driven for the first load. The last response bit of
-the session is on the pins in cycle ``M + 11 + W + N*P + L``.
+the session is on the pins in cycle ``m + 9 + WINDOW_MIN + N*P + L``.
 
 Worked example
 --------------
 
 With ``W`` = 2, ``L`` = ``L_p`` = 4, ``WINDOW_MIN`` = 6 (``P`` = 10),
-``D_n`` = 0 and the marker in cycle 100, the tester drives the two warm-up
-cycles of pattern 0 in cycles 109 and 110 and its load cycles in 111 to 114.
-Pattern 1 follows in cycles 119 to 124. The response of pattern 0 is on the
-scan-out pins in cycles 124 to 127.
+``D_n`` = 0 and the marker in cycle 100, the session starts in cycle 108.
+The tester drives the two warm-up cycles of pattern 0 in cycles 111 and 112
+and its load cycles in 113 to 116. Pattern 1 follows in cycles 121 to 126.
+The response of pattern 0 is on the scan-out pins in cycles 126 to 129.
 
 End and abort
 -------------
