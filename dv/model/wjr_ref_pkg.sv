@@ -1,46 +1,6 @@
 // ============================================================================
 // wjr_ref_pkg.sv : GF(2) reference model of decompressor, compactor, MISR
 // ============================================================================
-//
-// Types
-//   chain_bits_t        one bit per chain (bit c = chain c)
-//   chain_cells_t       per chain, bit i = cell i (cell 0 at the scan-out end)
-//   ref_beat_t          AXI4-Stream beat, tlast and tdata
-//
-// Linear maps
-//   ring_step(state, channel_bits, channels)   one ring step, channels 0 = none
-//   phase_shift(state, chains)                 scan-in bit of every chain
-//   toggle_step(state)                         toggle-control LFSR step
-//   ring_seed(entry, p), toggle_seed(entry, p)
-//   group_keep(mask, chains)                   chains of the unmasked groups
-//   compact(value, unknown, keep, x_hit)       o8 and unknown-bit flag
-//   fold(o8, channels)                         response bits of one step
-//   misr_step(state, o8)
-//
-// wjr_ref_misr
-//   clear(), load(value), step(o8), value, steps, dump(fd, name)
-//
-// wjr_ref_slice, one per partition
-//   new(partition, chains, channels, warmup, chain_len, lens, lp_weight,
-//       static_mask, session_len)
-//   compress_load(stim, scan_in, cells)       one pattern from W + L_p cycles
-//   compress_final_bits(scan_in)              final pass, ring cleared
-//   lbist_start(seeds, reload_interval)       entry 0, MISR cleared
-//   lbist_restart(k, ring, toggle, misr, seed_ptr)
-//   next_pattern(scan_in, cells)              LBIST load of the next pattern
-//   lbist_final_bits(scan_in)                 final pass, ring held
-//   unload_observe(value, unknown, next_bits, pattern_mask, first_load,
-//                  o8, folded)                one response, steps the MISR
-//   pattern, seed_ptr, patterns_to_reload(), ring, toggle, misr
-//   x_count, x_first_step, x_first_chain      unknown bits that reached o8
-//
-// Packets
-//   pattern_packet(p, k, last, mask, stim, channels, beats)
-//   end_of_set_packet(count, beats)
-//   response_packet(p, k, chain_len, channels, folded, beats)
-//
-// Mask table
-//   lbist_pattern_mask(entries, k, p)
 
 package wjr_ref_pkg;
 
@@ -517,5 +477,394 @@ package wjr_ref_pkg;
     end
     return '0;
   endfunction
+
+  // ==========================================================================
+  // LBIST run
+  // ==========================================================================
+  typedef struct packed {
+    logic                     valid;
+    logic [PART_WIDTH-1:0]    partition;
+    logic [PATTERN_WIDTH-1:0] pattern;
+    logic [7:0]               step;
+    logic [MISR_WIDTH-1:0]    expected;
+  } ref_checkpoint_t;
+
+  localparam int unsigned FAIL_KIND_CHECKPOINT = 1;
+  localparam int unsigned FAIL_KIND_GOLDEN = 2;
+  localparam int unsigned FAIL_LOG_DEPTH = 64;
+  localparam int unsigned SNAPSHOT_DEPTH = 32;
+
+  typedef struct packed {
+    logic [PART_WIDTH-1:0]    partition;
+    logic [1:0]               kind;
+    logic [PATTERN_WIDTH-1:0] pattern;
+    logic [7:0]               step;
+    logic [MISR_WIDTH-1:0]    signature;
+  } ref_fail_record_t;
+
+  // Per-partition and global state of one snapshot
+  class wjr_ref_snapshot;
+    int unsigned                    pattern;
+    int unsigned                    seed_ptr;
+    int unsigned                    mask_ptr;
+    int unsigned                    to_reload;
+    int unsigned                    check_ptr [NUM_PARTITIONS];
+    bit                             check_done[NUM_PARTITIONS];
+    logic        [  RING_WIDTH-1:0] ring      [NUM_PARTITIONS];
+    logic        [TOGGLE_WIDTH-1:0] toggle    [NUM_PARTITIONS];
+    logic        [  MISR_WIDTH-1:0] misr      [NUM_PARTITIONS];
+
+    function new();
+      pattern   = 0;
+      seed_ptr  = 0;
+      mask_ptr  = 0;
+      to_reload = 0;
+      for (int p = 0; p < NUM_PARTITIONS; p++) begin
+        check_ptr[p]  = 0;
+        check_done[p] = 1'b0;
+        ring[p]       = '0;
+        toggle[p]     = '0;
+        misr[p]       = '0;
+      end
+    endfunction
+
+    // Text of the first field that differs, empty when equal
+    function string differs(wjr_ref_snapshot other, bit [NUM_PARTITIONS-1:0] active,
+                            bit check_reload);
+      if (pattern != other.pattern) return $sformatf("pattern %0d/%0d", pattern, other.pattern);
+      if (seed_ptr != other.seed_ptr)
+        return $sformatf("seed pointer %0d/%0d", seed_ptr, other.seed_ptr);
+      if (mask_ptr != other.mask_ptr)
+        return $sformatf("mask pointer %0d/%0d", mask_ptr, other.mask_ptr);
+      if (check_reload && to_reload != other.to_reload)
+        return $sformatf("patterns to reload %0d/%0d", to_reload, other.to_reload);
+      for (int p = 0; p < NUM_PARTITIONS; p++) begin
+        if (!active[p]) continue;
+        if (check_done[p] != other.check_done[p])
+          return $sformatf("p%0d checkpoint flag %0b/%0b", p, check_done[p], other.check_done[p]);
+        if (!check_done[p] && check_ptr[p] != other.check_ptr[p])
+          return $sformatf("p%0d checkpoint pointer %0d/%0d", p, check_ptr[p], other.check_ptr[p]);
+        if (ring[p] != other.ring[p])
+          return $sformatf("p%0d ring %016h/%016h", p, ring[p], other.ring[p]);
+        if (toggle[p] != other.toggle[p])
+          return $sformatf("p%0d toggle %04h/%04h", p, toggle[p], other.toggle[p]);
+        if (misr[p] != other.misr[p])
+          return $sformatf("p%0d MISR %016h/%016h", p, misr[p], other.misr[p]);
+      end
+      return "";
+    endfunction
+
+    function wjr_ref_snapshot copy();
+      copy            = new();
+      copy.pattern    = pattern;
+      copy.seed_ptr   = seed_ptr;
+      copy.mask_ptr   = mask_ptr;
+      copy.to_reload  = to_reload;
+      copy.check_ptr  = check_ptr;
+      copy.check_done = check_done;
+      copy.ring       = ring;
+      copy.toggle     = toggle;
+      copy.misr       = misr;
+    endfunction
+  endclass
+
+  // Capture of every partition, supplied by the testbench or self-test
+  virtual class wjr_ref_capture;
+    pure virtual function void capture(input int p, input int unsigned k, input chain_cells_t load,
+                                       output chain_cells_t value, output chain_cells_t unknown);
+  endclass
+
+  // Session-level LBIST model of every partition: seed table and reloads,
+  // mask table, snapshots, checkpoints, fail records and golden compare
+  class wjr_ref_lbist;
+    // Configuration
+    bit               [NUM_PARTITIONS-1:0] active;
+    int                                    chains;
+    int                                    chain_len         [  NUM_PARTITIONS];
+    int                                    lens              [  NUM_PARTITIONS] [];
+    logic             [    MAX_GROUPS-1:0] static_mask       [  NUM_PARTITIONS];
+    int                                    lp_weight;
+    logic             [              63:0] seeds             [       NUM_SEEDS];
+    int unsigned                           reload_interval;
+    int unsigned                           snapshot_interval;
+    int unsigned                           patterns;
+    ref_mask_entry_t                       mask_table        [NUM_MASK_ENTRIES];
+    ref_checkpoint_t                       checkpoints       [ NUM_CHECKPOINTS];
+    logic             [    MISR_WIDTH-1:0] golden            [  NUM_PARTITIONS];
+    bit                                    keep_states;
+
+    // Results
+    wjr_ref_slice                          slices            [  NUM_PARTITIONS];
+    wjr_ref_snapshot                       snapshots         [               $];
+    bit                                    snap_overflow;
+    ref_fail_record_t                      fails             [               $];
+    int unsigned                           fail_order        [               $];
+    logic             [    MISR_WIDTH-1:0] signature         [  NUM_PARTITIONS];
+    logic             [    MISR_WIDTH-1:0] response_misr     [  NUM_PARTITIONS] [$ ];
+    logic             [    MAX_GROUPS-1:0] response_mask     [  NUM_PARTITIONS] [$ ];
+    chain_cells_t                          loads             [  NUM_PARTITIONS] [$ ];
+    chain_cells_t                          captures          [  NUM_PARTITIONS] [$ ];
+    bit               [NUM_PARTITIONS-1:0] passed;
+    int unsigned                           first_pattern;
+    int unsigned                           x_count;
+
+    // Run state
+    int unsigned                           mask_ptr;
+    int unsigned                           check_ptr         [  NUM_PARTITIONS];
+    logic             [    MAX_GROUPS-1:0] window_mask       [  NUM_PARTITIONS];
+
+    function new(int chains);
+      this.chains       = chains;
+      active            = '0;
+      lp_weight         = 0;
+      reload_interval   = 0;
+      snapshot_interval = 0;
+      patterns          = 1;
+      keep_states       = 1'b0;
+      foreach (seeds[e]) seeds[e] = '0;
+      foreach (mask_table[e]) mask_table[e] = '0;
+      foreach (checkpoints[e]) checkpoints[e] = '0;
+      for (int p = 0; p < NUM_PARTITIONS; p++) begin
+        chain_len[p]   = 1;
+        static_mask[p] = '0;
+        golden[p]      = '0;
+      end
+    endfunction
+
+    // Chain lengths of partition p; L_p is the longest
+    function void set_lengths(int p, int partition_lens[]);
+      lens[p]      = partition_lens;
+      chain_len[p] = 0;
+      foreach (partition_lens[c]) begin
+        if (partition_lens[c] > chain_len[p]) chain_len[p] = partition_lens[c];
+      end
+    endfunction
+
+    function int session_len();
+      int longest = 0;
+      for (int p = 0; p < NUM_PARTITIONS; p++) begin
+        if (active[p] && chain_len[p] > longest) longest = chain_len[p];
+      end
+      return longest;
+    endfunction
+
+    // ------------------------------------------------------------------------
+    // Tables
+    // ------------------------------------------------------------------------
+    // Next valid entry of partition p at or after entry e, NUM_CHECKPOINTS
+    // when the table is used up
+    function int unsigned next_checkpoint(int p, int unsigned e);
+      for (int unsigned n = e; n < NUM_CHECKPOINTS; n++) begin
+        if (checkpoints[n].valid && checkpoints[n].partition == p) return n;
+      end
+      return NUM_CHECKPOINTS;
+    endfunction
+
+    // Window k: entries with pattern index k mask the response of pattern k,
+    // entries behind the run are stepped over
+    function void step_mask_table(int unsigned k);
+      for (int p = 0; p < NUM_PARTITIONS; p++) window_mask[p] = '0;
+      while (mask_ptr < NUM_MASK_ENTRIES && mask_table[mask_ptr].valid
+             && mask_table[mask_ptr].pattern <= k) begin
+        if (mask_table[mask_ptr].pattern == k)
+          window_mask[mask_table[mask_ptr].partition] |= mask_table[mask_ptr].mask;
+        mask_ptr++;
+      end
+      if (mask_ptr < NUM_MASK_ENTRIES && !mask_table[mask_ptr].valid) mask_ptr = NUM_MASK_ENTRIES;
+    endfunction
+
+    // ------------------------------------------------------------------------
+    // Runs
+    // ------------------------------------------------------------------------
+    function void build_slices();
+      int longest = session_len();
+      for (int p = 0; p < NUM_PARTITIONS; p++) begin
+        slices[p] = null;
+        if (!active[p]) continue;
+        slices[p] = new(p, chains, 8, 0, chain_len[p], lens[p], lp_weight, static_mask[p], longest);
+        response_misr[p].delete();
+        response_mask[p].delete();
+        loads[p].delete();
+        captures[p].delete();
+      end
+      snapshots.delete();
+      snap_overflow = 1'b0;
+      fails.delete();
+      fail_order.delete();
+      x_count = 0;
+    endfunction
+
+    // Run from pattern 0
+    function void run(wjr_ref_capture capture_fn);
+      build_slices();
+      for (int p = 0; p < NUM_PARTITIONS; p++) begin
+        if (!active[p]) continue;
+        slices[p].lbist_start(seeds, reload_interval);
+        check_ptr[p] = next_checkpoint(p, 0);
+      end
+      mask_ptr = 0;
+      run_from(0, capture_fn);
+    endfunction
+
+    // Run from a snapshot: its state, no reload at k, first unload masked
+    function void restart(wjr_ref_snapshot snapshot, wjr_ref_capture capture_fn);
+      build_slices();
+      for (int p = 0; p < NUM_PARTITIONS; p++) begin
+        if (!active[p]) continue;
+        slices[p].lbist_start(seeds, reload_interval);
+        slices[p].lbist_restart(snapshot.pattern, snapshot.ring[p], snapshot.toggle[p],
+                                snapshot.misr[p], snapshot.seed_ptr);
+        check_ptr[p] = snapshot.check_done[p] ? NUM_CHECKPOINTS : snapshot.check_ptr[p];
+      end
+      mask_ptr = snapshot.mask_ptr;
+      run_from(snapshot.pattern, capture_fn);
+    endfunction
+
+    function void run_from(int unsigned start, wjr_ref_capture capture_fn);
+      chain_cells_t                     captured_value  [NUM_PARTITIONS];
+      chain_cells_t                     captured_unknown[NUM_PARTITIONS];
+      logic            [MAX_GROUPS-1:0] pending_mask    [NUM_PARTITIONS];
+      wjr_ref_snapshot                  snapshot;
+      first_pattern = start;
+      for (int p = 0; p < NUM_PARTITIONS; p++) pending_mask[p] = '0;
+
+      for (int unsigned k = start; k < patterns; k++) begin
+        bit take_snapshot = snapshot_interval != 0 && k != 0 && k % snapshot_interval == 0;
+        snapshot = null;
+        if (take_snapshot) begin
+          snapshot          = new();
+          snapshot.pattern  = k;
+          snapshot.mask_ptr = mask_ptr;
+        end
+
+        for (int p = 0; p < NUM_PARTITIONS; p++) begin
+          chain_bits_t  scan_in[$];
+          chain_cells_t cells;
+          if (!active[p]) continue;
+          if (take_snapshot) begin
+            slices[p].start_state(snapshot.ring[p], snapshot.toggle[p]);
+            snapshot.seed_ptr  = slices[p].seed_ptr;
+            snapshot.to_reload = slices[p].patterns_to_reload();
+          end
+          slices[p].next_pattern(scan_in, cells);
+          if (keep_states) loads[p].push_back(cells);
+
+          // Response k-1, or the masked first unload
+          observe(p, k - 1, captured_value[p], captured_unknown[p], scan_in, pending_mask[p],
+                  k == start);
+
+          if (take_snapshot) begin
+            snapshot.misr[p]       = slices[p].misr.value;
+            snapshot.check_done[p] = check_ptr[p] >= NUM_CHECKPOINTS;
+            snapshot.check_ptr[p]  = snapshot.check_done[p] ? 0 : check_ptr[p];
+          end
+
+          capture_fn.capture(p, k, cells, captured_value[p], captured_unknown[p]);
+          if (keep_states) captures[p].push_back(captured_value[p]);
+        end
+
+        if (take_snapshot) begin
+          if (snapshots.size() < SNAPSHOT_DEPTH) snapshots.push_back(snapshot);
+          else snap_overflow = 1'b1;
+        end
+
+        step_mask_table(k);
+        for (int p = 0; p < NUM_PARTITIONS; p++) pending_mask[p] = window_mask[p];
+      end
+
+      // Final pass and golden compare
+      for (int p = 0; p < NUM_PARTITIONS; p++) begin
+        chain_bits_t held[$];
+        if (!active[p]) continue;
+        slices[p].lbist_final_bits(held);
+        observe(p, patterns - 1, captured_value[p], captured_unknown[p], held, pending_mask[p],
+                patterns == start);
+      end
+      for (int p = 0; p < NUM_PARTITIONS; p++) begin
+        passed[p] = 1'b0;
+        if (!active[p]) continue;
+        signature[p] = slices[p].misr.value;
+        passed[p]    = signature[p] == golden[p];
+        if (!passed[p]) add_fail(p, FAIL_KIND_GOLDEN, patterns, 0, signature[p], '1);
+      end
+    endfunction
+
+    // One unload with the checkpoint compares of its observation steps
+    function void observe(int p, int unsigned k, chain_cells_t value, chain_cells_t unknown,
+                          chain_bits_t next_bits[$], logic [MAX_GROUPS-1:0] pattern_mask,
+                          bit first_load);
+      logic [MISR_WIDTH-1:0] state = slices[p].misr.value;
+      logic [           7:0] o8                           [$];
+      logic [           7:0] folded                       [$];
+      int                    x_before = slices[p].x_count;
+      slices[p].unload_observe(value, unknown, next_bits, pattern_mask, first_load, o8, folded);
+      x_count += slices[p].x_count - x_before;
+      if (first_load) return;
+      response_mask[p].push_back(pattern_mask);
+      foreach (o8[i]) begin
+        state = misr_step(state, o8[i]);
+        if (check_ptr[p] < NUM_CHECKPOINTS && checkpoints[check_ptr[p]].pattern == k
+            && checkpoints[check_ptr[p]].step == i) begin
+          if (state != checkpoints[check_ptr[p]].expected)
+            add_fail(p, FAIL_KIND_CHECKPOINT, k, i, state, k * 256 + i);
+          check_ptr[p] = next_checkpoint(p, check_ptr[p] + 1);
+        end
+      end
+      response_misr[p].push_back(state);
+    endfunction
+
+    function void add_fail(int p, int unsigned kind, int unsigned k, int unsigned step,
+                           logic [MISR_WIDTH-1:0] observed, int unsigned order);
+      ref_fail_record_t record;
+      int unsigned      position = fail_order.size();
+      record.partition = PART_WIDTH'(p);
+      record.kind      = 2'(kind);
+      record.pattern   = k;
+      record.step      = 8'(step);
+      record.signature = observed;
+      // Records of one observation step may be stored in any order, so the
+      // list is kept sorted by step only
+      while (position > 0 && fail_order[position-1] > order) position--;
+      fails.insert(position, record);
+      fail_order.insert(position, order);
+    endfunction
+
+    // Records that the fail log stores, and those it only counts
+    function int unsigned fails_stored();
+      return (fails.size() < FAIL_LOG_DEPTH) ? fails.size() : FAIL_LOG_DEPTH;
+    endfunction
+
+    function int unsigned fails_lost();
+      return fails.size() - fails_stored();
+    endfunction
+
+    // MISR of partition p just after observation step i of the response of
+    // pattern k, replayed from the observed compactor outputs
+    function logic [MISR_WIDTH-1:0] misr_after_step(int p, int unsigned k, int unsigned i);
+      logic [MISR_WIDTH-1:0] state = slices[p].misr.start_value;
+      int                    last = (k - first_pattern) * chain_len[p] + i;
+      for (int s = 0; s <= last && s < slices[p].misr.steps.size(); s++) begin
+        state = misr_step(state, slices[p].misr.steps[s]);
+      end
+      return state;
+    endfunction
+
+    // Index of the first snapshot whose MISR of partition p differs from
+    // the one of another run, -1 when none does
+    function int first_differing_snapshot(wjr_ref_lbist other, int p);
+      for (int s = 0; s < snapshots.size() && s < other.snapshots.size(); s++) begin
+        if (snapshots[s].misr[p] != other.snapshots[s].misr[p]) return s;
+      end
+      return -1;
+    endfunction
+
+    // First pattern whose response differs in partition p, -1 when none
+    function int first_differing_response(wjr_ref_lbist other, int p);
+      for (int k = 0; k < response_misr[p].size() && k < other.response_misr[p].size(); k++) begin
+        if (response_misr[p][k] != other.response_misr[p][k]) return first_pattern + k;
+      end
+      return -1;
+    endfunction
+  endclass
 
 endpackage

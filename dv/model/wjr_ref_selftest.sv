@@ -2,6 +2,48 @@
 // wjr_ref_selftest.sv : Reference-model trace for the Python cross-check
 // ============================================================================
 
+// Capture of the self-test partitions. Every cell takes
+// own ^ (next cell & partner cell) ^ ~(neighbour cell), with partner and
+// neighbour chains 1 and 5 further on inside the group of 16, one stuck-at
+// cell and X sources. dv/py/check_model.py computes the same function.
+class wjr_ref_selftest_capture extends wjr_ref_pkg::wjr_ref_capture;
+  int                                      chains;
+  int                                      lens         [wjr_lbist_pkg::NUM_PARTITIONS][];
+  int                                      defect_part;
+  int                                      defect_chain;
+  int                                      defect_cell;
+  logic                                    defect_level;
+  logic [wjr_lbist_pkg::MAX_CHAIN_LEN-1:0] x_source     [wjr_lbist_pkg::NUM_PARTITIONS][];
+
+  function new(int chains);
+    this.chains = chains;
+    defect_part = -1;
+  endfunction
+
+  function logic [wjr_lbist_pkg::MAX_CHAIN_LEN-1:0] length_mask(int length);
+    logic [wjr_lbist_pkg::MAX_CHAIN_LEN-1:0] ones = '1;
+    return ones >> (wjr_lbist_pkg::MAX_CHAIN_LEN - length);
+  endfunction
+
+  virtual function void capture(
+      input int p, input int unsigned k, input wjr_ref_pkg::chain_cells_t load,
+      output wjr_ref_pkg::chain_cells_t value, output wjr_ref_pkg::chain_cells_t unknown);
+    foreach (value[c]) begin
+      value[c]   = '0;
+      unknown[c] = '0;
+    end
+    for (int c = 0; c < chains; c++) begin
+      int base = c - c % 16;
+      int partner = base + (c % 16 + 1) % 16;
+      int neighbour = base + (c % 16 + 5) % 16;
+      value[c] = (load[c] ^ ((load[c] >> 1) & load[partner]) ^ ~load[neighbour]) &
+          length_mask(lens[p][c]);
+      if (p == defect_part && c == defect_chain) value[c][defect_cell] = defect_level;
+      if (x_source[p].size() != 0) unknown[c] = x_source[p][c];
+    end
+  endfunction
+endclass
+
 module wjr_ref_selftest;
 
   import wjr_lbist_pkg::*;
@@ -13,6 +55,7 @@ module wjr_ref_selftest;
   int    records;
   int    care_checks;
   int    care_errors;
+  int    session_errors;
   string dump_path;
   string pattern_dir;
 
@@ -213,6 +256,222 @@ module wjr_ref_selftest;
   endtask
 
   // ==========================================================================
+  // LBIST sessions of several partitions
+  // ==========================================================================
+  localparam int SESSION_PARTITIONS = 3;
+  localparam int SESSION_PATTERNS = 23;
+
+  int session_parts  [SESSION_PARTITIONS] = '{1, 4, 6};
+  int session_lengths[SESSION_PARTITIONS] = '{20, 13, 24};
+
+  function automatic wjr_ref_lbist session_model(input wjr_ref_selftest_capture capture_fn);
+    wjr_ref_lbist model = new(CHAINS);
+    model.patterns          = SESSION_PATTERNS;
+    model.reload_interval   = 6;
+    model.snapshot_interval = 4;
+    model.lp_weight         = 3;
+    model.keep_states       = 1'b1;
+    foreach (model.seeds[e]) model.seeds[e] = {$urandom, $urandom};
+    foreach (session_parts[n]) begin
+      int p = session_parts[n];
+      int lens                 [];
+      random_lens(lens, session_lengths[n], n + 2);
+      model.active[p] = 1'b1;
+      model.set_lengths(p, lens);
+      capture_fn.lens[p]     = lens;
+      capture_fn.x_source[p] = new[CHAINS];
+      foreach (capture_fn.x_source[p][c]) capture_fn.x_source[p][c] = '0;
+      // X sources in a statically masked group only
+      model.static_mask[p]                  = 32'h1 << (n + 1);
+      capture_fn.x_source[p][16*(n+1)+3][2] = 1'b1;
+    end
+    // Mask entries: one at a reload with a snapshot (12), one right after a
+    // snapshot (9), two on one pattern
+    model.mask_table[0] = '{1'b1, 3'd4, 32'd2, 32'h0000_0100};
+    model.mask_table[1] = '{1'b1, 3'd1, 32'd9, 32'h0000_0040};
+    model.mask_table[2] = '{1'b1, 3'd6, 32'd12, 32'h0000_0001};
+    model.mask_table[3] = '{1'b1, 3'd4, 32'd12, 32'h0000_0080};
+    model.mask_table[4] = '{1'b1, 3'd1, 32'd21, 32'h0000_0020};
+    return model;
+  endfunction
+
+  function automatic void write_session(input wjr_ref_lbist model, input string tag,
+                                        input int restart_from, input wjr_ref_selftest_capture cap);
+    $fdisplay(fd, "SESSION %s %0d %0d %0d %0d %0d %02h %0d", tag, CHAINS, model.patterns,
+              model.reload_interval, model.snapshot_interval, model.lp_weight, model.active,
+              restart_from);
+    foreach (model.seeds[e]) $fdisplay(fd, "E %016h", model.seeds[e]);
+    for (int p = 0; p < NUM_PARTITIONS; p++) begin
+      string line;
+      if (!model.active[p]) continue;
+      line = $sformatf("L %0d %08h", p, model.static_mask[p]);
+      foreach (model.lens[p][c]) line = {line, $sformatf(" %0d", model.lens[p][c])};
+      $fdisplay(fd, "%s", line);
+      for (int c = 0; c < CHAINS; c++) begin
+        if (cap.x_source[p][c] != '0) $fdisplay(fd, "XS %0d %0d %064h", p, c, cap.x_source[p][c]);
+      end
+      $fdisplay(fd, "G %0d %016h", p, model.golden[p]);
+    end
+    if (cap.defect_part >= 0)
+      $fdisplay(
+          fd,
+          "D %0d %0d %0d %0d",
+          cap.defect_part,
+          cap.defect_chain,
+          cap.defect_cell,
+          cap.defect_level
+      );
+    foreach (model.mask_table[e])
+    $fdisplay(
+        fd,
+        "MT %0d %0d %0d %08h",
+        model.mask_table[e].valid,
+        model.mask_table[e].partition,
+        model.mask_table[e].pattern,
+        model.mask_table[e].mask
+    );
+    foreach (model.checkpoints[e])
+    $fdisplay(
+        fd,
+        "CP %0d %0d %0d %0d %016h",
+        model.checkpoints[e].valid,
+        model.checkpoints[e].partition,
+        model.checkpoints[e].pattern,
+        model.checkpoints[e].step,
+        model.checkpoints[e].expected
+    );
+    foreach (model.snapshots[n]) begin
+      wjr_ref_snapshot snapshot = model.snapshots[n];
+      $fdisplay(fd, "N %0d %0d %0d %0d", snapshot.pattern, snapshot.seed_ptr, snapshot.mask_ptr,
+                snapshot.to_reload);
+      for (int p = 0; p < NUM_PARTITIONS; p++) begin
+        if (!model.active[p]) continue;
+        $fdisplay(fd, "NP %0d %016h %04h %016h %0d %0d", p, snapshot.ring[p], snapshot.toggle[p],
+                  snapshot.misr[p], snapshot.check_done[p], snapshot.check_ptr[p]);
+      end
+    end
+    foreach (model.fails[n])
+    $fdisplay(
+        fd,
+        "F %0d %0d %0d %0d %016h",
+        model.fails[n].partition,
+        model.fails[n].kind,
+        model.fails[n].pattern,
+        model.fails[n].step,
+        model.fails[n].signature
+    );
+    for (int p = 0; p < NUM_PARTITIONS; p++) begin
+      if (model.active[p])
+        $fdisplay(
+            fd,
+            "Z %0d %016h %0d %0d",
+            p,
+            model.signature[p],
+            model.passed[p],
+            model.response_misr[p].size()
+        );
+    end
+    $fdisplay(fd, "ENDSESSION %0d", model.x_count);
+    records++;
+  endfunction
+
+  // Restart from every snapshot must give the later snapshots, fail records
+  // and signatures of the uninterrupted run
+  function automatic int restart_mismatches(input wjr_ref_lbist full,
+                                            input wjr_ref_selftest_capture cap);
+    int errors = 0;
+    foreach (full.snapshots[n]) begin
+      wjr_ref_lbist again = session_model(cap);
+      again.seeds       = full.seeds;
+      again.golden      = full.golden;
+      again.checkpoints = full.checkpoints;
+      again.restart(full.snapshots[n], cap);
+      foreach (again.snapshots[m]) begin
+        string text = again.snapshots[m].differs(full.snapshots[n+m], again.active, 1'b1);
+        if (text != "") begin
+          errors++;
+          $display("ERROR restart from snapshot %0d: snapshot %0d differs: %s", n, n + m, text);
+        end
+      end
+      if (again.snapshots.size() != full.snapshots.size() - n) errors++;
+      for (int p = 0; p < NUM_PARTITIONS; p++) begin
+        if (again.active[p] && again.signature[p] != full.signature[p]) begin
+          errors++;
+          $display("ERROR restart from snapshot %0d: partition %0d signature differs", n, p);
+        end
+      end
+      foreach (again.fails[f]) begin
+        int position = f + full.fails.size() - again.fails.size();
+        if (position < 0 || again.fails[f] != full.fails[position]) begin
+          errors++;
+          $display("ERROR restart from snapshot %0d: fail record %0d differs", n, f);
+        end
+      end
+      if (n == 2) write_session(again, "restart", full.snapshots[n].pattern, cap);
+    end
+    return errors;
+  endfunction
+
+  task automatic session_case(output int errors);
+    wjr_ref_selftest_capture cap = new(CHAINS);
+    wjr_ref_lbist            good;
+    wjr_ref_lbist            bad;
+    int                      next_entry = 0;
+    errors = 0;
+
+    good   = session_model(cap);
+    good.run(cap);
+
+    // Goldens and checkpoints from the good run, two of them on one step
+    foreach (session_parts[n]) good.golden[session_parts[n]] = good.signature[session_parts[n]];
+    for (int k = 3; k < SESSION_PATTERNS && next_entry < 12; k += 4) begin
+      foreach (session_parts[n]) begin
+        int p = session_parts[n];
+        int step = (n == 1) ? 5 : k % (session_lengths[n] - 1);
+        if (n == 2) step = 5;
+        if (next_entry < NUM_CHECKPOINTS && step < good.chain_len[p]) begin
+          good.checkpoints[next_entry] = '{1'b1, 3'(p), k, 8'(step), 64'h0};
+          next_entry++;
+        end
+      end
+    end
+    good.run(cap);
+    foreach (good.checkpoints[e]) begin
+      int p = good.checkpoints[e].partition;
+      if (good.checkpoints[e].valid)
+        good.checkpoints[e].expected = good.misr_after_step(
+            p, good.checkpoints[e].pattern, good.checkpoints[e].step
+        );
+    end
+    good.run(cap);
+    if (good.fails.size() != 0 || good.passed != good.active || good.x_count != 0) begin
+      errors++;
+      $display("ERROR good session: %0d fail records, passed %02h, %0d unknown bits",
+               good.fails.size(), good.passed, good.x_count);
+    end
+    write_session(good, "good", -1, cap);
+    errors += restart_mismatches(good, cap);
+
+    // Stuck-at cell in partition 4
+    cap.defect_part  = 4;
+    cap.defect_chain = 57;
+    cap.defect_cell  = 3;
+    cap.defect_level = 1'b1;
+    bad              = session_model(cap);
+    bad.seeds        = good.seeds;
+    bad.golden       = good.golden;
+    bad.checkpoints  = good.checkpoints;
+    bad.run(cap);
+    if (bad.passed != (good.active & ~(8'h1 << 4)) || bad.fails.size() < 2) begin
+      errors++;
+      $display("ERROR defect session: passed %02h with %0d fail records", bad.passed,
+               bad.fails.size());
+    end
+    write_session(bad, "defect", -1, cap);
+    errors += restart_mismatches(bad, cap);
+  endtask
+
+  // ==========================================================================
   // Sequence
   // ==========================================================================
   initial begin
@@ -238,6 +497,8 @@ module wjr_ref_selftest;
     observe_case(4, 30, 6, 3, 37);
     observe_case(2, 17, 4, 3, 17);
 
+    session_case(session_errors);
+
     care_checks = 0;
     care_errors = 0;
     if ($value$plusargs("patterns=%s", pattern_dir)) begin
@@ -253,6 +514,8 @@ module wjr_ref_selftest;
     $fdisplay(fd, "END %0d", records);
     $fclose(fd);
     $display("model trace: %0d records in %s", records, dump_path);
+    if (session_errors != 0)
+      $fatal(1, "FAIL wjr_ref_selftest: %0d restart or session errors", session_errors);
     if (care_errors != 0 || care_checks == 0)
       $fatal(1, "FAIL wjr_ref_selftest: %0d of %0d care bits missed", care_errors, care_checks);
     $display("PASS wjr_ref_selftest: %0d care bits of the encoded pattern set met by the model",

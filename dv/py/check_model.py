@@ -247,6 +247,193 @@ class Checker:
                     % (name, line[1], unknown_hits))
         self.expect(unknown_hits > 0, "%s: the trace exercises the unknown-bit report" % name)
 
+    # ------------------------------------------------------------------------
+    # LBIST sessions: reloads, mask table, snapshots, checkpoints, fail log
+    # ------------------------------------------------------------------------
+    def session(self, trace, fields):
+        tag = fields[1]
+        chains, patterns, reload, interval, weight = (int(x) for x in fields[2:7])
+        active = int(fields[7], 16)
+        start = int(fields[8])
+        name = "session %s" % tag
+        seeds = [int(trace.take("E")[1], 16) for _ in range(16)]
+        parts = [p for p in range(8) if (active >> p) & 1]
+        lens, static, xsrc, golden = {}, {}, {}, {}
+        for p in parts:
+            line = trace.take("L")
+            static[p] = int(line[2], 16)
+            lens[p] = [int(x) for x in line[3:]]
+            xsrc[p] = {}
+            while trace.peek()[0] == "XS":
+                line = trace.take("XS")
+                xsrc[p][int(line[2])] = int(line[3], 16)
+            golden[p] = int(trace.take("G")[2], 16)
+        defect = None
+        if trace.peek()[0] == "D":
+            defect = tuple(int(x) for x in trace.take("D")[1:5])
+        masks = [tuple(int(x, 16) if i == 3 else int(x) for i, x in enumerate(trace.take("MT")[1:5]))
+                 for _ in range(16)]
+        checks = []
+        for _ in range(16):
+            line = trace.take("CP")
+            checks.append((int(line[1]), int(line[2]), int(line[3]), int(line[4]), int(line[5], 16)))
+        snaps_got = []
+        while trace.peek()[0] == "N":
+            line = trace.take("N")
+            entry = {"k": int(line[1]), "seed": int(line[2]), "mask": int(line[3]),
+                     "reload": int(line[4]), "parts": {}}
+            for p in parts:
+                part = trace.take("NP")
+                entry["parts"][int(part[1])] = (int(part[2], 16), int(part[3], 16), int(part[4], 16),
+                                                int(part[5]), int(part[6]))
+            snaps_got.append(entry)
+        fails_got = []
+        while trace.peek()[0] == "F":
+            fails_got.append(tuple(int(x, 16) if i == 4 else int(x)
+                                   for i, x in enumerate(trace.take("F")[1:6])))
+        sigs_got = {}
+        for p in parts:
+            line = trace.take("Z")
+            sigs_got[int(line[1])] = (int(line[2], 16), int(line[3]))
+        trace.take("ENDSESSION")
+
+        longest = max(max(lens[p]) for p in parts)
+        length = {p: max(lens[p]) for p in parts}
+        full = (1 << 256) - 1
+
+        def lmask(n):
+            return (1 << n) - 1
+
+        def seed(entry, p):
+            salt = self.tables.part_salt[p]
+            return ((entry ^ salt) | 1, (((entry >> 48) ^ (salt >> 48)) & 0xFFFF) | 1)
+
+        def capture(p, cells):
+            out = []
+            for c in range(chains):
+                base = c - c % 16
+                partner = base + (c % 16 + 1) % 16
+                neighbour = base + (c % 16 + 5) % 16
+                v = cells[c] ^ ((cells[c] >> 1) & cells[partner]) ^ (~cells[neighbour] & full)
+                v &= lmask(lens[p][c])
+                if defect and p == defect[0] and c == defect[1]:
+                    v = (v & ~(1 << defect[2])) | (defect[3] << defect[2])
+                out.append(v)
+            return out
+
+        # Reference run from pattern 0, snapshots taken with every field
+        ring, toggle, misr, ptr = {}, {}, {}, {}
+        seed_ptr = 0
+        for p in parts:
+            ring[p], toggle[p] = seed(seeds[0], p)
+            misr[p] = 0
+            ptr[p] = next((e for e in range(16) if checks[e][0] and checks[e][1] == p), 16)
+        mask_ptr = 0
+        snaps, fails = [], []
+        captured, pending = {}, {p: 0 for p in parts}
+        for k in range(patterns):
+            if reload and k and k % reload == 0:
+                seed_ptr = (seed_ptr + 1) % 16
+                for p in parts:
+                    ring[p], toggle[p] = seed(seeds[seed_ptr], p)
+            snap = None
+            if interval and k and k % interval == 0:
+                snap = {"k": k, "seed": seed_ptr, "mask": mask_ptr,
+                        "reload": reload - k % reload if reload else 0, "parts": {}}
+            loads = {}
+            for p in parts:
+                if snap:
+                    snap["parts"][p] = [ring[p], toggle[p]]
+                bits = []
+                for j in range(length[p]):
+                    bits.append(self.model.scan_in(self.model.vector(ring[p])))
+                    hold = False
+                    if weight:
+                        hold = (toggle[p] & 7) < weight
+                        toggle[p] = self.tables.toggle_step(toggle[p])
+                    if not hold:
+                        ring[p] = self.tables.ring_step(ring[p])
+                loads[p] = bits
+                if k:
+                    self.unload(p, k - 1, captured[p], bits, lens[p], length[p], longest,
+                                static[p] | pending[p], misr, ptr, checks, fails)
+                if snap:
+                    done = ptr[p] >= 16
+                    snap["parts"][p] += [misr[p], int(done), 0 if done else ptr[p]]
+                cells = []
+                for c in range(chains):
+                    v = 0
+                    for x in range(lens[p][c]):
+                        v |= ((bits[x + length[p] - lens[p][c]] >> c) & 1) << x
+                    cells.append(v)
+                captured[p] = capture(p, cells)
+            if snap:
+                snaps.append(snap)
+            pending = {p: 0 for p in parts}
+            while mask_ptr < 16 and masks[mask_ptr][0] and masks[mask_ptr][2] <= k:
+                if masks[mask_ptr][2] == k:
+                    pending[masks[mask_ptr][1]] |= masks[mask_ptr][3]
+                mask_ptr += 1
+            if mask_ptr < 16 and not masks[mask_ptr][0]:
+                mask_ptr = 16
+        for p in parts:
+            held = self.model.scan_in(self.model.vector(ring[p]))
+            self.unload(p, patterns - 1, captured[p], [held] * length[p], lens[p], length[p],
+                        longest, static[p] | pending[p], misr, ptr, checks, fails)
+        for p in parts:
+            if misr[p] != golden[p]:
+                fails.append((p, 2, patterns, 0, misr[p]))
+
+        # A restart trace holds the snapshots and fail records from its start
+        if start >= 0:
+            snaps = [s for s in snaps if s["k"] >= start]
+            fails = [f for f in fails if f[1] == 2 or (f[2], f[3]) >= (start, 0)]
+        self.expect(len(snaps_got) == len(snaps), "%s: %d snapshots, expected %d"
+                    % (name, len(snaps_got), len(snaps)))
+        for got, exp in zip(snaps_got, snaps):
+            self.expect(got["k"] == exp["k"] and got["seed"] == exp["seed"]
+                        and got["mask"] == exp["mask"] and got["reload"] == exp["reload"],
+                        "%s: snapshot %d global part %s, expected %s"
+                        % (name, exp["k"], [got[x] for x in ("k", "seed", "mask", "reload")],
+                           [exp[x] for x in ("k", "seed", "mask", "reload")]))
+            for p in parts:
+                self.expect(tuple(got["parts"][p]) == tuple(exp["parts"][p]),
+                            "%s: snapshot %d partition %d %s, expected %s"
+                            % (name, exp["k"], p, got["parts"][p], exp["parts"][p]))
+        key = lambda f: (f[2], f[3], f[0], f[1])
+        self.expect(sorted(fails_got, key=key) == sorted(fails, key=key),
+                    "%s: fail records %s, expected %s" % (name, fails_got[:4], fails[:4]))
+        order = [(f[2], f[3]) for f in fails_got if f[1] == 1]
+        self.expect(order == sorted(order), "%s: fail records out of step order" % name)
+        for p in parts:
+            self.expect(sigs_got[p][0] == misr[p], "%s: signature of partition %d" % (name, p))
+        if tag == "good":
+            self.expect(not fails and any(c[0] for c in checks),
+                        "%s: good run with checkpoints and no fail record" % name)
+        if tag == "defect":
+            self.expect(any(f[1] == 1 for f in fails) and any(f[1] == 2 for f in fails),
+                        "%s: defect gives checkpoint and golden records" % name)
+
+    def unload(self, p, k, captured, next_bits, lens, length, longest, masked, misr, ptr,
+               checks, fails):
+        for i in range(length):
+            o8 = 0
+            for c in range(len(lens)):
+                if (masked >> (c // 16)) & 1:
+                    continue
+                if i < lens[c]:
+                    bit = (captured[c] >> i) & 1
+                else:
+                    index = max(0, i - lens[c] - (longest - length))
+                    bit = (next_bits[index] >> c) & 1
+                o8 ^= bit << (c % 8)
+            misr[p] = self.tables.misr_step(misr[p], o8)
+            e = ptr[p]
+            if e < 16 and checks[e][2] == k and checks[e][3] == i:
+                if misr[p] != checks[e][4]:
+                    fails.append((p, 1, k, i, misr[p]))
+                ptr[p] = next((n for n in range(e + 1, 16) if checks[n][0] and checks[n][1] == p), 16)
+
     def end_packet(self, trace, fields):
         count = int(fields[2])
         beats = []
@@ -275,6 +462,9 @@ def main():
             records += 1
         elif fields[0] == "OBSERVE":
             checker.observe(trace, fields)
+            records += 1
+        elif fields[0] == "SESSION":
+            checker.session(trace, fields)
             records += 1
         elif fields[0] == "PACKET" and fields[1] == "end":
             checker.end_packet(trace, fields)
