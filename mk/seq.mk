@@ -6,11 +6,12 @@ SEQ_BUILD := build/seq
 SEQ_TB    := $(SEQ_BUILD)/obj/Vwjr_seq_tb
 SEQ_SEEDS := 1 2 3
 SEQ_RTL   := rtl/pkg/wjr_lbist_pkg.sv \
+             rtl/pkg/wjr_lbist_regs_pkg.sv \
              rtl/common/wjr_sync_bit.sv \
              rtl/common/wjr_sync_toggle.sv \
              $(shell grep -hv '^\s*//' rtl/seq.f | grep '\.sv')
 
-SEQ_VFLAGS := --binary --timing --assert --timescale 1ps/1ps -j 0 \
+SEQ_VFLAGS := --binary --timing --assert --timescale 1ps/1ps -j 2 \
               --x-assign unique --x-initial unique \
               -Wno-fatal -Wno-lint -Wno-style
 

@@ -3,6 +3,7 @@
 // ============================================================================
 
 module wjr_seq
+  import wjr_lbist_regs_pkg::mask_entry_t;
   import wjr_lbist_pkg::*;
   import wjr_seq_pkg::*;
 #(
@@ -33,6 +34,7 @@ module wjr_seq
   input logic        [    WINDOW_WIDTH-1:0]                      i_window_min,
   input logic        [   PATTERN_WIDTH-1:0]                      i_pattern_count,
   input logic        [   PATTERN_WIDTH-1:0]                      i_reload_interval,
+  input logic        [   PATTERN_WIDTH-1:0]                      i_snapshot_interval,
   input mask_entry_t [NUM_MASK_ENTRIES-1:0]                      i_mask_table,
 
   // Restart from a snapshot (static)
@@ -67,6 +69,11 @@ module wjr_seq
   output logic                                      o_mask_all,
   output logic [NUM_PARTITIONS-1:0][MAX_GROUPS-1:0] o_pattern_mask,
   output logic                                      o_compare_strobe,
+
+  // Snapshot and checkpoint events
+  output logic o_snap_start,
+  output logic o_snap_misr,
+  output logic o_unload_end,
 
   // Clock controller
   output logic o_advance,
@@ -158,6 +165,7 @@ module wjr_seq
     .i_window_min         (i_window_min),
     .i_pattern_count      (i_pattern_count),
     .i_reload_interval    (i_reload_interval),
+    .i_snapshot_interval  (i_snapshot_interval),
     .i_restart            (i_restart),
     .i_restart_pattern    (i_restart_pattern),
     .i_restart_seed_ptr   (i_restart_seed_ptr),
@@ -187,6 +195,9 @@ module wjr_seq
     .o_misr_clear         (o_misr_clear),
     .o_mask_all           (o_mask_all),
     .o_compare_strobe     (o_compare_strobe),
+    .o_snap_start         (o_snap_start),
+    .o_snap_misr          (o_snap_misr),
+    .o_unload_end         (o_unload_end),
     .o_scan_en            (o_scan_en),
     .o_capture_start      (o_capture_start),
     .i_capture_done       (i_capture_done),
@@ -262,6 +273,17 @@ module wjr_seq
   a_chains_follow_advance :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     ((o_misr_absorb != '0) && !o_advance) |-> !o_scan_en);
+
+  a_snap_start_on_load_start :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_snap_start |-> o_load_start && o_advance);
+
+  a_snap_misr_after_unload :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_snap_misr |-> !o_advance && (o_misr_absorb == '0));
+
+  a_unload_end_quiet :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_unload_end |-> !o_advance && (o_misr_absorb == '0));
 
   a_no_pop_outside_compression :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

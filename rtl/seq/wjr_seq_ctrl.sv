@@ -28,6 +28,7 @@ module wjr_seq_ctrl
   input logic  [  WINDOW_WIDTH-1:0]                      i_window_min,
   input logic  [ PATTERN_WIDTH-1:0]                      i_pattern_count,
   input logic  [ PATTERN_WIDTH-1:0]                      i_reload_interval,
+  input logic  [ PATTERN_WIDTH-1:0]                      i_snapshot_interval,
   input logic                                            i_restart,
   input logic  [ PATTERN_WIDTH-1:0]                      i_restart_pattern,
   input logic  [SEED_PTR_WIDTH-1:0]                      i_restart_seed_ptr,
@@ -65,6 +66,11 @@ module wjr_seq_ctrl
   output logic                      o_misr_clear,
   output logic                      o_mask_all,
   output logic                      o_compare_strobe,
+
+  // Snapshot and checkpoint events
+  output logic o_snap_start,
+  output logic o_snap_misr,
+  output logic o_unload_end,
 
   // Clock controller
   output logic o_scan_en,
@@ -175,6 +181,10 @@ module wjr_seq_ctrl
   logic          [   PATTERN_WIDTH-1:0] reload_left_nxt;
   logic          [  SEED_PTR_WIDTH-1:0] seed_ptr_r;
   logic          [  SEED_PTR_WIDTH-1:0] seed_ptr_nxt;
+  logic          [   PATTERN_WIDTH-1:0] snap_left_r;
+  logic          [   PATTERN_WIDTH-1:0] snap_left_nxt;
+  logic                                 snap_due_r;
+  logic                                 snap_due_nxt;
 
   // Registered outputs
   logic                                 advance_r;
@@ -205,6 +215,12 @@ module wjr_seq_ctrl
   logic                                 window_first_nxt;
   logic                                 session_start_r;
   logic                                 session_start_nxt;
+  logic                                 snap_start_r;
+  logic                                 snap_start_nxt;
+  logic                                 snap_tail_r;
+  logic                                 snap_tail_nxt;
+  logic                                 snap_misr_r;
+  logic                                 unload_end_r;
   logic                                 stream_clear_r;
   logic                                 run_done_r;
   logic                                 run_done_nxt;
@@ -267,10 +283,12 @@ module wjr_seq_ctrl
   // Window requirements, each met by the end of this cycle
   assign rise_ok = (phase_r == PHASE_RISE) && (se_cnt_r >= i_settle_rise);
   assign warm_need = compress_r && !window_last && (warm_cnt_r != i_warmup);
-  assign warm_go    = !tester_r || prep_r
+  // Tester windows, and the tester session warm-up, take their warm-up in
+  // the last W cycles so that the tester program sees one fixed timeline
+  assign warm_go    = !tester_r
                    || ((win_next + (WINDOW_LEN_WIDTH + 1)'(i_warmup))
                        >= (WINDOW_LEN_WIDTH + 1)'(i_window_min));
-  assign min_ok = prep_r || (win_next >= (WINDOW_LEN_WIDTH + 1)'(i_window_min));
+  assign min_ok = (prep_r && !tester_r) || (win_next >= (WINDOW_LEN_WIDTH + 1)'(i_window_min));
   assign step_ok = prep_r || stream_r || !i_step_busy;
   assign close_time = !warm_need && min_ok;
   assign close_ok = close_time && rise_ok && step_ok;
@@ -296,6 +314,8 @@ module wjr_seq_ctrl
     unload_index_nxt  = unload_index_r;
     reload_left_nxt   = reload_left_r;
     seed_ptr_nxt      = seed_ptr_r;
+    snap_left_nxt     = snap_left_r;
+    snap_due_nxt      = snap_due_r;
     scan_en_nxt       = scan_en_r;
     capture_start_nxt = capture_start_r;
     mask_all_nxt      = mask_all_r;
@@ -316,6 +336,7 @@ module wjr_seq_ctrl
     load_start_nxt    = 1'b0;
     window_first_nxt  = 1'b0;
     session_start_nxt = 1'b0;
+    snap_tail_nxt     = 1'b0;
     stats_clear       = 1'b0;
     need_next         = 1'b0;
     step              = '0;
@@ -337,6 +358,7 @@ module wjr_seq_ctrl
           phase_nxt         = PHASE_RISE;
           se_cnt_nxt        = '0;
           warm_cnt_nxt      = '0;
+          win_cnt_nxt       = '0;
           cnt_nxt           = '0;
           measuring_nxt     = 1'b0;
           scan_en_nxt       = 1'b1;
@@ -355,6 +377,8 @@ module wjr_seq_ctrl
           reload_left_nxt   = restart_run ? i_restart_reload_left : i_reload_interval;
           pattern_index_nxt = restart_run ? i_restart_pattern : '0;
           unload_index_nxt  = pattern_index_nxt;
+          snap_left_nxt     = i_snapshot_interval;
+          snap_due_nxt      = 1'b0;
         end
       end
 
@@ -428,7 +452,7 @@ module wjr_seq_ctrl
               end
             end
           end
-        end else if (tester_r && !prep_r && close_time) begin
+        end else if (tester_r && close_time) begin
           // Tester windows have a fixed length
           state_nxt        = SEQ_HALT;
           capture_miss_nxt = 1'b1;
@@ -482,14 +506,15 @@ module wjr_seq_ctrl
           step.obs_index = last_adv_r;
           issue          = all_ready;
           if (issue) begin
-            obs_step_nxt = OBS_STEP_WIDTH'(last_adv_r);
-            scan_en_nxt  = 1'b0;
-            cnt_nxt      = '0;
-            win_cnt_nxt  = '0;
-            se_cnt_nxt   = '0;
-            warm_cnt_nxt = '0;
-            phase_nxt    = PHASE_FALL;
-            end_cnt_nxt  = '0;
+            obs_step_nxt  = OBS_STEP_WIDTH'(last_adv_r);
+            scan_en_nxt   = 1'b0;
+            cnt_nxt       = '0;
+            win_cnt_nxt   = '0;
+            se_cnt_nxt    = '0;
+            warm_cnt_nxt  = '0;
+            phase_nxt     = PHASE_FALL;
+            end_cnt_nxt   = '0;
+            snap_tail_nxt = snap_due_r;
             if (final_r) begin
               state_nxt = SEQ_END;
             end else begin
@@ -504,6 +529,17 @@ module wjr_seq_ctrl
                   reload_left_nxt = i_reload_interval;
                 end else begin
                   reload_left_nxt = reload_left_r - 1'b1;
+                end
+              end
+
+              // Snapshot due at the next pattern
+              snap_due_nxt = 1'b0;
+              if (!last_now && (i_snapshot_interval != '0)) begin
+                if (snap_left_r == PATTERN_WIDTH'(1)) begin
+                  snap_due_nxt  = 1'b1;
+                  snap_left_nxt = i_snapshot_interval;
+                end else begin
+                  snap_left_nxt = snap_left_r - 1'b1;
                 end
               end
             end
@@ -572,6 +608,8 @@ module wjr_seq_ctrl
       end_cnt_nxt      = '0;
       reload_left_nxt  = '0;
       seed_ptr_nxt     = '0;
+      snap_left_nxt    = '0;
+      snap_due_nxt     = 1'b0;
       scan_en_nxt      = 1'b0;
       mask_all_nxt     = 1'b0;
       obs_step_nxt     = '0;
@@ -595,7 +633,10 @@ module wjr_seq_ctrl
       load_start_nxt    = 1'b0;
       window_first_nxt  = 1'b0;
       session_start_nxt = 1'b0;
+      snap_tail_nxt     = 1'b0;
     end
+
+    snap_start_nxt = load_start_nxt && snap_due_r;
   end
 
   // ==========================================================================
@@ -632,6 +673,8 @@ module wjr_seq_ctrl
       unload_index_r  <= '0;
       reload_left_r   <= '0;
       seed_ptr_r      <= '0;
+      snap_left_r     <= '0;
+      snap_due_r      <= 1'b0;
       advance_r       <= 1'b0;
       scan_en_r       <= 1'b0;
       ring_clear_r    <= 1'b0;
@@ -645,6 +688,10 @@ module wjr_seq_ctrl
       load_start_r    <= 1'b0;
       window_first_r  <= 1'b0;
       session_start_r <= 1'b0;
+      snap_start_r    <= 1'b0;
+      snap_tail_r     <= 1'b0;
+      snap_misr_r     <= 1'b0;
+      unload_end_r    <= 1'b0;
       stream_clear_r  <= 1'b0;
       run_done_r      <= 1'b0;
       clear_ack_r     <= 1'b0;
@@ -653,45 +700,51 @@ module wjr_seq_ctrl
       window_len_r    <= '0;
       window_max_r    <= '0;
     end else begin
-      state_r         <= state_nxt;
-      run_prev_r      <= i_run;
-      cnt_r           <= cnt_nxt;
-      prep_r          <= prep_nxt;
-      final_r         <= final_nxt;
-      observed_r      <= observed_nxt;
-      last_load_r     <= last_load_nxt;
-      is_last_r       <= (pattern_index_nxt == last_index_r);
-      phase_r         <= phase_nxt;
-      se_cnt_r        <= se_cnt_nxt;
-      warm_cnt_r      <= warm_cnt_nxt;
-      win_cnt_r       <= win_cnt_nxt;
-      measuring_r     <= measuring_nxt;
-      end_cnt_r       <= end_cnt_nxt;
-      clear_cnt_r     <= clear_cnt_nxt;
+      state_r <= state_nxt;
+      run_prev_r <= i_run;
+      cnt_r <= cnt_nxt;
+      prep_r <= prep_nxt;
+      final_r <= final_nxt;
+      observed_r <= observed_nxt;
+      last_load_r <= last_load_nxt;
+      is_last_r <= (pattern_index_nxt == last_index_r);
+      phase_r <= phase_nxt;
+      se_cnt_r <= se_cnt_nxt;
+      warm_cnt_r <= warm_cnt_nxt;
+      win_cnt_r <= win_cnt_nxt;
+      measuring_r <= measuring_nxt;
+      end_cnt_r <= end_cnt_nxt;
+      clear_cnt_r <= clear_cnt_nxt;
       pattern_index_r <= pattern_index_nxt;
-      unload_index_r  <= unload_index_nxt;
-      reload_left_r   <= reload_left_nxt;
-      seed_ptr_r      <= seed_ptr_nxt;
-      advance_r       <= advance_nxt;
-      scan_en_r       <= scan_en_nxt;
-      ring_clear_r    <= ring_clear_nxt;
-      seed_load_r     <= seed_load_nxt;
-      state_load_r    <= state_load_nxt;
-      misr_clear_r    <= misr_clear_nxt;
-      inject_r        <= inject_nxt;
-      mask_all_r      <= mask_all_nxt;
-      compare_r       <= compare_nxt;
-      mask_pop_r      <= mask_pop_nxt;
-      load_start_r    <= load_start_nxt;
-      window_first_r  <= window_first_nxt;
+      unload_index_r <= unload_index_nxt;
+      reload_left_r <= reload_left_nxt;
+      seed_ptr_r <= seed_ptr_nxt;
+      snap_left_r <= snap_left_nxt;
+      snap_due_r <= snap_due_nxt;
+      advance_r <= advance_nxt;
+      scan_en_r <= scan_en_nxt;
+      ring_clear_r <= ring_clear_nxt;
+      seed_load_r <= seed_load_nxt;
+      state_load_r <= state_load_nxt;
+      misr_clear_r <= misr_clear_nxt;
+      inject_r <= inject_nxt;
+      mask_all_r <= mask_all_nxt;
+      compare_r <= compare_nxt;
+      mask_pop_r <= mask_pop_nxt;
+      load_start_r <= load_start_nxt;
+      window_first_r <= window_first_nxt;
       session_start_r <= session_start_nxt;
-      stream_clear_r  <= (state_nxt == SEQ_CLEAR);
-      run_done_r      <= run_done_nxt;
-      clear_ack_r     <= clear_ack_nxt;
-      capture_miss_r  <= capture_miss_nxt;
-      obs_step_r      <= obs_step_nxt;
-      window_len_r    <= window_len_nxt;
-      window_max_r    <= window_max_nxt;
+      snap_start_r <= snap_start_nxt;
+      snap_tail_r <= snap_tail_nxt;
+      snap_misr_r <= snap_tail_r;
+      unload_end_r <= observed_r && (window_first_r || ((state_r == SEQ_END) && (end_cnt_r == '0)));
+      stream_clear_r <= (state_nxt == SEQ_CLEAR);
+      run_done_r <= run_done_nxt;
+      clear_ack_r <= clear_ack_nxt;
+      capture_miss_r <= capture_miss_nxt;
+      obs_step_r <= obs_step_nxt;
+      window_len_r <= window_len_nxt;
+      window_max_r <= window_max_nxt;
     end
   end
 
@@ -731,6 +784,9 @@ module wjr_seq_ctrl
   assign o_misr_clear     = misr_clear_r;
   assign o_mask_all       = mask_all_r;
   assign o_compare_strobe = compare_r;
+  assign o_snap_start     = snap_start_r;
+  assign o_snap_misr      = snap_misr_r;
+  assign o_unload_end     = unload_end_r;
   assign o_scan_en        = scan_en_r;
   assign o_capture_start  = capture_start_r;
   assign o_pattern_index  = pattern_index_r;

@@ -3,6 +3,7 @@
 // ============================================================================
 
 module wjr_seq_masks
+  import wjr_lbist_regs_pkg::mask_entry_t;
   import wjr_lbist_pkg::*;
   import wjr_seq_pkg::*;
 (
@@ -76,8 +77,8 @@ module wjr_seq_masks
         mask_nxt[p] = i_queue_mask[p];
       end else begin
         mask_nxt[p] = i_window_start ? '0 : mask_r[p];
-        if (step_en && apply && (entry.part == PART_WIDTH'(p))) begin
-          mask_nxt[p] = mask_nxt[p] | entry.groups;
+        if (step_en && apply && (int'(entry.part) == p)) begin
+          mask_nxt[p] = mask_nxt[p] | entry.mask;
         end
       end
     end

@@ -6,6 +6,7 @@ module wjr_seq_tb;
 
   timeunit 1ps; timeprecision 1ps;
 
+  import wjr_lbist_regs_pkg::mask_entry_t;
   import wjr_lbist_pkg::*;
   import wjr_seq_pkg::*;
 
@@ -51,6 +52,7 @@ module wjr_seq_tb;
   logic        [      WINDOW_WIDTH-1:0]                      window_min;
   logic        [     PATTERN_WIDTH-1:0]                      pattern_count;
   logic        [     PATTERN_WIDTH-1:0]                      reload_interval;
+  logic        [     PATTERN_WIDTH-1:0]                      snapshot_interval;
   mask_entry_t [       NUM_ENTRIES-1:0]                      mask_table;
   logic                                                      restart;
   logic        [     PATTERN_WIDTH-1:0]                      restart_pattern;
@@ -89,6 +91,9 @@ module wjr_seq_tb;
   logic                                                      mask_all;
   logic        [                NP-1:0][     MAX_GROUPS-1:0] pattern_mask;
   logic                                                      compare_strobe;
+  logic                                                      snap_start;
+  logic                                                      snap_misr;
+  logic                                                      unload_end;
   logic                                                      advance;
   logic                                                      scan_en;
   logic                                                      capture_start;
@@ -127,6 +132,7 @@ module wjr_seq_tb;
     .i_window_min         (window_min),
     .i_pattern_count      (pattern_count),
     .i_reload_interval    (reload_interval),
+    .i_snapshot_interval  (snapshot_interval),
     .i_mask_table         (mask_table),
     .i_restart            (restart),
     .i_restart_pattern    (restart_pattern),
@@ -155,6 +161,9 @@ module wjr_seq_tb;
     .o_mask_all           (mask_all),
     .o_pattern_mask       (pattern_mask),
     .o_compare_strobe     (compare_strobe),
+    .o_snap_start         (snap_start),
+    .o_snap_misr          (snap_misr),
+    .o_unload_end         (unload_end),
     .o_advance            (advance),
     .o_scan_en            (scan_en),
     .o_capture_start      (capture_start),
@@ -245,10 +254,44 @@ module wjr_seq_tb;
     for (int e = 0; e < NUM_ENTRIES; e++) begin
       if (!mask_table[e].valid) break;
       if ((int'(mask_table[e].pattern) == k) && (int'(mask_table[e].part) == p)) begin
-        groups |= mask_table[e].groups;
+        groups |= mask_table[e].mask;
       end
     end
     return groups;
+  endfunction
+
+  // Global part of a snapshot as seen at its start event
+  typedef struct {
+    int pattern;
+    int seed_ptr;
+    int reload_left;
+    int mask_ptr;
+  } snap_rec_t;
+
+  snap_rec_t snaps         [$];
+  snap_rec_t original_snaps[$];
+
+  // Snapshot patterns are nonzero multiples of S, and a restart does not
+  // repeat the snapshot it started from
+  function automatic bit snapshot_due(int k);
+    if (snapshot_interval == 0 || k == 0 || k >= num_patterns) return 1'b0;
+    if ((mode == MODE_LBIST) && restart && (k == start_pattern)) return 1'b0;
+    return (k % int'(snapshot_interval)) == 0;
+  endfunction
+
+  // Patterns left to the next reload at the start of load k
+  function automatic int reload_left_at(int k);
+    int interval = int'(reload_interval);
+    if (interval == 0) return 0;
+    return ((k % interval) == 0) ? interval : interval - (k % interval);
+  endfunction
+
+  // First mask-table entry that load k has not passed
+  function automatic int mask_ptr_at(int k);
+    for (int e = 0; e < NUM_ENTRIES; e++) begin
+      if (!mask_table[e].valid || int'(mask_table[e].pattern) >= k) return e;
+    end
+    return NUM_ENTRIES;
   endfunction
 
   // Stream packet mask of pattern k, partition p
@@ -420,9 +463,9 @@ module wjr_seq_tb;
   logic      [NP-1:0] stim_ok_prev;
   logic      [NP-1:0] resp_ok_prev;
   logic      [NP-1:0] next_ok_prev;
-  int                 pops_total            [NP];
-  int                 absorb_total          [NP];
-  int                 maskpop_total         [NP];
+  int                 pops_total               [NP];
+  int                 absorb_total             [NP];
+  int                 maskpop_total            [NP];
   int                 advances_total;
   int                 window_sum;
   int                 window_worst;
@@ -431,6 +474,11 @@ module wjr_seq_tb;
   int                 held_tail_steps;
   int                 stall_cycles;
   int                 budget_window = -1;
+  bit                 expect_snap_start;
+  bit                 expect_snap_misr;
+  bit                 expect_unload_end;
+  bit                 quiet_after_abort = 1'b0;
+  int                 load_starts              [ $];
 
   function automatic bit pattern_is_last(int k);
     return k == num_patterns - 1;
@@ -517,6 +565,27 @@ module wjr_seq_tb;
     check(obs_capture, "scan-out capture with the advance");
     check(int'(pattern_index) == load_pattern, "pattern index during a load");
     check(load_start == (i == 0 && !final_pass), "load start marker");
+    if (i == 0 && mode == MODE_TESTER) begin
+      automatic int loads_done = load_pattern - start_pattern + (final_pass ? 1 : 0);
+      check(t == session_start + int'(window_min) + loads_done * (load_len + int'(window_min)),
+            $sformatf("tester load %0d starts at session cycle %0d", load_pattern, t - session_start
+            ));
+    end
+    if (i == 0 && !final_pass) begin
+      load_starts.push_back(t);
+      expect_snap_start = snapshot_due(load_pattern);
+      if (snap_start) begin
+        snaps.push_back('{int'(pattern_index), int'(seed_ptr), int'(reload_left), int'(mask_ptr)});
+        check(
+            int'(seed_ptr) == ((reload_interval == 0) ? 0 :
+                                 (load_pattern / int'(reload_interval)) % NUM_SEEDS),
+            $sformatf("snapshot %0d seed pointer %0d", load_pattern, seed_ptr));
+        check(int'(reload_left) == reload_left_at(load_pattern), $sformatf(
+              "snapshot %0d patterns to the next reload %0d", load_pattern, reload_left));
+        check(int'(mask_ptr) == mask_ptr_at(load_pattern), $sformatf(
+              "snapshot %0d mask-table pointer %0d", load_pattern, mask_ptr));
+      end
+    end
     check(!mask_all == observed, "first load masks its unload");
     if (mode == MODE_STREAM && !final_pass && i == load_len - 1 && !pattern_is_last(
             load_pattern
@@ -560,6 +629,8 @@ module wjr_seq_tb;
     final_pass        = 1'b0;
     expected_seed_ptr = int'(seed_ptr);
     table_ptr         = is_restart ? int'(restart_mask_ptr) : 0;
+    snaps.delete();
+    load_starts.delete();
   endtask
 
   // Window closes and the next load or final pass begins in cycle t
@@ -581,9 +652,19 @@ module wjr_seq_tb;
       capture_due = -1;
       model_reset();
     end else begin
+      expect_snap_start = 1'b0;
+      expect_snap_misr  = 1'b0;
+      expect_unload_end = 1'b0;
+
       // ----------------------------------------------------------------------
       // Checks common to every cycle
       // ----------------------------------------------------------------------
+      if (quiet_after_abort) begin
+        check(
+            !advance && stim_pop == '0 && ring_advance == '0 && misr_absorb == '0
+              && resp_push == '0,
+            "load activity after the run was withdrawn");
+      end
       for (int p = 0; p < NP; p++) begin
         if (stim_pop[p]) begin
           check(stim_ok_prev[p], $sformatf("pop p%0d without stim_ok", p));
@@ -624,16 +705,29 @@ module wjr_seq_tb;
         end
 
         T_PREP: begin
+          automatic int w = t - session_start;
           automatic int warm_target = is_compress() ? int'(warmup) : 0;
+          automatic bit rise_done = (t - 1) >= session_start + int'(settle_rise);
+          automatic bit tester = (mode == MODE_TESTER);
+          automatic bit min_done = !tester || (w >= int'(window_min));
+          automatic bit close = rise_done && min_done && (warm_count == warm_target);
+          automatic bit tester_end = tester && min_done && (warm_count == warm_target);
           automatic
           bit
-          close = ((t - 1) >= session_start + int'(settle_rise)) && (warm_count == warm_target);
-          automatic bit warm_expect = !close && (warm_count < warm_target) && all_stim_prev();
+          warm_expect = !close && !tester_end && (warm_count < warm_target)
+              && (!tester || (w + int'(warmup) >= int'(window_min))) && all_stim_prev();
           check(!seed_load && !ring_clear && !misr_clear && !state_load,
                 "seeding outside the first cycle");
           check(misr_absorb == '0 && resp_push == '0, "observation during session warm-up");
-          check(scan_en, "scan enable high during session warm-up");
-          if (close) begin
+          if (tester_end && !close) begin
+            check(expect_miss, "unexpected capture miss in the session warm-up");
+            check(!scan_en, "scan enable falls on a miss");
+            tb_phase = T_HALTED;
+          end else begin
+            check(scan_en, "scan enable high during session warm-up");
+          end
+          if (tb_phase == T_HALTED) begin
+          end else if (close) begin
             window_closes(t);
             check(advance == advance_ready(0, 1'b0, 1'b0, load_pattern), "first advance of load 0");
             if (advance) check_advance(t);
@@ -738,6 +832,10 @@ module wjr_seq_tb;
           automatic bit warm_expect = warm_allowed && all_stim_prev();
 
           check(misr_absorb == '0 && resp_push == '0, "observation inside a window");
+          if (w == 1) begin
+            expect_snap_misr  = snapshot_due(load_pattern);
+            expect_unload_end = observed;
+          end
           check(!ring_clear && !seed_load, "ring event after w=0");
           check(mask_pop == ((w == 1 && observed && mode == MODE_STREAM) ? part_en : '0), $sformatf(
                 "mask pop at w=%0d", w));
@@ -751,8 +849,12 @@ module wjr_seq_tb;
           end else if (w == 1 + int'(settle_fall)) begin
             check(1'b0, "capture start missing");
           end
-          check(scan_en == ((capture_done_cycle >= 0) && (t > capture_done_cycle)), $sformatf(
-                "scan enable at w=%0d", w));
+          if (tester_end && !close) begin
+            check(!scan_en, "scan enable falls on a capture miss");
+          end else begin
+            check(scan_en == ((capture_done_cycle >= 0) && (t > capture_done_cycle)), $sformatf(
+                  "scan enable at w=%0d", w));
+          end
 
           if (tester_end && !close) begin
             check(expect_miss, "unexpected capture miss");
@@ -763,7 +865,6 @@ module wjr_seq_tb;
                 mode != MODE_TESTER || length == ((int'(window_min) > int'(warmup) + 1)
                                                     ? int'(window_min) : int'(warmup) + 1),
                 "tester window length");
-            check(!expect_miss, "capture miss expected but the window closed");
             final_pass = window_last;
             if (!window_last) load_pattern++;
             observed = 1'b1;
@@ -792,6 +893,7 @@ module wjr_seq_tb;
           check(stim_pop == '0, "pop after the final pass");
           check(!scan_en, "scan enable after the final pass");
           check(compare_strobe == (w == 1 && mode == MODE_LBIST), "golden compare strobe");
+          expect_unload_end = (w == 1);
           check(mask_pop == ((w == 1 && mode == MODE_STREAM) ? part_en : '0), "final mask pop");
           if (w > COMPARE_WAIT + 1) tb_phase = T_DONE;
         end
@@ -805,6 +907,24 @@ module wjr_seq_tb;
         default: begin
         end
       endcase
+
+      // Snapshot and checkpoint events
+      if (tb_phase != T_OFF) begin
+        check(snap_start == expect_snap_start, $sformatf(
+              "snapshot start event %0d, expected %0d (load %0d)",
+              snap_start,
+              expect_snap_start,
+              load_pattern
+              ));
+        check(snap_misr == expect_snap_misr, $sformatf(
+              "snapshot MISR event %0d, expected %0d (window %0d)",
+              snap_misr,
+              expect_snap_misr,
+              load_pattern
+              ));
+        check(unload_end == expect_unload_end, $sformatf(
+              "unload end %0d, expected %0d", unload_end, expect_unload_end));
+      end
 
       // Length latched at the first advance is still shown later
       if (tb_phase != T_OFF && tb_phase != T_IDLE && expected_window >= 0) begin
@@ -875,6 +995,7 @@ module wjr_seq_tb;
     window_min          = '0;
     pattern_count       = 32'd4;
     reload_interval     = '0;
+    snapshot_interval   = '0;
     mask_table          = '0;
     restart             = 1'b0;
     restart_pattern     = '0;
@@ -1031,16 +1152,83 @@ module wjr_seq_tb;
   endtask
 
   task automatic fill_table_basic();
-    mask_table[0] = '{pattern: 32'd0, part: 3'd1, valid: 1'b1, groups: 32'h0000_00F0};
-    mask_table[1] = '{pattern: 32'd2, part: 3'd0, valid: 1'b1, groups: 32'h8000_0001};
-    mask_table[2] = '{pattern: 32'd2, part: 3'd3, valid: 1'b1, groups: 32'h0001_0000};
-    mask_table[3] = '{pattern: 32'd2, part: 3'd7, valid: 1'b1, groups: 32'hFFFF_FFFF};
-    mask_table[4] = '{pattern: 32'd5, part: 3'd2, valid: 1'b1, groups: 32'h0F0F_0F0F};
-    mask_table[5] = '{pattern: 32'd7, part: 3'd6, valid: 1'b1, groups: 32'h1234_5678};
-    mask_table[6] = '{pattern: 32'd8, part: 3'd1, valid: 1'b1, groups: 32'h0000_0100};
-    mask_table[7] = '{pattern: 32'd11, part: 3'd4, valid: 1'b1, groups: 32'h00FF_0000};
-    mask_table[8] = '{pattern: 32'd12, part: 3'd5, valid: 1'b0, groups: 32'h0000_0001};
-    mask_table[9] = '{pattern: 32'd13, part: 3'd5, valid: 1'b1, groups: 32'hFFFF_0000};
+    mask_table[0] = '{pattern: 32'd0, part: 3'd1, valid: 1'b1, mask: 32'h0000_00F0};
+    mask_table[1] = '{pattern: 32'd2, part: 3'd0, valid: 1'b1, mask: 32'h8000_0001};
+    mask_table[2] = '{pattern: 32'd2, part: 3'd3, valid: 1'b1, mask: 32'h0001_0000};
+    mask_table[3] = '{pattern: 32'd2, part: 3'd7, valid: 1'b1, mask: 32'hFFFF_FFFF};
+    mask_table[4] = '{pattern: 32'd5, part: 3'd2, valid: 1'b1, mask: 32'h0F0F_0F0F};
+    mask_table[5] = '{pattern: 32'd7, part: 3'd6, valid: 1'b1, mask: 32'h1234_5678};
+    mask_table[6] = '{pattern: 32'd8, part: 3'd1, valid: 1'b1, mask: 32'h0000_0100};
+    mask_table[7] = '{pattern: 32'd11, part: 3'd4, valid: 1'b1, mask: 32'h00FF_0000};
+    mask_table[8] = '{pattern: 32'd12, part: 3'd5, valid: 1'b0, mask: 32'h0000_0001};
+    mask_table[9] = '{pattern: 32'd13, part: 3'd5, valid: 1'b1, mask: 32'hFFFF_0000};
+  endtask
+
+  // Restart from a snapshot recorded in the original run
+  task automatic restart_from(snap_rec_t rec);
+    restart             = 1'b1;
+    start_pattern       = rec.pattern;
+    restart_pattern     = 32'(rec.pattern);
+    restart_seed_ptr    = SEED_PTR_WIDTH'(rec.seed_ptr);
+    restart_reload_left = 32'(rec.reload_left);
+    restart_mask_ptr    = MASK_INDEX_WIDTH'(rec.mask_ptr);
+  endtask
+
+  // Snapshots after a restart at k match those of the original run
+  task automatic compare_snapshots(int k);
+    int later = 0;
+    foreach (original_snaps[n]) begin
+      if (original_snaps[n].pattern > k) later++;
+    end
+    check(snaps.size() == later, $sformatf(
+          "restart at %0d took %0d snapshots, original %0d", k, snaps.size(), later));
+    foreach (snaps[n]) begin
+      bit found = 1'b0;
+      foreach (original_snaps[m]) begin
+        if (original_snaps[m].pattern == snaps[n].pattern) begin
+          found = 1'b1;
+          check(original_snaps[m] == snaps[n], $sformatf(
+                "snapshot %0d after a restart at %0d differs", snaps[n].pattern, k));
+        end
+      end
+      check(found, $sformatf("snapshot %0d after a restart has no original", snaps[n].pattern));
+    end
+  endtask
+
+  // Original LBIST run with snapshots, then a restart from each of them
+  task automatic snapshot_restarts(string name);
+    snap_rec_t                                            recorded   [$];
+    mask_entry_t [  NUM_ENTRIES-1:0]                      table_copy;
+    logic        [           NP-1:0][CHAIN_LEN_WIDTH-1:0] lengths;
+    logic        [PATTERN_WIDTH-1:0]                      reloads;
+    logic        [PATTERN_WIDTH-1:0]                      interval;
+    logic        [PATTERN_WIDTH-1:0]                      count;
+    logic        [           NP-1:0]                      enables;
+    run_session();
+    original_snaps = snaps;
+    recorded       = snaps;
+    table_copy     = mask_table;
+    lengths        = chain_len;
+    reloads        = reload_interval;
+    interval       = snapshot_interval;
+    count          = pattern_count;
+    enables        = part_en;
+    check(recorded.size() == (int'(count) - 1) / int'(interval), $sformatf(
+          "%s took %0d snapshots", name, recorded.size()));
+    foreach (recorded[n]) begin
+      scenario_begin($sformatf("%s_restart_%0d", name, recorded[n].pattern));
+      mask_table        = table_copy;
+      chain_len         = lengths;
+      reload_interval   = reloads;
+      snapshot_interval = interval;
+      pattern_count     = count;
+      part_en           = enables;
+      capture_min       = 2;
+      capture_max       = 9;
+      restart_from(recorded[n]);
+      run_session();
+      compare_snapshots(recorded[n].pattern);
+    end
   endtask
 
   initial begin
@@ -1104,14 +1292,14 @@ module wjr_seq_tb;
     capture_min   = 2;
     capture_max   = 3;
     for (int e = 0; e < 8; e++) begin
-      mask_table[e] = '{pattern: 32'd1, part: 3'(e), valid: 1'b1, groups: 32'(1 << (e * 3))};
+      mask_table[e] = '{pattern: 32'd1, part: 3'(e), valid: 1'b1, mask: 32'(1 << (e * 3))};
     end
     for (int e = 8; e < NUM_ENTRIES; e++) begin
       mask_table[e] = '{
           pattern: 32'(e / 2),
           part: 3'(e % 8),
           valid: 1'b1,
-          groups: 32'(e * 32'h0101_0101)
+          mask: 32'(e * 32'h0101_0101)
       };
     end
     run_session();
@@ -1133,6 +1321,47 @@ module wjr_seq_tb;
       restart_mask_ptr    = (variant == 0) ? MASK_INDEX_WIDTH'(5) : '0;
       run_session();
     end
+
+    // ------------------------------------------------------------------------
+    // Snapshots that coincide with seed reloads, restarted from each one
+    // ------------------------------------------------------------------------
+    scenario_begin("lbist_snap_reload");
+    random_lengths(3, 24);
+    part_en           = 8'b1110_1111;
+    pattern_count     = 32'd20;
+    reload_interval   = 32'd4;
+    snapshot_interval = 32'd4;
+    capture_min       = 2;
+    capture_max       = 9;
+    mask_table[0]     = '{pattern: 32'd3, part: 3'd1, valid: 1'b1, mask: 32'h0000_0F00};
+    mask_table[1]     = '{pattern: 32'd4, part: 3'd2, valid: 1'b1, mask: 32'h0000_0003};
+    mask_table[2]     = '{pattern: 32'd8, part: 3'd0, valid: 1'b1, mask: 32'h8000_0000};
+    mask_table[3]     = '{pattern: 32'd8, part: 3'd5, valid: 1'b1, mask: 32'h00FF_00FF};
+    mask_table[4]     = '{pattern: 32'd9, part: 3'd3, valid: 1'b1, mask: 32'h0101_0101};
+    mask_table[5]     = '{pattern: 32'd13, part: 3'd6, valid: 1'b1, mask: 32'hF000_000F};
+    mask_table[6]     = '{pattern: 32'd16, part: 3'd7, valid: 1'b1, mask: 32'h0000_FFFF};
+    snapshot_restarts("lbist_snap_reload");
+
+    // ------------------------------------------------------------------------
+    // Snapshots each followed by a mask-table entry of their own pattern,
+    // with reloads in between and a restart at the last pattern
+    // ------------------------------------------------------------------------
+    scenario_begin("lbist_snap_mask");
+    random_lengths(2, 30);
+    pattern_count     = 32'd16;
+    reload_interval   = 32'd5;
+    snapshot_interval = 32'd3;
+    capture_min       = 2;
+    capture_max       = 9;
+    mask_table[0]     = '{pattern: 32'd2, part: 3'd4, valid: 1'b1, mask: 32'h0000_0010};
+    mask_table[1]     = '{pattern: 32'd3, part: 3'd0, valid: 1'b1, mask: 32'h0000_00FF};
+    mask_table[2]     = '{pattern: 32'd3, part: 3'd6, valid: 1'b1, mask: 32'hFF00_0000};
+    mask_table[3]     = '{pattern: 32'd6, part: 3'd1, valid: 1'b1, mask: 32'h0F0F_0000};
+    mask_table[4]     = '{pattern: 32'd7, part: 3'd2, valid: 1'b1, mask: 32'h0000_3C3C};
+    mask_table[5]     = '{pattern: 32'd9, part: 3'd7, valid: 1'b1, mask: 32'h5555_5555};
+    mask_table[6]     = '{pattern: 32'd12, part: 3'd3, valid: 1'b1, mask: 32'h0000_8001};
+    mask_table[7]     = '{pattern: 32'd15, part: 3'd5, valid: 1'b1, mask: 32'hAAAA_0000};
+    snapshot_restarts("lbist_snap_mask");
 
     // ------------------------------------------------------------------------
     // Stream with random supply, backpressure and unequal chains
@@ -1230,7 +1459,69 @@ module wjr_seq_tb;
     capture_min   = 3;
     capture_max   = 12;
     pattern_count = 32'd7;
-    mask_table[0] = '{pattern: 32'd3, part: 3'd2, valid: 1'b1, groups: 32'h00C0_0000};
+    mask_table[0] = '{pattern: 32'd3, part: 3'd2, valid: 1'b1, mask: 32'h00C0_0000};
+    run_session();
+
+    // Timeline with the shortest window, snapshots and table masks
+    scenario_begin("tester_timeline");
+    mode    = MODE_TESTER;
+    part_en = 8'b1111_0000;
+    random_lengths(5, 30);
+    warmup            = 6'd6;
+    window_min        = 6'd16;
+    settle_fall       = 3'd1;
+    settle_rise       = 3'd2;
+    capture_min       = 3;
+    capture_max       = 10;
+    pattern_count     = 32'd9;
+    snapshot_interval = 32'd4;
+    mask_table[0]     = '{pattern: 32'd1, part: 3'd4, valid: 1'b1, mask: 32'h0000_0007};
+    mask_table[1]     = '{pattern: 32'd4, part: 3'd5, valid: 1'b1, mask: 32'h0003_0000};
+    mask_table[2]     = '{pattern: 32'd4, part: 3'd7, valid: 1'b1, mask: 32'h8000_0001};
+    mask_table[3]     = '{pattern: 32'd8, part: 3'd6, valid: 1'b1, mask: 32'hFFFF_FFFF};
+    run_session();
+
+    scenario_begin("tester_min_window");
+    mode    = MODE_TESTER;
+    part_en = 8'b0011_1100;
+    random_lengths(3, 12);
+    warmup        = 6'd5;
+    window_min    = 6'd6;
+    settle_fall   = 3'd0;
+    settle_rise   = 3'd0;
+    capture_min   = 1;
+    capture_max   = 3;
+    pattern_count = 32'd6;
+    run_session();
+
+    // Scan enable cannot settle within the session warm-up
+    scenario_begin("tester_miss_prep");
+    mode    = MODE_TESTER;
+    part_en = 8'b0000_0110;
+    random_lengths(2, 6);
+    warmup        = 6'd0;
+    window_min    = 6'd3;
+    settle_rise   = 3'd5;
+    pattern_count = 32'd2;
+    expect_miss   = 1'b1;
+    run_session();
+
+    // A mask-table walk longer than the window
+    scenario_begin("tester_miss_walk");
+    mode    = MODE_TESTER;
+    part_en = 8'b1111_1111;
+    random_lengths(2, 6);
+    warmup        = 6'd2;
+    window_min    = 6'd7;
+    settle_fall   = 3'd0;
+    settle_rise   = 3'd0;
+    capture_min   = 1;
+    capture_max   = 2;
+    pattern_count = 32'd4;
+    for (int e = 0; e < 8; e++) begin
+      mask_table[e] = '{pattern: 32'd1, part: 3'(e), valid: 1'b1, mask: 32'(3 << e)};
+    end
+    expect_miss = 1'b1;
     run_session();
 
     scenario_begin("tester_miss");
@@ -1279,6 +1570,43 @@ module wjr_seq_tb;
     while (clear_ack) @(posedge core_clk);
     model_active = 1'b0;
     model_hold   = 1'b1;
+    repeat (2) @(posedge shift_clk);
+
+    // Run withdrawn in mid-load while the source is starved: nothing of the
+    // proposed advance may be issued on the way to the halt
+    scenario_begin("abort_in_load");
+    mode = MODE_STREAM;
+    random_lengths(6, 14);
+    warmup       = 6'd2;
+    num_patterns = 6;
+    set_load_len();
+    @(negedge shift_clk);
+    model_active = 1'b1;
+    model_hold   = 1'b0;
+    sessions++;
+    core_cycles(8);
+    @(negedge shift_clk);
+    tb_phase = T_IDLE;
+    run <= 1'b1;
+    wait (loads == 2 && advance_index == 3);
+    @(negedge shift_clk);
+    tb_phase     = T_OFF;
+    model_active = 1'b0;
+    run <= 1'b0;
+
+    // The step decided before the source ran dry is still issued
+    @(posedge shift_clk);
+    @(negedge shift_clk);
+    quiet_after_abort = 1'b1;
+    core_cycles(20);
+    check(u_dut.u_ctrl.state_r == SEQ_HALT, "sequencer halts on a withdrawn run");
+    check(!scan_en, "scan enable low after the run was withdrawn");
+    clear <= 1'b1;
+    while (!clear_ack) @(posedge core_clk);
+    clear <= 1'b0;
+    while (clear_ack) @(posedge core_clk);
+    quiet_after_abort = 1'b0;
+    model_hold        = 1'b1;
     repeat (2) @(posedge shift_clk);
 
     scenario_begin("after_abort");
