@@ -20,7 +20,8 @@ TOP_TB_MODELS := dv/tb/wjr_tb_pkg.sv \
                  dv/tb/wjr_tb_safety_mgr.sv \
                  dv/tb/wjr_tb_apb_master.sv \
                  dv/tb/wjr_tb_partition.sv \
-                 dv/tb/wjr_tb_clk_mon.sv
+                 dv/tb/wjr_tb_clk_mon.sv \
+                 dv/tb/wjr_tb_x_mon.sv
 
 TOP_MODEL   := dv/model/wjr_ref_pkg.sv dv/tb/wjr_tb_predict_pkg.sv
 TOP_TESTS   := $(wildcard dv/tests/*.svh)

@@ -153,6 +153,18 @@ module wjr_lbist_cc_tb;
     .i_tlast (m_tlast)
   );
 
+  logic [NUM_PARTITIONS-1:0][NUM_CHAINS-1:0] scan_out_unknown;
+
+  wjr_tb_x_mon #(
+    .NUM_PARTITIONS(NUM_PARTITIONS),
+    .NUM_CHAINS    (NUM_CHAINS)
+  ) u_xmon (
+    .i_part_clk        (part_clk),
+    .i_scan_en         (scan_en),
+    .i_test_mode       (test_mode),
+    .i_scan_out_unknown(scan_out_unknown)
+  );
+
   wjr_tb_clk_mon #(
     .NUM_PARTITIONS(NUM_PARTITIONS)
   ) u_mon (
@@ -166,25 +178,29 @@ module wjr_lbist_cc_tb;
   // ==========================================================================
   // The state of every partition is copied when scan enable falls (the load
   // just completed) and when it rises again (the capture just taken).
-  wjr_tb_part_state part_state[NUM_PARTITIONS];
-  wjr_tb_part_state loaded    [NUM_PARTITIONS] [$];
-  wjr_tb_part_state captured  [NUM_PARTITIONS] [$];
+  wjr_tb_part_state part_state    [NUM_PARTITIONS];
+  wjr_tb_stream_set x_plan = null;
+  int unsigned      load_advances [NUM_PARTITIONS];
+  wjr_tb_part_state loaded        [NUM_PARTITIONS] [$];
+  wjr_tb_part_state captured      [NUM_PARTITIONS] [$];
 
   for (genvar p = 0; p < NUM_PARTITIONS; p++) begin : g_part
     wjr_tb_partition #(
       .NUM_CHAINS(NUM_CHAINS)
     ) u_part (
-      .i_part_clk (part_clk[p]),
-      .i_scan_en  (scan_en[p]),
-      .i_test_mode(test_mode[p]),
-      .i_scan_in  (scan_in[p]),
-      .o_scan_out (scan_out[p])
+      .i_part_clk        (part_clk[p]),
+      .i_scan_en         (scan_en[p]),
+      .i_test_mode       (test_mode[p]),
+      .i_scan_in         (scan_in[p]),
+      .o_scan_out        (scan_out[p]),
+      .o_scan_out_unknown(scan_out_unknown[p])
     );
 
     bit window_open = 1'b0;
 
     initial part_state[p] = u_part.state;
 
+    // The X sources of a window are set when it opens, before any pulse
     always @(negedge scan_en[p]) begin
       if (test_mode[p]) begin
         wjr_tb_part_state copy;
@@ -192,7 +208,14 @@ module wjr_lbist_cc_tb;
         copy.copy_from(u_part.state);
         loaded[p].push_back(copy);
         window_open = 1'b1;
+        if (x_plan != null && loaded[p].size() <= x_plan.patterns)
+          x_plan.window_x(p, loaded[p].size() - 1, u_part.state);
       end
+      load_advances[p] = 0;
+    end
+
+    always @(posedge part_clk[p][0]) begin
+      if (test_mode[p] && scan_en[p]) load_advances[p]++;
     end
 
     always @(posedge scan_en[p]) begin
@@ -207,6 +230,33 @@ module wjr_lbist_cc_tb;
     end
 
     always @(negedge test_mode[p]) window_open = 1'b0;
+  end
+
+  // ==========================================================================
+  // Snooped accesses
+  // ==========================================================================
+  // Monitors learn the configuration from the register and stream ports, so
+  // they check every test without being set up by it.
+  longint        abort_time = -1;
+  longint        ingress_headers = 0;
+  int            ingress_beat = 0;
+  logic   [63:0] ingress_beat0;
+
+  always @(posedge core_clk) begin
+    if (apb_psel && apb_penable && apb_pready && apb_pwrite && !apb_pslverr) begin
+      u_xmon.register_write(apb_paddr, apb_pwdata);
+      u_mon.register_write(apb_paddr, apb_pwdata);
+      if (apb_paddr == REG_CMD && apb_pwdata[1]) abort_time = $time;
+    end
+    if (s_tvalid && s_tready) begin
+      if (ingress_beat == 0) ingress_beat0 = s_tdata;
+      if (ingress_beat == 1) begin
+        u_xmon.pattern_header(ingress_beat0, s_tdata);
+        ingress_headers++;
+      end
+      ingress_beat = s_tlast ? 0 : ingress_beat + 1;
+    end
+    if (!core_rst_n) ingress_beat = 0;
   end
 
   // Handshake trace for debugging
@@ -309,19 +359,23 @@ module wjr_lbist_cc_tb;
   endfunction
 
   function automatic int unsigned monitor_errors();
-    return u_mon.errors + u_apb.errors + u_sm.errors + u_sink.protocol_errors;
+    return u_mon.errors + u_apb.errors + u_sm.errors + u_sink.protocol_errors + u_xmon.errors;
   endfunction
 
   task automatic finish_test(string measured);
     string verdict;
     repeat (20) @(posedge core_clk);
     check(monitor_errors() == 0, $sformatf(
-          "models reported errors: clock %0d, APB %0d, SM %0d, AXIS %0d",
+          "models reported errors: clock %0d, APB %0d, SM %0d, AXIS %0d, X %0d",
           u_mon.errors,
           u_apb.errors,
           u_sm.errors,
-          u_sink.protocol_errors
+          u_sink.protocol_errors,
+          u_xmon.errors
           ));
+    $display("INFO %s: X monitor: %s", test_name, u_xmon.summary());
+    $display("INFO %s: clock monitor: %0d windows checked against the capture program", test_name,
+             u_mon.windows_checked);
     verdict = (failures == 0) ? "PASS" : "FAIL";
     $display("%s %s: %0d checks, %0d failed, %0d core cycles%s", verdict, test_name, checks,
              failures, core_cycle, measured);

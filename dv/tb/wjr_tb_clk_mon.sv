@@ -19,8 +19,8 @@ module wjr_tb_clk_mon
   // ==========================================================================
   // Expected widths in picoseconds
   // ==========================================================================
-  int unsigned func_high         [   NUM_DOMAINS];
-  int unsigned func_low          [   NUM_DOMAINS];
+  int unsigned func_high            [   NUM_DOMAINS];
+  int unsigned func_low             [   NUM_DOMAINS];
   int unsigned shift_high = 2083;
   int unsigned shift_low = 2083;
   int unsigned tolerance = 2;
@@ -28,29 +28,35 @@ module wjr_tb_clk_mon
   // Checking starts once the clocks are defined after reset
   bit          enable = 1'b0;
 
+  // Capture program seen on the register port
+  int unsigned program_pulses       [   NUM_DOMAINS];
+  bit          program_known = 1'b0;
+  int unsigned windows_checked = 0;
+
   // ==========================================================================
   // Results
   // ==========================================================================
   int unsigned errors = 0;
-  counts_t     window_counts     [NUM_PARTITIONS] [          $];
-  longint      window_start      [NUM_PARTITIONS] [          $];
-  longint      window_end        [NUM_PARTITIONS] [          $];
-  int unsigned shift_pulses      [NUM_PARTITIONS] [NUM_DOMAINS];
-  int unsigned idle_pulses       [NUM_PARTITIONS] [NUM_DOMAINS];
-  int unsigned held_pulses       [NUM_PARTITIONS] [NUM_DOMAINS];
-  longint      idle_time         [NUM_PARTITIONS] [NUM_DOMAINS];
-  int unsigned total_pulses      [NUM_PARTITIONS] [NUM_DOMAINS];
-  longint      first_shift_edge  [NUM_PARTITIONS] [          $];
+  counts_t     window_counts        [NUM_PARTITIONS] [          $];
+  longint      window_start         [NUM_PARTITIONS] [          $];
+  longint      window_end           [NUM_PARTITIONS] [          $];
+  int unsigned shift_pulses         [NUM_PARTITIONS] [NUM_DOMAINS];
+  int unsigned idle_pulses          [NUM_PARTITIONS] [NUM_DOMAINS];
+  int unsigned held_pulses          [NUM_PARTITIONS] [NUM_DOMAINS];
+  longint      idle_time            [NUM_PARTITIONS] [NUM_DOMAINS];
+  int unsigned total_pulses         [NUM_PARTITIONS] [NUM_DOMAINS];
+  longint      first_shift_edge     [NUM_PARTITIONS] [          $];
 
-  int unsigned current           [NUM_PARTITIONS] [NUM_DOMAINS];
-  bit          in_window         [NUM_PARTITIONS];
-  bit          shifting          [NUM_PARTITIONS];
-  bit          awaiting_first    [NUM_PARTITIONS];
+  int unsigned current              [NUM_PARTITIONS] [NUM_DOMAINS];
+  bit          in_window            [NUM_PARTITIONS];
+  bit          shifting             [NUM_PARTITIONS];
+  bit          awaiting_first       [NUM_PARTITIONS];
 
   initial begin
     for (int d = 0; d < NUM_DOMAINS; d++) begin
-      func_high[d] = 1042;
-      func_low[d]  = 1041;
+      func_high[d]      = 1042;
+      func_low[d]       = 1041;
+      program_pulses[d] = 0;
     end
     for (int p = 0; p < NUM_PARTITIONS; p++) begin
       in_window[p]      = 1'b0;
@@ -65,6 +71,16 @@ module wjr_tb_clk_mon
       end
     end
   end
+
+  // CAPTURE_CFG write that completed without PSLVERR
+  function automatic void register_write(logic [11:0] address, logic [31:0] data);
+    if (address != 12'h02C) return;
+    for (int d = 0; d < NUM_DOMAINS; d++) program_pulses[d] = 0;
+    for (int s = 0; s < 4; s++) begin
+      if (data[8*s+4]) program_pulses[data[8*s+:2]] = data[8*s+2+:2] + 1;
+    end
+    program_known = 1'b1;
+  endfunction
 
   function automatic void clear_results();
     for (int p = 0; p < NUM_PARTITIONS; p++) begin
@@ -129,6 +145,17 @@ module wjr_tb_clk_mon
         for (int d = 0; d < NUM_DOMAINS; d++) counts[d] = current[p][d];
         window_counts[p].push_back(counts);
         window_end[p].push_back($time);
+        if (enable && program_known) begin
+          windows_checked++;
+          for (int d = 0; d < NUM_DOMAINS; d++) begin
+            if (counts[d] != program_pulses[d]) begin
+              $display(
+                  "ERROR Clock p%0d d%0d: %0d capture pulses in the window ending at %0t, programmed %0d",
+                  p, d, counts[d], $time, program_pulses[d]);
+              errors++;
+            end
+          end
+        end
         settle_held(1'b1);
       end
       in_window[p]      = 1'b0;
@@ -179,8 +206,7 @@ module wjr_tb_clk_mon
           end else if (!i_test_mode[p] && any_shifting()) begin
             if (idle_pulses[p][d] == 0) idle_time[p][d] = $time;
             idle_pulses[p][d]++;
-          end
-          else if (!i_test_mode[p] && any_in_window()) held_pulses[p][d]++;
+          end else if (!i_test_mode[p] && any_in_window()) held_pulses[p][d]++;
         end
       end
 

@@ -17,6 +17,11 @@ module wjr_tb_dma_sink
 
   int unsigned         ready_percent = 100;
   bit                  hold_off = 1'b0;
+  int unsigned         stall_permille = 0;
+  int unsigned         stall_min = 0;
+  int unsigned         stall_max = 0;
+  int unsigned         stall_left = 0;
+  longint              long_stalls = 0;
   wjr_tb_random        generator = new(32'h5EED_0002);
   words_t              packets                        [$];
   logic         [63:0] current                        [$];
@@ -47,7 +52,13 @@ module wjr_tb_dma_sink
         end
       end
       if (i_tvalid && !o_tready) stalled_beats++;
-      o_tready <= !hold_off && generator.percent(ready_percent);
+      // Long stalls start at random, on top of the random ready
+      if (stall_left == 0 && stall_permille != 0 && generator.next() % 1000 < stall_permille) begin
+        stall_left = generator.range(stall_min, stall_max);
+        long_stalls++;
+      end
+      if (stall_left != 0) stall_left--;
+      o_tready <= !hold_off && stall_left == 0 && generator.percent(ready_percent);
       if (o_tready) ready_cycles++;
     end
   end

@@ -19,6 +19,7 @@ module wjr_tb_dma_src
   } beat_t;
 
   int unsigned  valid_percent = 100;
+  bit           hold_off = 1'b0;
   wjr_tb_random generator = new(32'h5EED_0001);
   beat_t        pending                        [$];
   longint       beats_sent = 0;
@@ -66,7 +67,7 @@ module wjr_tb_dma_src
         beats_sent++;
         if (o_tlast) packets_sent++;
       end
-      if (pending.size() != 0 && generator.percent(valid_percent)) begin
+      if (pending.size() != 0 && !hold_off && generator.percent(valid_percent)) begin
         beat_t beat;
         beat = pending.pop_front();
         o_tvalid <= 1'b1;

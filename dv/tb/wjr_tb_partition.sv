@@ -12,7 +12,8 @@ module wjr_tb_partition
   input  logic                   i_scan_en,
   input  logic                   i_test_mode,
   input  logic [ NUM_CHAINS-1:0] i_scan_in,
-  output logic [ NUM_CHAINS-1:0] o_scan_out
+  output logic [ NUM_CHAINS-1:0] o_scan_out,
+  output logic [ NUM_CHAINS-1:0] o_scan_out_unknown
 );
 
   wjr_tb_part_state                  state = new(NUM_CHAINS);
@@ -22,6 +23,7 @@ module wjr_tb_partition
   int unsigned                       capture_edges           [NUM_DOMAINS];
 
   logic             [NUM_CHAINS-1:0] domain_out              [NUM_DOMAINS];
+  logic             [NUM_CHAINS-1:0] domain_unknown          [NUM_DOMAINS];
 
   // ==========================================================================
   // Cells of each domain
@@ -31,8 +33,9 @@ module wjr_tb_partition
   // the capture program pulses one domain at a time.
   for (genvar d = 0; d < NUM_DOMAINS; d++) begin : g_domain
     initial begin
-      shift_edges[d]   = 0;
-      capture_edges[d] = 0;
+      shift_edges[d]    = 0;
+      capture_edges[d]  = 0;
+      domain_unknown[d] = '1;
     end
 
     always @(posedge i_part_clk[d]) begin
@@ -44,14 +47,17 @@ module wjr_tb_partition
           state.pulse(d);
           capture_edges[d]++;
         end
-        domain_out[d] <= NUM_CHAINS'(state.scan_out());
+        domain_out[d]     <= NUM_CHAINS'(state.scan_out());
+        domain_unknown[d] <= NUM_CHAINS'(state.scan_out_unknown());
       end
     end
   end
 
-  // Scan-out bit of each chain from the flop of its last cell
+  // Scan-out bit of each chain from the flop of its last cell, with the
+  // unknown flag of that flop beside it
   for (genvar c = 0; c < NUM_CHAINS; c++) begin : g_chain
-    assign o_scan_out[c] = domain_out[chain_domain(c)][c];
+    assign o_scan_out[c]         = domain_out[chain_domain(c)][c];
+    assign o_scan_out_unknown[c] = domain_unknown[chain_domain(c)][c];
   end
 
   // ==========================================================================
@@ -59,7 +65,10 @@ module wjr_tb_partition
   // ==========================================================================
   // Reloads the scan-out flops after the test changes the state directly
   function automatic void refresh();
-    for (int d = 0; d < NUM_DOMAINS; d++) domain_out[d] = NUM_CHAINS'(state.scan_out());
+    for (int d = 0; d < NUM_DOMAINS; d++) begin
+      domain_out[d]     = NUM_CHAINS'(state.scan_out());
+      domain_unknown[d] = NUM_CHAINS'(state.scan_out_unknown());
+    end
   endfunction
 
   function automatic void reset_counts();

@@ -232,6 +232,12 @@ package wjr_tb_pkg;
       return bits;
     endfunction
 
+    function chain_bits_t scan_out_unknown();
+      chain_bits_t bits = '0;
+      for (int unsigned c = 0; c < num_chains; c++) bits[c] = unknown[c][0];
+      return bits;
+    endfunction
+
     // One capture pulse of one domain. Every cell of the domain takes
     //   own ^ (next cell & cell of partner chain) ^ ~(cell of neighbour chain)
     // from the state before the pulse, where partner and neighbour are chains

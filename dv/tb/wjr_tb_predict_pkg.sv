@@ -43,15 +43,18 @@ package wjr_tb_predict_pkg;
       for (int unsigned c = 0; c < num_chains; c++) length[c] = config_state.length[c];
     endfunction
 
+    // session_len is L, the longest chain of the active partitions, when it
+    // exceeds chain_len (padding)
     function void configure_stream(int unsigned channels, int unsigned warmup,
                                    int unsigned chain_len, wjr_tb_part_state config_state,
-                                   logic [31:0] static_mask);
+                                   logic [31:0] static_mask, int unsigned session_len = 0);
       this.channels    = channels;
       this.warmup      = warmup;
       this.chain_len   = chain_len;
       this.static_mask = static_mask;
       take_lengths(config_state);
-      slice = new(partition, num_chains, channels, warmup, chain_len, length, 0, static_mask, 0);
+      slice = new(partition, num_chains, channels, warmup, chain_len, length, 0, static_mask,
+                  session_len);
     endfunction
 
     function void configure_lbist(logic [63:0] seeds[16], int unsigned reload_interval,
@@ -204,6 +207,166 @@ package wjr_tb_predict_pkg;
       beat_queue_t beats;
       wjr_ref_pkg::response_packet(partition, pattern, chain_len, channels, folded, beats);
       words_of(beats, words);
+    endfunction
+  endclass
+
+  // ==========================================================================
+  // Stream pattern set of several partitions
+  // ==========================================================================
+  typedef logic [7:0] cycles_t[$];
+  typedef logic [63:0] words_t[$];
+  typedef chain_bits_t scan_in_t[$];
+
+  typedef struct {
+    int unsigned partition;
+    int unsigned pattern;
+    int unsigned chain;
+    int unsigned position;
+  } x_cell_t;
+
+  // Stimulus, masks and every expected load, capture, response packet and
+  // signature of one stream session. Cells listed in x_extra are X sources
+  // only in the capture of their own pattern.
+  class wjr_tb_stream_set;
+    int unsigned             num_partitions;
+    int unsigned             patterns;
+    int unsigned             channels;
+    int unsigned             warmup;
+    logic             [ 7:0] active;
+    int unsigned             session_len;
+    int unsigned             chain_len       [];
+    logic             [31:0] static_mask     [];
+    program_t                capture_program;
+    wjr_tb_part_state        config_state    [];
+    wjr_tb_predictor         predictor       [];
+    x_cell_t                 x_extra         [$ ];
+
+    cycles_t                 stimulus        []   [$];
+    logic             [31:0] mask            []   [$];
+    wjr_tb_part_state        expected_load   []   [$];
+    wjr_tb_part_state        expected_capture[]   [$];
+    words_t                  expected_packet []   [$];
+    logic             [63:0] expected_misr   [];
+    int unsigned             unknown_bits;
+
+    function new(int unsigned num_partitions, int unsigned patterns, int unsigned channels,
+                 int unsigned warmup, logic [7:0] active);
+      this.num_partitions = num_partitions;
+      this.patterns       = patterns;
+      this.channels       = channels;
+      this.warmup         = warmup;
+      this.active         = active;
+      chain_len           = new[num_partitions];
+      static_mask         = new[num_partitions];
+      config_state        = new[num_partitions];
+      predictor           = new[num_partitions];
+      stimulus            = new[num_partitions];
+      mask                = new[num_partitions];
+      expected_load       = new[num_partitions];
+      expected_capture    = new[num_partitions];
+      expected_packet     = new[num_partitions];
+      expected_misr       = new[num_partitions];
+      for (int p = 0; p < num_partitions; p++) begin
+        chain_len[p]    = MAX_CHAIN_LEN;
+        static_mask[p]  = '0;
+        config_state[p] = new(NUM_CHAINS);
+      end
+    endfunction
+
+    function bit is_active(int unsigned p);
+      return active[p];
+    endfunction
+
+    // Random stimulus and pattern masks. Each group is masked with
+    // mask_percent chance, except the groups of keep_clear.
+    function void draw(wjr_tb_random generator, int unsigned mask_percent, logic [31:0] keep_clear);
+      for (int p = 0; p < num_partitions; p++) begin
+        stimulus[p].delete();
+        mask[p].delete();
+        if (!active[p]) continue;
+        for (int k = 0; k < patterns; k++) begin
+          cycles_t        cycles;
+          logic    [31:0] word = '0;
+          for (int t = 0; t < warmup + chain_len[p]; t++) cycles.push_back(8'(generator.next()));
+          stimulus[p].push_back(cycles);
+          for (int g = 0; g < 32; g++) word[g] = generator.percent(mask_percent);
+          mask[p].push_back(word & ~keep_clear);
+        end
+      end
+    endfunction
+
+    function void add_x(int unsigned p, int unsigned k, int unsigned chain, int unsigned position);
+      x_extra.push_back('{p, k, chain, position});
+    endfunction
+
+    // X sources of window k of partition p
+    function void window_x(int unsigned p, int unsigned k, wjr_tb_part_state state);
+      for (int unsigned c = 0; c < NUM_CHAINS; c++) state.x_source[c] = config_state[p].x_source[c];
+      foreach (x_extra[i]) begin
+        if (x_extra[i].partition == p && x_extra[i].pattern == k)
+          state.x_source[x_extra[i].chain][x_extra[i].position] = 1'b1;
+      end
+    endfunction
+
+    function void predict();
+      session_len  = 0;
+      unknown_bits = 0;
+      for (int p = 0; p < num_partitions; p++) begin
+        if (active[p] && chain_len[p] > session_len) session_len = chain_len[p];
+      end
+      for (int p = 0; p < num_partitions; p++) begin
+        scan_in_t scan_in[$];
+        expected_load[p].delete();
+        expected_capture[p].delete();
+        expected_packet[p].delete();
+        if (!active[p]) continue;
+        predictor[p] = new(p, NUM_CHAINS);
+        predictor[p].configure_stream(channels, warmup, chain_len[p], config_state[p],
+                                      static_mask[p], session_len);
+        for (int k = 0; k < patterns; k++) begin
+          wjr_tb_part_state load_state = new(NUM_CHAINS);
+          wjr_tb_part_state capture_state = new(NUM_CHAINS);
+          chain_bits_t      bits                            [$];
+          load_state.copy_from(config_state[p]);
+          predictor[p].load_stream(stimulus[p][k], load_state, bits);
+          scan_in.push_back(bits);
+          capture_state.copy_from(load_state);
+          window_x(p, k, capture_state);
+          capture_state.capture(capture_program);
+          expected_load[p].push_back(load_state);
+          expected_capture[p].push_back(capture_state);
+        end
+        predictor[p].misr_clear();
+        for (int k = 0; k < patterns; k++) begin
+          logic        [ 7:0] folded[$];
+          logic        [ 7:0] o8    [$];
+          chain_bits_t        next  [$];
+          logic        [63:0] words [$];
+          if (k == patterns - 1) begin
+            for (int j = 0; j < chain_len[p]; j++) next.push_back('0);
+          end else begin
+            next = scan_in[k+1];
+          end
+          unknown_bits += predictor[p].observe(
+              expected_capture[p][k], next, mask[p][k], folded, o8
+          );
+          predictor[p].response_packet(k, folded, words);
+          expected_packet[p].push_back(words);
+        end
+        expected_misr[p] = predictor[p].signature();
+      end
+    endfunction
+
+    // Pattern packet k of partition p, with the last-pattern flag on N-1
+    function void packet(int unsigned p, int unsigned k, ref logic [63:0] words[$]);
+      predictor[p].pattern_packet(k, stimulus[p][k], mask[p][k], k == patterns - 1, words);
+    endfunction
+
+    function void end_packet(int unsigned count, ref logic [63:0] words[$]);
+      beat_queue_t beats;
+      wjr_ref_pkg::end_of_set_packet(count, beats);
+      words.delete();
+      foreach (beats[i]) words.push_back(beats[i].data);
     endfunction
   endclass
 
