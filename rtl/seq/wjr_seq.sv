@@ -44,6 +44,10 @@ module wjr_seq
   input logic [   PATTERN_WIDTH-1:0] i_restart_reload_left,
   input logic [MASK_INDEX_WIDTH-1:0] i_restart_mask_ptr,
 
+  // Tester start
+  output logic o_start_wait,
+  input  logic i_tester_go,
+
   // Channel interface
   output logic [NUM_PARTITIONS-1:0]                 o_stim_pop,
   output logic [NUM_PARTITIONS-1:0]                 o_resp_push,
@@ -73,7 +77,6 @@ module wjr_seq
   // Snapshot and checkpoint events
   output logic o_snap_start,
   output logic o_snap_misr,
-  output logic o_unload_end,
 
   // Clock controller
   output logic o_advance,
@@ -177,6 +180,8 @@ module wjr_seq
     .o_mask_pop           (mask_pop),
     .o_compress           (compress),
     .o_load_len           (load_len),
+    .i_tester_go          (i_tester_go),
+    .o_start_wait         (o_start_wait),
     .i_next_ok            (i_next_ok),
     .i_last               (i_last),
     .o_stream_clear       (o_stream_clear),
@@ -197,7 +202,6 @@ module wjr_seq
     .o_compare_strobe     (o_compare_strobe),
     .o_snap_start         (o_snap_start),
     .o_snap_misr          (o_snap_misr),
-    .o_unload_end         (o_unload_end),
     .o_scan_en            (o_scan_en),
     .o_capture_start      (o_capture_start),
     .i_capture_done       (i_capture_done),
@@ -281,9 +285,6 @@ module wjr_seq
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_snap_misr |-> !o_advance && (o_misr_absorb == '0));
 
-  a_unload_end_quiet :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_unload_end |-> !o_advance && (o_misr_absorb == '0));
 
   a_no_pop_outside_compression :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

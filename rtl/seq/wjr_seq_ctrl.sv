@@ -43,6 +43,10 @@ module wjr_seq_ctrl
   output logic                            o_compress,
   output logic      [CHAIN_LEN_WIDTH-1:0] o_load_len,
 
+  // Tester start
+  input  logic i_tester_go,
+  output logic o_start_wait,
+
   // Stream side
   input  logic [NUM_PARTITIONS-1:0] i_next_ok,
   input  logic [NUM_PARTITIONS-1:0] i_last,
@@ -70,7 +74,6 @@ module wjr_seq_ctrl
   // Snapshot and checkpoint events
   output logic o_snap_start,
   output logic o_snap_misr,
-  output logic o_unload_end,
 
   // Clock controller
   output logic o_scan_en,
@@ -146,6 +149,8 @@ module wjr_seq_ctrl
   seq_state_e                           state_r;
   seq_state_e                           state_nxt;
   logic                                 run_prev_r;
+  logic                                 start_wait_r;
+  logic                                 start_wait_nxt;
   logic          [ CHAIN_LEN_WIDTH-1:0] cnt_r;
   logic          [ CHAIN_LEN_WIDTH-1:0] cnt_nxt;
   logic                                 prep_r;
@@ -220,7 +225,6 @@ module wjr_seq_ctrl
   logic                                 snap_tail_r;
   logic                                 snap_tail_nxt;
   logic                                 snap_misr_r;
-  logic                                 unload_end_r;
   logic                                 stream_clear_r;
   logic                                 run_done_r;
   logic                                 run_done_nxt;
@@ -244,6 +248,7 @@ module wjr_seq_ctrl
   // Decision terms
   // ==========================================================================
   logic                                 run_rise;
+  logic                                 run_go;
   logic                                 restart_run;
   logic                                 all_ready;
   logic                                 next_ok_all;
@@ -266,6 +271,10 @@ module wjr_seq_ctrl
   logic                                 issue;
 
   assign run_rise = i_run && !run_prev_r;
+
+  // A tester session waits before s0 until the pin router has seen the
+  // tester's start marker
+  assign run_go = tester_r ? (start_wait_r && i_tester_go) : run_rise;
   assign restart_run = lbist_r && i_restart;
   assign all_ready = &i_part_ready;
   assign next_ok_all = &(i_next_ok | ~i_part_en);
@@ -323,6 +332,7 @@ module wjr_seq_ctrl
     run_done_nxt      = run_done_r;
     clear_ack_nxt     = 1'b0;
     capture_miss_nxt  = capture_miss_r;
+    start_wait_nxt    = 1'b0;
     window_len_nxt    = window_len_r;
     window_max_nxt    = window_max_r;
     advance_nxt       = 1'b0;
@@ -348,8 +358,9 @@ module wjr_seq_ctrl
       // Idle until a rising run request
       // ------------------------------------------------------------------
       SEQ_IDLE: begin
-        scan_en_nxt = 1'b0;
-        if (run_rise) begin
+        scan_en_nxt    = 1'b0;
+        start_wait_nxt = tester_r && i_run && (run_rise || start_wait_r) && !run_go;
+        if (run_go) begin
           state_nxt         = SEQ_PREP;
           prep_nxt          = 1'b1;
           final_nxt         = 1'b0;
@@ -656,6 +667,7 @@ module wjr_seq_ctrl
     if (!i_rst_n) begin
       state_r         <= SEQ_IDLE;
       run_prev_r      <= 1'b0;
+      start_wait_r    <= 1'b0;
       cnt_r           <= '0;
       prep_r          <= 1'b0;
       final_r         <= 1'b0;
@@ -691,7 +703,6 @@ module wjr_seq_ctrl
       snap_start_r    <= 1'b0;
       snap_tail_r     <= 1'b0;
       snap_misr_r     <= 1'b0;
-      unload_end_r    <= 1'b0;
       stream_clear_r  <= 1'b0;
       run_done_r      <= 1'b0;
       clear_ack_r     <= 1'b0;
@@ -700,51 +711,51 @@ module wjr_seq_ctrl
       window_len_r    <= '0;
       window_max_r    <= '0;
     end else begin
-      state_r <= state_nxt;
-      run_prev_r <= i_run;
-      cnt_r <= cnt_nxt;
-      prep_r <= prep_nxt;
-      final_r <= final_nxt;
-      observed_r <= observed_nxt;
-      last_load_r <= last_load_nxt;
-      is_last_r <= (pattern_index_nxt == last_index_r);
-      phase_r <= phase_nxt;
-      se_cnt_r <= se_cnt_nxt;
-      warm_cnt_r <= warm_cnt_nxt;
-      win_cnt_r <= win_cnt_nxt;
-      measuring_r <= measuring_nxt;
-      end_cnt_r <= end_cnt_nxt;
-      clear_cnt_r <= clear_cnt_nxt;
+      state_r         <= state_nxt;
+      run_prev_r      <= i_run;
+      start_wait_r    <= start_wait_nxt && !i_clear;
+      cnt_r           <= cnt_nxt;
+      prep_r          <= prep_nxt;
+      final_r         <= final_nxt;
+      observed_r      <= observed_nxt;
+      last_load_r     <= last_load_nxt;
+      is_last_r       <= (pattern_index_nxt == last_index_r);
+      phase_r         <= phase_nxt;
+      se_cnt_r        <= se_cnt_nxt;
+      warm_cnt_r      <= warm_cnt_nxt;
+      win_cnt_r       <= win_cnt_nxt;
+      measuring_r     <= measuring_nxt;
+      end_cnt_r       <= end_cnt_nxt;
+      clear_cnt_r     <= clear_cnt_nxt;
       pattern_index_r <= pattern_index_nxt;
-      unload_index_r <= unload_index_nxt;
-      reload_left_r <= reload_left_nxt;
-      seed_ptr_r <= seed_ptr_nxt;
-      snap_left_r <= snap_left_nxt;
-      snap_due_r <= snap_due_nxt;
-      advance_r <= advance_nxt;
-      scan_en_r <= scan_en_nxt;
-      ring_clear_r <= ring_clear_nxt;
-      seed_load_r <= seed_load_nxt;
-      state_load_r <= state_load_nxt;
-      misr_clear_r <= misr_clear_nxt;
-      inject_r <= inject_nxt;
-      mask_all_r <= mask_all_nxt;
-      compare_r <= compare_nxt;
-      mask_pop_r <= mask_pop_nxt;
-      load_start_r <= load_start_nxt;
-      window_first_r <= window_first_nxt;
+      unload_index_r  <= unload_index_nxt;
+      reload_left_r   <= reload_left_nxt;
+      seed_ptr_r      <= seed_ptr_nxt;
+      snap_left_r     <= snap_left_nxt;
+      snap_due_r      <= snap_due_nxt;
+      advance_r       <= advance_nxt;
+      scan_en_r       <= scan_en_nxt;
+      ring_clear_r    <= ring_clear_nxt;
+      seed_load_r     <= seed_load_nxt;
+      state_load_r    <= state_load_nxt;
+      misr_clear_r    <= misr_clear_nxt;
+      inject_r        <= inject_nxt;
+      mask_all_r      <= mask_all_nxt;
+      compare_r       <= compare_nxt;
+      mask_pop_r      <= mask_pop_nxt;
+      load_start_r    <= load_start_nxt;
+      window_first_r  <= window_first_nxt;
       session_start_r <= session_start_nxt;
-      snap_start_r <= snap_start_nxt;
-      snap_tail_r <= snap_tail_nxt;
-      snap_misr_r <= snap_tail_r;
-      unload_end_r <= observed_r && (window_first_r || ((state_r == SEQ_END) && (end_cnt_r == '0)));
-      stream_clear_r <= (state_nxt == SEQ_CLEAR);
-      run_done_r <= run_done_nxt;
-      clear_ack_r <= clear_ack_nxt;
-      capture_miss_r <= capture_miss_nxt;
-      obs_step_r <= obs_step_nxt;
-      window_len_r <= window_len_nxt;
-      window_max_r <= window_max_nxt;
+      snap_start_r    <= snap_start_nxt;
+      snap_tail_r     <= snap_tail_nxt;
+      snap_misr_r     <= snap_tail_r;
+      stream_clear_r  <= (state_nxt == SEQ_CLEAR);
+      run_done_r      <= run_done_nxt;
+      clear_ack_r     <= clear_ack_nxt;
+      capture_miss_r  <= capture_miss_nxt;
+      obs_step_r      <= obs_step_nxt;
+      window_len_r    <= window_len_nxt;
+      window_max_r    <= window_max_nxt;
     end
   end
 
@@ -784,9 +795,9 @@ module wjr_seq_ctrl
   assign o_misr_clear     = misr_clear_r;
   assign o_mask_all       = mask_all_r;
   assign o_compare_strobe = compare_r;
+  assign o_start_wait     = start_wait_r;
   assign o_snap_start     = snap_start_r;
   assign o_snap_misr      = snap_misr_r;
-  assign o_unload_end     = unload_end_r;
   assign o_scan_en        = scan_en_r;
   assign o_capture_start  = capture_start_r;
   assign o_pattern_index  = pattern_index_r;
@@ -861,6 +872,10 @@ module wjr_seq_ctrl
   a_start_with_scan_en_low :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (capture_start_r != capture_start_nxt) |-> !scan_en_r);
+
+  a_start_wait_before_session :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    start_wait_r |-> tester_r && (state_r == SEQ_IDLE) && !scan_en_r);
 
   a_ack_only_in_clear :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) clear_ack_r |-> (state_r == SEQ_CLEAR));

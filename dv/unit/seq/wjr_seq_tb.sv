@@ -78,6 +78,8 @@ module wjr_seq_tb;
   logic        [                NP-1:0]                      resp_ok;
   logic        [                NP-1:0][     MAX_GROUPS-1:0] queue_mask;
   logic                                                      stream_clear_done;
+  logic                                                      start_wait;
+  logic                                                      tester_go;
 
   logic                                                      ring_clear;
   logic                                                      seed_load;
@@ -93,7 +95,6 @@ module wjr_seq_tb;
   logic                                                      compare_strobe;
   logic                                                      snap_start;
   logic                                                      snap_misr;
-  logic                                                      unload_end;
   logic                                                      advance;
   logic                                                      scan_en;
   logic                                                      capture_start;
@@ -143,6 +144,8 @@ module wjr_seq_tb;
     .o_resp_push          (resp_push),
     .o_mask_pop           (mask_pop),
     .o_stream_clear       (stream_clear),
+    .o_start_wait         (start_wait),
+    .i_tester_go          (tester_go),
     .i_stim_ok            (stim_ok),
     .i_next_ok            (next_ok),
     .i_last               (last),
@@ -163,7 +166,6 @@ module wjr_seq_tb;
     .o_compare_strobe     (compare_strobe),
     .o_snap_start         (snap_start),
     .o_snap_misr          (snap_misr),
-    .o_unload_end         (unload_end),
     .o_advance            (advance),
     .o_scan_en            (scan_en),
     .o_capture_start      (capture_start),
@@ -415,6 +417,21 @@ module wjr_seq_tb;
     end
   end
 
+  // Pin router start: go a random time after the wait shows, held to the clear
+  int go_delay;
+  int go_cycle = -1;
+
+  always @(posedge shift_clk) begin
+    if (!shift_rst_n || stream_clear) begin
+      tester_go <= 1'b0;
+      go_delay  <= 0;
+    end else if (start_wait && !tester_go) begin
+      if (go_delay == 0) go_delay <= rnd_range(1, 6);
+      else if (go_delay == 1) tester_go <= 1'b1;
+      else go_delay <= go_delay - 1;
+    end
+  end
+
   // ==========================================================================
   // Capture model
   // ==========================================================================
@@ -476,7 +493,6 @@ module wjr_seq_tb;
   int                 budget_window = -1;
   bit                 expect_snap_start;
   bit                 expect_snap_misr;
-  bit                 expect_unload_end;
   bit                 quiet_after_abort = 1'b0;
   int                 load_starts              [ $];
 
@@ -618,6 +634,10 @@ module wjr_seq_tb;
     check(int'(seed_ptr) == (is_restart ? int'(restart_seed_ptr) : 0), "first seed entry");
     check(mask_all, "first load masked");
     check(!advance && stim_pop == '0, "no shift in the first session cycle");
+    if (mode == MODE_TESTER) begin
+      check(go_cycle >= 0 && t == go_cycle + 1, $sformatf(
+            "tester session starts at %0d, start marker taken at %0d", t, go_cycle));
+    end
     tb_phase          = T_PREP;
     measuring         = 1'b0;
     expected_window   = -1;
@@ -628,6 +648,7 @@ module wjr_seq_tb;
     observed          = 1'b0;
     final_pass        = 1'b0;
     expected_seed_ptr = int'(seed_ptr);
+    go_cycle          = -1;
     table_ptr         = is_restart ? int'(restart_mask_ptr) : 0;
     snaps.delete();
     load_starts.delete();
@@ -654,11 +675,16 @@ module wjr_seq_tb;
     end else begin
       expect_snap_start = 1'b0;
       expect_snap_misr  = 1'b0;
-      expect_unload_end = 1'b0;
 
       // ----------------------------------------------------------------------
       // Checks common to every cycle
       // ----------------------------------------------------------------------
+      // Tester start wait, only before s0 of a tester session
+      if (start_wait && tester_go && go_cycle < 0) go_cycle = t;
+      if (start_wait) begin
+        check(mode == MODE_TESTER && tb_phase == T_IDLE && !scan_en,
+              "start wait outside a tester start");
+      end
       if (quiet_after_abort) begin
         check(
             !advance && stim_pop == '0 && ring_advance == '0 && misr_absorb == '0
@@ -833,8 +859,7 @@ module wjr_seq_tb;
 
           check(misr_absorb == '0 && resp_push == '0, "observation inside a window");
           if (w == 1) begin
-            expect_snap_misr  = snapshot_due(load_pattern);
-            expect_unload_end = observed;
+            expect_snap_misr = snapshot_due(load_pattern);
           end
           check(!ring_clear && !seed_load, "ring event after w=0");
           check(mask_pop == ((w == 1 && observed && mode == MODE_STREAM) ? part_en : '0), $sformatf(
@@ -893,7 +918,6 @@ module wjr_seq_tb;
           check(stim_pop == '0, "pop after the final pass");
           check(!scan_en, "scan enable after the final pass");
           check(compare_strobe == (w == 1 && mode == MODE_LBIST), "golden compare strobe");
-          expect_unload_end = (w == 1);
           check(mask_pop == ((w == 1 && mode == MODE_STREAM) ? part_en : '0), "final mask pop");
           if (w > COMPARE_WAIT + 1) tb_phase = T_DONE;
         end
@@ -922,8 +946,6 @@ module wjr_seq_tb;
               expect_snap_misr,
               load_pattern
               ));
-        check(unload_end == expect_unload_end, $sformatf(
-              "unload end %0d, expected %0d", unload_end, expect_unload_end));
       end
 
       // Length latched at the first advance is still shown later
@@ -1381,7 +1403,9 @@ module wjr_seq_tb;
     fifo_cycles        = 120;
     egress_room        = 40;
     window_min         = 6'd9;
+    snapshot_interval  = 32'd3;
     run_session();
+    check(snaps.size() == 3, $sformatf("stream session took %0d snapshots", snaps.size()));
 
     // ------------------------------------------------------------------------
     // Backpressure on the last shift before capture
