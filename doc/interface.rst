@@ -382,11 +382,14 @@ A session runs the phases below in order.
    ``o_scan_en[p]`` rise for every active partition.
 2. Seeding: in LBIST mode every ring and toggle-control LFSR is loaded from
    seed entry 0 (see `Seeds`_) and every MISR is cleared. In compression mode
-   every ring and MISR is cleared.
+   every ring and MISR is cleared. A restart loads every ring, toggle-control
+   LFSR and MISR from the snapshot instead (see `Snapshots`_).
 3. Session warm-up (compression mode only): exactly ``W`` ring advances with
-   channel data and with the chain clocks gated.
+   channel data and with the chain clocks gated. In tester mode it is timed
+   as a window (see `Tester timeline`_).
 4. Load 0, window 0, load 1, window 1, and so on up to load ``N-1`` and
-   window ``N-1``, where ``N`` is the number of patterns.
+   window ``N-1``, where ``N`` is the number of patterns. A restart from a
+   snapshot at pattern ``k`` begins with load ``k``.
 5. Final pass: ``L`` advances that unload the response of pattern ``N-1``.
    The rings hold (LBIST) or stay cleared (compression mode) and take no
    channel data.
@@ -477,12 +480,70 @@ whole mask word of that packet, so a stall can never fall inside a window. The
 window after the last pattern clears the rings, takes no channel data and
 waits for no stimulus.
 
-In tester mode the window has exactly ``WINDOW_CFG.WINDOW_MIN`` cycles, which
-must be at least ``W + 1``. The warm-up takes the channel pins in the last
-``W`` cycles of the window, and a capture program whose done has not been seen
-in time for scan enable to rise and settle before the warm-up ends the session
-with cause ``CAPTURE_MISS``. A tester session runs ``PATTERN_COUNT`` patterns,
-and its per-pattern masks come from the mask table as in LBIST mode.
+In tester mode the window has exactly ``WINDOW_MIN`` cycles, which must be at
+least ``W + 1``, and the warm-up takes the channel pins in its last ``W``
+cycles. The done of the capture program must reach the sequencer at the
+latest in cycle ``w = WINDOW_MIN - 2 - SE_SETTLE_RISE``, so that scan enable
+has risen and settled by the end of the window, and the mask-table walk of
+the window (one entry per cycle from ``w`` = 0) may examine at most
+``WINDOW_MIN - 1`` entries. Otherwise no advance follows the window, scan
+enable falls in cycle ``w = WINDOW_MIN``, and the session ends with cause
+``CAPTURE_MISS``. A tester session runs ``PATTERN_COUNT`` patterns, and its
+per-pattern masks come from the mask table as in LBIST mode.
+
+Tester timeline
+---------------
+
+A tester session never stalls, so every event of it falls on a fixed cycle.
+``s0`` is the first cycle of the session (see `Tester session`_), in which the
+rings and MISRs are cleared and scan enable rises. The session warm-up is
+timed as a window of exactly ``WINDOW_MIN`` cycles from ``s0``, in which scan
+enable has risen at ``s0`` instead of after a capture, so a ``SE_SETTLE_RISE``
+above ``WINDOW_MIN - 1`` ends the session with cause ``CAPTURE_MISS`` before
+load 0. With ``P = L + WINDOW_MIN`` and ``A_k = s0 + WINDOW_MIN + k*P``, the
+events of partition ``p`` fall on the shift cycles in the table below, for
+``k`` = 0 to ``N - 1`` unless stated.
+
+=================================================== ==================================
+Event                                               Shift cycle
+=================================================== ==================================
+First advance of load ``k`` (final pass: ``k = N``) ``A_k`` (``k`` = 0 to ``N``)
+Ring takes warm-up cycle ``t < W`` of pattern ``k`` ``A_k - W + t``
+Ring takes real load cycle ``j`` of pattern ``k``   ``A_k + L - L_p + j``
+Pad cycles of ``p`` in load ``k``                   ``A_k`` to ``A_k + L - L_p - 1``
+Window ``k``, ``w`` = 0 to ``WINDOW_MIN - 1``       ``A_k + L + w``
+Capture start of window ``k``                       ``A_k + L + 1 + SE_SETTLE_FALL``
+Observation step ``i < L_p`` of response ``k``      ``A_(k+1) + i + 1``
+=================================================== ==================================
+
+The window after the last pattern also has exactly ``WINDOW_MIN`` cycles and
+takes no channel data. The pin latencies of `Deskew and latency`_ turn these
+shift cycles into pin cycles.
+
+Snapshot points
+---------------
+
+With ``SNAPSHOT_INTERVAL`` = ``S`` nonzero, every pattern ``k`` that is a
+nonzero multiple of ``S`` and is loaded in the session (``k <= N - 1``) is a
+snapshot pattern, in every mode. The count of patterns to the next snapshot
+starts at ``S`` at the start of a session, so a restart from a snapshot at
+``k`` takes no snapshot at ``k`` and its first at ``k + S``. A snapshot at
+``k`` samples the state below, and taking it never delays an advance or
+lengthens a window.
+
+* The ring and toggle-control state, the pattern index, the seed-table
+  pointer, the patterns left to the next reload and the mask-table pointer
+  are sampled in the cycle of the first advance of load ``k``, before that
+  advance changes them. Any seed reload for pattern ``k`` has happened in
+  window ``k-1``, and the mask-table walk of window ``k-1`` has ended.
+* The MISR is sampled in cycle ``w`` = 1 of window ``k``, after the last
+  observation step of load ``k``, so it holds the signature after the
+  response of pattern ``k-1``.
+
+With ``RELOAD_INTERVAL`` = ``R`` nonzero the patterns left to the next reload
+are ``R - (k mod R)`` at load ``k``, and with ``R`` = 0 they read zero. The
+mask-table pointer is the index of the first entry that is invalid or has a
+pattern index of at least ``k``, or 16 when there is none.
 
 Efficiency
 ----------
