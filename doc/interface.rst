@@ -525,11 +525,10 @@ Snapshot points
 
 With ``SNAPSHOT_INTERVAL`` = ``S`` nonzero, every pattern ``k`` that is a
 nonzero multiple of ``S`` and is loaded in the session (``k <= N - 1``) is a
-snapshot pattern, in every mode. The count of patterns to the next snapshot
-starts at ``S`` at the start of a session, so a restart from a snapshot at
-``k`` takes no snapshot at ``k`` and its first at ``k + S``. A snapshot at
-``k`` samples the state below, and taking it never delays an advance or
-lengthens a window.
+snapshot pattern, in every mode. A restart from a snapshot at ``k`` takes
+its own snapshot at ``k`` again, holding the state that it was loaded from,
+and then one every ``S`` patterns. A snapshot at ``k`` samples the state
+below, and taking it never delays an advance or lengthens a window.
 
 * The ring and toggle-control state, the pattern index, the seed-table
   pointer, the patterns left to the next reload and the mask-table pointer
@@ -542,8 +541,10 @@ lengthens a window.
 
 With ``RELOAD_INTERVAL`` = ``R`` nonzero the patterns left to the next reload
 are ``R - (k mod R)`` at load ``k``, and with ``R`` = 0 they read zero. The
-mask-table pointer is the index of the first entry that is invalid or has a
-pattern index of at least ``k``, or 16 when there is none.
+mask-table pointer is the index of the first entry with a pattern index of at
+least ``k``, or 16 when the table is used up (no valid entry ahead of the
+first invalid one has such an index). In stream mode the mask table is not
+used and the pointer reads zero.
 
 Efficiency
 ----------
