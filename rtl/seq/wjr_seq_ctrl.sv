@@ -389,7 +389,7 @@ module wjr_seq_ctrl
           pattern_index_nxt = restart_run ? i_restart_pattern : '0;
           unload_index_nxt  = pattern_index_nxt;
           snap_left_nxt     = i_snapshot_interval;
-          snap_due_nxt      = 1'b0;
+          snap_due_nxt      = restart_run && (i_snapshot_interval != '0);
         end
       end
 

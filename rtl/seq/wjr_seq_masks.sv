@@ -57,6 +57,9 @@ module wjr_seq_masks
       stepping_r <= step_en && !stop;
       if (step_en && !stop) begin
         ptr_r <= ptr_r + 1'b1;
+      end else if (step_en && !at_end && !entry.valid) begin
+        // The first invalid entry ends the table
+        ptr_r <= MASK_INDEX_WIDTH'(NUM_MASK_ENTRIES);
       end
     end
   end

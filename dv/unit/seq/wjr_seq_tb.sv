@@ -273,11 +273,10 @@ module wjr_seq_tb;
   snap_rec_t snaps         [$];
   snap_rec_t original_snaps[$];
 
-  // Snapshot patterns are nonzero multiples of S, and a restart does not
-  // repeat the snapshot it started from
+  // Snapshot patterns are nonzero multiples of S that are loaded, and a
+  // restart takes again the snapshot it started from
   function automatic bit snapshot_due(int k);
     if (snapshot_interval == 0 || k == 0 || k >= num_patterns) return 1'b0;
-    if ((mode == MODE_LBIST) && restart && (k == start_pattern)) return 1'b0;
     return (k % int'(snapshot_interval)) == 0;
   endfunction
 
@@ -288,10 +287,12 @@ module wjr_seq_tb;
     return ((k % interval) == 0) ? interval : interval - (k % interval);
   endfunction
 
-  // First mask-table entry that load k has not passed
+  // First mask-table entry that load k has not passed, or the table size
+  // once the table is used up
   function automatic int mask_ptr_at(int k);
     for (int e = 0; e < NUM_ENTRIES; e++) begin
-      if (!mask_table[e].valid || int'(mask_table[e].pattern) >= k) return e;
+      if (!mask_table[e].valid) return NUM_ENTRIES;
+      if (int'(mask_table[e].pattern) >= k) return e;
     end
     return NUM_ENTRIES;
   endfunction
@@ -598,7 +599,7 @@ module wjr_seq_tb;
             $sformatf("snapshot %0d seed pointer %0d", load_pattern, seed_ptr));
         check(int'(reload_left) == reload_left_at(load_pattern), $sformatf(
               "snapshot %0d patterns to the next reload %0d", load_pattern, reload_left));
-        check(int'(mask_ptr) == mask_ptr_at(load_pattern), $sformatf(
+        check(int'(mask_ptr) == (uses_table() ? mask_ptr_at(load_pattern) : 0), $sformatf(
               "snapshot %0d mask-table pointer %0d", load_pattern, mask_ptr));
       end
     end
@@ -1196,11 +1197,11 @@ module wjr_seq_tb;
     restart_mask_ptr    = MASK_INDEX_WIDTH'(rec.mask_ptr);
   endtask
 
-  // Snapshots after a restart at k match those of the original run
+  // Snapshots from a restart at k on match those of the original run
   task automatic compare_snapshots(int k);
     int later = 0;
     foreach (original_snaps[n]) begin
-      if (original_snaps[n].pattern > k) later++;
+      if (original_snaps[n].pattern >= k) later++;
     end
     check(snaps.size() == later, $sformatf(
           "restart at %0d took %0d snapshots, original %0d", k, snaps.size(), later));
