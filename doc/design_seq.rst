@@ -23,12 +23,12 @@ Module             Contents
 ================== ==========================================================
 ``wjr_seq``        Top level, one ``wjr_seq_part`` per partition
 ``wjr_seq_ctrl``   State machine, load and window counters, pattern index,
-                   reload counter, seed pointer, statistics
+                   reload and snapshot counters, seed pointer, statistics
 ``wjr_seq_part``   Pad length, real-load and observation decode, readiness
                    and the registered per-partition controls
 ``wjr_seq_masks``  Mask-table walk and per-partition pattern masks
 ``wjr_seq_sync``   Core and shift crossings and the status copy
-``wjr_seq_pkg``    States, step kinds, mask-table entry type
+``wjr_seq_pkg``    States, step kinds, widths
 ================== ==========================================================
 
 Configuration inputs are locked while a session runs, so they are used in the
@@ -66,12 +66,15 @@ Port                      Dir Width      Description
 ``i_window_min``          in  6          ``WINDOW_CFG.WINDOW_MIN``
 ``i_pattern_count``       in  32         ``PATTERN_COUNT`` (LBIST and tester mode)
 ``i_reload_interval``     in  32         ``RELOAD_INTERVAL``
-``i_mask_table``          in  16 entries ``MASK_TABLE``, type ``mask_entry_t``
+``i_snapshot_interval``   in  32         ``SNAPSHOT_INTERVAL``
+``i_mask_table``          in  16 entries ``MASK_TABLE``, type ``mask_entry_t`` of the register package
 ``i_restart``             in  1          The session is a restart from a snapshot (LBIST)
 ``i_restart_pattern``     in  32         Snapshot pattern index ``k``
 ``i_restart_seed_ptr``    in  4          Snapshot seed-table pointer
 ``i_restart_reload_left`` in  32         Snapshot patterns left to the next reload
 ``i_restart_mask_ptr``    in  5          Snapshot mask-table pointer
+``o_start_wait``          out 1          A tester-mode run waits before ``s0``
+``i_tester_go``           in  1          Pin router has seen the start marker (tester mode)
 ``o_stim_pop``            out P          Channel cycle consumed in this cycle
 ``o_resp_push``           out P          Response cycle pushed in this cycle (compression mode)
 ``o_mask_pop``            out P          Head mask entry released (stream mode)
@@ -94,6 +97,8 @@ Port                      Dir Width      Description
 ``o_mask_all``            out 1          Mask every unload output (first load)
 ``o_pattern_mask``        out P x 32     Pattern mask of the response being unloaded
 ``o_compare_strobe``      out 1          Golden compare, one cycle, LBIST only
+``o_snap_start``          out 1          Snapshot of ring, toggle-control and global state
+``o_snap_misr``           out 1          Snapshot of the MISR
 ``o_advance``             out 1          Chain advance in this cycle
 ``o_scan_en``             out 1          Scan enable before the clock controller's register stage
 ``o_capture_start``       out 1          Capture program start, toggle
@@ -119,7 +124,9 @@ The control runs the states below. A clear request moves every state to
 ============== =================================================================
 State          Activity
 ============== =================================================================
-``SEQ_IDLE``   Waits for a rising run request. Scan enable is low.
+``SEQ_IDLE``   Waits for a rising run request, and in tester mode then
+               holds ``o_start_wait`` until ``i_tester_go``. Scan enable is
+               low.
 ``SEQ_PREP``   Session warm-up. Seeding in the first cycle, scan enable high,
                ``W`` warm-up ring advances in compression mode, rise settling.
 ``SEQ_LOAD``   Advances ``0`` to ``L-1`` of a load or of the final pass, then
@@ -175,8 +182,11 @@ Session start
 -------------
 
 The run request is seen in cycle ``r`` and the session starts in cycle
-``s0 = r + 1``. Scan enable is the sequencer's register, and the clock
-controller adds one register stage before the partitions.
+``s0 = r + 1``. In tester mode ``o_start_wait`` rises in ``r + 1`` instead,
+and the session starts in the cycle after the first cycle in which both
+``o_start_wait`` and ``i_tester_go`` are high. Scan enable is the
+sequencer's register, and the clock controller adds one register stage
+before the partitions.
 
 ================================ =====================================================
 Cycle                            Event
@@ -190,6 +200,12 @@ Cycle                            Event
 ``max(s0+1+S_r, s0+W+1)``        First advance of load 0 when every full-length
                                  partition has stimulus
 ================================ =====================================================
+
+In tester mode the session warm-up runs as a window with ``w = 0`` at ``s0``
+and scan enable already risen: the warm-up steps fall in cycles
+``s0 + WINDOW_MIN - W`` to ``s0 + WINDOW_MIN - 1`` and load 0 starts at
+``s0 + WINDOW_MIN``, so every load of a tester session starts a whole number
+of periods ``L + WINDOW_MIN`` after the first.
 
 Load
 ----
@@ -235,11 +251,12 @@ The window length reported in ``o_window_len`` is ``F`` (cycles ``w = 0`` to
 stimulus. The window after the last pattern clears the rings, takes no warm-up
 and is followed by the final pass.
 
-In tester mode the window is ``max(WINDOW_MIN, W + 1)`` cycles, and the W
-warm-up steps take the last W cycles of it. When the window reaches that length
-and the scan-enable rise and settle, or the mask-table walk, are not finished
-(``d + 2 + S_r > F``), the sequencer stops in ``SEQ_HALT`` and raises
-``o_capture_miss``.
+In tester mode the window is ``WINDOW_MIN`` cycles (at least ``W + 1``, as
+the start check guarantees), and the W warm-up steps take the last W cycles
+of it. When the window reaches that length and the scan-enable rise and
+settle (``d + 2 + S_r > WINDOW_MIN``), or the mask-table walk, are not
+finished, the sequencer stops in ``SEQ_HALT`` and raises ``o_capture_miss``.
+The same check closes the session warm-up of a tester session.
 
 Final pass and end
 ------------------
@@ -254,11 +271,12 @@ rises and reaches the core through a two-flop synchronizer.
 Masks and reloads
 =================
 
-The mask-table walk keeps one pointer of five bits (16 means past the end).
+The mask-table walk keeps one pointer of five bits (16 means used up).
 In each cycle of window ``k`` from ``w = 0`` it reads the entry at the pointer
 and applies it to the mask of its partition when its pattern is ``k``, skips
-it when its pattern is below ``k``, and stops at an invalid entry, a later
-pattern or the end of the table. The masks are cleared at the end of ``w = 0``
+it when its pattern is below ``k``, and stops at a later pattern or the end
+of the table. An invalid entry ends the table, so the pointer then moves to
+16. The masks are cleared at the end of ``w = 0``
 and hold response ``k``'s masks through load ``k + 1``. In stream mode the
 pattern mask is ``i_mask`` registered once. The mask pop in ``w = 1`` changes
 the queue head, and the new head reaches ``o_pattern_mask`` in ``w = 3``,
@@ -269,6 +287,29 @@ stepped at ``w = 0`` of every window but the last. When it reads one, the seed
 pointer advances modulo 16, ``o_seed_load`` is asserted with the new pointer,
 and the counter is reloaded. Pattern ``k`` is therefore loaded from entry
 ``(k / R) mod 16`` without a divider.
+
+Snapshots and restart
+=====================
+
+The snapshot counter starts at ``SNAPSHOT_INTERVAL`` and steps next to the
+reload counter, in the cycle that issues the last observation step of every
+load but the last. When it reads one, the next load is a snapshot load and the
+counter is reloaded, so no divide is needed. ``o_snap_start`` is issued with
+the first advance of a snapshot load, when the ring registers of the slices
+still hold the state that the load starts from and ``o_pattern_index``,
+``o_seed_ptr``, ``o_reload_left`` and ``o_mask_ptr`` hold the global part.
+``o_snap_misr`` follows at ``w = 1`` of the window after that load, once the
+last observation step has entered the MISR. Neither waits for the snapshot
+store.
+
+A restart loads the pattern index, seed pointer, reload counter and
+mask-table pointer from the ``i_restart_*`` inputs and issues
+``o_state_load`` instead of ``o_seed_load`` and ``o_misr_clear`` at ``s0``.
+The first load of a restart is a snapshot load when the interval is
+nonzero, so the snapshot that the restart came from is taken again, and the
+snapshot counter starts at the interval as in any session. Nothing is derived
+from the pattern index, and the first load of the restart is masked as the
+first load of any session.
 
 Clear and abort
 ===============
@@ -326,7 +367,8 @@ the done pulse a fixed or random number of cycles after the start. A checker
 derives every expected step from the specified timeline and the previous
 cycle's inputs: each advance, pop, ring step, observation step and push, the
 window events and their cycles, the seed reloads and seed pointers, the mask
-pops and the pattern mask of every observed step. At the end of each session
+pops and the pattern mask of every observed step, and the snapshot events
+with their global part, computed by division in the testbench. At the end of each session
 it checks the totals (``W + L_p`` pops and ``L_p`` observation steps per
 pattern and partition, ``L`` advances per load, one mask pop per response).
 The scenarios are listed below.
@@ -343,6 +385,13 @@ Scenario                    Purpose
 ``lbist_restart``,          Restart from pattern 6 with a reload and mask
 ``lbist_restart_skip``      entries straddling it, with the pointer at the next
                             entry or at entry 0 (entries skipped)
+``lbist_snap_reload``       Snapshots every fourth pattern, each coinciding
+                            with a seed reload, then a restart from each one
+                            with the values recorded at its snapshot event
+``lbist_snap_mask``         Snapshots every third pattern with reloads every
+                            fifth, each followed by a mask-table entry of its
+                            own pattern, restarts from each including the
+                            last pattern
 ``stream_random``           Random supply and backpressure, ``W = 5``
 ``stream_last_shift``       Backpressure on the last shift before capture, and
                             on the last observation step
@@ -352,8 +401,16 @@ Scenario                    Purpose
                             capture of 11 cycles, window length against 16
 ``tester_exact``,           Exact tester windows, and a capture miss
 ``tester_miss``
+``tester_timeline``,        Start on ``i_tester_go``, load starts at
+``tester_min_window``       ``s0 + WINDOW_MIN + k(L + WINDOW_MIN)``, snapshots
+                            and table masks, and ``WINDOW_MIN = W + 1``
+``tester_miss_prep``,       Capture miss in the session warm-up (rise settle
+``tester_miss_walk``        too long) and from a mask-table walk longer than
+                            the window
 ``abort_in_capture``,       Shift clock stopped inside a capture, clear, then a
 ``after_abort``             clean session
+``abort_in_load``           Run withdrawn in mid-load with the source starved,
+                            nothing issued on the way to the halt
 ``reset_mid_load``,         Reset in mid-load, then a run request in the first
 ``first_cycle_after_reset`` core cycle after reset
 =========================== ====================================================
