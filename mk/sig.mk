@@ -1,0 +1,39 @@
+# ============================================================================
+# sig.mk : Snapshot store, checkpoint compare and fail collector unit test
+# ============================================================================
+
+SIG_BUILD := build/sig
+SIG_SEEDS ?= 1 2
+
+SIG_VFLAGS := --binary --timing --assert --timescale 1ns/1ps -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" \
+              --x-assign unique --x-initial unique -O2 -j 2 \
+              -Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD
+
+SIG_RTL := rtl/pkg/wjr_lbist_pkg.sv rtl/pkg/wjr_lbist_tables_pkg.sv rtl/pkg/wjr_lbist_regs_pkg.sv \
+           rtl/sig/wjr_sig_pkg.sv rtl/common/wjr_sync_bit.sv rtl/common/wjr_sync_toggle.sv \
+           rtl/common/wjr_ram_1r1w.sv rtl/common/wjr_fifo_dc.sv rtl/sig/wjr_ckpt_walk.sv \
+           rtl/sig/wjr_snap_write.sv rtl/sig/wjr_snap_read.sv rtl/sig/wjr_sig.sv \
+           rtl/ctrl/wjr_fail_collect.sv
+SIG_TB  := dv/unit/sig/wjr_sig_tb.sv
+
+.PHONY: test-sig test-sig-lint $(foreach seed,$(SIG_SEEDS),test-sig-seed$(seed))
+TEST_TARGETS += test-sig
+
+test-sig: test-sig-lint $(foreach seed,$(SIG_SEEDS),test-sig-seed$(seed))
+
+test-sig-lint: $(SIG_RTL)
+	verilator --lint-only -Wall -Wno-UNUSEDPARAM --top-module wjr_sig $(SIG_RTL)
+	verilator --lint-only -Wall -Wno-UNUSEDPARAM --top-module wjr_sig -DWJR_NUM_PARTITIONS=2 $(SIG_RTL)
+	slang --top wjr_sig $(SIG_RTL)
+
+$(SIG_BUILD)/Vwjr_sig_tb: $(SIG_RTL) $(SIG_TB)
+	@mkdir -p $(SIG_BUILD)
+	verilator $(SIG_VFLAGS) --top-module wjr_sig_tb -Mdir $(SIG_BUILD)/obj -o ../Vwjr_sig_tb \
+	  $(SIG_RTL) $(SIG_TB) > $(SIG_BUILD)/build.log 2>&1 || { tail -40 $(SIG_BUILD)/build.log; exit 1; }
+
+# Each seed fails unless its PASS line appears and no assertion fired
+$(foreach seed,$(SIG_SEEDS),test-sig-seed$(seed)): test-sig-seed%: $(SIG_BUILD)/Vwjr_sig_tb
+	$< +SEED=$* +verilator+seed+$* +verilator+rand+reset+2 > $(SIG_BUILD)/seed$*.log 2>&1; status=$$?; \
+	  grep -E '^(PASS|FAIL|ERROR)|%Error|%Warning' $(SIG_BUILD)/seed$*.log | head -40; \
+	  grep -q '^PASS wjr_sig_tb:' $(SIG_BUILD)/seed$*.log && ! grep -q '%Error' $(SIG_BUILD)/seed$*.log \
+	  || { echo "FAIL wjr_sig_tb seed $*: no PASS line or an assertion fired (exit $$status)"; exit 1; }
