@@ -631,6 +631,24 @@ package wjr_ref_pkg;
       end
     endfunction
 
+    // A model of the same configuration, without results
+    function wjr_ref_lbist clone();
+      clone                   = new(chains);
+      clone.active            = active;
+      clone.chain_len         = chain_len;
+      clone.static_mask       = static_mask;
+      clone.lp_weight         = lp_weight;
+      clone.seeds             = seeds;
+      clone.reload_interval   = reload_interval;
+      clone.snapshot_interval = snapshot_interval;
+      clone.patterns          = patterns;
+      clone.mask_table        = mask_table;
+      clone.checkpoints       = checkpoints;
+      clone.golden            = golden;
+      clone.keep_states       = keep_states;
+      for (int p = 0; p < NUM_PARTITIONS; p++) clone.lens[p] = lens[p];
+    endfunction
+
     // Chain lengths of partition p; L_p is the longest
     function void set_lengths(int p, int partition_lens[]);
       lens[p]      = partition_lens;

@@ -381,10 +381,7 @@ module wjr_ref_selftest;
                                             input wjr_ref_selftest_capture cap);
     int errors = 0;
     foreach (full.snapshots[n]) begin
-      wjr_ref_lbist again = session_model(cap);
-      again.seeds       = full.seeds;
-      again.golden      = full.golden;
-      again.checkpoints = full.checkpoints;
+      wjr_ref_lbist again = full.clone();
       again.restart(full.snapshots[n], cap);
       foreach (again.snapshots[m]) begin
         string text = again.snapshots[m].differs(full.snapshots[n+m], again.active, 1'b1);

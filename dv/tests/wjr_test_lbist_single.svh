@@ -14,7 +14,7 @@ task automatic test_lbist_single();
   localparam int unsigned SHIFT_RATIO = 2;
   localparam int unsigned FUNC_PERIOD = 2083;
 
-  wjr_tb_random            generator = new(32'h1B15_0001);
+  wjr_tb_random            generator = new(seed_of(32'h1B15_0001));
   wjr_tb_predictor         predictor = new(PART, NUM_CHAINS);
   wjr_tb_part_state        config_state;
   logic             [63:0] seeds                             [      16];
@@ -31,7 +31,8 @@ task automatic test_lbist_single();
   int unsigned             defect_cell;
   logic                    defect_level;
 
-  if (!$value$plusargs("DUMP=%s", dump_base)) dump_base = "lbist_single";
+  if (!$value$plusargs("DUMP=%s", dump_base)) dump_base = "lbist";
+  dump_base = $sformatf("%s_seed%0d_single", dump_base, test_seed);
 
   // ==========================================================================
   // Clocks and partition setup
@@ -110,7 +111,7 @@ task automatic test_lbist_single();
   write_reg(REG_MASK_TABLE + 12'h14, 32'h0);
 
   predictor.select_run(0);
-  lbist_run(predictor, PART, PATTERNS, capture_program, 1'b1, golden, {dump_base, "_good.txt"},
+  lbist_run(predictor, PART, PATTERNS, capture_program, 1'b1, golden, {dump_base, $sformatf("_good_p%0d.txt", PART)},
             measured);
 
   // ==========================================================================
@@ -119,7 +120,7 @@ task automatic test_lbist_single();
   part_state[PART].add_stuck_at(defect_chain, defect_cell, defect_level);
   predictor.select_run(1);
   clear_records();
-  lbist_run(predictor, PART, PATTERNS, capture_program, 1'b0, faulty, {dump_base, "_defect.txt"},
+  lbist_run(predictor, PART, PATTERNS, capture_program, 1'b0, faulty, {dump_base, $sformatf("_defect_p%0d.txt", PART)},
             measured);
 
   read_reg(REG_FAIL_COUNT, data);

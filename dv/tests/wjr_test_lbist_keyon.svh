@@ -1,0 +1,117 @@
+// ============================================================================
+// wjr_test_lbist_keyon.svh : Key-on LBIST of all eight partitions
+// ============================================================================
+
+// Scan-in toggles of every partition, sampled on the falling edge of its
+// domain-0 clock while it shifts
+bit          lbist_toggle_enable = 1'b0;
+longint      lbist_toggle_bits   [NUM_PARTITIONS];
+longint      lbist_toggle_steps  [NUM_PARTITIONS];
+
+for (genvar p = 0; p < NUM_PARTITIONS; p++) begin : g_lbist_toggle
+  logic [NUM_CHAINS-1:0] previous;
+  bit                    have_previous = 1'b0;
+
+  initial begin
+    lbist_toggle_bits[p]  = 0;
+    lbist_toggle_steps[p] = 0;
+  end
+
+  always @(negedge part_clk[p][0]) begin
+    if (lbist_toggle_enable && test_mode[p] && scan_en[p]) begin
+      if (have_previous) begin
+        lbist_toggle_bits[p] += $countones(scan_in[p] ^ previous);
+        lbist_toggle_steps[p]++;
+      end
+      previous      = scan_in[p];
+      have_previous = 1'b1;
+    end
+  end
+end
+
+task automatic test_lbist_keyon();
+  wjr_tb_random            generator = new(seed_of(32'h4B01_0001));
+  program_t                capture_program;
+  wjr_lbist_capture        capture_fn;
+  wjr_ref_lbist            model;
+  logic             [63:0] signature        [];
+  logic             [31:0] status;
+  bit                      pass_seen;
+  int unsigned             patterns;
+  int unsigned             reload;
+  int unsigned             weight;
+  int unsigned             forced           [$];
+  int unsigned             worst = 0;
+  int unsigned             shift_period;
+  longint                  toggles = 0;
+  longint                  samples = 0;
+  string                   measured;
+
+  // ==========================================================================
+  // Configuration of this seed
+  // ==========================================================================
+  watchdog_limit = 200000;
+  for (int d = 0; d < NUM_DOMAINS; d++) begin
+    int unsigned period = generator.range(2083, 4000);
+    u_clk.set_func(d, period, generator.range(1, 2000));
+    u_mon.func_high[d] = (period + 1) / 2;
+    u_mon.func_low[d]  = period / 2;
+  end
+  set_shift_ratio(2);
+  u_sm.grant_delay   = generator.range(2, 40);
+  u_sm.release_delay = generator.range(1, 8);
+
+  capture_program    = lbist_draw_program(generator, 4);
+  capture_fn         = new(capture_program);
+  patterns           = generator.range(64, 72);
+  reload             = generator.range(5, 13);
+  weight             = generator.range(1, 7);
+  model = lbist_draw_model(generator, '1, 40, 72, patterns, reload, 0, weight, capture_fn);
+  forced.push_back(reload);
+  lbist_draw_masks(generator, model, 12, forced);
+
+  // Goldens from the model's run
+  model.run(capture_fn);
+  signature = new[NUM_PARTITIONS];
+  foreach (signature[p]) signature[p] = model.signature[p];
+  lbist_set_golden(model, signature);
+  capture_fn.clear();
+  model.run(capture_fn);
+
+  // ==========================================================================
+  // Run
+  // ==========================================================================
+  clear_records();
+  apply_reset(20);
+  lbist_program(model, capture_program, 0, {
+                18'd0, 6'd0, 1'b0, 3'(generator.range(0, 2)), 1'b0, 3'(generator.range(0, 2))});
+  lbist_toggle_enable = 1'b1;
+  lbist_go(1'b0, "key-on run", pass_seen, status);
+  lbist_toggle_enable = 1'b0;
+
+  lbist_check_run(model, "key-on run", pass_seen, status);
+  lbist_check_states(model, capture_fn, capture_program, "key-on run");
+  lbist_write_dumps(model, "keyon");
+
+  // ==========================================================================
+  // Measurements
+  // ==========================================================================
+  // Shift cycles from the first advance of one load to the next, and the
+  // scan-in toggle rate under low-power fill
+  shift_period = (u_clk.core_high + u_clk.core_low) * 2;
+  for (int k = 0; k + 1 < u_mon.first_shift_edge[0].size() && k + 1 < patterns; k++) begin
+    longint      delta = u_mon.first_shift_edge[0][k+1] - u_mon.first_shift_edge[0][k];
+    int unsigned cycles = int'((delta + shift_period / 2) / shift_period);
+    if (cycles > worst) worst = cycles;
+  end
+  check(worst != 0, "no shift-cycle figure measured");
+  for (int p = 0; p < NUM_PARTITIONS; p++) begin
+    toggles += lbist_toggle_bits[p];
+    samples += lbist_toggle_steps[p] * NUM_CHAINS;
+  end
+  check(samples != 0, "no scan-in toggles sampled");
+  measured = $sformatf(
+      ", L=%0d: %0d shift cycles per pattern at worst; fill weight %0d: scan-in toggle rate %0.1f%%",
+      model.session_len(), worst, weight, 100.0 * real'(toggles) / real'(samples > 0 ? samples : 1));
+  finish_test(measured);
+endtask

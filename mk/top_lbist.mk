@@ -1,0 +1,38 @@
+# ============================================================================
+# top_lbist.mk : Top-level LBIST, diagnosis and abort tests
+# ============================================================================
+
+LBIST_SEEDS  ?= 1 2
+LBIST_DUMP   := $(BUILD_DIR)/runs/lbist
+LBIST_PYTHON ?= python3
+
+# $(call lbist_test,TARGET,TEST,RUNS): the simulation of every seed, then the
+# polynomial division of every signature that its runs dumped. Each run
+# named in RUNS must have left at least one dump for every seed.
+define lbist_test
+$(eval $(call sim_test,$(1)-runs,$(TOP_BIN),$(2),$(LBIST_SEEDS),+DUMP=$(LBIST_DUMP)))
+.PHONY: $(1) $(1)-clean
+$(1)-clean:
+	@rm -f $(foreach run,$(3),$(LBIST_DUMP)_seed*_$(run)_p*.txt)
+$(foreach seed,$(LBIST_SEEDS),$(1)-runs/seed$(seed)): | $(1)-clean
+$(1): $(1)-runs
+	@dumps=""; for seed in $(LBIST_SEEDS); do for run in $(3); do \
+	  found=$$$$(ls $(LBIST_DUMP)_seed$$$${seed}_$$$${run}_p*.txt 2>/dev/null); \
+	  if [ -z "$$$$found" ]; then echo "FAIL $(1): no dump of run $$$$run seed $$$$seed"; exit 1; fi; \
+	  dumps="$$$$dumps $$$$found"; done; done; \
+	$(LBIST_PYTHON) dv/py/misr_div.py $$$$dumps > $(BUILD_DIR)/runs/$(1)_division.log 2>&1; \
+	status=$$$$?; tail -n 3 $(BUILD_DIR)/runs/$(1)_division.log; \
+	if [ $$$$status -ne 0 ]; then echo "FAIL $(1): polynomial division"; exit 1; fi; \
+	echo "PASS $(1): seeds $(LBIST_SEEDS) match the reference model and the polynomial division"
+endef
+
+# ============================================================================
+# Tests
+# ============================================================================
+$(eval $(call lbist_test,test-lbist-single,lbist_single,single_good single_defect))
+$(eval $(call lbist_test,test-lbist-keyon,lbist_keyon,keyon))
+$(eval $(call lbist_test,test-lbist-defect,lbist_defect,defect_good defect_bad))
+$(eval $(call lbist_test,test-lbist-restart,lbist_restart,restart_full restart_0 restart_1 restart_2))
+
+TEST_TARGETS      += test-lbist-single test-lbist-keyon
+TEST_KNOWN_ISSUES += test-lbist-defect test-lbist-restart
