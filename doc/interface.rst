@@ -1048,7 +1048,7 @@ Bits  Captured       Meaning
 1     ERROR          The last access completed with an error
 2     OVERRUN        A request was ignored because BUSY was high
 3     Reserved       Zero
-35:4  RDATA          Read data of the last access, zero after a write
+35:4  RDATA          Read data of the last access, zero after a write or error
 47:36 ADDR           Address of the last access requested
 ===== ============== ===================================================
 
@@ -1456,7 +1456,8 @@ before the error in bits 31:16. ``CHAIN_LEN[p]`` bits 8:0 hold ``L_p``.
 ``MISR[p]`` are 64-bit values, low word first. ``MISR[p]`` reads the
 signature captured when the clear step of the last session was acknowledged.
 ``PROTO_INFO`` holds the last protocol error since reset. ``SNAP_SELECT``
-uses bits 4:0 and ``FAIL_SELECT`` bits 5:0. A fail record at or above
+uses bits 4:0 and ``FAIL_SELECT`` bits 5:0. ``SNAP_STATUS`` holds the
+number of snapshots stored (0 to 32) in bits 5:0 and ``OVERFLOW`` in bit 8. A fail record at or above
 ``FAIL_COUNT`` reads zero.
 
 A ``MASK_TABLE`` entry has four words: +0 pattern index, +4 partition in bits

@@ -1,0 +1,178 @@
+// ============================================================================
+// wjr_tap_access.sv : Register access handshake from TCK into the core
+// ============================================================================
+
+module wjr_tap_access
+  import wjr_tap_pkg::*;
+(
+  // TCK side
+  input  logic                         i_tck,
+  input  logic                         i_tck_rst_n,
+  input  logic                         i_tck_clear,
+  input  logic                         i_request,
+  input  logic                         i_write,
+  input  logic [ACCESS_ADDR_WIDTH-1:0] i_addr,
+  input  logic [ACCESS_DATA_WIDTH-1:0] i_wdata,
+  output logic                         o_busy,
+  output logic                         o_error,
+  output logic [ACCESS_DATA_WIDTH-1:0] o_rdata,
+  // Core side
+  input  logic                         i_core_clk,
+  input  logic                         i_core_rst_n,
+  output logic                         o_tap_req,
+  output logic                         o_tap_write,
+  output logic [ACCESS_ADDR_WIDTH-1:0] o_tap_addr,
+  output logic [ACCESS_DATA_WIDTH-1:0] o_tap_wdata,
+  input  logic                         i_tap_ack,
+  input  logic [ACCESS_DATA_WIDTH-1:0] i_tap_rdata,
+  input  logic                         i_tap_err
+);
+
+  localparam int unsigned SYNC_STAGES = 2;
+
+  // ==========================================================================
+  // TCK side
+  // ==========================================================================
+  logic                         req_r;
+  logic                         write_r;
+  logic [ACCESS_ADDR_WIDTH-1:0] addr_r;
+  logic [ACCESS_DATA_WIDTH-1:0] wdata_r;
+  logic                         error_r;
+  logic [ACCESS_DATA_WIDTH-1:0] rdata_r;
+  logic                         ack_tck;
+  logic                         ack_core_r;
+  logic                         error_core_r;
+  logic [ACCESS_DATA_WIDTH-1:0] rdata_core_r;
+
+  // Left without reset: after a TAP reset the busy flag must still see an
+  // acknowledge that the core has not yet withdrawn.
+  wjr_sync_bit #(
+    .WIDTH      (1),
+    .STAGES     (SYNC_STAGES),
+    .RESET_VALUE(1'b0)
+  ) u_ack_sync (
+    .i_clk  (i_tck),
+    .i_rst_n(1'b1),
+    .i_d    (ack_core_r),
+    .o_q    (ack_tck)
+  );
+
+  // Request and result, reset by TRST without TCK
+  always_ff @(posedge i_tck or negedge i_tck_rst_n) begin
+    if (!i_tck_rst_n) begin
+      req_r   <= 1'b0;
+      error_r <= 1'b0;
+      rdata_r <= '0;
+    end else if (i_tck_clear) begin
+      req_r   <= 1'b0;
+      error_r <= 1'b0;
+      rdata_r <= '0;
+    end else if (i_request) begin
+      req_r <= 1'b1;
+    end else if (req_r && ack_tck) begin
+      // The core result is stable while its acknowledge is high
+      req_r   <= 1'b0;
+      error_r <= error_core_r;
+      rdata_r <= rdata_core_r;
+    end
+  end
+
+  // Request fields, held while the request is high
+  always_ff @(posedge i_tck) begin
+    if (i_request) begin
+      write_r <= i_write;
+      addr_r  <= i_addr;
+      wdata_r <= i_wdata;
+    end
+  end
+
+  assign o_busy  = req_r | ack_tck;
+  assign o_error = error_r;
+  assign o_rdata = rdata_r;
+
+  // ==========================================================================
+  // Core side
+  // ==========================================================================
+  logic                         req_core;
+  logic                         core_req_r;
+  logic                         core_write_r;
+  logic [ACCESS_ADDR_WIDTH-1:0] core_addr_r;
+  logic [ACCESS_DATA_WIDTH-1:0] core_wdata_r;
+
+  wjr_sync_bit #(
+    .WIDTH      (1),
+    .STAGES     (SYNC_STAGES),
+    .RESET_VALUE(1'b0)
+  ) u_req_sync (
+    .i_clk  (i_core_clk),
+    .i_rst_n(i_core_rst_n),
+    .i_d    (req_r),
+    .o_q    (req_core)
+  );
+
+  // Four-phase handshake: issue, acknowledge, wait for the request to fall
+  always_ff @(posedge i_core_clk) begin
+    if (!i_core_rst_n) begin
+      core_req_r   <= 1'b0;
+      ack_core_r   <= 1'b0;
+      error_core_r <= 1'b0;
+      rdata_core_r <= '0;
+    end else if (core_req_r) begin
+      if (i_tap_ack) begin
+        core_req_r   <= 1'b0;
+        ack_core_r   <= 1'b1;
+        error_core_r <= i_tap_err;
+        rdata_core_r <= (core_write_r || i_tap_err) ? '0 : i_tap_rdata;
+      end
+    end else if (ack_core_r) begin
+      if (!req_core) begin
+        ack_core_r <= 1'b0;
+      end
+    end else if (req_core) begin
+      core_req_r <= 1'b1;
+    end
+  end
+
+  // The TCK fields have been stable for two core cycles when the request is
+  // seen, so they are sampled directly.
+  always_ff @(posedge i_core_clk) begin
+    if (!core_req_r && !ack_core_r && req_core) begin
+      core_write_r <= write_r;
+      core_addr_r  <= addr_r;
+      core_wdata_r <= wdata_r;
+    end
+  end
+
+  assign o_tap_req   = core_req_r;
+  assign o_tap_write = core_write_r;
+  assign o_tap_addr  = core_addr_r;
+  assign o_tap_wdata = core_wdata_r;
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+`ifndef SYNTHESIS
+`ifndef FORMAL
+  // TCK side: one request at a time, fields held while it is open
+  a_request_idle :
+  assert property (@(posedge i_tck) disable iff (!i_tck_rst_n) i_request |-> !o_busy);
+
+  a_fields_held :
+  assert property (@(posedge i_tck) disable iff (!i_tck_rst_n) req_r && !i_request |=> $stable(
+      {write_r, addr_r, wdata_r}
+  ));
+
+  // Core side: the request is held until acknowledged, with stable fields
+  a_core_req_held :
+  assert property (@(posedge i_core_clk) disable iff (!i_core_rst_n)
+    core_req_r && !i_tap_ack |=> core_req_r && $stable(
+      {core_write_r, core_addr_r, core_wdata_r}
+  ));
+
+  a_ack_with_req :
+  assert property (@(posedge i_core_clk) disable iff (!i_core_rst_n) i_tap_ack |-> core_req_r);
+
+`endif
+`endif
+
+endmodule
