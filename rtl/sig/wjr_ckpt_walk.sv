@@ -40,16 +40,27 @@ module wjr_ckpt_walk
   // ==========================================================================
   // Entries of this partition
   // ==========================================================================
-  // An entry whose step is at or above the chain length can never be
-  // observed, so it is left out here and never holds the pointer.
+  // The first invalid entry ends the table. An entry whose step is at or
+  // above the chain length can never be observed, so it is left out here
+  // and never holds the pointer.
   logic [NUM_CHECKPOINTS-1:0] own_r;
+  logic [NUM_CHECKPOINTS-1:0] in_table;
+
+  always_comb begin
+    for (int unsigned e = 0; e < NUM_CHECKPOINTS; e++) begin
+      in_table[e] = 1'b1;
+      for (int unsigned earlier = 0; earlier <= e; earlier++) begin
+        in_table[e] = in_table[e] && i_table[earlier].valid;
+      end
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       own_r <= '0;
     end else begin
       for (int unsigned e = 0; e < NUM_CHECKPOINTS; e++) begin
-        own_r[e] <= i_table[e].valid
+        own_r[e] <= in_table[e]
                   && (i_table[e].part == 3'(PARTITION_INDEX))
                   && (CHAIN_LEN_WIDTH'(i_table[e].step) < i_chain_len);
       end

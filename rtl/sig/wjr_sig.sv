@@ -133,8 +133,6 @@ module wjr_sig
     .i_clk           (i_clk),
     .i_rst_n         (i_rst_n),
     .i_part_en       (i_part_en),
-    .i_snap_select   (i_snap_select),
-    .i_restart       (i_restart),
     .i_start         (start),
     .i_clear         (clear),
     .i_snap_start    (i_snap_start),

@@ -61,7 +61,7 @@ module wjr_snap_read
     end else begin
       run_prev_r <= i_run;
       if (run_rise) begin
-        count_r    <= i_restart ? SLOT_COUNT_WIDTH'(i_snap_select) + 1'b1 : '0;
+        count_r    <= '0;
         overflow_r <= 1'b0;
       end else begin
         if (i_stored) begin

@@ -10,8 +10,6 @@ module wjr_snap_write
   input  logic                                                   i_rst_n,
   // Static configuration
   input  logic         [ NUM_PARTITIONS-1:0]                     i_part_en,
-  input  logic         [     SLOT_WIDTH-1:0]                     i_snap_select,
-  input  logic                                                   i_restart,
   // Session start and clear
   input  logic                                                   i_start,
   input  logic                                                   i_clear,
@@ -44,8 +42,6 @@ module wjr_snap_write
   // ==========================================================================
   // Slot pointer
   // ==========================================================================
-  // A restart continues after the snapshot it started from, so its first
-  // snapshot lands in the slot that the original run used.
   logic [SLOT_COUNT_WIDTH-1:0] slot_r;
   logic                        full;
   logic                        take;
@@ -59,7 +55,7 @@ module wjr_snap_write
     if (!i_rst_n) begin
       slot_r <= '0;
     end else if (i_start) begin
-      slot_r <= i_restart ? SLOT_COUNT_WIDTH'(i_snap_select) + 1'b1 : '0;
+      slot_r <= '0;
     end else if (take) begin
       slot_r <= slot_r + 1'b1;
     end

@@ -248,12 +248,17 @@ module wjr_sig_tb;
     $display("ERROR wjr_sig_tb: %s (time %0t)", message, $time);
   endfunction
 
+  // The first invalid entry ends the table
   function automatic void build_lists();
+    int table_end;
+    table_end = NUM_CHECKPOINTS;
+    for (int e = NUM_CHECKPOINTS - 1; e >= 0; e--) begin
+      if (!table_cfg[e].valid) table_end = e;
+    end
     for (int p = 0; p < P; p++) begin
       own_list[p].delete();
-      for (int e = 0; e < NUM_CHECKPOINTS; e++) begin
-        if (table_cfg[e].valid && (int'(table_cfg[e].part) == p)
-            && (int'(table_cfg[e].step) < int'(chain_len[p]))) begin
+      for (int e = 0; e < table_end; e++) begin
+        if ((int'(table_cfg[e].part) == p) && (int'(table_cfg[e].step) < int'(chain_len[p]))) begin
           own_list[p].push_back(e);
         end
       end
@@ -414,6 +419,7 @@ module wjr_sig_tb;
     bit new_load;
     int pattern;
     bit golden;
+    bit loaded;
   } cycle_t;
 
   cycle_t                         plan      [$];
@@ -451,9 +457,8 @@ module wjr_sig_tb;
       bit observed;
       bit take;
       final_pass = (k == count);
-      observed = (k != first);
-      take = !final_pass && (interval != 0) && (k != 0) && (k % interval == 0)
-           && !(restarted && (k == first));
+      observed   = (k != first);
+      take       = !final_pass && (interval != 0) && (k != 0) && (k % interval == 0);
       for (int a = 0; a < len; a++) begin
         if ((k == stop_at) && (a == len / 2 + 1)) return;
         c          = quiet(unload);
@@ -462,6 +467,7 @@ module wjr_sig_tb;
         c.observed = observed;
         c.take     = take && (a == 0);
         c.new_load = (a == 0) && !final_pass;
+        c.loaded   = (a == 0) && restarted && (k == first);
         c.pattern  = k;
         plan.push_back(c);
         if (stalls) begin
@@ -491,7 +497,15 @@ module wjr_sig_tb;
       misr[p]   <= misr_next[p];
       absorb_now[p] = c.observe && c.observed && part_en[p] && (c.step < int'(chain_len[p]));
     end
-    if (c.new_load) begin
+    if (c.loaded) begin
+      // The first load of a restart starts from the loaded state
+      ring          <= restart_ring;
+      toggle        <= restart_toggle;
+      pattern_index <= restart_pattern;
+      seed_ptr      <= restart_seed_ptr;
+      reload_left   <= restart_reload_left;
+      mask_ptr      <= restart_mask_ptr;
+    end else if (c.new_load) begin
       pattern_index <= 32'(c.pattern);
       seed_ptr      <= SEED_PTR_WIDTH'($urandom);
       reload_left   <= $urandom;
@@ -679,7 +693,10 @@ module wjr_sig_tb;
   int pattern_total;
 
   task automatic new_config(input int patterns, input bit dense_table);
-    int last_pos[P];
+    int last_pos  [P];
+    int table_end;
+    table_end = ($urandom_range(0, 2) == 0) ? $urandom_range(4, NUM_CHECKPOINTS - 1) :
+        NUM_CHECKPOINTS;
     part_en = '0;
     while (part_en == '0) part_en = P'($urandom) | P'($urandom);
     for (int p = 0; p < P; p++) begin
@@ -734,14 +751,19 @@ module wjr_sig_tb;
         i = $urandom_range(0, int'(chain_len[p]) + 3);
       end
       pos = u * int'(chain_len[p]) + i;
-      table_cfg[e].valid = ($urandom_range(0, 7) != 0) && (pos >= last_pos[p] + 16) &&
-          (part_en[p] || ($urandom_range(0, 1) == 0));
+      if (pos < last_pos[p] + 16) begin
+        // Too close to the last checkpoint: moved past the chain end, where
+        // it is never observed
+        i   = int'(chain_len[p]) + $urandom_range(0, 3);
+        pos = -1;
+      end
+      table_cfg[e].valid = (e != table_end);
       table_cfg[e].part = 3'(p);
       table_cfg[e].pattern = 32'(u);
       table_cfg[e].step = 8'(i);
       table_cfg[e].expected = ($urandom_range(0, 1) == 0) ? misr_after(p, u, i) :
           misr_after(p, u, i) ^ 64'(1 << $urandom_range(0, 63));
-      if (table_cfg[e].valid) last_pos[p] = pos;
+      if (pos >= 0) last_pos[p] = pos;
     end
     for (int p = 0; p < P; p++) begin
       golden_sig[p] = {$urandom, $urandom};
@@ -780,7 +802,7 @@ module wjr_sig_tb;
     end
     run <= 1'b1;
     repeat (3) @(posedge clk_c);
-    model_count    = restarted ? int'(snap_select) + 1 : 0;
+    model_count    = 0;
     model_overflow = 1'b0;
     check_status({label, " at start"});
     if (restarted) begin
@@ -863,22 +885,42 @@ module wjr_sig_tb;
     end
   endtask
 
-  // Later MISR words and checkpoint pointers of a restart repeat the original
+  // The restart stores the snapshot it started from again, then the later
+  // ones. Their MISR words and checkpoint pointers repeat the original run.
   function automatic void compare_with_original(input snap_t original[SLOTS],
-                                                input int original_count);
-    if (model_count != original_count) begin
-      fail($sformatf("restart stored %0d snapshots, original %0d", model_count, original_count));
+                                                input int original_count, input int origin);
+    if (model_count != original_count - origin) begin
+      fail($sformatf(
+           "restart stored %0d snapshots, original %0d from slot %0d",
+           model_count,
+           original_count,
+           origin
+           ));
     end
-    for (int slot = 0; slot < original_count; slot++) begin
+    for (int slot = 0; (slot < model_count) && (origin + slot < SLOTS); slot++) begin
+      snap_t want;
+      want = original[origin+slot];
       for (int p = 0; p < P; p++) begin
-        if (store[slot].active[p] && (original[slot].part[p].misr != store[slot].part[p].misr))
-        begin
-          fail($sformatf("restart slot %0d partition %0d MISR differs from the original", slot, p));
+        if (store[slot].active[p] && ((want.part[p].misr != store[slot].part[p].misr)
+            || ((slot == 0) && ((want.part[p].ring != store[slot].part[p].ring)
+            || (want.part[p].toggle != store[slot].part[p].toggle))))) begin
+          fail($sformatf(
+               "restart slot %0d partition %0d differs from original slot %0d",
+               slot,
+               p,
+               origin + slot
+               ));
         end
       end
-      if ((original[slot].ptr != store[slot].ptr) || (original[slot].used != store[slot].used)
-          || (original[slot].pattern != store[slot].pattern)) begin
-        fail($sformatf("restart slot %0d pointers differ from the original", slot));
+      if ((want.ptr != store[slot].ptr) || (want.used != store[slot].used)
+          || (want.pattern != store[slot].pattern)) begin
+        fail($sformatf(
+             "restart slot %0d pointers differ from original slot %0d", slot, origin + slot));
+      end
+      if ((slot == 0) && ((want.seed_ptr != store[0].seed_ptr)
+          || (want.reload_left != store[0].reload_left) || (want.mask_ptr != store[0].mask_ptr)))
+      begin
+        fail("restart slot 0 global part differs from the slot it started from");
       end
     end
   endfunction
@@ -931,6 +973,7 @@ module wjr_sig_tb;
     string        label;
     snap_t        original       [SLOTS];
     int           original_count;
+    int           restart_origin;
     logic  [31:0] data;
     step_e        steps          [    $];
 
@@ -949,6 +992,7 @@ module wjr_sig_tb;
     misr_next             = '0;
     rd_addr               = '0;
     original_count        = 0;
+    restart_origin        = 0;
     patterns              = 0;
     interval              = 1;
     reset_all();
@@ -991,11 +1035,12 @@ module wjr_sig_tb;
           label    = "original run";
         end
         STEP_RESTART: begin
-          snap_select = SLOT_WIDTH'($urandom_range(0, original_count - 2));
-          first       = int'(original[snap_select].pattern);
-          restarted   = 1'b1;
-          stalls      = 1'b0;
-          label       = "restart";
+          snap_select    = SLOT_WIDTH'($urandom_range(0, original_count - 2));
+          restart_origin = int'(snap_select);
+          first          = int'(original[snap_select].pattern);
+          restarted      = 1'b1;
+          stalls         = 1'b0;
+          label          = "restart";
         end
         STEP_CUT: begin
           // Ends inside a load that opened a snapshot
@@ -1023,7 +1068,7 @@ module wjr_sig_tb;
         original       = store;
         original_count = model_count;
       end else if (steps[n] == STEP_RESTART) begin
-        compare_with_original(original, original_count);
+        compare_with_original(original, original_count, restart_origin);
       end
     end
 
