@@ -681,35 +681,99 @@ index.
 Snapshots
 ---------
 
-With ``SNAPSHOT_INTERVAL`` = ``S`` nonzero, a snapshot is taken at every
-pattern ``k`` that is a nonzero multiple of ``S``. It holds, for each active
-partition, the ring and toggle-control state with which load ``k`` starts,
-after any seed reload at ``k``, and the MISR after the response of pattern
-``k-1`` has been absorbed. A global part holds ``k``, the seed-table pointer,
-the patterns left to the next reload, the mask-table pointer and the
-checkpoint pointer of every partition, all sampled after any reload at ``k``.
-The snapshot store holds 32 snapshots, keeps the earliest ones and sets
-``SNAP_STATUS.OVERFLOW`` when one is dropped.
+Every snapshot pattern ``k`` (see `Snapshot points`_) writes one snapshot into
+the snapshot store. A snapshot holds, for every active partition, the ring and
+toggle-control state with which load ``k`` starts and the MISR after the
+response of pattern ``k-1``. Its global part holds ``k``, the seed-table
+pointer, the patterns left to the next reload, the mask-table pointer, and
+the checkpoint pointer and used-up flag of every partition. Snapshots are
+taken in every mode, and taking one never stalls an advance.
 
-``CMD.RESTART`` starts an LBIST run from snapshot ``SNAP_SELECT``. The run
-loads all the state above, starts at pattern ``k`` without a reload at ``k``,
-masks the unload of its first load, and ends after pattern
-``PATTERN_COUNT - 1`` as usual. Its later signatures and snapshots match the
-original run bit for bit. A snapshot that coincides with a seed reload holds
-the reloaded seed.
+The store has 32 slots. The first snapshot of a session goes into slot 0 and
+each later one into the next slot. When all 32 are used, later snapshots are
+dropped, and each dropped snapshot sets ``SNAP_STATUS.OVERFLOW`` and
+``ERROR.SNAP_OVERFLOW``, so the earliest snapshots are kept.
+``SNAP_STATUS.COUNT`` is the number of snapshots stored. A snapshot counts
+only once every part of it is written, so a session that ends or is aborted
+between the two sampling points of a snapshot leaves it out. The store is
+emptied (``COUNT`` and ``OVERFLOW`` zero) when a session starts its first
+pattern after the clock hand-over. A start that is refused, or that ends
+before the clocks are taken, keeps the store.
+
+``SNAP_DATA`` shows slot ``SNAP_SELECT`` in the layout given under `Fields`_,
+at any time, also during a session. The table below gives the value of each
+field that the layout leaves open.
+
+========================== ======================================================
+Field                      Value
+========================== ======================================================
+Slot at or above ``COUNT`` Every word reads zero
+Partition not active       Its six words, its checkpoint pointer and its used-up
+                           flag read zero
+Checkpoint pointer of p    The entry that partition ``p`` examines next (see
+                           `Checkpoints`_) after every checkpoint of patterns
+                           up to ``k-1`` has been compared, sampled with the
+                           MISR. It reads zero when the used-up flag is set.
+Reserved word (+20)        Zero
+0x4D0 to 0x4FF             Zero
+========================== ======================================================
+
+A restart (``CMD.RESTART``) first reads slot ``SNAP_SELECT`` into holding
+registers, which delays the start of its first pattern by four core cycles,
+or longer while ``SNAP_DATA`` is being read in every cycle. It then empties
+the store. The run loads every active partition's ring, toggle-control LFSR
+and MISR, the sequencer's pattern index, seed-table pointer, patterns left to
+the next reload and mask-table pointer, and every partition's checkpoint
+pointer and used-up flag from that snapshot. It starts at pattern ``k``
+without a seed reload at ``k``, does not compact the unload of its first load,
+and ends after pattern ``PATTERN_COUNT - 1`` as usual. It takes its snapshot
+at ``k`` again into slot 0, equal to the one it was loaded from, and its later
+signatures, snapshots, checkpoint compares and fail records match those of
+the original run bit for bit. This holds when the configuration is the one
+of the original run. A partition that was not active when the snapshot was
+taken loads unspecified state.
+
+The snapshots of a run form its intermediate-signature log. To locate the
+first failing patterns of a run that fails its golden compare, the MISR words
+of its snapshots are compared with those of a good run (or of the reference
+model) with the same configuration. When the snapshot at ``k`` matches and
+the one at ``k + S`` is the first that differs, the defect first shows in
+the responses of patterns ``k`` to ``k + S - 1``. A restart from the snapshot
+at ``k`` with ``SNAPSHOT_INTERVAL`` = 1 and checkpoints in that window then
+narrows it to one pattern and one observation step.
 
 Checkpoints
 -----------
 
-Up to 16 checkpoints each name a partition, a pattern ``k``, an observation
-step ``i`` of the unload of pattern ``k``'s response, and an expected MISR
-value. Each partition has its own checkpoint pointer that walks the table
-from entry 0 in order, skipping the entries of other partitions, one entry
-per shift cycle. A checkpoint is compared against the MISR just after
-observation step ``i``. Checkpoints of different partitions may name the same
-step. Two checkpoints of one partition must be at least 16 observation steps
-apart, and entries of one partition must be in order. A mismatch writes a
-fail record (see `Fail log`_).
+The checkpoint table has 16 entries. An entry names a partition ``p``, a
+pattern ``k``, an observation step ``i`` and an expected signature, and the
+first entry whose valid bit is clear ends the table. Checkpoints are compared
+in every mode. A checkpoint is compared with the MISR of ``p`` just after the
+MISR absorbs observation step ``i`` of the unload of pattern ``k``'s response,
+which is during load ``k+1`` or, for the last pattern, the final pass. A
+mismatch writes a fail record (see `Fail log`_).
+
+Each partition has its own checkpoint pointer. It always rests on the next
+entry that the partition examines, which is the lowest entry in the table
+above the last one the partition compared or skipped that names ``p`` and
+has a step below ``L_p``. When no such entry is left, the partition's used-up
+flag is set. At the start of a session the pointer rests on the first such
+entry of the table, and a restart loads it and the flag from its snapshot.
+The pointer moves on in the cycle of its compare. An entry whose pattern is
+below the pattern being unloaded is skipped without a compare, one entry per
+shift cycle. An entry whose step is ``L_p`` or more is never compared.
+
+Software must store the entries of one partition in the order of their
+pattern and step, and two checkpoints of one partition must be at least 16
+observation steps of that partition apart, counted across patterns with
+``L_p`` steps per pattern. An entry that breaks these rules may be skipped
+without a compare. Checkpoints of different partitions may name the same
+pattern and step, and every one of them is compared in that step.
+
+A restart at ``k`` never compares a checkpoint of a pattern below ``k``,
+because the response of pattern ``k-1`` is unloaded by its first load, which
+is not compacted, and the pointers it loads already rest beyond those
+entries.
 
 Session end and abort
 =====================
@@ -1235,14 +1299,28 @@ further response bits and read zero once the clear step has run, and
 Fail log
 ========
 
-A fail record is written for every checkpoint mismatch and for every active
-partition whose MISR mismatches its golden at the end of an LBIST run. It
-holds the partition, the pattern, the observation step, the kind (1
-checkpoint, 2 golden) and the observed signature. The log stores 64 records
-and counts the rest in ``FAIL_LOST``. Records of one cycle are queued and all
-stored. ``FAIL_COUNT`` holds the number of records stored. The log is read
-through ``FAIL_SELECT`` and the window at ``FAIL_DATA`` and is cleared by a
-start.
+A fail record is written for every checkpoint mismatch, and for every active
+partition whose MISR differs from its ``GOLDEN[p]`` at the end of an LBIST
+run. The record fields are given below.
+
+============== ================================= ================================
+Field          Checkpoint record (kind 1)        Golden record (kind 2)
+============== ================================= ================================
+Partition      ``p`` of the entry                The partition
+Pattern        ``k`` of the entry                ``PATTERN_COUNT - 1``
+Step           ``i`` of the entry                ``L_p - 1``
+Signature      MISR just after step ``i``        MISR at the end of the run
+============== ================================= ================================
+
+Mismatches of several partitions in one shift cycle are queued, and each one
+writes its own record. Records enter the log in the order of their compares,
+and records of one cycle in the order of their partitions. The golden records
+of a run come after all its checkpoint records. The log stores 64 records and
+counts the rest in ``FAIL_LOST``. ``FAIL_COUNT`` holds the number of records
+stored, and each stored record raises ``EVENT.FAIL``. The log is read through
+``FAIL_SELECT`` and the window at ``FAIL_DATA``. ``CMD.START`` clears the log,
+``FAIL_COUNT`` and ``FAIL_LOST``. A restart keeps them, so the records of a
+restarted run follow those of the runs before it.
 
 Registers
 =========
