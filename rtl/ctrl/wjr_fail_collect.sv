@@ -65,9 +65,11 @@ module wjr_fail_collect
   // ==========================================================================
   // Record slots
   // ==========================================================================
-  // Slot p holds the golden record of partition p and slot NUM_PARTITIONS+p
-  // its checkpoint record. Checkpoints of one partition are 16 observation
-  // steps apart, so a slot is always free again before its next record.
+  // Slot p holds the checkpoint record of partition p and slot
+  // NUM_PARTITIONS+p its golden record, so that golden records, which come
+  // last in a run, also leave after every checkpoint record. Checkpoints of
+  // one partition are 16 observation steps apart, so a slot is always free
+  // again before its next record.
   logic [     NUM_SLOTS-1:0]                    pending_r;
   logic [     NUM_SLOTS-1:0]                    arrive;
   logic [NUM_PARTITIONS-1:0][PATTERN_WIDTH-1:0] ckpt_pattern_r;
@@ -77,15 +79,15 @@ module wjr_fail_collect
 
   always_comb begin
     for (int unsigned p = 0; p < NUM_PARTITIONS; p++) begin
-      arrive[p]                = ~clear & i_part_en[p] & i_compare_valid[p] & ~i_compare_match[p];
-      arrive[NUM_PARTITIONS+p] = ~clear & i_part_en[p] & i_ckpt_valid[p] & ~i_ckpt_match[p];
+      arrive[p]                = ~clear & i_part_en[p] & i_ckpt_valid[p] & ~i_ckpt_match[p];
+      arrive[NUM_PARTITIONS+p] = ~clear & i_part_en[p] & i_compare_valid[p] & ~i_compare_match[p];
     end
   end
 
   always_ff @(posedge i_clk) begin
     golden_pattern_r <= i_pattern_count - 1'b1;
     for (int unsigned p = 0; p < NUM_PARTITIONS; p++) begin
-      if (arrive[NUM_PARTITIONS+p]) begin
+      if (arrive[p]) begin
         ckpt_pattern_r[p]   <= i_ckpt_pattern[p];
         ckpt_step_r[p]      <= i_ckpt_step[p];
         ckpt_signature_r[p] <= i_ckpt_signature[p];
@@ -97,7 +99,8 @@ module wjr_fail_collect
   logic                       select_any;
   logic      [SLOT_WIDTH-1:0] select;
   fail_rec_t                  select_rec;
-  logic      [PART_WIDTH-1:0] select_part;
+  logic                       select_golden;
+  logic      [SLOT_WIDTH-1:0] select_part;
 
   always_comb begin
     select_any = |pending_r;
@@ -109,12 +112,13 @@ module wjr_fail_collect
     end
   end
 
-  assign select_part = select[PART_WIDTH-1:0];
+  assign select_golden = select >= SLOT_WIDTH'(NUM_PARTITIONS);
+  assign select_part   = select_golden ? select - SLOT_WIDTH'(NUM_PARTITIONS) : select;
 
   always_comb begin
     select_rec      = '0;
     select_rec.part = 3'(select_part);
-    if (select < SLOT_WIDTH'(NUM_PARTITIONS)) begin
+    if (select_golden) begin
       select_rec.kind      = FAIL_KIND_GOLDEN;
       select_rec.pattern   = golden_pattern_r;
       select_rec.step      = STEP_WIDTH'(i_chain_len[select_part] - 1'b1);

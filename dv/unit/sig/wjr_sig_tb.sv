@@ -391,6 +391,29 @@ module wjr_sig_tb;
         end
       end
     end
+    // Each partition's records in compare order, golden records last
+    begin
+      int last_checkpoint;
+      int first_golden;
+      last_checkpoint = -1;
+      first_golden    = seen_records.size();
+      foreach (seen_records[n]) begin
+        if (seen_records[n].kind == int'(FAIL_KIND_CHECKPOINT)) last_checkpoint = n;
+        else if (first_golden == seen_records.size()) first_golden = n;
+        for (int m = 0; m < n; m++) begin
+          if ((seen_records[m].part == seen_records[n].part)
+              && (seen_records[m].kind == seen_records[n].kind)
+              && ((seen_records[m].pattern > seen_records[n].pattern)
+              || ((seen_records[m].pattern == seen_records[n].pattern)
+              && (seen_records[m].step >= seen_records[n].step)))) begin
+            fail($sformatf(
+                 "%s: record %0d of partition %0d out of order", label, n, seen_records[n].part));
+          end
+        end
+      end
+      if (last_checkpoint > first_golden)
+        fail({label, ": golden record before a checkpoint record"});
+    end
     expected_records.delete();
     seen_records.delete();
     for (int p = 0; p < P; p++) begin
