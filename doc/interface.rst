@@ -262,10 +262,11 @@ functional ``d``    The OCC pulse generator of domain ``d`` returns to its idle 
                     after the shift branch has been seen closed, so no two clocks are ever
                     merged. The status then reads incomplete.
 TCK                 ``i_trst_n`` low, or the TAP entering Test-Logic-Reset, resets the TAP, the
-                    network and the TCK side of the register-access handshake. An access in
-                    flight is dropped and never performed. A tester session in progress is
-                    aborted with cause ``TAP_RESET``. A session started from APB is not
-                    affected.
+                    network and the TCK side of the register-access handshake. An access
+                    whose request has not reached the core domain is never performed, and one
+                    that has reached it is performed once and its result is not returned (see
+                    `Register-access segment`_). A tester session in progress is aborted with
+                    cause ``TAP_RESET``. A session started from APB is not affected.
 =================== =============================================================================
 
 Partition slice
@@ -324,7 +325,8 @@ also steps a 16-bit toggle-control LFSR ``t`` in Galois form
 instead of stepping when ``t[2:0] < w`` for the value of ``t`` before the
 step. The scan-in bits then repeat, with a hold probability of ``w/8``. With
 ``w`` = 0 the toggle-control LFSR does not step. Low-power fill has no effect
-on an advance that injects channel data, so it never acts in compression mode.
+on an advance that injects channel data, where the ring steps and the
+toggle-control LFSR holds, so it never acts in compression mode.
 
 Compactor
 ---------
@@ -650,9 +652,13 @@ The handshake is four-phase on every exit.
 4. When ``i_sm_gnt`` is seen low, ``o_sm_req``, ``o_sm_done`` and
    ``o_sm_pass`` fall together in the next cycle.
 
-A grant that falls before ``o_sm_done`` is a revocation. The run is aborted
-with cause ``GRANT_REVOKED`` (see `Abort`_), and ``o_sm_req`` falls once the
-clocks are back. ``o_sm_done`` and ``o_sm_pass`` stay low.
+A grant sampled low in any cycle from the grant to the cycle before the first
+cycle in which ``o_sm_done`` reads high is a revocation. A grant sampled low
+in that first cycle or later is the exit of step 4. On a revocation the run
+is aborted with cause ``GRANT_REVOKED`` (see `Abort`_), and ``o_sm_req``
+falls once the clocks are back. ``o_sm_done`` and ``o_sm_pass`` stay low.
+A revocation during the clear step, when the clocks are already back, ends
+the run the same way without a clock abort.
 
 With ``GRANT_TIMEOUT`` nonzero, a grant not seen within that many core cycles
 of the request rising ends the run with result ``GRANT_TIMEOUT``. The
@@ -783,9 +789,10 @@ Normal end
 
 After the final observation step scan enable falls, every OCC returns to its
 functional branch and ``o_test_mode`` falls. In LBIST mode the golden compare
-follows. In stream mode the block then waits until every egress FIFO and the
-fail-record path are empty and the last egress packet has left. Then the
-clear step runs (see `Clear step`_), and the status reads done with its result.
+follows. In stream mode the block then waits until every egress FIFO and
+packer and the fail-record path are empty and the last egress packet has
+left. Then the clear step runs (see `Clear step`_), and the status reads done
+with its result.
 
 Results
 -------
@@ -1330,7 +1337,8 @@ Access
 
 The APB slave serves one access per core cycle with ``PREADY`` high in the
 access phase, except for the snapshot and fail-log windows, which take one
-extra cycle. Accesses must be 32-bit and word aligned (``PSTRB`` all ones on
+extra cycle, and a transfer that gives its setup cycle to a TAP access, which
+takes one more (see below). Accesses must be 32-bit and word aligned (``PSTRB`` all ones on
 writes). The accesses below complete with ``PSLVERR`` and change nothing:
 
 * an address that is not in the map,
@@ -1339,11 +1347,21 @@ writes). The accesses below complete with ``PSLVERR`` and change nothing:
 * a write to a locked register while ``STATUS.BUSY`` is high.
 
 Reads of write-only bits return zero. Every configuration register resets to
-zero. An address that is not word aligned completes with ``PSLVERR``. In the camera build the TAP's
-register-access segment reaches the same map. When an APB and a TAP access
-arrive in the same cycle the APB access is served first and the TAP access in
-the next cycle, so a TAP read in that cycle returns the value after the APB
-write.
+zero. An address that is not word aligned completes with ``PSLVERR``.
+
+In the camera build the TAP's register-access segment reaches the same map as
+a second master in the core domain, with the rules above and ``PSTRB`` all
+ones. A TAP request is taken one core cycle after it is first seen and the
+access is performed in the first cycle after that in which no APB transfer is
+in its access phase. Every APB access that completes before or in the cycle
+in which the TAP request arrives is therefore served first, and a TAP read
+then returns the value after an APB write of that cycle. A TAP request that
+arrives one cycle before an APB setup phase is performed in that setup cycle,
+ahead of the APB transfer, which then takes one wait state. The result
+returns to the segment in the cycle after the access, or two cycles after it
+for a window read. A write to ``CMD`` from either master acts in the cycle of
+its access, so commands from the two masters in consecutive cycles are each
+handled as stated under `Fields`_.
 
 Map
 ---
@@ -1437,15 +1455,22 @@ Bits    Field          Action
 
 A start or restart while ``STATUS.BUSY`` is high, or with ``CTRL.MODE`` = 0,
 is refused and sets ``ERROR.START_REFUSED``. A restart with ``CTRL.MODE``
-other than LBIST is refused with ``ERROR.CONFIG``, and START and RESTART
-written together run a restart. A start with an invalid
+other than LBIST, or with ``SNAP_SELECT`` at or above ``SNAP_STATUS.COUNT``,
+is refused with ``ERROR.CONFIG``, and START and RESTART written together run
+a restart. A start with an invalid
 configuration (no active partition, a ``CHAIN_LEN`` of 0 or above
 ``MAX_CHAIN_LEN``, a ``PATTERN_COUNT`` of 0 in LBIST or tester mode, an
 invalid capture program, a ``SHIFT_CFG.SHIFT_DIV`` or ``SHIFT_CFG.CHAN_MODE``
 of 3, a ``WINDOW_MIN`` below ``W + 1`` in tester mode, a mode the build lacks, or a
 pin mapping that overlaps or exceeds 16 pins) is refused and sets
-``ERROR.CONFIG``. Abort while idle has no effect. START and ABORT written
-together abort. When several abort causes arrive in one cycle, every one sets
+``ERROR.CONFIG``. Every check except the pin mapping is made in the cycle of
+the ``CMD`` write. In tester mode the pin mapping is checked in the three
+core cycles that follow it, with ``STATUS.BUSY`` high. A start refused by
+that check sets ``ERROR.CONFIG`` before any clock is taken and leaves
+``STATUS``, ``RESULT``, the fail log and the snapshot store as they were. An
+abort cause in those three cycles ends the session before the clocks are
+taken, with result ``INCOMPL``. Abort while idle has no effect. START and
+ABORT written together abort. When several abort causes arrive in one cycle, every one sets
 its ``ERROR`` bit and ``STATUS.CAUSE`` takes the lowest code. ``STATUS``,
 ``RESULT`` and ``EVENT.DONE`` change in the cycle in which ``STATUS.BUSY``
 falls, which for LBIST is after the grant has fallen.
