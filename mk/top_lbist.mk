@@ -33,6 +33,7 @@ $(eval $(call lbist_test,test-lbist-single,lbist_single,single_good single_defec
 $(eval $(call lbist_test,test-lbist-keyon,lbist_keyon,keyon))
 $(eval $(call lbist_test,test-lbist-defect,lbist_defect,defect_good defect_bad))
 $(eval $(call lbist_test,test-lbist-restart,lbist_restart,restart_full restart_0 restart_1 restart_2))
+$(eval $(call lbist_test,test-lbist-checkpoints,lbist_checkpoints,checkpoints_shared))
 
 TEST_TARGETS      += test-lbist-single test-lbist-keyon
-TEST_KNOWN_ISSUES += test-lbist-defect test-lbist-restart
+TEST_KNOWN_ISSUES += test-lbist-defect test-lbist-restart test-lbist-checkpoints

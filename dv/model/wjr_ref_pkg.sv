@@ -669,11 +669,12 @@ package wjr_ref_pkg;
     // ------------------------------------------------------------------------
     // Tables
     // ------------------------------------------------------------------------
-    // Next valid entry of partition p at or after entry e, NUM_CHECKPOINTS
-    // when the table is used up
+    // Next entry of partition p at or after entry e, NUM_CHECKPOINTS when
+    // the table is used up. The first invalid entry ends the table.
     function int unsigned next_checkpoint(int p, int unsigned e);
       for (int unsigned n = e; n < NUM_CHECKPOINTS; n++) begin
-        if (checkpoints[n].valid && checkpoints[n].partition == p) return n;
+        if (!checkpoints[n].valid) break;
+        if (checkpoints[n].partition == p) return n;
       end
       return NUM_CHECKPOINTS;
     endfunction

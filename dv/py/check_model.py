@@ -15,6 +15,16 @@ from misr_div import signature
 GF2 = galois.GF(2)
 
 
+def next_entry(checks, partition, first):
+    """Next checkpoint of a partition; the first invalid entry ends the table."""
+    for entry in range(first, 16):
+        if not checks[entry][0]:
+            break
+        if checks[entry][1] == partition:
+            return entry
+    return 16
+
+
 class MatrixModel:
     """Ring, phase shifter and compactor as GF(2) matrices."""
 
@@ -327,7 +337,7 @@ class Checker:
         for p in parts:
             ring[p], toggle[p] = seed(seeds[0], p)
             misr[p] = 0
-            ptr[p] = next((e for e in range(16) if checks[e][0] and checks[e][1] == p), 16)
+            ptr[p] = next_entry(checks, p, 0)
         mask_ptr = 0
         snaps, fails = [], []
         captured, pending = {}, {p: 0 for p in parts}
@@ -432,7 +442,7 @@ class Checker:
             if e < 16 and checks[e][2] == k and checks[e][3] == i:
                 if misr[p] != checks[e][4]:
                     fails.append((p, 1, k, i, misr[p]))
-                ptr[p] = next((n for n in range(e + 1, 16) if checks[n][0] and checks[n][1] == p), 16)
+                ptr[p] = next_entry(checks, p, e + 1)
 
     def end_packet(self, trace, fields):
         count = int(fields[2])

@@ -31,7 +31,7 @@ task automatic test_lbist_single();
   int unsigned             defect_cell;
   logic                    defect_level;
 
-  if (!$value$plusargs("DUMP=%s", dump_base)) dump_base = "lbist";
+  if (!$value$plusargs("DUMP=%s", dump_base)) dump_base = "build/runs/lbist";
   dump_base = $sformatf("%s_seed%0d_single", dump_base, test_seed);
 
   // ==========================================================================

@@ -10,6 +10,7 @@ import wjr_ref_pkg::ref_checkpoint_t;
 import wjr_ref_pkg::ref_mask_entry_t;
 
 localparam logic [11:0] LB_REG_SNAP_SELECT = 12'h060;
+localparam logic [11:0] LB_REG_SNAP_STATUS = 12'h064;
 localparam logic [11:0] LB_REG_FAIL_SELECT = 12'h068;
 localparam logic [11:0] LB_REG_SNAP_DATA = 12'h400;
 localparam logic [11:0] LB_REG_FAIL_DATA = 12'h500;
@@ -305,11 +306,12 @@ endfunction
 
 // Status, result, handshake, signatures and the fail log of one run
 task automatic lbist_check_run(wjr_ref_lbist model, string run, bit pass_seen,
-                               logic [31:0] status);
+                               logic [31:0] status, bit restart = 1'b0);
   logic [31:0] data;
   logic [63:0] misr;
   logic [15:0] result = {8'(model.active & ~model.passed), 8'(model.passed)};
   bit          pass = model.passed == model.active;
+  lbist_log_add(model, !restart);
   check(status[2] && status[6:4] == (pass ? RESULT_PASS : RESULT_FAIL), $sformatf(
         "%s: STATUS 0x%08h, expected done with result %0d", run, status,
         pass ? RESULT_PASS : RESULT_FAIL));
@@ -323,26 +325,48 @@ task automatic lbist_check_run(wjr_ref_lbist model, string run, bit pass_seen,
     check(misr == model.signature[p], $sformatf(
           "%s: partition %0d MISR 0x%016h, model 0x%016h", run, p, misr, model.signature[p]));
   end
-  lbist_check_fail_log(model, run);
+  lbist_check_fail_log(run);
 endtask
 
-// Fail records against the model. Records of one observation step may be
-// stored in any order, so both lists are compared sorted by step and
-// partition, and the stored order must not go back in steps.
-task automatic lbist_check_fail_log(wjr_ref_lbist model, string run);
-  logic             [31:0] data;
-  ref_fail_record_t        stored    [$];
-  ref_fail_record_t        expected  [$];
-  logic             [63:0] key_stored[$];
-  logic             [63:0] key_model [$];
-  int unsigned             count;
+// Fail records since the last CMD.START, in the order of the runs. A
+// restart keeps the log, so its records follow those of the runs before.
+ref_fail_record_t lbist_log    [$];
+int unsigned      lbist_log_run[$];
+int unsigned      lbist_log_runs = 0;
+
+function automatic void lbist_log_add(wjr_ref_lbist model, bit start);
+  if (start) begin
+    lbist_log.delete();
+    lbist_log_run.delete();
+    lbist_log_runs = 0;
+  end
+  lbist_log_runs++;
+  foreach (model.fails[n]) begin
+    lbist_log.push_back(model.fails[n]);
+    lbist_log_run.push_back(lbist_log_runs);
+  end
+endfunction
+
+// Fail log against the expected records. Records of one observation step
+// may be stored in any order, so both lists are compared sorted by run,
+// step and partition, and the stored order must not go back in steps. Of
+// a step whose records are cut by the end of the log, only the step is
+// compared.
+task automatic lbist_check_fail_log(string run);
+  logic        [31:0] data;
+  logic        [95:0] key_stored[$];
+  logic        [95:0] key_model [$];
+  logic        [63:0] signature [$];
+  int unsigned        count;
+  int unsigned        stored = (lbist_log.size() < 64) ? lbist_log.size() : 64;
+  int unsigned        lost = lbist_log.size() - stored;
+  int unsigned        first_run [$];
   read_reg(REG_FAIL_COUNT, data);
   count = (data > 64) ? 64 : data;
-  check(data == model.fails_stored(), $sformatf(
-        "%s: FAIL_COUNT %0d, model %0d", run, data, model.fails_stored()));
+  check(data == stored, $sformatf("%s: FAIL_COUNT %0d, expected %0d", run, data, stored));
   read_reg(REG_FAIL_LOST, data);
-  check(data == model.fails_lost(), $sformatf(
-        "%s: FAIL_LOST %0d, model %0d", run, data, model.fails_lost()));
+  check(data == lost, $sformatf("%s: FAIL_LOST %0d, expected %0d", run, data, lost));
+
   for (int n = 0; n < count; n++) begin
     ref_fail_record_t record;
     logic [31:0] word0, word1;
@@ -354,31 +378,39 @@ task automatic lbist_check_fail_log(wjr_ref_lbist model, string run);
     record.kind      = word0[5:4];
     record.step      = word0[23:16];
     record.pattern   = word1;
-    stored.push_back(record);
+    // The run of a stored record follows from its position
+    key_stored.push_back({32'(n < lbist_log_run.size() ? lbist_log_run[n] : 0),
+                          lbist_fail_key(record)});
+    signature.push_back(record.signature);
   end
-  for (int n = 0; n < model.fails_stored(); n++) expected.push_back(model.fails[n]);
-  foreach (stored[n]) key_stored.push_back(lbist_fail_key(stored[n]));
-  foreach (expected[n]) key_model.push_back(lbist_fail_key(expected[n]));
+  for (int n = 0; n < stored; n++) begin
+    key_model.push_back({32'(lbist_log_run[n]), lbist_fail_key(lbist_log[n])});
+  end
+  if (stored < lbist_log.size()) begin
+    logic [95:0] cut = {32'(lbist_log_run[stored]), lbist_fail_key(lbist_log[stored])};
+    foreach (key_model[n]) if (key_model[n][95:24] == cut[95:24]) key_model[n][7:0] = 8'hFF;
+  end
+
   for (int n = 1; n < key_stored.size(); n++) begin
-    check(key_stored[n][63:8] >= key_stored[n-1][63:8], $sformatf(
+    check(key_stored[n][95:24] >= key_stored[n-1][95:24], $sformatf(
           "%s: fail record %0d is of an earlier step than record %0d", run, n, n - 1));
   end
+  for (int n = 0; n < key_stored.size(); n++) begin
+    bit found = 1'b0;
+    for (int m = 0; m < stored; m++) begin
+      if (lbist_fail_key(lbist_log[m]) == key_stored[n][63:0] && lbist_log[m].signature == signature[n])
+        found = 1'b1;
+    end
+    check(found, $sformatf("%s: fail record %0d (%s) with signature 0x%016h is not expected", run,
+                           n, lbist_key_text(key_stored[n][63:0]), signature[n]));
+  end
+  foreach (key_model[n]) if (key_model[n][7:0] == 8'hFF) key_stored[n][7:0] = 8'hFF;
   key_stored.sort();
   key_model.sort();
   for (int n = 0; n < key_model.size() && n < key_stored.size(); n++) begin
     check(key_stored[n] == key_model[n], $sformatf(
-          "%s: fail record %0d: %s, model %s", run, n, lbist_key_text(key_stored[n]),
-          lbist_key_text(key_model[n])));
-  end
-  foreach (stored[n]) begin
-    bit found = 1'b0;
-    foreach (expected[m]) begin
-      if (lbist_fail_key(expected[m]) == lbist_fail_key(stored[n])
-          && expected[m].signature == stored[n].signature)
-        found = 1'b1;
-    end
-    check(found, $sformatf("%s: fail record %0d (%s) holds signature 0x%016h, not the model's",
-                           run, n, lbist_key_text(lbist_fail_key(stored[n])), stored[n].signature));
+          "%s: fail record %0d: %s, expected %s", run, n, lbist_key_text(key_stored[n][63:0]),
+          lbist_key_text(key_model[n][63:0])));
   end
 endtask
 
@@ -480,13 +512,18 @@ endtask
 // Every snapshot the model expects, read by index
 task automatic lbist_check_snapshots(wjr_ref_lbist model, string run,
                                      ref wjr_ref_snapshot stored[$]);
+  logic [31:0] data;
+  read_reg(LB_REG_SNAP_STATUS, data);
+  check(data[5:0] == model.snapshots.size() && data[8] == model.snap_overflow, $sformatf(
+        "%s: SNAP_STATUS 0x%08h, expected %0d snapshots, overflow %0b", run, data,
+        model.snapshots.size(), model.snap_overflow));
   stored.delete();
   foreach (model.snapshots[n]) begin
     wjr_ref_snapshot snapshot;
     string           text;
     lbist_read_snapshot(n, model.active, snapshot);
     stored.push_back(snapshot);
-    text = snapshot.differs(model.snapshots[n], model.active, model.reload_interval != 0);
+    text = snapshot.differs(model.snapshots[n], model.active, 1'b1);
     check(text == "", $sformatf("%s: snapshot %0d (pattern %0d): %s (design/model)", run, n,
                                 model.snapshots[n].pattern, text));
   end
@@ -499,6 +536,7 @@ endtask
 `include "wjr_test_lbist_keyon.svh"
 `include "wjr_test_lbist_defect.svh"
 `include "wjr_test_lbist_restart.svh"
+`include "wjr_test_lbist_checkpoints.svh"
 
 // Runs the named test and sets known, or leaves known low for a name that
 // belongs to another area
@@ -509,6 +547,7 @@ task automatic run_lbist_test(string name, output bit known);
     "lbist_keyon":  test_lbist_keyon();
     "lbist_defect":  test_lbist_defect();
     "lbist_restart": test_lbist_restart();
+    "lbist_checkpoints": test_lbist_checkpoints();
     default:        known = 1'b0;
   endcase
 endtask
