@@ -225,23 +225,24 @@ module wjr_sig_tb;
     logic        match;
   } compare_t;
 
-  snap_t    store                 [SLOTS];
-  int       model_count;
-  bit       model_overflow;
-  int       dropped_expected;
-  int       dropped_seen;
-  snap_t    open_snap;
-  bit       open_valid;
+  snap_t            store                 [SLOTS];
+  int               model_count;
+  bit               model_overflow;
+  int               dropped_expected;
+  int               dropped_seen;
+  snap_t            open_snap;
+  bit               open_valid;
 
   // Eligible entries of each partition in table order, and the walk position
-  int       own_list              [    P] [$];
-  int       walk_pos              [    P];
-  record_t  expected_records      [    $];
-  record_t  seen_records          [    $];
-  compare_t expected_compares     [    P] [$];
-  int       errors;
-  int       compares_seen;
-  int       mismatch_cycles_multi;
+  int               own_list              [    P] [$];
+  logic     [P-1:0] loose;
+  int               walk_pos              [    P];
+  record_t          expected_records      [    $];
+  record_t          seen_records          [    $];
+  compare_t         expected_compares     [    P] [$];
+  int               errors;
+  int               compares_seen;
+  int               mismatch_cycles_multi;
 
   function automatic void fail(input string message);
     errors++;
@@ -677,6 +678,16 @@ module wjr_sig_tb;
       for (int word = 0; word < WINDOW_WORDS; word++) begin
         window_read(word, data);
         want = expected_word(slot, word);
+        for (int p = 0; p < P; p++) begin
+          if (loose[p] && (word == 1)) begin
+            data[16+p] = 1'b0;
+            want[16+p] = 1'b0;
+          end
+          if (loose[p] && (word == 3)) begin
+            data[4*p+:4] = '0;
+            want[4*p+:4] = '0;
+          end
+        end
         if (data !== want) begin
           fail($sformatf("%s: slot %0d word %0d reads %h, want %h", label, slot, word, data, want));
         end
@@ -718,10 +729,16 @@ module wjr_sig_tb;
   task automatic new_config(input int patterns, input bit dense_table);
     int last_pos  [P];
     int table_end;
+    int busy      [2];
+    loose = '0;
     table_end = ($urandom_range(0, 2) == 0) ? $urandom_range(4, NUM_CHECKPOINTS - 1) :
         NUM_CHECKPOINTS;
     part_en = '0;
     while (part_en == '0) part_en = P'($urandom) | P'($urandom);
+    busy[0]          = $urandom_range(0, P - 1);
+    busy[1]          = $urandom_range(0, P - 1);
+    part_en[busy[0]] = 1'b1;
+    part_en[busy[1]] = 1'b1;
     for (int p = 0; p < P; p++) begin
       chain_len[p] = CHAIN_LEN_WIDTH'($urandom_range(1, MAX_LEN));
       last_pos[p]  = -16;
@@ -733,7 +750,8 @@ module wjr_sig_tb;
       int u;
       int i;
       int pos;
-      p = $urandom_range(0, P - 1);
+      // Mostly two busy partitions, so that each has several entries
+      p = ($urandom_range(0, 3) != 0) ? busy[$urandom_range(0, 1)] : $urandom_range(0, P - 1);
       if ((e < 2) && ($countones(part_en) >= 2)) begin
         // Two active partitions that both mismatch on one step
         int short_len;
@@ -770,11 +788,21 @@ module wjr_sig_tb;
         u = int'(table_cfg[e-1].pattern);
         i = int'(table_cfg[e-1].step);
       end else begin
-        u = $urandom_range(0, patterns - 1);
+        // Mostly a few patterns after the partition's last checkpoint
+        u = (last_pos[p] < 0) ? $urandom_range(0, patterns / 3) :
+            last_pos[p] / int'(chain_len[p]) + $urandom_range(0, 5);
+        if (u > patterns - 1) u = $urandom_range(0, patterns - 1);
         i = $urandom_range(0, int'(chain_len[p]) + 3);
       end
       pos = u * int'(chain_len[p]) + i;
-      if (pos < last_pos[p] + 16) begin
+      if ((last_pos[p] >= 2 * int'(chain_len[p])) && ($urandom_range(0, 2) == 0)) begin
+        // Out of order: a pattern already passed, which the walk skips. The
+        // stored pointer of this partition then depends on when it skips.
+        loose[p] = 1'b1;
+        u        = last_pos[p] / int'(chain_len[p]) - 1;
+        i        = $urandom_range(0, int'(chain_len[p]) - 1);
+        pos      = -1;
+      end else if (pos < last_pos[p] + 16) begin
         // Too close to the last checkpoint: moved past the chain end, where
         // it is never observed
         i   = int'(chain_len[p]) + $urandom_range(0, 3);
@@ -935,8 +963,18 @@ module wjr_sig_tb;
                ));
         end
       end
-      if ((want.ptr != store[slot].ptr) || (want.used != store[slot].used)
-          || (want.pattern != store[slot].pattern)) begin
+      for (int p = 0; p < P; p++) begin
+        if (!loose[p] && ((want.ptr[p] != store[slot].ptr[p])
+            || (want.used[p] != store[slot].used[p]))) begin
+          fail($sformatf(
+               "restart slot %0d pointer of partition %0d differs from original slot %0d",
+               slot,
+               p,
+               origin + slot
+               ));
+        end
+      end
+      if (want.pattern != store[slot].pattern) begin
         fail($sformatf(
              "restart slot %0d pointers differ from original slot %0d", slot, origin + slot));
       end
