@@ -13,6 +13,10 @@ SLICE_RUN := +verilator+rand+reset+2 +verilator+seed+$(SLICE_SEED) +SEED=$(SLICE
 
 SLICE_RTL  := $(shell grep -hv '^\s*//' rtl/slice.f | grep '\.sv')
 SLICE_TB   := dv/unit/slice/wjr_slice_tb.sv
+
+# Each build runs a different partition, so its salt is checked too
+SLICE_PARAMS_512 := -GPARTITION_INDEX=3
+SLICE_PARAMS_128 := -GPARTITION_INDEX=7
 SLICE_VLT  := dv/unit/slice/wjr_slice_lint.vlt
 
 .PHONY: test-slice test-slice-tables test-slice-lint test-slice-512 test-slice-128
@@ -34,7 +38,7 @@ test-slice-lint: $(SLICE_RTL) rtl/slice.f $(SLICE_VLT)
 $(SLICE_BUILD)/%/Vwjr_slice_tb: $(SLICE_RTL) $(SLICE_TB) rtl/slice.f
 	@mkdir -p $(SLICE_BUILD)/$*
 	verilator $(SLICE_VFLAGS) --top-module wjr_slice_tb -GNUM_CHAINS=$* -Mdir $(SLICE_BUILD)/$*/obj \
-	  -o ../Vwjr_slice_tb $(SLICE_RTL) $(SLICE_TB) > $(SLICE_BUILD)/$*/build.log 2>&1 \
+	  $(SLICE_PARAMS_$*) -o ../Vwjr_slice_tb $(SLICE_RTL) $(SLICE_TB) > $(SLICE_BUILD)/$*/build.log 2>&1 \
 	  || { tail -40 $(SLICE_BUILD)/$*/build.log; exit 1; }
 
 # Each run fails unless its PASS line appears
