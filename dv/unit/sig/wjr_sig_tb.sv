@@ -514,17 +514,18 @@ module wjr_sig_tb;
 
   // Drives one shift cycle: the values set here are seen at the next edge
   task automatic shift_cycle(input cycle_t c);
-    logic [P-1:0] absorb_now;
+    logic [P-1:0]                   absorb_now;
+    logic [P-1:0][  RING_WIDTH-1:0] ring_now;
+    logic [P-1:0][TOGGLE_WIDTH-1:0] toggle_now;
     for (int p = 0; p < P; p++) begin
-      ring[p]   <= {$urandom, $urandom};
-      toggle[p] <= 16'($urandom);
-      misr[p]   <= misr_next[p];
+      ring_now[p]   = {$urandom, $urandom};
+      toggle_now[p] = 16'($urandom);
       absorb_now[p] = c.observe && c.observed && part_en[p] && (c.step < int'(chain_len[p]));
     end
     if (c.loaded) begin
       // The first load of a restart starts from the loaded state
-      ring          <= restart_ring;
-      toggle        <= restart_toggle;
+      ring_now   = restart_ring;
+      toggle_now = restart_toggle;
       pattern_index <= restart_pattern;
       seed_ptr      <= restart_seed_ptr;
       reload_left   <= restart_reload_left;
@@ -535,6 +536,9 @@ module wjr_sig_tb;
       reload_left   <= $urandom;
       mask_ptr      <= MASK_POS_WIDTH'($urandom_range(0, 16));
     end
+    ring         <= ring_now;
+    toggle       <= toggle_now;
+    misr         <= misr_next;
     absorb       <= absorb_now;
     obs_step     <= SHIFT_CNT_WIDTH'(c.step);
     unload_index <= 32'(c.unload);
