@@ -272,6 +272,10 @@ module wjr_snap_read
   a_count_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r <= SLOT_COUNT_WIDTH'(SNAP_SLOTS));
 
+  // The restart state is static while the run uses it
+  a_restart_static :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_run |-> !capture_r);
+
   a_loaded_holds :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) loaded_r && i_restart |=> loaded_r);
 `endif
