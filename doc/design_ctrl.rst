@@ -16,8 +16,11 @@ below.
 ====================== ========== ===========================================
 Module                 Domain     Function
 ====================== ========== ===========================================
-``wjr_regfile``        core       APB4 slave, configuration, sticky errors
-                                  and events, interrupt, read windows
+``wjr_regfile``        core       Configuration, sticky errors and events,
+                                  interrupt, read mux and window addresses
+``wjr_reg_access``     core       APB4 slave and TAP register master,
+                                  decode, access checks, window wait
+``wjr_pin_check``      core       Tester pin-map check in three stages
 ``wjr_lbist_ctrl``     core       Start checks, session state machine,
                                   safety-manager handshake, grant timeout,
                                   run watchdog, abort causes, clear step,
@@ -49,7 +52,9 @@ cycle after the reset ends. ``PREADY`` is low while the core domain is in
 reset.
 
 The two read windows start their storage read in the setup cycle and take one
-wait cycle. The fail log window reads the RAM of ``wjr_fail_log`` at word
+wait cycle. Window data is selected with the address bits registered in the
+cycle of the storage read, so it always belongs to the read of the cycle
+before. The fail log window reads the RAM of ``wjr_fail_log`` at word
 ``2 * FAIL_SELECT + PADDR[3]``. A record at or above ``FAIL_COUNT`` reads
 zero. The snapshot window drives ``o_snap_rd_en`` and ``o_snap_rd_addr`` and
 returns ``i_snap_rd_data`` of the next cycle.
@@ -65,6 +70,35 @@ A write completes with ``PSLVERR`` and changes nothing in the cases below.
   ``ERROR.LOCKED_WRITE``.
 
 A read completes with ``PSLVERR`` only for an address that is not in the map.
+
+TAP master
+----------
+
+``wjr_reg_access`` serves the TAP register master of the camera build through
+the same decode, checks, write port and read mux as APB. The request is
+decoded and its address and data are registered in the cycle after
+``i_tap_req`` is seen. The access is performed in the first cycle after that
+in which APB is not in an access phase. In that cycle the write port and the
+shared read mux follow the TAP, so an APB setup phase in the same cycle is
+decoded as usual but its read data is captured again in one inserted wait
+state. A window read issues its storage read in the access cycle and takes
+one more cycle. ``o_tap_ack`` is high for one cycle after the access, with
+``o_tap_rdata`` and ``o_tap_err``. After the acknowledge the master waits for
+``i_tap_req`` to read low before it takes another request, so a request that
+is still high in the cycle after the acknowledge is never served twice. The
+timing seen from the request is given below.
+
+=========================== =====================================================
+Case                        Acknowledge, in core cycles after the request rises
+=========================== =====================================================
+Register, APB idle          2
+Window, APB idle            3
+APB in an access phase      1 later for every access-phase cycle in the way
+=========================== =====================================================
+
+A TAP write and an APB write never fire in the same cycle, and commands from
+the two masters in consecutive cycles each reach the controller in the cycle
+of their write.
 
 Commands and sticky bits
 ------------------------
@@ -124,10 +158,17 @@ State           Outputs                                                Leaves wh
                                                                        egress and ingress are idle
 ``CLEAR_END``   none                                                   both acknowledges are low
 ``EXIT``        ``o_sm_req``, ``o_sm_done``, ``o_sm_pass`` (LBIST)     ``i_sm_gnt`` reads low
+``CHECK``       none (tester)                                          three cycles passed, or abort
 =============== ====================================================== =====================================
 
-Stream and tester sessions go from ``IDLE`` straight to ``TAKE`` and from
-``CLEAR_END`` straight to ``IDLE``. An aborted session skips ``SETTLE``.
+Stream sessions go from ``IDLE`` straight to ``TAKE`` and tester sessions
+through ``CHECK``. Both go from ``CLEAR_END`` straight to ``IDLE``. An
+aborted session skips ``SETTLE``. A restart waits in ``TAKE`` for
+``i_restart_ready`` of the snapshot store as well as for ``i_clk_taken``, so
+the sequencer and the store see ``o_run`` only once the snapshot is loaded.
+``o_tester_sel`` is high in ``TAKE``, ``RUN`` and ``RELEASE`` of a tester
+session, so it rises with ``o_clk_take`` and falls in the cycle after the
+release is accepted.
 
 The ``RELEASE`` state waits three cycles before it trusts
 ``i_clk_released``. The clock controller must drop ``o_clk_released`` within
@@ -140,8 +181,8 @@ A start or restart is handled in the cycle of its ``CMD`` write. It is
 refused with ``ERROR.START_REFUSED`` while busy or with ``CTRL.MODE`` = 0.
 Otherwise it is refused with ``ERROR.CONFIG`` when any of the conditions
 below holds. The conditions are registered once from the configuration, which
-is enough because a ``CMD`` access phase is at least one cycle after the
-access phase of any configuration write.
+is enough because a ``CMD`` write is performed at least one cycle after any
+configuration write of either master.
 
 * No partition is enabled.
 * An enabled partition has ``CHAIN_LEN`` of 0 or above ``MAX_CHAIN_LEN``.
@@ -150,11 +191,22 @@ access phase of any configuration write.
 * ``SHIFT_DIV`` or ``CHAN_MODE`` is 3, in every mode.
 * The mode is stream in the camera build or tester in the central-compute
   build.
-* Tester mode in the camera build, with an enabled partition whose pins
-  ``base`` to ``base + C - 1`` pass pin 15 or overlap those of another enabled
-  partition.
-* LBIST mode with ``PATTERN_COUNT`` of 0.
-* A restart with ``CTRL.MODE`` other than LBIST.
+* LBIST or tester mode with ``PATTERN_COUNT`` of 0.
+* Tester mode with ``WINDOW_MIN`` of ``W`` or less.
+* A restart with ``CTRL.MODE`` other than LBIST, or with ``SNAP_SELECT`` at or
+  above the snapshot count.
+
+The tester pin map is checked by ``wjr_pin_check`` in three register stages,
+with no adder or comparator. The first stage shifts the channel mask of each
+active partition (2, 4 or 8 ones) to its pin base in a 24-bit span, so a pin
+past 15 shows as a bit above 15. The second stage merges the spans in pairs
+and quads into a pin-used-once and a pin-used-twice vector, and the third
+merges the quads and registers the result. The check is read in ``CHECK``,
+three cycles after the start, when the locked configuration has passed every
+stage. A refused start goes back to ``IDLE`` without the bookkeeping of an
+accepted one, so ``STATUS``, ``RESULT`` and the fail log keep their values.
+An abort cause in ``CHECK`` accepts the session with its outcome fixed and
+goes to ``CLEAR``, as an abort in the grant wait does.
 
 ``START`` and ``ABORT`` written together act as an abort. ``START`` and
 ``RESTART`` written together start a restart.
@@ -211,7 +263,15 @@ State at the abort                  Action
                                     the next cycle, take and session open fall, wait for the release
 ``SETTLE``                          ``o_stream_abort`` in stream mode, go to ``CLEAR``
 ``CLEAR``, ``CLEAR_END``            Outcome only
+``CHECK``                           Accept with the outcome fixed, go to ``CLEAR``
 =================================== ===============================================================
+
+The clock controller reports a stopped functional clock with two pulses.
+``i_take_late`` during ``TAKE`` or ``RUN`` is abort cause ``FUNC_CLOCK``.
+``i_return_late`` in ``RELEASE`` sets ``ERROR.FUNC_CLOCK`` and fixes the
+outcome as ``INCOMPL`` with cause ``FUNC_CLOCK`` unless a cause was already
+recorded or arrives in the same cycle. The release that follows it in the
+next cycle then leads to ``CLEAR`` as after an abort.
 
 Normal End and Clear Step
 =========================
@@ -237,7 +297,8 @@ A normal session ends in the order below.
 ``STATUS.DONE``, ``STATUS.RESULT``, ``STATUS.CAUSE``, ``RESULT`` and
 ``EVENT.DONE`` change in the cycle in which ``STATUS.BUSY`` falls. Until then
 they hold the values of the previous session, except ``STATUS.DONE``, which
-an accepted start clears. ``RESULT`` holds pass and fail bits only after an
+an accepted start clears. An accepted start also clears the fail log, and an
+accepted restart keeps it. ``RESULT`` holds pass and fail bits only after an
 LBIST session that was not aborted.
 
 Fail Path
@@ -290,10 +351,10 @@ Verification
 ============
 
 ``make test-ctrl`` builds the testbench ``wjr_ctrl_tb`` in both builds and
-runs it from a random initial state with assertions on. It holds the four
-modules above with behavioural stand-ins for the clock controller, the
-sequencer, the stream port and the safety manager, written from the
-interfaces of those units. The register expectations come from a map model
+runs it from a random initial state with assertions on. It holds the modules
+above with behavioural stand-ins for the clock controller (including its
+late-clock reports), the sequencer, the stream port, the safety manager and a
+TAP register master, written from the interfaces of those units. The register expectations come from a map model
 of the Interface Specification in the testbench. The tests are listed below.
 
 ======================= =======================================================
@@ -329,6 +390,18 @@ flush on abort          Abort with records held on both sides of the FIFO,
 core reset              Mid-session reset, accesses in the first cycle after
                         reset, a window access across a reset
 tester pins (camera)    Pin range and overlap checks, tester abort causes
+TAP access              Both masters on one map, errors, acknowledge timing,
+                        order against APB at request offsets -2 to 2 around
+                        the setup cycle, windows, APB load, TAP commands
+pin-map check (camera)  Overlaps and pins past 15 refused within three cycles
+                        with the status kept, tester-only refusals, eight
+                        partitions at two channels, TAP reset in the check
+functional clock        Late hand-over aborts, late return after a run and
+                        after a software abort, interrupt of bit 15
+restart                 Refusal by the snapshot count, run held for the
+                        store, fail log kept by a restart, cleared by a start
+aborts at each step     Grant revoked during the hand-over, mid-run and in
+                        the clear step, stream end waiting for the egress
 random                  40 sessions of random kind and timing
 ======================= =======================================================
 

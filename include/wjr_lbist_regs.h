@@ -95,7 +95,7 @@
 #define WJR_STATUS_CAUSE_SHIFT     8u
 #define WJR_STATUS_CAUSE_MASK      0x00000F00u
 
-/* ERROR, also IRQ_ENABLE bits 14:0 */
+/* ERROR, also IRQ_ENABLE bits 15:0 */
 #define WJR_ERROR_PROTOCOL         (1u << 0)
 #define WJR_ERROR_GRANT_REVOKED    (1u << 1)
 #define WJR_ERROR_GRANT_TIMEOUT    (1u << 2)
@@ -111,7 +111,8 @@
 #define WJR_ERROR_START_REFUSED    (1u << 12)
 #define WJR_ERROR_CONFIG           (1u << 13)
 #define WJR_ERROR_TESTER_CLOCK     (1u << 14)
-#define WJR_ERROR_ALL              0x00007FFFu
+#define WJR_ERROR_FUNC_CLOCK       (1u << 15)
+#define WJR_ERROR_ALL              0x0000FFFFu
 
 /* EVENT */
 #define WJR_EVENT_DONE             (1u << 0)
@@ -120,7 +121,7 @@
 
 /* IRQ_ENABLE */
 #define WJR_IRQ_ERROR_SHIFT        0u
-#define WJR_IRQ_ERROR_MASK         0x00007FFFu
+#define WJR_IRQ_ERROR_MASK         0x0000FFFFu
 #define WJR_IRQ_EVENT_SHIFT        16u
 #define WJR_IRQ_EVENT_MASK         0x00030000u
 
@@ -163,6 +164,11 @@
 #define WJR_PROTO_PART_MASK        0x00000700u
 #define WJR_PROTO_HEADERS_SHIFT    16u
 #define WJR_PROTO_HEADERS_MASK     0xFFFF0000u
+
+/* SNAP_STATUS */
+#define WJR_SNAP_COUNT_SHIFT       0u
+#define WJR_SNAP_COUNT_MASK        0x0000003Fu
+#define WJR_SNAP_OVERFLOW          0x00000100u
 
 /* SNAP_SELECT, FAIL_SELECT, CHAIN_LEN */
 #define WJR_SNAP_SELECT_MASK       0x0000001Fu
@@ -254,7 +260,8 @@ enum wjr_cause {
   WJR_CAUSE_RUN_TIMEOUT   = 5,
   WJR_CAUSE_FUNC_RESET    = 6,
   WJR_CAUSE_TAP_RESET     = 7,
-  WJR_CAUSE_TESTER_CLOCK  = 8
+  WJR_CAUSE_TESTER_CLOCK  = 8,
+  WJR_CAUSE_FUNC_CLOCK    = 9
 };
 
 enum wjr_fail_kind {

@@ -12,7 +12,7 @@ CTRL_TB       := dv/unit/ctrl/wjr_ctrl_tb_clk.sv dv/unit/ctrl/wjr_ctrl_tb_seq.sv
 CTRL_DEPS     := $(CTRL_PKG) rtl/common.f rtl/ctrl.f $(CTRL_TB) \
                  $(shell grep -hv '^//' rtl/common.f rtl/ctrl.f)
 CTRL_SEED     := 11
-CTRL_VFLAGS   := --binary --timing --assert --build-jobs 4 --top-module wjr_ctrl_tb \
+CTRL_VFLAGS   := --binary --timing --assert --build-jobs 2 --top-module wjr_ctrl_tb \
                  --x-assign unique --x-initial unique \
                  -Wno-lint -Wno-style -Wno-TIMESCALEMOD
 CTRL_RUNFLAGS := +verilator+rand+reset+2 +verilator+seed+$(CTRL_SEED)

@@ -2,6 +2,7 @@
 rtl/pkg/wjr_lbist_pkg.sv
 rtl/pkg/wjr_lbist_tables_pkg.sv
 rtl/pkg/wjr_lbist_regs_pkg.sv
+rtl/sig/wjr_sig_pkg.sv
 rtl/seq/wjr_seq_pkg.sv
 rtl/stream/wjr_stream_pkg.sv
 rtl/common/wjr_sync_bit.sv
@@ -20,6 +21,10 @@ rtl/slice/wjr_compactor.sv
 rtl/slice/wjr_misr.sv
 rtl/slice/wjr_sig_compare.sv
 rtl/slice/wjr_partition_slice.sv
+rtl/sig/wjr_ckpt_walk.sv
+rtl/sig/wjr_snap_write.sv
+rtl/sig/wjr_snap_read.sv
+rtl/sig/wjr_sig.sv
 rtl/clk/wjr_reset_ctrl.sv
 rtl/clk/wjr_shift_div.sv
 rtl/clk/wjr_pulse_gen.sv
@@ -36,7 +41,9 @@ rtl/stream/wjr_stream_maskq.sv
 rtl/stream/wjr_stream_pack.sv
 rtl/stream/wjr_stream_egress.sv
 rtl/stream/wjr_stream_port.sv
+rtl/ctrl/wjr_reg_access.sv
 rtl/ctrl/wjr_regfile.sv
+rtl/ctrl/wjr_pin_check.sv
 rtl/ctrl/wjr_lbist_ctrl.sv
 rtl/ctrl/wjr_fail_collect.sv
 rtl/ctrl/wjr_fail_log.sv

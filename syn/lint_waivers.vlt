@@ -12,8 +12,33 @@ lint_off -rule SYNCASYNCNET -file "*rtl/top/wjr_lbist_*.sv" -match "*'i_core_rst
 // testbenches, and each build uses only a subset of them.
 lint_off -rule UNUSEDPARAM -file "*rtl/pkg/*.sv"
 
-// The sequencer and slice outputs left open in the core feed the snapshot
-// store and checkpoint compare, which are not built yet, and the unfolded
-// compactor output is for unit tests. The functional reset domain is not
-// reported in the status.
-lint_off -rule PINCONNECTEMPTY -file "*rtl/top/wjr_lbist_core.sv"
+// Outputs of units that no register reports and that only the unit and top
+// testbenches observe: the domain of a functional reset or late clock, the
+// sequencer's load, window and cycle statistics, and the unfolded compactor.
+lint_off -rule PINCONNECTEMPTY -file "*rtl/top/wjr_lbist_core.sv" -match "*'o_func_reset_domain'*"
+lint_off -rule PINCONNECTEMPTY -file "*rtl/top/wjr_lbist_core.sv" -match "*'o_func_late_domains'*"
+lint_off -rule PINCONNECTEMPTY -file "*rtl/top/wjr_lbist_core.sv" -match "*'o_load_start'*"
+lint_off -rule PINCONNECTEMPTY -file "*rtl/top/wjr_lbist_core.sv" -match "*'o_window_len'*"
+lint_off -rule PINCONNECTEMPTY -file "*rtl/top/wjr_lbist_core.sv" -match "*'o_advance_count'*"
+lint_off -rule PINCONNECTEMPTY -file "*rtl/top/wjr_lbist_core.sv" -match "*'o_session_cycles'*"
+lint_off -rule PINCONNECTEMPTY -file "*rtl/top/wjr_lbist_core.sv" -match "*'o_compact'*"
+
+// The camera outputs of the core (TAP access port, pin router configuration,
+// session state) have no load in the central-compute build.
+lint_off -rule PINCONNECTEMPTY -file "*rtl/top/wjr_lbist_cc.sv" -match "*'o_tap_*"
+lint_off -rule PINCONNECTEMPTY -file "*rtl/top/wjr_lbist_cc.sv" -match "*'o_mode'*"
+lint_off -rule PINCONNECTEMPTY -file "*rtl/top/wjr_lbist_cc.sv" -match "*'o_busy'*"
+lint_off -rule PINCONNECTEMPTY -file "*rtl/top/wjr_lbist_cc.sv" -match "*'o_tester_sel'*"
+lint_off -rule PINCONNECTEMPTY -file "*rtl/top/wjr_lbist_cc.sv" -match "*'o_start_wait'*"
+lint_off -rule PINCONNECTEMPTY -file "*rtl/top/wjr_lbist_cc.sv" -match "*'o_pin_base'*"
+lint_off -rule PINCONNECTEMPTY -file "*rtl/top/wjr_lbist_cc.sv" -match "*'o_deskew'*"
+
+// Until the central-compute top names the camera outputs of the core as
+// open pins, they are missing there.
+lint_off -rule PINMISSING -file "*rtl/top/wjr_lbist_cc.sv" -match "*'o_tap_*"
+lint_off -rule PINMISSING -file "*rtl/top/wjr_lbist_cc.sv" -match "*'o_mode'*"
+lint_off -rule PINMISSING -file "*rtl/top/wjr_lbist_cc.sv" -match "*'o_busy'*"
+lint_off -rule PINMISSING -file "*rtl/top/wjr_lbist_cc.sv" -match "*'o_tester_sel'*"
+lint_off -rule PINMISSING -file "*rtl/top/wjr_lbist_cc.sv" -match "*'o_start_wait'*"
+lint_off -rule PINMISSING -file "*rtl/top/wjr_lbist_cc.sv" -match "*'o_pin_base'*"
+lint_off -rule PINMISSING -file "*rtl/top/wjr_lbist_cc.sv" -match "*'o_deskew'*"

@@ -8,67 +8,74 @@ module wjr_lbist_ctrl
 #(
   parameter bit CAMERA = 1'b0
 ) (
-  input  logic                               i_clk,
-  input  logic                               i_rst_n,
+  input  logic                                 i_clk,
+  input  logic                                 i_rst_n,
   // Register file, of whose configuration only the session fields are used
   /* verilator lint_off UNUSEDSIGNAL */
-  input  cfg_t                               i_cfg,
+  input  cfg_t                                 i_cfg,
   /* verilator lint_on UNUSEDSIGNAL */
-  input  logic                               i_cmd_start,
-  input  logic                               i_cmd_abort,
-  input  logic                               i_cmd_restart,
-  output logic                               o_busy,
-  output status_t                            o_status,
-  output logic    [NUM_PARTITIONS-1:0]       o_result_pass,
-  output logic    [NUM_PARTITIONS-1:0]       o_result_fail,
-  output logic    [NUM_PARTITIONS-1:0][63:0] o_misr,
-  output logic    [    NUM_ERRORS-1:0]       o_error_set,
-  output logic                               o_event_done,
+  input  logic                                 i_cmd_start,
+  input  logic                                 i_cmd_abort,
+  input  logic                                 i_cmd_restart,
+  output logic                                 o_busy,
+  output status_t                              o_status,
+  output logic    [  NUM_PARTITIONS-1:0]       o_result_pass,
+  output logic    [  NUM_PARTITIONS-1:0]       o_result_fail,
+  output logic    [  NUM_PARTITIONS-1:0][63:0] o_misr,
+  output logic    [      NUM_ERRORS-1:0]       o_error_set,
+  output logic                                 o_event_done,
   // Safety manager
-  output logic                               o_sm_req,
-  input  logic                               i_sm_gnt,
-  output logic                               o_sm_done,
-  output logic                               o_sm_pass,
+  output logic                                 o_sm_req,
+  input  logic                                 i_sm_gnt,
+  output logic                                 o_sm_done,
+  output logic                                 o_sm_pass,
   // Clock controller
-  output logic                               o_clk_take,
-  input  logic                               i_clk_taken,
-  output logic                               o_abort,
-  input  logic                               i_clk_released,
-  input  logic                               i_func_reset,
+  output logic                                 o_clk_take,
+  input  logic                                 i_clk_taken,
+  output logic                                 o_abort,
+  input  logic                                 i_clk_released,
+  input  logic                                 i_func_reset,
+  input  logic                                 i_take_late,
+  input  logic                                 i_return_late,
+  output logic                                 o_tester_sel,
   // Sequencer
-  output logic                               o_run,
-  input  logic                               i_run_done,
-  output logic                               o_restart,
-  output logic                               o_clear,
-  input  logic                               i_clear_ack,
+  output logic                                 o_run,
+  input  logic                                 i_run_done,
+  output logic                                 o_restart,
+  output logic                                 o_clear,
+  input  logic                                 i_clear_ack,
+  // Snapshot store
+  input  logic    [SNAP_COUNT_WIDTH-1:0]       i_snap_count,
+  input  logic                                 i_restart_ready,
   // Stream port
-  output logic                               o_session_open,
-  input  logic                               i_end_of_set,
-  input  logic                               i_proto_error,
-  input  logic                               i_stray,
-  input  logic                               i_egress_idle,
-  input  logic                               i_ingress_idle,
-  output logic                               o_stream_abort,
-  output logic                               o_egress_clear,
+  output logic                                 o_session_open,
+  input  logic                                 i_end_of_set,
+  input  logic                                 i_proto_error,
+  input  logic                                 i_stray,
+  input  logic                                 i_egress_idle,
+  input  logic                                 i_ingress_idle,
+  output logic                                 o_stream_abort,
+  output logic                                 o_egress_clear,
   // Tester session
-  input  logic                               i_capture_miss,
-  input  logic                               i_tap_reset,
-  input  logic                               i_tester_clk_lost,
+  input  logic                                 i_capture_miss,
+  input  logic                                 i_tap_reset,
+  input  logic                                 i_tester_clk_lost,
   // Fail path
-  input  logic                               i_fail_settled,
-  input  logic    [NUM_PARTITIONS-1:0]       i_golden_pass,
-  input  logic    [NUM_PARTITIONS-1:0]       i_golden_fail,
-  input  logic                               i_fail_log_idle,
-  input  logic                               i_fail_clear_ack,
-  output logic                               o_log_clear,
+  input  logic                                 i_fail_settled,
+  input  logic    [  NUM_PARTITIONS-1:0]       i_golden_pass,
+  input  logic    [  NUM_PARTITIONS-1:0]       i_golden_fail,
+  input  logic                                 i_fail_log_idle,
+  input  logic                                 i_fail_clear_ack,
+  output logic                                 o_log_clear,
   // Signatures, static once the clear step is acknowledged
-  input  logic    [NUM_PARTITIONS-1:0][63:0] i_misr
+  input  logic    [  NUM_PARTITIONS-1:0][63:0] i_misr
 );
 
   localparam int unsigned PRESCALE_WIDTH = 10;
   localparam int unsigned RELEASE_MIN = 3;
   localparam int unsigned RELEASE_CNT_WIDTH = $clog2(RELEASE_MIN + 1);
-  localparam int unsigned PIN_SUM_WIDTH = PIN_BASE_WIDTH + 1;
+  localparam int unsigned PIN_CHECK_CYCLES = 3;
+  localparam int unsigned CHECK_CNT_WIDTH = $clog2(PIN_CHECK_CYCLES + 1);
   localparam logic [PRESCALE_WIDTH-1:0] PRESCALE_LAST_M1 = PRESCALE_WIDTH'(2 ** PRESCALE_WIDTH - 2);
 
   typedef enum logic [3:0] {
@@ -81,7 +88,8 @@ module wjr_lbist_ctrl
     S_SETTLE    = 4'd6,
     S_CLEAR     = 4'd7,
     S_CLEAR_END = 4'd8,
-    S_EXIT      = 4'd9
+    S_EXIT      = 4'd9,
+    S_CHECK     = 4'd10
   } state_e;
 
   // ==========================================================================
@@ -98,8 +106,7 @@ module wjr_lbist_ctrl
 
   logic [NUM_PARTITIONS-1:0] len_bad;
   logic                      capture_bad;
-  logic                      pins_bad;
-  logic [ PIN_SUM_WIDTH-1:0] channels;
+  logic                      restart_bad_r;
 
   always_comb begin
     for (int unsigned p = 0; p < NUM_PARTITIONS; p++) begin
@@ -125,34 +132,22 @@ module wjr_lbist_ctrl
     end
   end
 
-  // Tester pin ranges of active partitions must fit 16 pins and not overlap
-  always_comb begin
-    unique case (i_cfg.chan_mode)
-      CHAN_2:  channels = PIN_SUM_WIDTH'(2);
-      CHAN_4:  channels = PIN_SUM_WIDTH'(4);
-      default: channels = PIN_SUM_WIDTH'(8);
-    endcase
+  // Tester pin ranges take three stages and are read in the check state
+  logic pins_bad;
 
-    pins_bad = 1'b0;
-    for (int unsigned p = 0; p < NUM_PARTITIONS; p++) begin
-      if (i_cfg.part_en[p]
-          && (PIN_SUM_WIDTH'(i_cfg.pin_base[p]) + channels > PIN_SUM_WIDTH'(NUM_TESTER_PINS))) begin
-        pins_bad = 1'b1;
-      end
-      for (int unsigned q = 0; q < p; q++) begin
-        if (i_cfg.part_en[p] && i_cfg.part_en[q]
-            && (PIN_SUM_WIDTH'(i_cfg.pin_base[p]) < PIN_SUM_WIDTH'(i_cfg.pin_base[q]) + channels)
-            && (PIN_SUM_WIDTH'(i_cfg.pin_base[q]) < PIN_SUM_WIDTH'(i_cfg.pin_base[p]) + channels))
-        begin
-          pins_bad = 1'b1;
-        end
-      end
-    end
-  end
+  wjr_pin_check u_pin_check (
+    .i_clk      (i_clk),
+    .i_rst_n    (i_rst_n),
+    .i_part_en  (i_cfg.part_en),
+    .i_pin_base (i_cfg.pin_base),
+    .i_chan_mode(i_cfg.chan_mode),
+    .o_bad      (pins_bad)
+  );
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       config_bad_r  <= 1'b1;
+      restart_bad_r <= 1'b1;
       gto_enabled_r <= 1'b0;
       gto_is_one_r  <= 1'b0;
       wd_enabled_r  <= 1'b0;
@@ -165,8 +160,11 @@ module wjr_lbist_ctrl
                      | (i_cfg.chan_mode == chan_mode_e'(2'd3))
                      | ((i_cfg.mode == MODE_STREAM) & CAMERA)
                      | ((i_cfg.mode == MODE_TESTER) & ~CAMERA)
-                     | ((i_cfg.mode == MODE_TESTER) & CAMERA & pins_bad)
-                     | ((i_cfg.mode == MODE_LBIST) & (i_cfg.pattern_count == '0));
+                     | ((i_cfg.mode == MODE_TESTER) & (i_cfg.window_min <= i_cfg.warmup))
+                     | (((i_cfg.mode == MODE_LBIST) | (i_cfg.mode == MODE_TESTER))
+                        & (i_cfg.pattern_count == '0));
+      restart_bad_r <= (i_cfg.mode != MODE_LBIST)
+                     | (SNAP_COUNT_WIDTH'(i_cfg.snap_select) >= i_snap_count);
       gto_enabled_r <= (i_cfg.grant_timeout != '0);
       gto_is_one_r <= (i_cfg.grant_timeout == 32'd1);
       wd_enabled_r <= (i_cfg.run_watchdog != '0);
@@ -195,6 +193,10 @@ module wjr_lbist_ctrl
   logic                                  eos_seen_nxt;
   logic    [RELEASE_CNT_WIDTH-1:0]       release_count_r;
   logic    [RELEASE_CNT_WIDTH-1:0]       release_count_nxt;
+  logic    [  CHECK_CNT_WIDTH-1:0]       check_count_r;
+  logic    [  CHECK_CNT_WIDTH-1:0]       check_count_nxt;
+  logic                                  accept;
+  logic                                  tester_sel_r;
 
   // Handshake and unit controls
   logic                                  req_r;
@@ -290,6 +292,7 @@ module wjr_lbist_ctrl
     cause_hit[CAUSE_FUNC_RESET]    = clocks_phase & i_func_reset;
     cause_hit[CAUSE_TAP_RESET]     = tester & i_tap_reset;
     cause_hit[CAUSE_TESTER_CLOCK]  = tester & i_tester_clk_lost;
+    cause_hit[CAUSE_FUNC_CLOCK]    = clocks_phase & i_take_late;
   end
 
   assign abort_hit = live & (|cause_hit);
@@ -314,6 +317,7 @@ module wjr_lbist_ctrl
     cause_errors[ERR_FUNC_RESET]    = cause_hit[CAUSE_FUNC_RESET];
     cause_errors[ERR_TAP_RESET]     = cause_hit[CAUSE_TAP_RESET];
     cause_errors[ERR_TESTER_CLOCK]  = cause_hit[CAUSE_TESTER_CLOCK];
+    cause_errors[ERR_FUNC_CLOCK]    = cause_hit[CAUSE_FUNC_CLOCK];
   end
 
   // START and ABORT written together abort
@@ -332,6 +336,8 @@ module wjr_lbist_ctrl
     granted_nxt                   = granted_r;
     eos_seen_nxt                  = eos_seen_r;
     release_count_nxt             = release_count_r;
+    check_count_nxt               = check_count_r;
+    accept                        = 1'b0;
     req_nxt                       = req_r;
     done_nxt                      = done_r;
     pass_nxt                      = pass_r;
@@ -381,27 +387,32 @@ module wjr_lbist_ctrl
         if (start_cmd) begin
           if (i_cfg.mode == MODE_FUNCTIONAL) begin
             error_set_nxt[ERR_START_REFUSED] = 1'b1;
-          end else if (config_bad_r || (i_cmd_restart && (i_cfg.mode != MODE_LBIST))) begin
+          end else if (config_bad_r || (i_cmd_restart && restart_bad_r)) begin
             error_set_nxt[ERR_CONFIG] = 1'b1;
-          end else begin
+          end else if (i_cfg.mode == MODE_TESTER) begin
             mode_nxt        = i_cfg.mode;
-            restart_nxt     = i_cmd_restart;
-            ended_nxt       = 1'b0;
-            end_result_nxt  = RESULT_NONE;
-            end_cause_nxt   = CAUSE_NONE;
-            granted_nxt     = 1'b0;
-            eos_seen_nxt    = 1'b0;
-            status_done_nxt = 1'b0;
-            log_clear_nxt   = 1'b1;
-            if (i_cfg.mode == MODE_LBIST) begin
-              state_nxt = S_GRANT_LOW;
-            end else begin
-              state_nxt        = S_TAKE;
-              clk_take_nxt     = 1'b1;
-              clocks_nxt       = 1'b1;
-              session_open_nxt = (i_cfg.mode == MODE_STREAM);
-              wd_start         = 1'b1;
-            end
+            restart_nxt     = 1'b0;
+            check_count_nxt = '0;
+            state_nxt       = S_CHECK;
+          end else begin
+            accept = 1'b1;
+          end
+        end
+      end
+
+      // Tester pin map: the start is refused here or accepted, before any
+      // clock is taken. An abort cause in these cycles ends the session as
+      // an abort in the grant wait does.
+      S_CHECK: begin
+        check_count_nxt = check_count_r + 1'b1;
+        if (abort_hit) begin
+          accept = 1'b1;
+        end else if (check_count_r == CHECK_CNT_WIDTH'(PIN_CHECK_CYCLES - 1)) begin
+          if (pins_bad) begin
+            error_set_nxt[ERR_CONFIG] = 1'b1;
+            state_nxt                 = S_IDLE;
+          end else begin
+            accept = 1'b1;
           end
         end
       end
@@ -445,7 +456,7 @@ module wjr_lbist_ctrl
           release_count_nxt = '0;
           state_nxt         = S_RELEASE;
         end else if (state_r == S_TAKE) begin
-          if (i_clk_taken) begin
+          if (i_clk_taken && (!restart_r || i_restart_ready)) begin
             run_nxt   = 1'b1;
             state_nxt = S_RUN;
           end
@@ -462,6 +473,18 @@ module wjr_lbist_ctrl
         if (release_count_r != RELEASE_CNT_WIDTH'(RELEASE_MIN)) begin
           release_count_nxt = release_count_r + 1'b1;
         end
+
+        // A functional clock that stopped during the return is reported in
+        // the cycle before the release, and the session ends incomplete
+        if (i_return_late) begin
+          error_set_nxt[ERR_FUNC_CLOCK] = 1'b1;
+          ended_nxt                     = 1'b1;
+          end_result_nxt                = RESULT_INCOMPLETE;
+          if (!ended_r && !abort_hit) begin
+            end_cause_nxt = CAUSE_FUNC_CLOCK;
+          end
+        end
+
         if (abort_hit) begin
           abort_nxt         = 1'b1;
           stream_abort_nxt  = stream;
@@ -470,7 +493,7 @@ module wjr_lbist_ctrl
         end else if ((release_count_r == RELEASE_CNT_WIDTH'(RELEASE_MIN))
                      && i_clk_released && !i_clk_taken) begin
           clocks_nxt = 1'b0;
-          state_nxt  = ended_r ? S_CLEAR : S_SETTLE;
+          state_nxt  = ended_nxt ? S_CLEAR : S_SETTLE;
         end
       end
 
@@ -519,6 +542,34 @@ module wjr_lbist_ctrl
       end
     endcase
 
+    // Accepted start, also the end of a tester check
+    if (accept) begin
+      mode_nxt        = i_cfg.mode;
+      restart_nxt     = i_cmd_restart & (state_r == S_IDLE);
+      ended_nxt       = 1'b0;
+      end_result_nxt  = RESULT_NONE;
+      end_cause_nxt   = CAUSE_NONE;
+      granted_nxt     = 1'b0;
+      eos_seen_nxt    = 1'b0;
+      status_done_nxt = 1'b0;
+      // A restart keeps the fail log of the runs before it
+      log_clear_nxt   = ~restart_nxt;
+      if (abort_hit) begin
+        ended_nxt      = 1'b1;
+        end_result_nxt = RESULT_INCOMPLETE;
+        end_cause_nxt  = abort_cause;
+        state_nxt      = S_CLEAR;
+      end else if (i_cfg.mode == MODE_LBIST) begin
+        state_nxt = S_GRANT_LOW;
+      end else begin
+        state_nxt        = S_TAKE;
+        clk_take_nxt     = 1'b1;
+        clocks_nxt       = 1'b1;
+        session_open_nxt = (i_cfg.mode == MODE_STREAM);
+        wd_start         = 1'b1;
+      end
+    end
+
     // Unit controls that follow the state
     if ((state_nxt == S_CLEAR) || (state_nxt == S_CLEAR_END) || (state_nxt == S_EXIT)) begin
       run_nxt          = 1'b0;
@@ -541,7 +592,7 @@ module wjr_lbist_ctrl
     end
 
     // Status update when the session has fully ended
-    if ((state_r != S_IDLE) && (state_nxt == S_IDLE)) begin
+    if ((state_r != S_IDLE) && (state_r != S_CHECK) && (state_nxt == S_IDLE)) begin
       status_done_nxt = 1'b1;
       event_done_nxt  = 1'b1;
       result_pass_nxt = '0;
@@ -575,6 +626,8 @@ module wjr_lbist_ctrl
       granted_r       <= 1'b0;
       eos_seen_r      <= 1'b0;
       release_count_r <= '0;
+      check_count_r   <= '0;
+      tester_sel_r    <= 1'b0;
       req_r           <= 1'b0;
       gnt_seen_r      <= 1'b0;
       done_r          <= 1'b0;
@@ -596,34 +649,37 @@ module wjr_lbist_ctrl
       all_pass_r      <= 1'b0;
       misr_r          <= '0;
     end else begin
-      state_r         <= state_nxt;
-      mode_r          <= mode_nxt;
-      restart_r       <= restart_nxt;
-      ended_r         <= ended_nxt;
-      end_result_r    <= end_result_nxt;
-      end_cause_r     <= end_cause_nxt;
-      granted_r       <= granted_nxt;
-      eos_seen_r      <= eos_seen_nxt;
+      state_r <= state_nxt;
+      mode_r <= mode_nxt;
+      restart_r <= restart_nxt;
+      ended_r <= ended_nxt;
+      end_result_r <= end_result_nxt;
+      end_cause_r <= end_cause_nxt;
+      granted_r <= granted_nxt;
+      eos_seen_r <= eos_seen_nxt;
       release_count_r <= release_count_nxt;
-      req_r           <= req_nxt;
-      gnt_seen_r      <= i_sm_gnt;
-      done_r          <= done_nxt;
-      pass_r          <= pass_nxt;
-      clk_take_r      <= clk_take_nxt;
-      run_r           <= run_nxt;
-      clear_r         <= clear_nxt;
-      session_open_r  <= session_open_nxt;
-      abort_r         <= abort_nxt;
-      stream_abort_r  <= stream_abort_nxt;
-      clocks_r        <= clocks_nxt;
-      status_done_r   <= status_done_nxt;
+      check_count_r <= check_count_nxt;
+      tester_sel_r    <= (mode_nxt == MODE_TESTER)
+                       & ((state_nxt == S_TAKE) | (state_nxt == S_RUN) | (state_nxt == S_RELEASE));
+      req_r <= req_nxt;
+      gnt_seen_r <= i_sm_gnt;
+      done_r <= done_nxt;
+      pass_r <= pass_nxt;
+      clk_take_r <= clk_take_nxt;
+      run_r <= run_nxt;
+      clear_r <= clear_nxt;
+      session_open_r <= session_open_nxt;
+      abort_r <= abort_nxt;
+      stream_abort_r <= stream_abort_nxt;
+      clocks_r <= clocks_nxt;
+      status_done_r <= status_done_nxt;
       status_result_r <= status_result_nxt;
-      status_cause_r  <= status_cause_nxt;
-      result_pass_r   <= result_pass_nxt;
-      result_fail_r   <= result_fail_nxt;
+      status_cause_r <= status_cause_nxt;
+      result_pass_r <= result_pass_nxt;
+      result_fail_r <= result_fail_nxt;
 
       // Quasi-static shift-domain values, stable once settled or cleared
-      if (log_clear_nxt) begin
+      if (accept) begin
         golden_pass_r <= '0;
         golden_fail_r <= '0;
         all_pass_r    <= 1'b0;
@@ -702,6 +758,7 @@ module wjr_lbist_ctrl
   assign o_sm_pass       = pass_r;
   assign o_clk_take      = clk_take_r;
   assign o_abort         = abort_r;
+  assign o_tester_sel    = tester_sel_r;
   assign o_run           = run_r;
   assign o_restart       = restart_r & o_busy;
   assign o_clear         = clear_r;

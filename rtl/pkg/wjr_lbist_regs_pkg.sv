@@ -51,6 +51,11 @@ package wjr_lbist_regs_pkg;
   localparam reg_addr_t ADDR_SNAP_DATA = 12'h400;
   localparam reg_addr_t ADDR_FAIL_DATA = 12'h500;
 
+  function automatic logic in_range(input reg_addr_t addr, input reg_addr_t base,
+                                    input int unsigned bytes);
+    return (addr >= base) && (int'(addr) < int'(base) + int'(bytes));
+  endfunction
+
   // Array strides and window sizes in bytes
   localparam int unsigned STRIDE_WORD = 4;
   localparam int unsigned STRIDE_DWORD = 8;
@@ -131,6 +136,7 @@ package wjr_lbist_regs_pkg;
   // Selects
   localparam int unsigned NUM_SNAPSHOTS = 32;
   localparam int unsigned SNAP_SEL_WIDTH = $clog2(NUM_SNAPSHOTS);
+  localparam int unsigned SNAP_COUNT_WIDTH = $clog2(NUM_SNAPSHOTS + 1);
   localparam int unsigned FAIL_LOG_RECORDS = 64;
   localparam int unsigned FAIL_SEL_WIDTH = $clog2(FAIL_LOG_RECORDS);
   localparam int unsigned FAIL_COUNT_WIDTH = FAIL_SEL_WIDTH + 1;

@@ -75,107 +75,168 @@ module wjr_lbist_core
   input  logic                                                      i_ingress_idle,
   input  logic       [                   31:0]                      i_ingress_dropped,
   input  logic       [                   31:0]                      i_egress_discarded,
-  input  logic                                                      i_stray
+  input  logic                                                      i_stray,
+  // TAP register access and TAP reset, core domain (camera build)
+  input  logic                                                      i_tap_req = 1'b0,
+  input  logic                                                      i_tap_write = 1'b0,
+  input  logic       [     APB_ADDR_WIDTH-1:0]                      i_tap_addr = '0,
+  input  logic       [     APB_DATA_WIDTH-1:0]                      i_tap_wdata = '0,
+  output logic                                                      o_tap_ack,
+  output logic       [     APB_DATA_WIDTH-1:0]                      o_tap_rdata,
+  output logic                                                      o_tap_err,
+  input  logic                                                      i_tap_reset = 1'b0,
+  input  logic                                                      i_tester_go = 1'b0,
+  // Session and pin router configuration for the camera top
+  output mode_e                                                     o_mode,
+  output logic                                                      o_busy,
+  output logic                                                      o_tester_sel,
+  output logic                                                      o_start_wait,
+  output logic       [     NUM_PARTITIONS-1:0][ PIN_BASE_WIDTH-1:0] o_pin_base,
+  output logic       [    NUM_TESTER_PINS-1:0][   DESKEW_WIDTH-1:0] o_deskew
 );
 
   // ==========================================================================
   // Clocks and resets
   // ==========================================================================
-  logic                                                               core_rst_n;
-  logic                                                               clk_shift;
-  logic                                                               shift_rst_n;
+  logic                                                core_rst_n;
+  logic                                                clk_shift;
+  logic                                                shift_rst_n;
 
   // ==========================================================================
   // Registers and session control
   // ==========================================================================
-  cfg_t                                                               cfg;
-  status_t                                                            status;
-  logic                                                               cmd_start;
-  logic                                                               cmd_abort;
-  logic                                                               cmd_restart;
-  logic                                                               busy;
-  logic                     [  NUM_PARTITIONS-1:0]                    result_pass;
-  logic                     [  NUM_PARTITIONS-1:0]                    result_fail;
-  logic                     [  NUM_PARTITIONS-1:0][   MISR_WIDTH-1:0] misr_core;
-  logic                     [      NUM_ERRORS-1:0]                    error_set;
-  logic                     [      NUM_ERRORS-1:0]                    error_set_all;
-  logic                                                               event_done;
-  logic                     [      NUM_EVENTS-1:0]                    event_set;
+  cfg_t                                                cfg;
+  status_t                                             status;
+  logic                                                cmd_start;
+  logic                                                cmd_abort;
+  logic                                                cmd_restart;
+  logic                                                busy;
+  logic      [  NUM_PARTITIONS-1:0]                    result_pass;
+  logic      [  NUM_PARTITIONS-1:0]                    result_fail;
+  logic      [  NUM_PARTITIONS-1:0][   MISR_WIDTH-1:0] misr_core;
+  logic      [      NUM_ERRORS-1:0]                    error_set;
+  logic      [      NUM_ERRORS-1:0]                    error_set_all;
+  logic                                                event_done;
+  logic      [      NUM_EVENTS-1:0]                    event_set;
 
-  logic                                                               clk_take;
-  logic                                                               clk_taken;
-  logic                                                               clk_abort;
-  logic                                                               clk_released;
-  logic                                                               func_reset;
+  logic                                                clk_take;
+  logic                                                clk_taken;
+  logic                                                clk_abort;
+  logic                                                clk_released;
+  logic                                                func_reset;
+  logic                                                tester_sel;
+  logic                                                take_late;
+  logic                                                return_late;
+  logic                                                tester_clk_lost;
 
-  logic                                                               seq_run;
-  logic                                                               seq_run_done;
-  logic                                                               seq_restart;
-  logic                                                               session_clear;
-  logic                                                               seq_clear_ack;
-  logic                                                               capture_miss;
-  logic                     [   PATTERN_WIDTH-1:0]                    pattern_index_core;
-  logic                     [                31:0]                    capture_stats;
+  logic                                                seq_run;
+  logic                                                seq_run_done;
+  logic                                                seq_restart;
+  logic                                                session_clear;
+  logic                                                seq_clear_ack;
+  logic                                                capture_miss;
+  logic      [   PATTERN_WIDTH-1:0]                    pattern_index_core;
+  logic      [                31:0]                    capture_stats;
 
   // ==========================================================================
   // Fail path
   // ==========================================================================
-  logic                                                               fail_settled;
-  logic                     [  NUM_PARTITIONS-1:0]                    golden_pass;
-  logic                     [  NUM_PARTITIONS-1:0]                    golden_fail;
-  logic                                                               fail_clear_ack;
-  logic                                                               log_clear;
-  logic                                                               log_idle;
-  logic                                                               rec_valid;
-  logic                                                               rec_ready;
-  fail_rec_t                                                          rec_data;
-  logic                                                               fail_rd_en;
-  logic                     [ FAIL_ADDR_WIDTH-1:0]                    fail_rd_addr;
-  logic                     [ FAIL_WORD_WIDTH-1:0]                    fail_rd_data;
-  logic                     [FAIL_COUNT_WIDTH-1:0]                    fail_count;
-  logic                     [                31:0]                    fail_lost;
-  logic                                                               event_fail;
-  logic                                                               fail_overflow;
+  logic                                                fail_settled;
+  logic      [  NUM_PARTITIONS-1:0]                    golden_pass;
+  logic      [  NUM_PARTITIONS-1:0]                    golden_fail;
+  logic                                                fail_clear_ack;
+  logic                                                log_clear;
+  logic                                                log_idle;
+  logic                                                rec_valid;
+  logic                                                rec_ready;
+  fail_rec_t                                           rec_data;
+  logic                                                fail_rd_en;
+  logic      [ FAIL_ADDR_WIDTH-1:0]                    fail_rd_addr;
+  logic      [ FAIL_WORD_WIDTH-1:0]                    fail_rd_data;
+  logic      [FAIL_COUNT_WIDTH-1:0]                    fail_count;
+  logic      [                31:0]                    fail_lost;
+  logic                                                event_fail;
+  logic                                                fail_overflow;
 
   // ==========================================================================
   // Sequencer to slices
   // ==========================================================================
-  logic                                                               ring_clear;
-  logic                                                               seed_load;
-  logic                                                               state_load;
-  logic                     [  SEED_PTR_WIDTH-1:0]                    seed_ptr;
-  logic                     [  NUM_PARTITIONS-1:0]                    ring_advance;
-  logic                                                               inject;
-  logic                                                               obs_capture;
-  logic                     [  NUM_PARTITIONS-1:0]                    misr_absorb;
-  logic                                                               misr_clear;
-  logic                                                               mask_all;
-  logic                     [  NUM_PARTITIONS-1:0][   MAX_GROUPS-1:0] pattern_mask;
-  logic                                                               compare_strobe;
-  logic                                                               advance;
-  logic                                                               seq_scan_en;
-  logic                                                               capture_start;
-  logic                                                               capture_done;
-  logic                     [      RING_WIDTH-1:0]                    seed_entry;
+  logic                                                ring_clear;
+  logic                                                seed_load;
+  logic                                                state_load;
+  logic      [  SEED_PTR_WIDTH-1:0]                    seed_ptr;
+  logic      [  NUM_PARTITIONS-1:0]                    ring_advance;
+  logic                                                inject;
+  logic                                                obs_capture;
+  logic      [  NUM_PARTITIONS-1:0]                    misr_absorb;
+  logic                                                misr_clear;
+  logic                                                mask_all;
+  logic      [  NUM_PARTITIONS-1:0][   MAX_GROUPS-1:0] pattern_mask;
+  logic                                                compare_strobe;
+  logic                                                advance;
+  logic                                                seq_scan_en;
+  logic                                                capture_start;
+  logic                                                capture_done;
+  logic      [      RING_WIDTH-1:0]                    seed_entry;
 
-  logic                     [  NUM_PARTITIONS-1:0]                    compare_valid;
-  logic                     [  NUM_PARTITIONS-1:0]                    compare_match;
-  logic                     [  NUM_PARTITIONS-1:0][   MISR_WIDTH-1:0] misr;
-  logic                     [  NUM_PARTITIONS-1:0][   MISR_WIDTH-1:0] compare_signature;
-  logic                     [  NUM_PARTITIONS-1:0][COMPACT_WIDTH-1:0] fold;
+  logic      [  NUM_PARTITIONS-1:0]                    compare_valid;
+  logic      [  NUM_PARTITIONS-1:0]                    compare_match;
+  logic      [  NUM_PARTITIONS-1:0][   MISR_WIDTH-1:0] misr;
+  logic      [  NUM_PARTITIONS-1:0][   MISR_WIDTH-1:0] compare_signature;
+  logic      [  NUM_PARTITIONS-1:0][COMPACT_WIDTH-1:0] fold;
 
-  wjr_seq_pkg::mask_entry_t [NUM_MASK_ENTRIES-1:0]                    seq_mask_table;
+  logic      [  NUM_PARTITIONS-1:0][   RING_WIDTH-1:0] ring_state;
+  logic      [  NUM_PARTITIONS-1:0][ TOGGLE_WIDTH-1:0] toggle_state;
+
+  // ==========================================================================
+  // Snapshots and checkpoints
+  // ==========================================================================
+  logic                                                snap_start;
+  logic                                                snap_misr;
+  logic                                                start_wait;
+  logic      [   PATTERN_WIDTH-1:0]                    seq_pattern_index;
+  logic      [   PATTERN_WIDTH-1:0]                    unload_index;
+  logic      [ SHIFT_CNT_WIDTH-1:0]                    obs_step;
+  logic      [   PATTERN_WIDTH-1:0]                    reload_left;
+  logic      [    MASK_PTR_WIDTH:0]                    mask_ptr;
+  logic                                                restart_ready;
+  logic      [SNAP_COUNT_WIDTH-1:0]                    snap_count;
+  logic      [   PATTERN_WIDTH-1:0]                    restart_pattern;
+  logic      [  SEED_PTR_WIDTH-1:0]                    restart_seed_ptr;
+  logic      [   PATTERN_WIDTH-1:0]                    restart_reload_left;
+  logic      [    MASK_PTR_WIDTH:0]                    restart_mask_ptr;
+  logic      [  NUM_PARTITIONS-1:0][   RING_WIDTH-1:0] restart_ring;
+  logic      [  NUM_PARTITIONS-1:0][ TOGGLE_WIDTH-1:0] restart_toggle;
+  logic      [  NUM_PARTITIONS-1:0][   MISR_WIDTH-1:0] restart_misr;
+  logic      [  NUM_PARTITIONS-1:0]                    ckpt_valid;
+  logic      [  NUM_PARTITIONS-1:0]                    ckpt_match;
+  logic      [  NUM_PARTITIONS-1:0][PATTERN_WIDTH-1:0] ckpt_pattern;
+  logic      [  NUM_PARTITIONS-1:0][   STEP_WIDTH-1:0] ckpt_step;
+  logic      [  NUM_PARTITIONS-1:0][   MISR_WIDTH-1:0] ckpt_signature;
+  logic                                                snap_rd_en;
+  logic      [ SNAP_WORD_WIDTH-1:0]                    snap_rd_addr;
+  logic      [  APB_DATA_WIDTH-1:0]                    snap_rd_data;
+  logic      [  APB_DATA_WIDTH-1:0]                    snap_status;
+  logic                                                snap_overflow;
 
   // ==========================================================================
   // Clock controller
   // ==========================================================================
-  wjr_clk_ctrl u_clk_ctrl (
+  // The late-clock and lost-tester-clock reports are not built in this
+  // clock controller yet
+  assign take_late       = 1'b0;
+  assign return_late     = 1'b0;
+  assign tester_clk_lost = 1'b0;
+
+  wjr_clk_ctrl #(
+    .TESTER_CLOCK(CAMERA)
+  ) u_clk_ctrl (
     .i_core_clk         (i_core_clk),
     .i_core_rst_n       (i_core_rst_n),
     .i_func_clk         (i_func_clk),
     .i_func_rst_n       (i_func_rst_n),
     .i_tester_clk       (i_tester_clk),
-    .i_tester_sel       (1'b0),
+    .i_tester_sel       (tester_sel),
     .o_core_rst_n       (core_rst_n),
     .o_clk_shift        (clk_shift),
     .o_shift_rst_n      (shift_rst_n),
@@ -203,6 +264,7 @@ module wjr_lbist_core
   always_comb begin
     error_set_all                    = error_set;
     error_set_all[ERR_FAIL_OVERFLOW] = error_set[ERR_FAIL_OVERFLOW] | fail_overflow;
+    error_set_all[ERR_SNAP_OVERFLOW] = error_set[ERR_SNAP_OVERFLOW] | snap_overflow;
     event_set                        = '0;
     event_set[EVT_DONE]              = event_done;
     event_set[EVT_FAIL]              = event_fail;
@@ -223,6 +285,13 @@ module wjr_lbist_core
     .o_apb_prdata      (o_apb_prdata),
     .o_apb_pready      (o_apb_pready),
     .o_apb_pslverr     (o_apb_pslverr),
+    .i_tap_req         (i_tap_req),
+    .i_tap_write       (i_tap_write),
+    .i_tap_addr        (i_tap_addr),
+    .i_tap_wdata       (i_tap_wdata),
+    .o_tap_ack         (o_tap_ack),
+    .o_tap_rdata       (o_tap_rdata),
+    .o_tap_err         (o_tap_err),
     .o_cfg             (cfg),
     .o_cmd_start       (cmd_start),
     .o_cmd_abort       (cmd_abort),
@@ -244,10 +313,10 @@ module wjr_lbist_core
     .o_fail_rd_en      (fail_rd_en),
     .o_fail_rd_addr    (fail_rd_addr),
     .i_fail_rd_data    (fail_rd_data),
-    .i_snap_status     ('0),
-    .o_snap_rd_en      (),
-    .o_snap_rd_addr    (),
-    .i_snap_rd_data    ('0),
+    .i_snap_status     (snap_status),
+    .o_snap_rd_en      (snap_rd_en),
+    .o_snap_rd_addr    (snap_rd_addr),
+    .i_snap_rd_data    (snap_rd_data),
     .i_capture_stats   (capture_stats),
     .i_error_set       (error_set_all),
     .i_event_set       (event_set),
@@ -282,11 +351,16 @@ module wjr_lbist_core
     .o_abort          (clk_abort),
     .i_clk_released   (clk_released),
     .i_func_reset     (func_reset),
+    .i_take_late      (take_late),
+    .i_return_late    (return_late),
+    .o_tester_sel     (tester_sel),
     .o_run            (seq_run),
     .i_run_done       (seq_run_done),
     .o_restart        (seq_restart),
     .o_clear          (session_clear),
     .i_clear_ack      (seq_clear_ack),
+    .i_snap_count     (snap_count),
+    .i_restart_ready  (restart_ready),
     .o_session_open   (o_session_open),
     .i_end_of_set     (i_end_of_set),
     .i_proto_error    (i_proto_error),
@@ -296,8 +370,8 @@ module wjr_lbist_core
     .o_stream_abort   (o_stream_abort),
     .o_egress_clear   (o_egress_clear),
     .i_capture_miss   (capture_miss),
-    .i_tap_reset      (1'b0),
-    .i_tester_clk_lost(1'b0),
+    .i_tap_reset      (i_tap_reset),
+    .i_tester_clk_lost(tester_clk_lost),
     .i_fail_settled   (fail_settled),
     .i_golden_pass    (golden_pass),
     .i_golden_fail    (golden_fail),
@@ -310,13 +384,6 @@ module wjr_lbist_core
   // ==========================================================================
   // Pattern sequencer
   // ==========================================================================
-  for (genvar entry = 0; entry < NUM_MASK_ENTRIES; entry++) begin : g_mask_table
-    assign seq_mask_table[entry].pattern = cfg.mask_table[entry].pattern;
-    assign seq_mask_table[entry].part    = cfg.mask_table[entry].part;
-    assign seq_mask_table[entry].valid   = cfg.mask_table[entry].valid;
-    assign seq_mask_table[entry].groups  = cfg.mask_table[entry].mask;
-  end
-
   wjr_seq u_seq (
     .i_clk                (clk_shift),
     .i_rst_n              (shift_rst_n),
@@ -338,12 +405,15 @@ module wjr_lbist_core
     .i_window_min         (cfg.window_min),
     .i_pattern_count      (cfg.pattern_count),
     .i_reload_interval    (cfg.reload_interval),
-    .i_mask_table         (seq_mask_table),
+    .i_snapshot_interval  (cfg.snapshot_interval),
+    .i_mask_table         (cfg.mask_table),
     .i_restart            (seq_restart),
-    .i_restart_pattern    ('0),
-    .i_restart_seed_ptr   ('0),
-    .i_restart_reload_left('0),
-    .i_restart_mask_ptr   ('0),
+    .i_restart_pattern    (restart_pattern),
+    .i_restart_seed_ptr   (restart_seed_ptr),
+    .i_restart_reload_left(restart_reload_left),
+    .i_restart_mask_ptr   (restart_mask_ptr),
+    .o_start_wait         (start_wait),
+    .i_tester_go          (i_tester_go),
     .o_stim_pop           (o_stim_pop),
     .o_resp_push          (o_resp_push),
     .o_mask_pop           (o_mask_pop),
@@ -366,16 +436,18 @@ module wjr_lbist_core
     .o_mask_all           (mask_all),
     .o_pattern_mask       (pattern_mask),
     .o_compare_strobe     (compare_strobe),
+    .o_snap_start         (snap_start),
+    .o_snap_misr          (snap_misr),
     .o_advance            (advance),
     .o_scan_en            (seq_scan_en),
     .o_capture_start      (capture_start),
     .i_capture_done       (capture_done),
-    .o_pattern_index      (),
-    .o_unload_index       (),
-    .o_obs_step           (),
+    .o_pattern_index      (seq_pattern_index),
+    .o_unload_index       (unload_index),
+    .o_obs_step           (obs_step),
     .o_load_start         (),
-    .o_reload_left        (),
-    .o_mask_ptr           (),
+    .o_reload_left        (reload_left),
+    .o_mask_ptr           (mask_ptr),
     .o_window_len         (),
     .o_advance_count      (),
     .o_session_cycles     ()
@@ -397,8 +469,8 @@ module wjr_lbist_core
       .i_rst_n            (shift_rst_n),
       .i_ring_clear       (ring_clear),
       .i_state_load       (state_load),
-      .i_ring_state_in    ('0),
-      .i_toggle_state_in  ('0),
+      .i_ring_state_in    (restart_ring[part]),
+      .i_toggle_state_in  (restart_toggle[part]),
       .i_seed_load        (seed_load),
       .i_seed_entry       (seed_entry),
       .i_ring_advance     (ring_advance[part]),
@@ -407,8 +479,8 @@ module wjr_lbist_core
       .i_channel          (i_stim_data[part]),
       .i_lp_weight        (cfg.lp_weight),
       .o_scan_in          (o_scan_in[part]),
-      .o_ring_state       (),
-      .o_toggle_state     (),
+      .o_ring_state       (ring_state[part]),
+      .o_toggle_state     (toggle_state[part]),
       .i_obs_capture      (obs_capture),
       .i_scan_out         (i_scan_out[part]),
       .i_static_mask      (cfg.static_mask[part][MAX_GROUPS-1:0]),
@@ -417,8 +489,8 @@ module wjr_lbist_core
       .o_compact          (),
       .o_fold             (fold[part]),
       .i_misr_clear       (misr_clear),
-      .i_misr_load        (1'b0),
-      .i_misr_value       ('0),
+      .i_misr_load        (state_load),
+      .i_misr_value       (restart_misr[part]),
       .i_misr_absorb      (misr_absorb[part]),
       .o_misr             (misr[part]),
       .i_compare_strobe   (compare_strobe),
@@ -430,6 +502,56 @@ module wjr_lbist_core
   end
 
   assign o_resp_data = fold;
+
+  // ==========================================================================
+  // Snapshot store and checkpoints
+  // ==========================================================================
+  wjr_sig u_sig (
+    .i_clk                (clk_shift),
+    .i_rst_n              (shift_rst_n),
+    .i_core_clk           (i_core_clk),
+    .i_core_rst_n         (core_rst_n),
+    .i_part_en            (cfg.part_en),
+    .i_chain_len          (cfg.chain_len),
+    .i_snap_select        (cfg.snap_select),
+    .i_checkpoint         (cfg.checkpoint),
+    .i_run                (seq_run),
+    .i_restart            (seq_restart),
+    .i_clear              (session_clear),
+    .o_restart_ready      (restart_ready),
+    .o_snap_count         (snap_count),
+    .i_misr_clear         (misr_clear),
+    .i_state_load         (state_load),
+    .i_snap_start         (snap_start),
+    .i_snap_misr          (snap_misr),
+    .i_pattern_index      (seq_pattern_index),
+    .i_seed_ptr           (seed_ptr),
+    .i_reload_left        (reload_left),
+    .i_mask_ptr           (mask_ptr),
+    .i_unload_index       (unload_index),
+    .i_obs_step           (obs_step),
+    .i_misr_absorb        (misr_absorb),
+    .i_ring_state         (ring_state),
+    .i_toggle_state       (toggle_state),
+    .i_misr               (misr),
+    .o_restart_pattern    (restart_pattern),
+    .o_restart_seed_ptr   (restart_seed_ptr),
+    .o_restart_reload_left(restart_reload_left),
+    .o_restart_mask_ptr   (restart_mask_ptr),
+    .o_restart_ring       (restart_ring),
+    .o_restart_toggle     (restart_toggle),
+    .o_restart_misr       (restart_misr),
+    .o_ckpt_valid         (ckpt_valid),
+    .o_ckpt_match         (ckpt_match),
+    .o_ckpt_pattern       (ckpt_pattern),
+    .o_ckpt_step          (ckpt_step),
+    .o_ckpt_signature     (ckpt_signature),
+    .i_snap_rd_en         (snap_rd_en),
+    .i_snap_rd_addr       (snap_rd_addr),
+    .o_snap_rd_data       (snap_rd_data),
+    .o_snap_status        (snap_status),
+    .o_snap_overflow      (snap_overflow)
+  );
 
   // ==========================================================================
   // Fail path
@@ -446,11 +568,11 @@ module wjr_lbist_core
     .i_compare_valid (compare_valid),
     .i_compare_match (compare_match),
     .i_misr          (compare_signature),
-    .i_ckpt_valid    ('0),
-    .i_ckpt_match    ('0),
-    .i_ckpt_pattern  ('0),
-    .i_ckpt_step     ('0),
-    .i_ckpt_signature('0),
+    .i_ckpt_valid    (ckpt_valid),
+    .i_ckpt_match    (ckpt_match),
+    .i_ckpt_pattern  (ckpt_pattern),
+    .i_ckpt_step     (ckpt_step),
+    .i_ckpt_signature(ckpt_signature),
     .o_golden_pass   (golden_pass),
     .o_golden_fail   (golden_fail),
     .o_settled       (fail_settled),
@@ -489,5 +611,15 @@ module wjr_lbist_core
   assign o_chan_mode   = cfg.chan_mode;
   assign o_warmup      = cfg.warmup;
   assign o_chain_len   = cfg.chain_len;
+
+  // ==========================================================================
+  // Outputs to the camera top
+  // ==========================================================================
+  assign o_mode        = cfg.mode;
+  assign o_busy        = busy;
+  assign o_tester_sel  = tester_sel;
+  assign o_start_wait  = start_wait;
+  assign o_pin_base    = cfg.pin_base;
+  assign o_deskew      = cfg.deskew;
 
 endmodule

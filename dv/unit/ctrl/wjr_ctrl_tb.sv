@@ -111,6 +111,20 @@ module wjr_ctrl_tb;
   logic                                   tap_reset = 1'b0;
   logic                                   tester_clk_lost = 1'b0;
   logic                                   stray_tb = 1'b0;
+  logic                                   take_late;
+  logic                                   return_late;
+  logic                                   tester_sel;
+  logic      [SNAP_COUNT_WIDTH-1:0]       snap_count = '0;
+  logic                                   restart_ready = 1'b1;
+
+  // TAP register master
+  logic                                   tap_req = 1'b0;
+  logic                                   tap_write = 1'b0;
+  logic      [                11:0]       tap_addr = '0;
+  logic      [                31:0]       tap_wdata = '0;
+  logic                                   tap_ack;
+  logic      [                31:0]       tap_rdata;
+  logic                                   tap_err;
 
   logic                                   fail_settled;
   logic      [              NP-1:0]       golden_pass;
@@ -164,6 +178,13 @@ module wjr_ctrl_tb;
     .o_apb_prdata      (prdata),
     .o_apb_pready      (pready),
     .o_apb_pslverr     (pslverr),
+    .i_tap_req         (tap_req),
+    .i_tap_write       (tap_write),
+    .i_tap_addr        (tap_addr),
+    .i_tap_wdata       (tap_wdata),
+    .o_tap_ack         (tap_ack),
+    .o_tap_rdata       (tap_rdata),
+    .o_tap_err         (tap_err),
     .o_cfg             (cfg),
     .o_cmd_start       (cmd_start),
     .o_cmd_abort       (cmd_abort),
@@ -220,11 +241,16 @@ module wjr_ctrl_tb;
     .o_abort          (clk_abort),
     .i_clk_released   (clk_released),
     .i_func_reset     (func_reset | func_reset_aligned),
+    .i_take_late      (take_late),
+    .i_return_late    (return_late),
+    .o_tester_sel     (tester_sel),
     .o_run            (run),
     .i_run_done       (run_done),
     .o_restart        (restart),
     .o_clear          (clear),
     .i_clear_ack      (seq_clear_ack),
+    .i_snap_count     (snap_count),
+    .i_restart_ready  (restart_ready),
     .o_session_open   (session_open),
     .i_end_of_set     (end_of_set),
     .i_proto_error    (proto_error),
@@ -297,6 +323,8 @@ module wjr_ctrl_tb;
     .i_abort       (clk_abort),
     .o_clk_taken   (clk_taken),
     .o_clk_released(clk_released),
+    .o_take_late   (take_late),
+    .o_return_late (return_late),
     .o_shift_stop  (shift_stop)
   );
 
@@ -406,6 +434,7 @@ module wjr_ctrl_tb;
   longint      t_busy_fall = -1;
   longint      t_status_done = -1;
   longint      t_egress_idle = -1;
+  longint      t_take_late = -1;
   int unsigned abort_count = 0;
   int unsigned take_count = 0;
   int unsigned req_count = 0;
@@ -448,6 +477,7 @@ module wjr_ctrl_tb;
         if (!take_q && released_q) monitor_fail("abort sent with the clocks already back");
       end
       if (clk_released && !released_q) t_released = cyc;
+      if (take_late) t_take_late = cyc;
 
       if (clear && !clear_q) begin
         t_clear_rise = cyc;
@@ -631,9 +661,9 @@ module wjr_ctrl_tb;
     map_add(12'h008, ACC_RW, 1, 32'h0000_0003, '0, 0);
     map_add(12'h00C, ACC_WO, 0, '0, '0, 0);
     map_add(12'h010, ACC_RO, 0, '0, '0, 0);
-    map_add(12'h014, ACC_W1C, 0, 32'h0000_7FFF, '0, 0);
+    map_add(12'h014, ACC_W1C, 0, 32'h0000_FFFF, '0, 0);
     map_add(12'h018, ACC_W1C, 0, 32'h0000_0003, '0, 0);
-    map_add(12'h01C, ACC_RW, 0, 32'h0003_7FFF, '0, 0);
+    map_add(12'h01C, ACC_RW, 0, 32'h0003_FFFF, '0, 0);
     map_add(12'h020, ACC_RW, 1, 32'((1 << NP) - 1), '0, 0);
     map_add(12'h024, ACC_RW, 1, 32'h003F_0733, '0, 0);
     map_add(12'h028, ACC_RW, 1, 32'h0000_3F77, '0, 0);
@@ -690,7 +720,7 @@ module wjr_ctrl_tb;
   logic [  31:0]      pattern_count_tb;
 
   task automatic clear_sticky();
-    wr(ADDR_ERROR, 32'h7FFF);
+    wr(ADDR_ERROR, 32'hFFFF);
     wr(ADDR_EVENT, 32'h3);
   endtask
 
@@ -758,11 +788,11 @@ module wjr_ctrl_tb;
     check_eq(data[11:8], cause, "STATUS.CAUSE");
   endtask
 
-  task automatic check_errors(input logic [14:0] expected);
+  task automatic check_errors(input logic [15:0] expected);
     logic [31:0] data;
     rd(ADDR_ERROR, data);
     check_eq(data, 32'(expected), "ERROR bits");
-    wr(ADDR_ERROR, 32'h7FFF);
+    wr(ADDR_ERROR, 32'hFFFF);
   endtask
 
   function automatic logic [63:0] random64();
@@ -953,7 +983,7 @@ module wjr_ctrl_tb;
     rd_check(ADDR_ERROR, 32'(1 << ERR_STRAY_DATA), "set wins over a clear in the same cycle");
 
     // Event enables
-    wr(ADDR_ERROR, 32'h7FFF);
+    wr(ADDR_ERROR, 32'hFFFF);
     wr(ADDR_IRQ_ENABLE, 32'h0003_0000);
     rd_check(ADDR_IRQ_ENABLE, 32'h0003_0000, "IRQ_ENABLE events");
     check_eq(irq, 1'b0, "no event pending");
@@ -972,19 +1002,19 @@ module wjr_ctrl_tb;
     wr(ADDR_CMD, 32'h1);
     wait_cycles(3);
     check(!busy, "no active partition refused");
-    check_errors(15'(1 << ERR_CONFIG));
+    check_errors(16'(1 << ERR_CONFIG));
     wr(ADDR_PART_ENABLE, 32'(part_en_tb));
 
     wr(ADDR_CHAIN_LEN + 4 * (NP - 1), 32'd0);
     wr(ADDR_CMD, 32'h1);
     wait_cycles(3);
     check(!busy, "chain length 0 refused");
-    check_errors(15'(1 << ERR_CONFIG));
+    check_errors(16'(1 << ERR_CONFIG));
     wr(ADDR_CHAIN_LEN + 4 * (NP - 1), 32'(MAX_CHAIN_LEN + 1));
     wr(ADDR_CMD, 32'h1);
     wait_cycles(3);
     check(!busy, "chain length above MAX refused");
-    check_errors(15'(1 << ERR_CONFIG));
+    check_errors(16'(1 << ERR_CONFIG));
 
     // An inactive partition's length is not checked
     wr(ADDR_PART_ENABLE, 32'(part_en_tb & ~(1 << (NP - 1))));
@@ -995,7 +1025,7 @@ module wjr_ctrl_tb;
     check(busy, "inactive partition's length ignored");
     wait_idle(200);
     check_status(R_GNT_TO, 4'd0);
-    check_errors(15'(1 << ERR_GRANT_TIMEOUT));
+    check_errors(16'(1 << ERR_GRANT_TIMEOUT));
     u_sm.refuse = 1'b0;
     wr(ADDR_PART_ENABLE, 32'(part_en_tb));
     wr(ADDR_CHAIN_LEN + 4 * (NP - 1), 32'(MAX_CHAIN_LEN));
@@ -1008,7 +1038,7 @@ module wjr_ctrl_tb;
         wr(ADDR_CMD, 32'h1);
         wait_cycles(3);
         check(!busy, $sformatf("capture program 0x%08h refused", bad_programs[k]));
-        check_errors(15'(1 << ERR_CONFIG));
+        check_errors(16'(1 << ERR_CONFIG));
       end
     end
     wr(ADDR_CAPTURE_CFG, 32'h1310_1112);
@@ -1018,12 +1048,12 @@ module wjr_ctrl_tb;
     wr(ADDR_CMD, 32'h1);
     wait_cycles(3);
     check(!busy, "SHIFT_DIV 3 refused");
-    check_errors(15'(1 << ERR_CONFIG));
+    check_errors(16'(1 << ERR_CONFIG));
     wr(ADDR_SHIFT_CFG, 32'h0000_0030);
     wr(ADDR_CMD, 32'h1);
     wait_cycles(3);
     check(!busy, "CHAN_MODE 3 refused");
-    check_errors(15'(1 << ERR_CONFIG));
+    check_errors(16'(1 << ERR_CONFIG));
     wr(ADDR_SHIFT_CFG, 32'h0000_0020);
 
     // No patterns
@@ -1031,7 +1061,7 @@ module wjr_ctrl_tb;
     wr(ADDR_CMD, 32'h1);
     wait_cycles(3);
     check(!busy, "PATTERN_COUNT 0 refused");
-    check_errors(15'(1 << ERR_CONFIG));
+    check_errors(16'(1 << ERR_CONFIG));
     wr(ADDR_PATTERN_COUNT, 32'd10);
 
     // The mode the build lacks
@@ -1039,14 +1069,14 @@ module wjr_ctrl_tb;
     wr(ADDR_CMD, 32'h1);
     wait_cycles(3);
     check(!busy, "missing mode refused");
-    check_errors(15'(1 << ERR_CONFIG));
+    check_errors(16'(1 << ERR_CONFIG));
 
     // A restart outside LBIST mode
     wr(ADDR_CTRL, CAMERA ? 32'(MODE_TESTER) : 32'(MODE_STREAM));
     wr(ADDR_CMD, 32'h4);
     wait_cycles(3);
     check(!busy, "restart outside LBIST refused");
-    check_errors(15'(1 << ERR_CONFIG));
+    check_errors(16'(1 << ERR_CONFIG));
 
     // A configuration write directly followed by a start is seen by the check
     wr(ADDR_CTRL, 32'(MODE_LBIST));
@@ -1054,19 +1084,19 @@ module wjr_ctrl_tb;
     wr(ADDR_CMD, 32'h1);
     wait_cycles(3);
     check(!busy, "back-to-back invalid write and start refused");
-    check_errors(15'(1 << ERR_CONFIG));
+    check_errors(16'(1 << ERR_CONFIG));
     wr(ADDR_CHAIN_LEN, 32'(chain_len_tb[0]));
 
     // START and ABORT together while idle do nothing
     wr(ADDR_CMD, 32'h3);
     wait_cycles(3);
     check(!busy, "start with abort while idle");
-    check_errors(15'h0);
+    check_errors(16'h0);
 
     // Abort while idle has no effect
     wr(ADDR_CMD, 32'h2);
     wait_cycles(3);
-    check_errors(15'h0);
+    check_errors(16'h0);
   endtask
 
   task automatic test_lbist_pass();
@@ -1101,7 +1131,7 @@ module wjr_ctrl_tb;
     rd_check(ADDR_EVENT, 32'h1, "EVENT.DONE");
     rd_check(ADDR_FAIL_COUNT, 32'h0, "no fail record");
     check_misr_registers();
-    check_errors(15'h0);
+    check_errors(16'h0);
     wr(ADDR_EVENT, 32'h1);
     rd_check(ADDR_EVENT, 32'h0, "EVENT.DONE cleared");
   endtask
@@ -1145,7 +1175,7 @@ module wjr_ctrl_tb;
     read_record(index, record);
     check_eq(record[63:0], 64'h0, "unused record low");
     check_eq(record[127:64], 64'h0, "unused record high");
-    check_errors(15'h0);
+    check_errors(16'h0);
     wr(ADDR_EVENT, 32'h3);
   endtask
 
@@ -1169,7 +1199,7 @@ module wjr_ctrl_tb;
     check_eq(t_req_fall, t_released + 1, "request falls in the cycle after the release");
     check_status(R_INCOMPLETE, 4'(CAUSE_GRANT_REVOKED));
     rd_check(ADDR_RESULT, 32'h0, "RESULT empty after an abort");
-    check_errors(15'(1 << ERR_GRANT_REVOKED));
+    check_errors(16'(1 << ERR_GRANT_REVOKED));
     u_sm.revoke_after = 0;
     wr(ADDR_EVENT, 32'h3);
   endtask
@@ -1187,7 +1217,7 @@ module wjr_ctrl_tb;
     end
     check_eq(t_req_fall - t_req_rise, 20, "request high for GRANT_TIMEOUT cycles");
     check_status(R_GNT_TO, 4'd0);
-    check_errors(15'(1 << ERR_GRANT_TIMEOUT));
+    check_errors(16'(1 << ERR_GRANT_TIMEOUT));
     u_sm.refuse = 1'b0;
     wr(ADDR_EVENT, 32'h3);
   endtask
@@ -1228,7 +1258,7 @@ module wjr_ctrl_tb;
     u_sm.manual_gnt = 1'b0;
     wait_idle(100);
     check_status(R_PASS, 4'd0);
-    check_errors(15'h0);
+    check_errors(16'h0);
 
     // Grant one cycle later is answered with done and pass low
     test_name = "late grant and retry";
@@ -1248,7 +1278,7 @@ module wjr_ctrl_tb;
     wait_idle(200);
     check_eq(t_done_fall, t_gnt_fall + 1, "done falls in the cycle after the grant");
     check_status(R_GNT_TO, 4'd0);
-    check_errors(15'((1 << ERR_GRANT_TIMEOUT) | (1 << ERR_START_REFUSED)));
+    check_errors(16'((1 << ERR_GRANT_TIMEOUT) | (1 << ERR_START_REFUSED)));
 
     // The retry then runs normally
     start_session(MODE_LBIST);
@@ -1273,7 +1303,7 @@ module wjr_ctrl_tb;
     u_sm.manual_gnt = 1'b0;
     wait_idle(100);
     check_status(R_PASS, 4'd0);
-    check_errors(15'h0);
+    check_errors(16'h0);
     u_sm.manual = 1'b0;
     wr(ADDR_EVENT, 32'h3);
   endtask
@@ -1288,7 +1318,7 @@ module wjr_ctrl_tb;
     wait_idle(20000);
     check_eq(t_abort - t_take_rise, 2 * 1024, "abort RUN_WATCHDOG x 1024 cycles after the take");
     check_status(R_INCOMPLETE, 4'(CAUSE_RUN_TIMEOUT));
-    check_errors(15'(1 << ERR_RUN_TIMEOUT));
+    check_errors(16'(1 << ERR_RUN_TIMEOUT));
     u_seq.hang = 1'b0;
     wr(ADDR_EVENT, 32'h3);
   endtask
@@ -1309,7 +1339,7 @@ module wjr_ctrl_tb;
     wait_idle(500);
     check_eq(abort_count, aborts, "no clock abort before the clocks are taken");
     check_status(R_INCOMPLETE, 4'(CAUSE_SW_ABORT));
-    check_errors(15'(1 << ERR_SW_ABORT));
+    check_errors(16'(1 << ERR_SW_ABORT));
     u_sm.refuse = 1'b0;
 
     // During the run, START and ABORT together abort
@@ -1322,7 +1352,7 @@ module wjr_ctrl_tb;
     wait_idle(2000);
     check_eq(abort_count, aborts + 1, "one clock abort");
     check_status(R_INCOMPLETE, 4'(CAUSE_SW_ABORT));
-    check_errors(15'(1 << ERR_SW_ABORT));
+    check_errors(16'(1 << ERR_SW_ABORT));
 
     // During the clear step the outcome still changes to incomplete, and a
     // grant that was already high when the request fell gets no done
@@ -1339,7 +1369,7 @@ module wjr_ctrl_tb;
     end
     u_sm.release_delay = 3;
     check_status(R_INCOMPLETE, 4'(CAUSE_SW_ABORT));
-    check_errors(15'(1 << ERR_SW_ABORT));
+    check_errors(16'(1 << ERR_SW_ABORT));
     u_seq.clear_delay = 6;
     wr(ADDR_EVENT, 32'h3);
   endtask
@@ -1367,7 +1397,7 @@ module wjr_ctrl_tb;
     wr_expect(ADDR_FAIL_SELECT, 32'h5, 4'hF, 1'b0);
     rd_check(ADDR_FAIL_SELECT, 32'h5, "FAIL_SELECT is not locked");
     wr(ADDR_CMD, 32'h1);
-    check_errors(15'((1 << ERR_LOCKED_WRITE) | (1 << ERR_START_REFUSED)));
+    check_errors(16'((1 << ERR_LOCKED_WRITE) | (1 << ERR_START_REFUSED)));
     wr(ADDR_CMD, 32'h2);
     wait_idle(500);
     u_sm.refuse = 1'b0;
@@ -1384,7 +1414,7 @@ module wjr_ctrl_tb;
     sessions++;
     wr(ADDR_CMD, 32'h2);
     wait_idle(500);
-    check_errors(15'((1 << ERR_LOCKED_WRITE) | (1 << ERR_SW_ABORT)));
+    check_errors(16'((1 << ERR_LOCKED_WRITE) | (1 << ERR_SW_ABORT)));
     u_sm.refuse = 1'b0;
     wr(ADDR_EVENT, 32'h3);
   endtask
@@ -1410,7 +1440,7 @@ module wjr_ctrl_tb;
           "clear (%0d) after the egress drained (%0d)", t_clear_rise, t_egress_idle));
     check_status(R_COMPLETE, 4'd0);
     rd_check(ADDR_RESULT, 32'h0, "no RESULT bits in stream mode");
-    check_errors(15'h0);
+    check_errors(16'h0);
     check_misr_registers();
 
     // A protocol error aborts and records its information
@@ -1429,7 +1459,7 @@ module wjr_ctrl_tb;
     check_eq(abort_count, aborts + 1, "clock abort sent");
     check_status(R_INCOMPLETE, 4'(CAUSE_PROTOCOL));
     rd_check(ADDR_PROTO_INFO, 32'h0123_0503, "PROTO_INFO");
-    check_errors(15'(1 << ERR_PROTOCOL));
+    check_errors(16'(1 << ERR_PROTOCOL));
 
     // A stuck egress ends by the watchdog, without a clock abort
     test_name = "stream watchdog";
@@ -1442,7 +1472,7 @@ module wjr_ctrl_tb;
     wait_idle(5000);
     check_eq(abort_count, aborts, "no clock abort after the release");
     check_status(R_INCOMPLETE, 4'(CAUSE_RUN_TIMEOUT));
-    check_errors(15'(1 << ERR_RUN_TIMEOUT));
+    check_errors(16'(1 << ERR_RUN_TIMEOUT));
     u_stream.egress_stuck = 1'b0;
     wr(ADDR_RUN_WATCHDOG, 32'd0);
     wr(ADDR_EVENT, 32'h3);
@@ -1462,7 +1492,7 @@ module wjr_ctrl_tb;
     func_reset = 1'b0;
     wait_idle(3000);
     check_status(R_INCOMPLETE, 4'(CAUSE_FUNC_RESET));
-    check_errors(15'(1 << ERR_FUNC_RESET));
+    check_errors(16'(1 << ERR_FUNC_RESET));
 
     // A functional reset in the cycle of a software abort: the lower code wins
     test_name = "simultaneous causes";
@@ -1474,7 +1504,7 @@ module wjr_ctrl_tb;
     wait_idle(3000);
     check(!func_reset_with_abort, "functional reset placed in the abort cycle");
     check_status(R_INCOMPLETE, 4'(CAUSE_SW_ABORT));
-    check_errors(15'((1 << ERR_SW_ABORT) | (1 << ERR_FUNC_RESET)));
+    check_errors(16'((1 << ERR_SW_ABORT) | (1 << ERR_FUNC_RESET)));
     wr(ADDR_EVENT, 32'h3);
   endtask
 
@@ -1515,7 +1545,7 @@ module wjr_ctrl_tb;
     check_status(R_FAIL, 4'd0);
     rd_check(ADDR_FAIL_COUNT, 32'd64, "FAIL_COUNT saturates at 64");
     rd_check(ADDR_FAIL_LOST, 32'(BURSTS * NP - 1 + golden_fails - 64), "FAIL_LOST");
-    check_errors(15'(1 << ERR_FAIL_OVERFLOW));
+    check_errors(16'(1 << ERR_FAIL_OVERFLOW));
 
     // Records of one cycle are stored lowest partition first
     begin
@@ -1587,7 +1617,7 @@ module wjr_ctrl_tb;
     check(t_clear_fall > t_clear_rise + 8, "clear held for the flush");
     check_status(R_INCOMPLETE, 4'(CAUSE_SW_ABORT));
     rd_check(ADDR_FAIL_COUNT, 32'd0, "no record of the flushed session stored");
-    check_errors(15'(1 << ERR_SW_ABORT));
+    check_errors(16'(1 << ERR_SW_ABORT));
 
     // The next session stores only its own records
     match             = NP'('1);
@@ -1688,7 +1718,7 @@ module wjr_ctrl_tb;
     start_session(MODE_LBIST);
     wait_idle(20000);
     check_status(R_PASS, 4'd0);
-    check_errors(15'h0);
+    check_errors(16'h0);
     wr(ADDR_EVENT, 32'h3);
   endtask
 
@@ -1696,8 +1726,9 @@ module wjr_ctrl_tb;
 `ifdef WJR_CAMERA
     test_name = "tester pins";
     clear_sticky();
-    program_session(NP'('1), 0, 0, 0);
+    program_session(NP'('1), 4, 0, 0);
     seq_plan(60, '1);
+    wr(ADDR_WINDOW_CFG, 32'h0000_1011);
     wr(ADDR_CTRL, 32'(MODE_TESTER));
 
     // Eight channels: two partitions fit, a third exceeds the pins
@@ -1713,13 +1744,13 @@ module wjr_ctrl_tb;
 
     wr(ADDR_PIN_MAP, 32'h0000_0040);
     wr(ADDR_CMD, 32'h1);
-    wait_cycles(3);
+    wait_cycles(6);
     check(!busy, "overlapping pins refused");
     wr(ADDR_PIN_MAP, 32'h0000_00C0);
     wr(ADDR_CMD, 32'h1);
-    wait_cycles(3);
+    wait_cycles(6);
     check(!busy, "pins beyond 16 refused");
-    check_errors(15'(1 << ERR_CONFIG));
+    check_errors(16'(1 << ERR_CONFIG));
 
     // Two channels: eight partitions side by side
     wr(ADDR_SHIFT_CFG, 32'h0000_0000);
@@ -1733,9 +1764,9 @@ module wjr_ctrl_tb;
     check_status(R_COMPLETE, 4'd0);
     wr(ADDR_PIN_MAP, 32'hECA8_6421);
     wr(ADDR_CMD, 32'h1);
-    wait_cycles(3);
+    wait_cycles(6);
     check(!busy, "overlap at two channels refused");
-    check_errors(15'(1 << ERR_CONFIG));
+    check_errors(16'(1 << ERR_CONFIG));
     wr(ADDR_PIN_MAP, 32'hECA8_6420);
 
     // Tester abort causes
@@ -1758,11 +1789,491 @@ module wjr_ctrl_tb;
         tester_clk_lost = 1'b0;
         wait_idle(3000);
         check_status(R_INCOMPLETE, 4'(codes[k]));
-        check_errors(15'(1 << bits[k]));
+        check_errors(16'(1 << bits[k]));
       end
     end
     wr(ADDR_EVENT, 32'h3);
 `endif
+  endtask
+
+  // ==========================================================================
+  // TAP register master
+  // ==========================================================================
+  // Drives on the falling edge and drops the request in the cycle of the
+  // acknowledge, as the access unit of the camera does
+  task automatic tap_xfer(input bit write, input logic [11:0] addr, input logic [31:0] data,
+                          output logic [31:0] rdata, output bit err, output int unsigned cycles);
+    @(negedge core_clk);
+    tap_req   = 1'b1;
+    tap_write = write;
+    tap_addr  = addr;
+    tap_wdata = data;
+    cycles    = 0;
+    do begin
+      @(negedge core_clk);
+      cycles++;
+    end while (!tap_ack && cycles < 100);
+    check(tap_ack, $sformatf("TAP access to 0x%03h acknowledged", addr));
+    rdata   = tap_rdata;
+    err     = tap_err;
+    tap_req = 1'b0;
+    @(negedge core_clk);
+    check(!tap_ack, "TAP acknowledge is one cycle");
+  endtask
+
+  task automatic tap_wr(input logic [11:0] addr, input logic [31:0] data, input bit exp_err);
+    logic        [31:0] rdata;
+    bit                 err;
+    int unsigned        cycles;
+    tap_xfer(1'b1, addr, data, rdata, err, cycles);
+    check_eq(err, exp_err, $sformatf("TAP write to 0x%03h error", addr));
+  endtask
+
+  task automatic tap_rd_check(input logic [11:0] addr, input logic [31:0] exp, input string what);
+    logic        [31:0] rdata;
+    bit                 err;
+    int unsigned        cycles;
+    tap_xfer(1'b0, addr, '0, rdata, err, cycles);
+    check(!err, $sformatf("TAP read of 0x%03h without error", addr));
+    check_eq(rdata, exp, $sformatf("%s over the TAP (0x%03h)", what, addr));
+  endtask
+
+  // One APB transfer with a TAP access whose request rises offset cycles after
+  // the APB setup cycle (negative: before it)
+  task automatic apb_tap_race(input bit apb_write, input bit tap_write_in, input logic [11:0] addr,
+                              input logic [31:0] apb_data, input logic [31:0] tap_data,
+                              input int offset, output logic [31:0] apb_rdata,
+                              output logic [31:0] tap_rdata_out, output int unsigned apb_waits);
+    bit          err;
+    bit          tap_err_out;
+    int unsigned cycles;
+    fork
+      begin
+        if (offset < 0) repeat (-offset) @(negedge core_clk);
+        apb_end_time = -1.0;
+        apb_xfer(apb_write, addr, apb_data, 4'hF, apb_rdata, err, apb_waits);
+        check(!err, "APB transfer of the race completed without error");
+      end
+      begin
+        if (offset > 0) begin
+          @(negedge core_clk);
+          repeat (offset) @(negedge core_clk);
+        end
+        // tap_xfer raises the request at its first falling edge
+        tap_xfer(tap_write_in, addr, tap_data, tap_rdata_out, tap_err_out, cycles);
+        check(!tap_err_out, "TAP access of the race completed without error");
+        check(cycles >= 2 && cycles <= 6, $sformatf("TAP acknowledge after %0d cycles", cycles));
+      end
+    join
+  endtask
+
+  task automatic test_tap_access();
+    logic        [31:0] data;
+    logic        [31:0] tap_data;
+    logic        [31:0] apb_data;
+    logic        [31:0] value;
+    bit                 err;
+    int unsigned        cycles;
+    int unsigned        waits;
+    test_name = "TAP access";
+    clear_sticky();
+
+    // Both masters reach the same map
+    tap_rd_check(ADDR_ID, 32'h574A_4C42, "ID");
+    tap_rd_check(ADDR_BUILD, build_value(), "BUILD");
+    tap_wr(ADDR_PATTERN_COUNT, 32'h1234_5678, 1'b0);
+    rd_check(ADDR_PATTERN_COUNT, 32'h1234_5678, "TAP write seen by APB");
+    wr(ADDR_RELOAD_INTERVAL, 32'h0BAD_F00D);
+    tap_rd_check(ADDR_RELOAD_INTERVAL, 32'h0BAD_F00D, "APB write seen by the TAP");
+    tap_wr(12'(ADDR_SEED + 8 * 5 + 4), 32'hCAFE_0005, 1'b0);
+    rd_check(12'(ADDR_SEED + 8 * 5 + 4), 32'hCAFE_0005, "seed word written over the TAP");
+    tap_rd_check(ADDR_SNAP_STATUS, snap_status_tb, "SNAP_STATUS");
+
+    // Errors follow the PSLVERR rules and change nothing
+    tap_wr(ADDR_STATUS, 32'hFFFF_FFFF, 1'b1);
+    tap_wr(12'h074, 32'h1, 1'b1);
+    tap_wr(12'h00A, 32'h1, 1'b1);
+    tap_xfer(1'b0, 12'h7FC, '0, data, err, cycles);
+    check(err, "TAP read of an unmapped address with error");
+    tap_xfer(1'b0, 12'h0C0, '0, data, err, cycles);
+    check_eq(err, !CAMERA, "TAP read of DESKEW");
+    check_errors(16'h0);
+
+    // Acknowledge without APB traffic: decode, access, then the pulse
+    tap_xfer(1'b0, ADDR_PATTERN_COUNT, '0, data, err, cycles);
+    check_eq(cycles, 2, "TAP register read acknowledged two cycles after the request");
+    tap_xfer(1'b0, ADDR_FAIL_DATA, '0, data, err, cycles);
+    check_eq(cycles, 3, "TAP window read acknowledged three cycles after the request");
+    check_eq(data, 32'h0, "fail window with no record");
+
+    // APB first when both arrive together, TAP first when it arrived before
+    test_name = "TAP and APB order";
+    value     = 32'h0000_0101;
+    for (int offset = -2; offset <= 2; offset++) begin
+      wr(ADDR_PATTERN_COUNT, 32'h0);
+      value = value + 32'h0001_0000;
+      apb_tap_race(1'b1, 1'b0, ADDR_PATTERN_COUNT, value, '0, offset, apb_data, tap_data, waits);
+      // A request raised in the cycle before the setup is served in the setup
+      // cycle, before the write, and costs the APB transfer one wait state
+      if (offset == -1) begin
+        check_eq(tap_data, 32'h0, "TAP read before the APB write");
+        check_eq(waits, 1, "APB write waits for the TAP access");
+      end else begin
+        check_eq(tap_data, (offset < -1) ? 32'h0 : value, $sformatf(
+                 "TAP read with request at offset %0d", offset));
+        check_eq(waits, 0, $sformatf("APB write without wait at offset %0d", offset));
+      end
+    end
+    for (int offset = -2; offset <= 2; offset++) begin
+      wr(ADDR_RELOAD_INTERVAL, 32'h0);
+      value = value + 32'h0001_0000;
+      apb_tap_race(1'b0, 1'b1, ADDR_RELOAD_INTERVAL, '0, value, offset, apb_data, tap_data, waits);
+      check_eq(apb_data, (offset <= -1) ? value : 32'h0, $sformatf(
+               "APB read with TAP write at offset %0d", offset));
+    end
+
+    // A window read whose setup cycle the TAP used still returns its data
+    wr(ADDR_FAIL_SELECT, 32'd0);
+    for (int offset = -1; offset <= 1; offset++) begin
+      apb_tap_race(1'b0, 1'b0, ADDR_FAIL_DATA, '0, 32'd0, offset, apb_data, tap_data, waits);
+      check_eq(apb_data, 32'h0, "fail window during a TAP window read");
+      check_eq(tap_data, 32'h0, "TAP window read during an APB window read");
+      check(waits == 1 || waits == 2, $sformatf("window read with %0d waits", waits));
+    end
+
+    // Back-to-back APB reads never starve the TAP, and never wait twice
+    test_name = "TAP under APB load";
+    fork
+      begin
+        for (int k = 0; k < 40; k++) begin
+          apb_xfer(1'b0, ADDR_RELOAD_INTERVAL, '0, 4'h0, data, err, waits);
+          check(!err && waits <= 1, $sformatf("APB read %0d with %0d waits", k, waits));
+        end
+      end
+      begin
+        for (int k = 0; k < 8; k++) begin
+          tap_xfer(1'b1, ADDR_SNAPSHOT_INTERVAL, 32'(k + 100), data, err, cycles);
+          check(!err && cycles <= 6, $sformatf("TAP write %0d in %0d cycles", k, cycles));
+        end
+      end
+    join
+    rd_check(ADDR_SNAPSHOT_INTERVAL, 32'd107, "last TAP write under load");
+
+    // Commands and locking from the TAP
+    test_name = "TAP commands";
+    program_session(NP'('1), 100, 0, 0);
+    seq_plan(400, '1);
+    wr(ADDR_CTRL, 32'(MODE_LBIST));
+    tap_wr(ADDR_CMD, 32'h1, 1'b0);
+    sessions++;
+    check(busy, "start over the TAP");
+    tap_wr(ADDR_PATTERN_COUNT, 32'h5, 1'b1);
+    rd_check(ADDR_PATTERN_COUNT, 32'd100, "locked write over the TAP refused");
+    wait_state(4, 5000);
+    tap_wr(ADDR_CMD, 32'h2, 1'b0);
+    wait_idle(5000);
+    check_status(R_INCOMPLETE, 4'(CAUSE_SW_ABORT));
+    check_errors(16'((1 << ERR_SW_ABORT) | (1 << ERR_LOCKED_WRITE)));
+    wr(ADDR_EVENT, 32'h3);
+  endtask
+
+  // ==========================================================================
+  // Tester pin-map check
+  // ==========================================================================
+  task automatic tester_refused(input string what);
+    logic        [31:0] data;
+    int unsigned        n = 0;
+    wr(ADDR_CMD, 32'h1);
+    check(busy, {what, ": busy during the check"});
+    while (busy && n < 10) begin
+      @(negedge core_clk);
+      n++;
+    end
+    check(n <= 3, $sformatf("%s: refused within three cycles, took %0d", what, n));
+    check(!clk_take && take_q == 1'b0, {what, ": no clock taken"});
+    check_errors(16'(1 << ERR_CONFIG));
+  endtask
+
+  task automatic test_pin_check();
+`ifdef WJR_CAMERA
+    logic        [31:0] status_before;
+    int unsigned        takes;
+    test_name = "pin-map check";
+    clear_sticky();
+    program_session(NP'('1), 4, 0, 0);
+    seq_plan(60, '1);
+    wr(ADDR_CTRL, 32'(MODE_TESTER));
+    wr(ADDR_SHIFT_CFG, 32'h0002_0020);
+    wr(ADDR_WINDOW_CFG, 32'h0000_0311);
+    wr(ADDR_PART_ENABLE, 32'h3);
+    wr(ADDR_PIN_MAP, 32'h0000_0080);
+    start_session(MODE_TESTER);
+    wait_idle(20000);
+    check_status(R_COMPLETE, 4'd0);
+    rd(ADDR_STATUS, status_before);
+    takes = take_count;
+
+    // Refusals leave the status of the last session
+    wr(ADDR_PIN_MAP, 32'h0000_0070);
+    tester_refused("overlap by one pin");
+    wr(ADDR_PIN_MAP, 32'h0000_0090);
+    tester_refused("pins past 15");
+    wr(ADDR_PART_ENABLE, 32'h5);
+    wr(ADDR_PIN_MAP, 32'h0000_0400);
+    tester_refused("overlap of partitions 0 and 2");
+    wr(ADDR_PART_ENABLE, 32'h3);
+    wr(ADDR_SHIFT_CFG, 32'h0002_0000);
+    wr(ADDR_PIN_MAP, 32'h0000_0F00);
+    wr(ADDR_PART_ENABLE, 32'h6);
+    tester_refused("base 15 at two channels for partition 2");
+    wr(ADDR_PART_ENABLE, NP > 3 ? 32'h9 : 32'h3);
+    wr(ADDR_PIN_MAP, NP > 3 ? 32'h0000_E00E : 32'h0000_00EE);
+    tester_refused("base 14 twice at two channels");
+    rd_check(ADDR_STATUS, status_before, "STATUS unchanged by the refusals");
+    check_eq(take_count, takes, "no clocks taken by a refused start");
+
+    // Tester-only refusals
+    wr(ADDR_SHIFT_CFG, 32'h0002_0020);
+    wr(ADDR_PART_ENABLE, 32'h3);
+    wr(ADDR_PIN_MAP, 32'h0000_0080);
+    wr(ADDR_WINDOW_CFG, 32'h0000_0211);
+    wr(ADDR_CMD, 32'h1);
+    wait_cycles(2);
+    check(!busy, "WINDOW_MIN equal to W refused");
+    check_errors(16'(1 << ERR_CONFIG));
+    wr(ADDR_WINDOW_CFG, 32'h0000_0311);
+    wr(ADDR_PATTERN_COUNT, 32'd0);
+    wr(ADDR_CMD, 32'h1);
+    wait_cycles(2);
+    check(!busy, "PATTERN_COUNT 0 in tester mode refused");
+    check_errors(16'(1 << ERR_CONFIG));
+    wr(ADDR_PATTERN_COUNT, 32'd4);
+
+    // A configuration write right before the start is checked
+    wr(ADDR_PIN_MAP, 32'h0000_0040);
+    tester_refused("overlap written just before the start");
+    wr(ADDR_PIN_MAP, 32'h0000_0080);
+
+    // Eight partitions at two channels fill the pins exactly
+    if (NP == 8) begin
+      wr(ADDR_SHIFT_CFG, 32'h0002_0000);
+      wr(ADDR_PART_ENABLE, 32'hFF);
+      wr(ADDR_PIN_MAP, 32'hCEA8_6420);
+      start_session(MODE_TESTER);
+      wait_cycles(5);
+      check(clk_take, "eight partitions at two channels accepted");
+      wait_idle(20000);
+      check_status(R_COMPLETE, 4'd0);
+      wr(ADDR_SHIFT_CFG, 32'h0002_0020);
+      wr(ADDR_PART_ENABLE, 32'h3);
+      wr(ADDR_PIN_MAP, 32'h0000_0080);
+    end
+
+    // An abort during the check ends the session before the clocks
+    test_name = "abort during the pin check";
+    takes     = take_count;
+    fork
+      start_session(MODE_TESTER);
+      begin
+        while (!(cmd_start)) @(negedge core_clk);
+        @(negedge core_clk);
+        tap_reset = 1'b1;
+        @(negedge core_clk);
+        tap_reset = 1'b0;
+      end
+    join
+    wait_idle(2000);
+    check_eq(take_count, takes, "no clocks taken after an abort in the check");
+    check_status(R_INCOMPLETE, 4'(CAUSE_TAP_RESET));
+    check_errors(16'(1 << ERR_TAP_RESET));
+    wr(ADDR_EVENT, 32'h3);
+`endif
+  endtask
+
+  // ==========================================================================
+  // Stopped functional clock
+  // ==========================================================================
+  task automatic test_func_clock();
+    test_name = "functional clock at the hand-over";
+    clear_sticky();
+    wr(ADDR_IRQ_ENABLE, 32'(1 << ERR_FUNC_CLOCK));
+    program_session(NP'('1), 100, 0, 0);
+    seq_plan(400, '1);
+
+    // Hand-over late: abort with FUNC_CLOCK, the clocks come back
+    u_clk.take_delay = 600;
+    begin
+      int unsigned aborts = abort_count;
+      int unsigned dones = u_sm.dones;
+      start_session(MODE_LBIST);
+      wait_idle(5000);
+      check_eq(abort_count, aborts + 1, "one abort after the late hand-over");
+      check_eq(u_sm.dones, dones, "no done after a late hand-over");
+    end
+    check_eq(t_abort, t_take_late + 1, "abort in the cycle after the late report");
+    check_status(R_INCOMPLETE, 4'(CAUSE_FUNC_CLOCK));
+    check_eq(irq, 1'b1, "interrupt of ERROR.FUNC_CLOCK");
+    check_errors(16'(1 << ERR_FUNC_CLOCK));
+    u_clk.take_delay    = 6;
+
+    // Return late after a normal run: incomplete, clear step after the release
+    test_name           = "functional clock at the return";
+    u_clk.release_delay = 600;
+    begin
+      int unsigned dones = u_sm.dones;
+      start_session(MODE_LBIST);
+      wait_idle(5000);
+      check_eq(u_sm.dones, dones, "no done after a late return");
+    end
+    check_status(R_INCOMPLETE, 4'(CAUSE_FUNC_CLOCK));
+    check_errors(16'(1 << ERR_FUNC_CLOCK));
+
+    // The same in a stream session
+    if (!CAMERA) begin
+      start_session(MODE_STREAM);
+      u_stream.pulse_end_of_set();
+      wait_idle(5000);
+      check_status(R_INCOMPLETE, 4'(CAUSE_FUNC_CLOCK));
+      check_errors(16'(1 << ERR_FUNC_CLOCK));
+    end
+    u_clk.release_delay = 8;
+
+    // Return late after a software abort keeps the first cause
+    test_name           = "late return after an abort";
+    u_clk.abort_release = 600;
+    start_session(MODE_LBIST);
+    wait_state(4, 5000);
+    wr(ADDR_CMD, 32'h2);
+    wait_idle(5000);
+    check_status(R_INCOMPLETE, 4'(CAUSE_SW_ABORT));
+    check_errors(16'((1 << ERR_FUNC_CLOCK) | (1 << ERR_SW_ABORT)));
+    u_clk.abort_release = 24;
+    wr(ADDR_IRQ_ENABLE, 32'h0);
+    wr(ADDR_EVENT, 32'h3);
+  endtask
+
+  // ==========================================================================
+  // Restart
+  // ==========================================================================
+  task automatic test_restart();
+    test_name = "restart checks";
+    clear_sticky();
+    program_session(NP'('1), 100, 0, 0);
+    seq_plan(60, '1);
+    wr(ADDR_CTRL, 32'(MODE_LBIST));
+
+    // No snapshot stored, or one beyond the count, is refused
+    snap_count = '0;
+    wr(ADDR_SNAP_SELECT, 32'd0);
+    wr(ADDR_CMD, 32'h4);
+    wait_cycles(2);
+    check(!busy, "restart with no snapshot refused");
+    check_errors(16'(1 << ERR_CONFIG));
+    snap_count = SNAP_COUNT_WIDTH'(5);
+    wr(ADDR_SNAP_SELECT, 32'd5);
+    wr(ADDR_CMD, 32'h4);
+    wait_cycles(2);
+    check(!busy, "restart from snapshot 5 of 5 refused");
+    check_errors(16'(1 << ERR_CONFIG));
+
+    // A failing run leaves one record, which a restart keeps
+    test_name = "restart run";
+    seq_plan(60, NP'('1) & ~NP'(1));
+    start_session(MODE_LBIST);
+    wait_idle(20000);
+    check_status(R_FAIL, 4'd0);
+    rd_check(ADDR_FAIL_COUNT, 32'd1, "FAIL_COUNT before the restart");
+    check_errors(16'h0);
+
+    // The run waits for the snapshot store
+    wr(ADDR_SNAP_SELECT, 32'd4);
+    restart_ready = 1'b0;
+    wr(ADDR_CMD, 32'h5);
+    sessions++;
+    check(busy && restart, "restart accepted, START with RESTART");
+    wait_state(3, 2000);
+    wait_cycles(40);
+    check(clk_taken && !run, "run held until the snapshot is loaded");
+    restart_ready = 1'b1;
+    wait_cycles(3);
+    check(run && restart, "run after the snapshot is loaded");
+    wait_idle(20000);
+    check(!restart, "restart flag ends with the session");
+    check_status(R_FAIL, 4'd0);
+    rd_check(ADDR_FAIL_COUNT, 32'd2, "FAIL_COUNT kept by a restart");
+    check_errors(16'h0);
+    seq_plan(60, '1);
+
+    // A normal start is not held by the store
+    restart_ready = 1'b0;
+    start_session(MODE_LBIST);
+    check(!restart, "no restart flag for a start");
+    wait_idle(20000);
+    check_status(R_PASS, 4'd0);
+    rd_check(ADDR_FAIL_COUNT, 32'd0, "FAIL_COUNT cleared by a start");
+    restart_ready = 1'b1;
+    snap_count    = '0;
+    wr(ADDR_EVENT, 32'h3);
+  endtask
+
+  // ==========================================================================
+  // Aborts at every step of an LBIST run
+  // ==========================================================================
+  task automatic revoke_in_state(input int unsigned state, input string what);
+    int unsigned dones = u_sm.dones;
+    test_name       = {"grant revoked ", what};
+    u_sm.manual     = 1'b1;
+    u_sm.manual_gnt = 1'b0;
+    start_session(MODE_LBIST);
+    manual_grant_after_request(1);
+    wait_state(state, 20000);
+    wait_cycles(state == 4 ? 20 : 1);
+    u_sm.manual_gnt = 1'b0;
+    wait_idle(5000);
+    check_eq(u_sm.dones, dones, {what, ": no done"});
+    check(!sm_pass, {what, ": pass low"});
+    check_status(R_INCOMPLETE, 4'(CAUSE_GRANT_REVOKED));
+    rd_check(ADDR_RESULT, 32'h0, {what, ": RESULT empty"});
+    check_errors(16'(1 << ERR_GRANT_REVOKED));
+    u_sm.manual = 1'b0;
+  endtask
+
+  task automatic test_abort_steps();
+    clear_sticky();
+    program_session(NP'('1), 100, 0, 0);
+    seq_plan(400, '1);
+
+    // Seeding: the grant falls while the clocks are being taken
+    u_clk.take_delay = 40;
+    revoke_in_state(3, "during the hand-over");
+    check_eq(t_abort, t_gnt_fall + 1, "abort in the cycle after the grant fell");
+    u_clk.take_delay = 6;
+
+    // Mid-shift and mid-capture look the same to session control
+    revoke_in_state(4, "mid-run");
+    check_eq(t_abort, t_gnt_fall + 1, "abort in the cycle after the grant fell");
+    check_eq(t_req_fall, t_released + 1, "request falls after the release");
+
+    // Clear step: the clocks are already back, no clock abort
+    u_seq.clear_delay = 60;
+    begin
+      int unsigned aborts = abort_count;
+      revoke_in_state(7, "in the clear step");
+      check_eq(abort_count, aborts, "no clock abort in the clear step");
+    end
+    u_seq.clear_delay = 6;
+
+    // Stream session ends with egress idle only: the clear waits for it
+    if (!CAMERA) begin
+      test_name = "stream end waits for egress";
+      start_session(MODE_STREAM);
+      u_stream.set_egress_busy(300);
+      u_stream.pulse_end_of_set();
+      wait_idle(30000);
+      check(t_clear_rise > t_egress_idle, "clear step starts after the egress is idle");
+      check_status(R_COMPLETE, 4'd0);
+    end
+    wr(ADDR_EVENT, 32'h3);
   endtask
 
   // Random sessions: a scenario with random timing, checked against its outcome
@@ -1875,6 +2386,11 @@ module wjr_ctrl_tb;
     test_clear_flush();
     test_core_reset();
     test_camera();
+    test_tap_access();
+    test_pin_check();
+    test_func_clock();
+    test_restart();
+    test_abort_steps();
     test_random();
 
     fails += u_clk.errors + u_stream.errors;

@@ -11,6 +11,8 @@ module wjr_ctrl_tb_clk (
   input  logic i_abort,
   output logic o_clk_taken,
   output logic o_clk_released,
+  output logic o_take_late,
+  output logic o_return_late,
   output logic o_shift_stop
 );
 
@@ -19,6 +21,10 @@ module wjr_ctrl_tb_clk (
   int unsigned release_delay = 8;
   int unsigned abort_stop = 4;
   int unsigned abort_release = 24;
+
+  // A hand-over or return longer than this is reported late, the return in
+  // the cycle before the release
+  int unsigned late_limit = 512;
 
   // Record
   int unsigned takes = 0;
@@ -43,8 +49,12 @@ module wjr_ctrl_tb_clk (
       count          <= 0;
       o_clk_taken    <= 1'b0;
       o_clk_released <= 1'b1;
+      o_take_late    <= 1'b0;
+      o_return_late  <= 1'b0;
       o_shift_stop   <= 1'b0;
     end else if (i_abort) begin
+      o_take_late   <= 1'b0;
+      o_return_late <= 1'b0;
       aborts++;
       state          <= C_ABORTING;
       count          <= 0;
@@ -52,6 +62,8 @@ module wjr_ctrl_tb_clk (
       o_clk_released <= 1'b0;
       o_shift_stop   <= 1'b1;
     end else begin
+      o_take_late   <= 1'b0;
+      o_return_late <= 1'b0;
       case (state)
         C_IDLE: begin
           if (i_clk_take) begin
@@ -69,7 +81,8 @@ module wjr_ctrl_tb_clk (
             o_clk_taken <= 1'b1;
             state       <= C_TAKEN;
           end else begin
-            count <= count + 1;
+            count       <= count + 1;
+            o_take_late <= (count + 1 == late_limit);
           end
         end
         C_TAKEN: begin
@@ -84,7 +97,8 @@ module wjr_ctrl_tb_clk (
             o_clk_released <= 1'b1;
             state          <= C_IDLE;
           end else begin
-            count <= count + 1;
+            count         <= count + 1;
+            o_return_late <= (release_delay > late_limit) && (count + 2 == release_delay);
           end
         end
         default: begin
@@ -95,6 +109,8 @@ module wjr_ctrl_tb_clk (
           if (count + 1 >= abort_release) begin
             o_clk_released <= 1'b1;
             state          <= C_IDLE;
+          end else begin
+            o_return_late <= (abort_release > late_limit) && (count + 2 == abort_release);
           end
         end
       endcase
