@@ -1457,13 +1457,15 @@ A start or restart while ``STATUS.BUSY`` is high, or with ``CTRL.MODE`` = 0,
 is refused and sets ``ERROR.START_REFUSED``. A restart with ``CTRL.MODE``
 other than LBIST, or with ``SNAP_SELECT`` at or above ``SNAP_STATUS.COUNT``,
 is refused with ``ERROR.CONFIG``, and START and RESTART written together run
-a restart. A start with an invalid
-configuration (no active partition, a ``CHAIN_LEN`` of 0 or above
-``MAX_CHAIN_LEN``, a ``PATTERN_COUNT`` of 0 in LBIST or tester mode, an
-invalid capture program, a ``SHIFT_CFG.SHIFT_DIV`` or ``SHIFT_CFG.CHAN_MODE``
-of 3, a ``WINDOW_MIN`` below ``W + 1`` in tester mode, a mode the build lacks, or a
-pin mapping that overlaps or exceeds 16 pins) is refused and sets
-``ERROR.CONFIG``. Every check except the pin mapping is made in the cycle of
+a restart. A start with an invalid configuration is refused and sets
+``ERROR.CONFIG``. The configuration is invalid with no active partition, a
+``CHAIN_LEN`` of an active partition of 0 or above ``MAX_CHAIN_LEN``, a
+``PATTERN_COUNT`` of 0 in LBIST or tester mode, an invalid capture program, a
+``SHIFT_CFG.SHIFT_DIV`` or ``SHIFT_CFG.CHAN_MODE`` of 3, a ``WINDOW_MIN``
+below ``W + 1`` in tester mode, a mode the build lacks, or, in tester mode,
+pins of an active partition that overlap those of another active partition
+or lie past pin 15. Fields of inactive partitions are not checked. Every
+check except the pin mapping is made in the cycle of
 the ``CMD`` write. In tester mode the pin mapping is checked in the three
 core cycles that follow it, with ``STATUS.BUSY`` high. A start refused by
 that check sets ``ERROR.CONFIG`` before any clock is taken and leaves
