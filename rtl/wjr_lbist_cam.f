@@ -1,0 +1,52 @@
+// top: wjr_lbist_cam
+rtl/pkg/wjr_lbist_pkg.sv
+rtl/pkg/wjr_lbist_tables_pkg.sv
+rtl/pkg/wjr_lbist_regs_pkg.sv
+rtl/sig/wjr_sig_pkg.sv
+rtl/seq/wjr_seq_pkg.sv
+rtl/common/wjr_sync_bit.sv
+rtl/common/wjr_sync_toggle.sv
+rtl/common/wjr_sync_pulse.sv
+rtl/common/wjr_rst_sync.sv
+rtl/common/wjr_clk_gate.sv
+rtl/common/wjr_clk_mux2.sv
+rtl/common/wjr_ram_1r1w.sv
+rtl/common/wjr_fifo_dc.sv
+rtl/slice/wjr_ring_gen.sv
+rtl/slice/wjr_toggle_ctl.sv
+rtl/slice/wjr_phase_shifter.sv
+rtl/slice/wjr_decompressor.sv
+rtl/slice/wjr_compactor.sv
+rtl/slice/wjr_misr.sv
+rtl/slice/wjr_sig_compare.sv
+rtl/slice/wjr_partition_slice.sv
+rtl/sig/wjr_ckpt_walk.sv
+rtl/sig/wjr_snap_write.sv
+rtl/sig/wjr_snap_read.sv
+rtl/sig/wjr_sig.sv
+rtl/clk/wjr_reset_ctrl.sv
+rtl/clk/wjr_shift_div.sv
+rtl/clk/wjr_pulse_gen.sv
+rtl/clk/wjr_occ.sv
+rtl/clk/wjr_clk_ctrl.sv
+rtl/seq/wjr_seq_part.sv
+rtl/seq/wjr_seq_masks.sv
+rtl/seq/wjr_seq_ctrl.sv
+rtl/seq/wjr_seq_sync.sv
+rtl/seq/wjr_seq.sv
+rtl/ctrl/wjr_reg_access.sv
+rtl/ctrl/wjr_regfile.sv
+rtl/ctrl/wjr_pin_check.sv
+rtl/ctrl/wjr_lbist_ctrl.sv
+rtl/ctrl/wjr_fail_collect.sv
+rtl/ctrl/wjr_fail_log.sv
+rtl/tap/wjr_tap_pkg.sv
+rtl/tap/wjr_tap_rst_sync.sv
+rtl/tap/wjr_tap_fsm.sv
+rtl/tap/wjr_tap_access.sv
+rtl/tap/wjr_tap_network.sv
+rtl/tap/wjr_tap.sv
+rtl/pin/wjr_pin_deskew.sv
+rtl/pin/wjr_pin_router.sv
+rtl/top/wjr_lbist_core.sv
+rtl/top/wjr_lbist_cam.sv
