@@ -55,14 +55,4 @@ package wjr_seq_pkg;
     logic                       observed;
   } seq_step_t;
 
-  // ==========================================================================
-  // Mask table entry
-  // ==========================================================================
-  typedef struct packed {
-    logic [PATTERN_WIDTH-1:0] pattern;
-    logic [PART_WIDTH-1:0]    part;
-    logic                     valid;
-    logic [MAX_GROUPS-1:0]    groups;
-  } mask_entry_t;
-
 endpackage
