@@ -32,13 +32,3 @@ lint_off -rule PINCONNECTEMPTY -file "*rtl/top/wjr_lbist_cc.sv" -match "*'o_test
 lint_off -rule PINCONNECTEMPTY -file "*rtl/top/wjr_lbist_cc.sv" -match "*'o_start_wait'*"
 lint_off -rule PINCONNECTEMPTY -file "*rtl/top/wjr_lbist_cc.sv" -match "*'o_pin_base'*"
 lint_off -rule PINCONNECTEMPTY -file "*rtl/top/wjr_lbist_cc.sv" -match "*'o_deskew'*"
-
-// Until the central-compute top names the camera outputs of the core as
-// open pins, they are missing there.
-lint_off -rule PINMISSING -file "*rtl/top/wjr_lbist_cc.sv" -match "*'o_tap_*"
-lint_off -rule PINMISSING -file "*rtl/top/wjr_lbist_cc.sv" -match "*'o_mode'*"
-lint_off -rule PINMISSING -file "*rtl/top/wjr_lbist_cc.sv" -match "*'o_busy'*"
-lint_off -rule PINMISSING -file "*rtl/top/wjr_lbist_cc.sv" -match "*'o_tester_sel'*"
-lint_off -rule PINMISSING -file "*rtl/top/wjr_lbist_cc.sv" -match "*'o_start_wait'*"
-lint_off -rule PINMISSING -file "*rtl/top/wjr_lbist_cc.sv" -match "*'o_pin_base'*"
-lint_off -rule PINMISSING -file "*rtl/top/wjr_lbist_cc.sv" -match "*'o_deskew'*"

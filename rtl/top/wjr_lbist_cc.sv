@@ -145,7 +145,22 @@ module wjr_lbist_cc
     .i_ingress_idle     (ingress_idle),
     .i_ingress_dropped  (ingress_dropped),
     .i_egress_discarded (egress_discarded),
-    .i_stray            (stray)
+    .i_stray            (stray),
+    .i_tap_req          (1'b0),
+    .i_tap_write        (1'b0),
+    .i_tap_addr         ('0),
+    .i_tap_wdata        ('0),
+    .o_tap_ack          (),
+    .o_tap_rdata        (),
+    .o_tap_err          (),
+    .i_tap_reset        (1'b0),
+    .i_tester_go        (1'b0),
+    .o_mode             (),
+    .o_busy             (),
+    .o_tester_sel       (),
+    .o_start_wait       (),
+    .o_pin_base         (),
+    .o_deskew           ()
   );
 
   // ==========================================================================
