@@ -1,0 +1,99 @@
+# ============================================================================
+# top_cam.mk : Camera build testbench and tests
+# ============================================================================
+
+CAM_BUILD  := $(BUILD_DIR)/cam
+CAM_RTL_F  ?= rtl/wjr_lbist_cam.f
+CAM_SEEDS  ?= 1 2
+CAM_PYTHON ?= python3
+
+# Warnings of the testbench code itself are not lint findings, the lint
+# target checks the RTL.
+CAM_VFLAGS := --binary --timing --assert --timescale 1ps/1ps \
+              --x-assign unique --x-initial unique -O2 -j 2 \
+              -Wno-fatal -Wno-lint -Wno-style -Wno-MULTIDRIVEN -Wno-ZERODLY \
+              -Wno-TIMESCALEMOD -Wno-INITIALDLY
+
+CAM_TB_MODELS := dv/tb/wjr_tb_pkg.sv \
+                 dv/tb/wjr_tb_clk_src.sv \
+                 dv/tb/wjr_tb_safety_mgr.sv \
+                 dv/tb/wjr_tb_apb_master.sv \
+                 dv/tb/wjr_tb_partition.sv \
+                 dv/tb/wjr_tb_clk_mon.sv \
+                 dv/tb/wjr_tb_x_mon.sv \
+                 dv/tb/wjr_tb_tap_host.sv \
+                 dv/tb/wjr_tb_tester.sv
+
+CAM_MODEL   := dv/model/wjr_ref_pkg.sv dv/tb/wjr_tb_predict_pkg.sv
+CAM_TESTS   := $(wildcard dv/tests/wjr_test_cam_*.svh)
+CAM_RTL_SRC := $(shell grep -hv '^\s*//' $(CAM_RTL_F) 2>/dev/null | grep '\.sv')
+CAM_BINARY  := $(CAM_BUILD)/tb/Vwjr_lbist_cam_tb
+
+# Tests that pass go to TEST_TARGETS, tests that still fail on the camera
+# RTL to TEST_KNOWN_ISSUES, as the README lists them.
+CAM_PASSING := test-cam-lbist
+CAM_FAILING := test-cam-cubes8 test-cam-cubes4 test-cam-cubes2 test-cam-regs \
+               test-cam-tap-reset test-cam-trst-powerup test-cam-tester-clock \
+               test-cam-core-reset test-cam-capture-miss test-cam-pin-map
+
+.PHONY: test-cam
+
+# ============================================================================
+# Testbench
+# ============================================================================
+# The camera tests need the camera top. Without its file list they are not
+# run, and the target that says so is a known issue rather than a failure of
+# every other test.
+ifeq ($(wildcard $(CAM_RTL_F)),)
+
+TEST_KNOWN_ISSUES += test-cam
+
+test-cam:
+	@echo "FAIL test-cam: $(CAM_RTL_F) does not exist, the camera tests were not run"; exit 1
+
+else
+
+TEST_TARGETS      += $(CAM_PASSING)
+TEST_KNOWN_ISSUES += $(CAM_FAILING)
+
+test-cam: $(CAM_PASSING) $(CAM_FAILING)
+
+$(CAM_BINARY): $(CAM_RTL_F) $(CAM_RTL_SRC) $(CAM_MODEL) $(CAM_TB_MODELS) \
+               dv/tb/wjr_lbist_cam_tb.sv $(CAM_TESTS)
+	@mkdir -p $(CAM_BUILD)/tb
+	verilator $(CAM_VFLAGS) --top-module wjr_lbist_cam_tb -Mdir $(CAM_BUILD)/tb \
+	  -o Vwjr_lbist_cam_tb -Idv/tests -Idv/model -f $(CAM_RTL_F) $(CAM_TB_MODELS) $(CAM_MODEL) \
+	  dv/tb/wjr_lbist_cam_tb.sv > $(CAM_BUILD)/tb/build.log 2>&1 \
+	  || { tail -40 $(CAM_BUILD)/tb/build.log; exit 1; }
+
+# ============================================================================
+# Tests
+# ============================================================================
+# Shared cube set, encoded for 8, 4 and 2 channels, drawn per seed
+CAM_PATTERNS     := $(CAM_BUILD)/patterns
+CAM_PATTERN_ARGS := --lengths 32,29,32,24,31,32,20,27 --chains 512 --patterns 4 --ragged 3
+
+$(CAM_PATTERNS)/seed%/patterns_c8.txt: dv/py/encode.py
+	@mkdir -p $(@D)
+	$(CAM_PYTHON) dv/py/encode.py patterns $(CAM_PATTERN_ARGS) --seed $* --out $(@D) \
+	  > $(@D)/encode.log 2>&1 || { tail -20 $(@D)/encode.log; exit 1; }
+
+CAM_RUN := +PATTERN_ROOT=$(CAM_PATTERNS)
+
+$(foreach seed,$(CAM_SEEDS),$(eval \
+  $(foreach test,cubes8 cubes4 cubes2 tap-reset tester-clock core-reset capture-miss pin-map,\
+    test-cam-$(test)/seed$(seed)): $(CAM_PATTERNS)/seed$(seed)/patterns_c8.txt))
+
+$(eval $(call sim_test,test-cam-cubes8,$(CAM_BINARY),cam_cubes8,$(CAM_SEEDS),$(CAM_RUN)))
+$(eval $(call sim_test,test-cam-cubes4,$(CAM_BINARY),cam_cubes4,$(CAM_SEEDS),$(CAM_RUN)))
+$(eval $(call sim_test,test-cam-cubes2,$(CAM_BINARY),cam_cubes2,$(CAM_SEEDS),$(CAM_RUN)))
+$(eval $(call sim_test,test-cam-regs,$(CAM_BINARY),cam_regs,$(CAM_SEEDS),))
+$(eval $(call sim_test,test-cam-tap-reset,$(CAM_BINARY),cam_tap_reset,$(CAM_SEEDS),$(CAM_RUN)))
+$(eval $(call sim_test,test-cam-trst-powerup,$(CAM_BINARY),cam_trst_powerup,$(CAM_SEEDS),))
+$(eval $(call sim_test,test-cam-tester-clock,$(CAM_BINARY),cam_tester_clock,$(CAM_SEEDS),$(CAM_RUN)))
+$(eval $(call sim_test,test-cam-core-reset,$(CAM_BINARY),cam_core_reset,$(CAM_SEEDS),$(CAM_RUN)))
+$(eval $(call sim_test,test-cam-capture-miss,$(CAM_BINARY),cam_capture_miss,$(CAM_SEEDS),$(CAM_RUN)))
+$(eval $(call sim_test,test-cam-pin-map,$(CAM_BINARY),cam_pin_map,$(CAM_SEEDS),$(CAM_RUN)))
+$(eval $(call sim_test,test-cam-lbist,$(CAM_BINARY),cam_lbist,$(CAM_SEEDS),))
+
+endif
