@@ -44,6 +44,7 @@ module wjr_fail_collect
   localparam int unsigned NUM_SLOTS = 2 * NUM_PARTITIONS;
   localparam int unsigned SLOT_WIDTH = $clog2(NUM_SLOTS);
   localparam int unsigned LEVEL_WIDTH = $clog2(RECORD_DEPTH) + 1;
+  localparam int unsigned GROUP_PTR_WIDTH = $clog2(NUM_SLOTS);
 
   // ==========================================================================
   // Clear request
@@ -95,7 +96,26 @@ module wjr_fail_collect
     end
   end
 
-  // Lowest pending slot first
+  // ==========================================================================
+  // Compare groups in arrival order
+  // ==========================================================================
+  // The slots filled in one cycle form a group. Groups leave in the order
+  // they arrived, and the records of a group lowest slot first, so records
+  // keep the order of their compares. Every group holds at least one
+  // pending slot, so the queue never holds more groups than there are slots.
+  logic [    NUM_SLOTS-1:0] group_r      [NUM_SLOTS];
+  logic [GROUP_PTR_WIDTH:0] group_wr_r;
+  logic [GROUP_PTR_WIDTH:0] group_rd_r;
+  logic [    NUM_SLOTS-1:0] current_r;
+  logic [    NUM_SLOTS-1:0] current_left;
+  logic                     group_empty;
+  logic                     group_push;
+  logic                     group_pop;
+  logic                     group_bypass;
+
+  assign group_empty = (group_wr_r == group_rd_r);
+
+  // Lowest slot of the current group first
   logic                       select_any;
   logic      [SLOT_WIDTH-1:0] select;
   fail_rec_t                  select_rec;
@@ -103,10 +123,10 @@ module wjr_fail_collect
   logic      [SLOT_WIDTH-1:0] select_part;
 
   always_comb begin
-    select_any = |pending_r;
+    select_any = |current_r;
     select     = '0;
     for (int s = NUM_SLOTS - 1; s >= 0; s--) begin
-      if (pending_r[s]) begin
+      if (current_r[s]) begin
         select = SLOT_WIDTH'(s);
       end
     end
@@ -141,23 +161,52 @@ module wjr_fail_collect
   logic      wr_empty;
   logic      load;
 
-  assign wr_valid = out_valid_r & ~clear;
-  assign load     = select_any & (~out_valid_r | wr_ready) & ~clear;
+  assign wr_valid     = out_valid_r & ~clear;
+  assign load         = select_any & (~out_valid_r | wr_ready) & ~clear;
+
+  // The current group refills in the cycle its last record leaves
+  assign current_left = current_r & ~(NUM_SLOTS'(load) << select);
+  assign group_pop    = (current_left == '0) && !group_empty;
+  assign group_bypass = (current_left == '0) && group_empty && (arrive != '0);
+  assign group_push   = (arrive != '0) && !group_bypass;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       pending_r   <= '0;
+      current_r   <= '0;
+      group_wr_r  <= '0;
+      group_rd_r  <= '0;
       out_valid_r <= 1'b0;
     end else if (clear) begin
       pending_r   <= '0;
+      current_r   <= '0;
+      group_wr_r  <= '0;
+      group_rd_r  <= '0;
       out_valid_r <= 1'b0;
     end else begin
       pending_r <= (pending_r & ~(NUM_SLOTS'(load) << select)) | arrive;
+      if (group_pop) begin
+        current_r  <= group_r[group_rd_r[GROUP_PTR_WIDTH-1:0]];
+        group_rd_r <= group_rd_r + 1'b1;
+      end else if (group_bypass) begin
+        current_r <= arrive;
+      end else begin
+        current_r <= current_left;
+      end
+      if (group_push) begin
+        group_wr_r <= group_wr_r + 1'b1;
+      end
       if (load) begin
         out_valid_r <= 1'b1;
       end else if (wr_ready) begin
         out_valid_r <= 1'b0;
       end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (group_push) begin
+      group_r[group_wr_r[GROUP_PTR_WIDTH-1:0]] <= arrive;
     end
   end
 
@@ -257,6 +306,15 @@ module wjr_fail_collect
   a_slot_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (arrive & pending_r & ~(NUM_SLOTS'(load) << select)) == '0);
+
+  // The group queue never overflows
+  a_group_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || clear)
+    group_push |-> (group_wr_r - group_rd_r) < (GROUP_PTR_WIDTH + 1)'(NUM_SLOTS));
+
+  // Every record of the current group is still pending
+  a_current_pending :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (current_r & ~pending_r) == '0);
 
   // A loaded record is held until the FIFO takes it
   a_out_hold :

@@ -381,8 +381,7 @@ module wjr_sig_tb;
     string got [$];
     foreach (expected_records[n]) want.push_back(record_key(expected_records[n]));
     foreach (seen_records[n]) got.push_back(record_key(seen_records[n]));
-    want.sort();
-    got.sort();
+    // Records leave in compare order, one cycle's records by partition
     if (want.size() != got.size()) begin
       fail($sformatf("%s: %0d fail records, want %0d", label, got.size(), want.size()));
     end else begin
@@ -878,6 +877,12 @@ module wjr_sig_tb;
       c.golden = 1'b1;
       plan.push_back(c);
       repeat (8) plan.push_back(quiet(patterns - 1));
+    end
+    @(posedge clk_s);
+    drive_plan();
+
+    // Golden records follow every checkpoint record of the run
+    if (complete) begin
       for (int p = 0; p < P; p++) begin
         if (part_en[p] && !golden_match[p]) begin
           record_t record;
@@ -890,8 +895,6 @@ module wjr_sig_tb;
         end
       end
     end
-    @(posedge clk_s);
-    drive_plan();
 
     if (reset_at_stop) begin
       // Core and shift reset in the middle of the session
