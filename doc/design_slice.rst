@@ -398,13 +398,17 @@ Fail collector
 --------------
 
 ``wjr_fail_collect`` has one checkpoint slot and one golden slot per
-partition, and all slots filled in one cycle are kept. The lowest filled slot
-moves to the output register whenever it is free, so one record enters the
-FIFO per shift cycle. Checkpoint slots come before golden slots, so the golden
-records of a run always follow its checkpoint records. A golden record takes
-``PATTERN_COUNT - 1``, ``L_p - 1`` and the held MISR when it leaves its slot.
-Checkpoints of one partition are 16 observation steps apart, so its slot is
-free again before its next record, and an assertion checks it.
+partition. The slots filled in one cycle form a group, and a small queue of
+16 groups keeps them in arrival order. The records of the group at the head
+move to the output register lowest slot first, one per shift cycle, so
+records keep the order of their compares. Checkpoint slots come before golden
+slots, and the golden compare comes after the last checkpoint compare, so
+the golden records of a run follow all its checkpoint records. A golden
+record takes ``PATTERN_COUNT - 1``, ``L_p - 1`` and the held MISR when it
+leaves its slot. Checkpoints of one partition are 16 observation steps apart,
+so its slot is free again before its next record, and an assertion checks
+it. Every group holds at least one pending slot, so the queue cannot
+overflow, which another assertion checks.
 
 Signature unit ports
 --------------------
