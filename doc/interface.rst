@@ -725,9 +725,9 @@ Reserved word (+20)        Zero
 ========================== ======================================================
 
 A restart (``CMD.RESTART``) first reads slot ``SNAP_SELECT`` into holding
-registers, which delays the start of its first pattern by four core cycles,
-or longer while ``SNAP_DATA`` is being read in every cycle. It then empties
-the store. The run loads every active partition's ring, toggle-control LFSR
+registers. The read takes six core cycles from the accepted command, or
+longer while ``SNAP_DATA`` is being read in every cycle, and the first
+pattern waits for it. The restart then empties the store. The run loads every active partition's ring, toggle-control LFSR
 and MISR, the sequencer's pattern index, seed-table pointer, patterns left to
 the next reload and mask-table pointer, and every partition's checkpoint
 pointer and used-up flag from that snapshot. It starts at pattern ``k``
