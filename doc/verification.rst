@@ -312,3 +312,114 @@ DR-15   Stopped tester clock                             None yet (camera build 
 DR-16   Clear step against a half-sent egress packet     None yet
 DR-17   Checkpoints of two partitions at one step        None yet
 ======= ================================================ ===================================
+
+LBIST, diagnosis and abort
+==========================
+
+Session model
+-------------
+
+The LBIST tests take their expected values from the session model
+``wjr_ref_lbist`` of the reference model package. It runs every active
+partition from the seed table, with the reload every ``R`` patterns and the
+per-partition seed derivation, low-power fill, the mask table stepped in
+pattern order, the snapshots every ``S`` patterns, the checkpoint pointer of
+each partition, the fail records in the order of the Fail log section and the
+golden compare. A restart loads a snapshot and continues from its pattern.
+The capture of each load is supplied by the test, which applies the
+testbench capture function to the configured partition model, so the model
+predicts every load, capture, snapshot, fail record and signature.
+
+``make test-model`` checks the session model against an independent Python
+implementation (``check_model.py``) on three partitions with reloads,
+snapshots, mask entries, checkpoints of two partitions on one step, a
+stuck-at defect and a restart from a snapshot that coincides with a reload.
+It also restarts the model from every snapshot and requires the later
+snapshots, fail records and signatures of the uninterrupted run. The model
+and the Python check were written by the same engineers from the
+specification, so a misreading shared by both is not caught there.
+
+Every signature that an LBIST test reads from ``MISR[p]`` is also written,
+with the compactor outputs the model predicts for every observation step, to
+a file under ``build/runs``. The make target then recomputes each signature as
+a polynomial division over GF(2) with galois (``misr_div.py``) and fails on
+any difference or on a missing file.
+
+Tests
+-----
+
+Each test draws its configuration and data from ``+SEED``, and each make
+target runs seeds 1 and 2 (``LBIST_SEEDS``) as separate jobs.
+
+===================== ========================== ==================================================
+Test                  Make target                Stimulus and checks
+===================== ========================== ==================================================
+``lbist_single``      ``test-lbist-single``      One partition, twelve patterns, reloads, fill, a
+                                                 mask entry, then a stuck-at defect.
+``lbist_keyon``       ``test-lbist-keyon``       Eight partitions at 240 MHz shift, 64 to 72
+                                                 patterns, four domains in an order other than the
+                                                 numbering with one to four pulses, reloads every 5
+                                                 to 13 patterns, twelve mask entries, fill weight 1
+                                                 to 7, functional clocks of 250 to 480 MHz. Every
+                                                 load, capture, window pulse count and signature
+                                                 against the model and the division, ``o_sm_pass``
+                                                 and ``RESULT``.
+``lbist_defect``      ``test-lbist-defect``      Good run and a run with a stuck-at cell chosen to
+                                                 show only after the first snapshot window. Every
+                                                 snapshot of both runs, the first snapshot whose
+                                                 MISR differs against the window the model
+                                                 predicts, the first fail record against the first
+                                                 failing checkpoint, the defective partition
+                                                 failing alone.
+``lbist_restart``     ``test-lbist-restart``     Uninterrupted run, then restarts from the snapshot
+                                                 of a reload pattern, from a snapshot in mid-run,
+                                                 and from a snapshot whose pattern has a mask
+                                                 entry, with entries on both sides. Later
+                                                 signatures, snapshots, checkpoint records and
+                                                 loads against the uninterrupted run.
+``lbist_checkpoints`` ``test-lbist-checkpoints`` Checkpoints of two partitions on the same pattern
+                                                 and step, defect in the second. Then sixteen
+                                                 failing checkpoints and eight failing goldens in a
+                                                 start and two restarts, 72 records, so
+                                                 ``FAIL_COUNT`` reads 64 and ``FAIL_LOST`` 8.
+``lbist_stream_log``  ``test-lbist-stream-log``  Stream session of three partitions through 2, 4 or
+                                                 8 channels with checkpoints of every partition and
+                                                 a defect in one. Full stream scoreboard and every
+                                                 fail record.
+``lbist_abort``       ``test-lbist-abort``       Grant revoked mid-shift, between the pulses of a
+                                                 double pulse on a 50 to 100 MHz domain, and in
+                                                 each of twelve cycles around the end of the run.
+                                                 Every partition clock carries exactly the edges of
+                                                 its functional clock from 64 core cycles after the
+                                                 revoking edge, scan enable and test mode are low,
+                                                 and the result is incomplete with cause
+                                                 GRANT_REVOKED and ``o_sm_pass`` low, or a normal
+                                                 end when the grant fell in or after the first
+                                                 cycle of done. A new run then passes.
+``lbist_handshake``   ``test-lbist-handshake``   Grant seen one cycle before the grant timeout and
+                                                 an immediate retry, a grant after the timeout, the
+                                                 run watchdog, a reset of each functional domain
+                                                 alone in mid-run with an APB access in the first
+                                                 cycle after it ends, and a final run that passes.
+===================== ========================== ==================================================
+
+Coverage of review findings and corner cases
+--------------------------------------------
+
+The LBIST items of the requirements and of the design review are covered as
+follows.
+
+============================================ =====================================================
+Item                                         Covering test
+============================================ =====================================================
+DR-2, restart with reload and mask entries   ``lbist_restart``
+DR-8, grant one cycle before the timeout     ``lbist_handshake``
+DR-17, checkpoints of two partitions at one  ``lbist_checkpoints``, ``lbist_stream_log``
+step
+Seed reload coinciding with a snapshot       ``lbist_restart`` (restart from it), ``make
+                                             test-model``
+Abort during a double pulse                  ``lbist_abort``
+Stuck-at defect located by the snapshot log  ``lbist_defect``
+Fail log in compression mode                 ``lbist_stream_log``
+Each functional reset alone in mid-run       ``lbist_handshake``
+============================================ =====================================================

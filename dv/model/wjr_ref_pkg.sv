@@ -542,7 +542,7 @@ package wjr_ref_pkg;
         if (!active[p]) continue;
         if (check_done[p] != other.check_done[p])
           return $sformatf("p%0d checkpoint flag %0b/%0b", p, check_done[p], other.check_done[p]);
-        if (!check_done[p] && check_ptr[p] != other.check_ptr[p])
+        if (check_ptr[p] != other.check_ptr[p])
           return $sformatf("p%0d checkpoint pointer %0d/%0d", p, check_ptr[p], other.check_ptr[p]);
         if (ring[p] != other.ring[p])
           return $sformatf("p%0d ring %016h/%016h", p, ring[p], other.ring[p]);
@@ -670,11 +670,12 @@ package wjr_ref_pkg;
     // Tables
     // ------------------------------------------------------------------------
     // Next entry of partition p at or after entry e, NUM_CHECKPOINTS when
-    // the table is used up. The first invalid entry ends the table.
+    // the table is used up. The first invalid entry ends the table, and an
+    // entry whose step is L_p or more is never compared.
     function int unsigned next_checkpoint(int p, int unsigned e);
       for (int unsigned n = e; n < NUM_CHECKPOINTS; n++) begin
         if (!checkpoints[n].valid) break;
-        if (checkpoints[n].partition == p) return n;
+        if (checkpoints[n].partition == p && checkpoints[n].step < chain_len[p]) return n;
       end
       return NUM_CHECKPOINTS;
     endfunction
@@ -804,7 +805,7 @@ package wjr_ref_pkg;
         if (!active[p]) continue;
         signature[p] = slices[p].misr.value;
         passed[p]    = signature[p] == golden[p];
-        if (!passed[p]) add_fail(p, FAIL_KIND_GOLDEN, patterns, 0, signature[p], '1);
+        if (!passed[p]) add_fail(p, FAIL_KIND_GOLDEN, patterns - 1, chain_len[p] - 1, signature[p], '1);
       end
     endfunction
 
@@ -841,8 +842,8 @@ package wjr_ref_pkg;
       record.pattern   = k;
       record.step      = 8'(step);
       record.signature = observed;
-      // Records of one observation step may be stored in any order, so the
-      // list is kept sorted by step only
+      // Records enter the log in step order, those of one step in partition
+      // order, golden records last
       while (position > 0 && fail_order[position-1] > order) position--;
       fails.insert(position, record);
       fail_order.insert(position, order);

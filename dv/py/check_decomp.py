@@ -100,7 +100,8 @@ def main():
             toggle = (((entry >> 48) ^ (salt >> 48)) & 0xFFFF) | 1
         elif advance and state is not None:
             hold = False
-            if weight:
+            # Fill acts only on advances that inject no channel data
+            if weight and not injecting:
                 if toggle is None:
                     print("FAIL check_decomp: line %d holds on an unknown toggle state" % number)
                     return 1

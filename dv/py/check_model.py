@@ -15,12 +15,12 @@ from misr_div import signature
 GF2 = galois.GF(2)
 
 
-def next_entry(checks, partition, first):
+def next_entry(checks, lengths, partition, first):
     """Next checkpoint of a partition; the first invalid entry ends the table."""
     for entry in range(first, 16):
         if not checks[entry][0]:
             break
-        if checks[entry][1] == partition:
+        if checks[entry][1] == partition and checks[entry][3] < lengths[partition]:
             return entry
     return 16
 
@@ -337,7 +337,7 @@ class Checker:
         for p in parts:
             ring[p], toggle[p] = seed(seeds[0], p)
             misr[p] = 0
-            ptr[p] = next_entry(checks, p, 0)
+            ptr[p] = next_entry(checks, length, p, 0)
         mask_ptr = 0
         snaps, fails = [], []
         captured, pending = {}, {p: 0 for p in parts}
@@ -366,7 +366,7 @@ class Checker:
                 loads[p] = bits
                 if k:
                     self.unload(p, k - 1, captured[p], bits, lens[p], length[p], longest,
-                                static[p] | pending[p], misr, ptr, checks, fails)
+                                static[p] | pending[p], misr, ptr, checks, fails, length)
                 if snap:
                     done = ptr[p] >= 16
                     snap["parts"][p] += [misr[p], int(done), 0 if done else ptr[p]]
@@ -389,10 +389,10 @@ class Checker:
         for p in parts:
             held = self.model.scan_in(self.model.vector(ring[p]))
             self.unload(p, patterns - 1, captured[p], [held] * length[p], lens[p], length[p],
-                        longest, static[p] | pending[p], misr, ptr, checks, fails)
+                        longest, static[p] | pending[p], misr, ptr, checks, fails, length)
         for p in parts:
             if misr[p] != golden[p]:
-                fails.append((p, 2, patterns, 0, misr[p]))
+                fails.append((p, 2, patterns - 1, length[p] - 1, misr[p]))
 
         # A restart trace holds the snapshots and fail records from its start
         if start >= 0:
@@ -410,8 +410,8 @@ class Checker:
                 self.expect(tuple(got["parts"][p]) == tuple(exp["parts"][p]),
                             "%s: snapshot %d partition %d %s, expected %s"
                             % (name, exp["k"], p, got["parts"][p], exp["parts"][p]))
-        key = lambda f: (f[2], f[3], f[0], f[1])
-        self.expect(sorted(fails_got, key=key) == sorted(fails, key=key),
+        key = lambda f: (f[1] == 2, f[2], f[3], f[0])
+        self.expect(fails_got == sorted(fails, key=key),
                     "%s: fail records %s, expected %s" % (name, fails_got[:4], fails[:4]))
         order = [(f[2], f[3]) for f in fails_got if f[1] == 1]
         self.expect(order == sorted(order), "%s: fail records out of step order" % name)
@@ -425,7 +425,7 @@ class Checker:
                         "%s: defect gives checkpoint and golden records" % name)
 
     def unload(self, p, k, captured, next_bits, lens, length, longest, masked, misr, ptr,
-               checks, fails):
+               checks, fails, lengths):
         for i in range(length):
             o8 = 0
             for c in range(len(lens)):
@@ -442,7 +442,7 @@ class Checker:
             if e < 16 and checks[e][2] == k and checks[e][3] == i:
                 if misr[p] != checks[e][4]:
                     fails.append((p, 1, k, i, misr[p]))
-                ptr[p] = next_entry(checks, p, e + 1)
+                ptr[p] = next_entry(checks, lengths, p, e + 1)
 
     def end_packet(self, trace, fields):
         count = int(fields[2])
