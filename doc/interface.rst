@@ -1251,8 +1251,8 @@ counts them as part of the session.
 Stimulus cycles
 ---------------
 
-The sequencer's cycles from ``s0`` on are those of the tester timeline in
-`Pattern timeline`_, and the pin latencies above turn them into pin cycles.
+The sequencer's cycles from ``s0`` on are those of `Tester timeline`_, and
+the pin latencies above turn them into pin cycles.
 With ``N`` = ``PATTERN_COUNT`` and the period ``P = L + WINDOW_MIN``, the tester
 presents stimulus cycle ``t`` of pattern ``k`` (the ``W + L_p`` cycles of a
 pattern as in `Pattern packet`_) for partition ``p`` as follows. Channel bit
