@@ -130,7 +130,9 @@ module wjr_decomp_tb;
         model_toggle[p] = toggle_seed(seed_entry, partition_of(p));
       end else if (ring_advance) begin
         logic hold = 1'b0;
-        if (lp_weight != 0) begin
+        // An advance that injects channel data neither holds nor steps the
+        // toggle-control LFSR
+        if ((lp_weight != 0) && !inject) begin
           hold            = model_toggle[p][2:0] < lp_weight;
           model_toggle[p] = toggle_step(model_toggle[p]);
         end
@@ -280,7 +282,6 @@ module wjr_decomp_tb;
 
       // Hold decisions need a known toggle-control state
       lp_weight = segment_weight;
-      if (inject && ring_advance) lp_weight = '0;
       if (ring_clear) lp_weight = '0;
       if (!toggle_known && !seed_load && !state_load) lp_weight = '0;
       tick();
