@@ -444,6 +444,19 @@ module wjr_tap_tb;
     exp_error = model_error(addr);
     exp_rdata = (write || exp_error) ? 32'h0 : model_read(addr);
     log_size  = access_log.size();
+    // BUSY must be low again 8 TCK edges after the update edge. The check
+    // runs on into the next scan, which gives the edges.
+    fork
+      begin
+        wait (ref_state == S_UPD_DR);
+        @(posedge tck);
+        repeat (SPEC_BUSY_TCK) @(posedge tck);
+        #1;
+        if (u_dut.access_busy !== 1'b0) begin
+          fail("BUSY still high 8 TCK cycles after the update");
+        end
+      end
+    join_none
     net_scan(net_status_open, 1'b1, access_request(1'b1, write, addr, wdata), status_seen,
              access_seen, SPEC_BUSY_TCK);
     net_scan(net_status_open, 1'b1, access_request(1'b0, 1'b0, 12'h0, 32'h0), status_seen,
