@@ -235,7 +235,8 @@ Network layout             Chain length and SIB positions in all four
 Random accesses            60 reads and writes, with errors for unaligned
                            and out-of-map addresses, each checked against the
                            model after 8 TCK cycles in Run-Test/Idle, one core
-                           access per request
+                           access per request, ``BUSY`` low 8 TCK edges after
+                           the update
 Overrun                    A request while busy is ignored, OVERRUN is shown
                            once and then clears
 Core reset                 During an access and in its acknowledge cycle: the
