@@ -26,6 +26,10 @@ module wjr_clk_ctrl
   output logic                                                o_clk_released,
   output logic                                                o_func_reset,
   output logic          [  DOMAIN_WIDTH-1:0]                  o_func_reset_domain,
+  output logic                                                o_take_late,
+  output logic                                                o_return_late,
+  output logic          [   NUM_DOMAINS-1:0]                  o_func_late_domains,
+  output logic                                                o_tester_clk_lost,
   // Shift domain
   input  logic                                                i_advance,
   input  logic                                                i_scan_en,
@@ -41,7 +45,10 @@ module wjr_clk_ctrl
   localparam int unsigned SYNC_STAGES = 2;
   localparam int unsigned SETTLE_EDGES = 2;
   localparam int unsigned SETTLE_CNT_WIDTH = 2;
-  localparam int unsigned ABORT_LIMIT = 64;
+  localparam int unsigned FUNC_CLOCK_LIMIT = 512;
+  localparam int unsigned LIMIT_CNT_WIDTH = $clog2(FUNC_CLOCK_LIMIT);
+  localparam int unsigned TESTER_CLOCK_LIMIT = 12;
+  localparam int unsigned TESTER_CNT_WIDTH = $clog2(TESTER_CLOCK_LIMIT + 1);
 
   typedef enum logic [2:0] {
     ST_RELEASE,
@@ -84,6 +91,13 @@ module wjr_clk_ctrl
   // ==========================================================================
   logic stop_r;
   logic source_ok;
+  logic in_session;
+  logic mux_sel;
+  logic tester_lost_r;
+  logic tester_on;
+  logic tester_rise;
+  logic tester_hold;
+  logic shift_open;
 
   wjr_shift_div u_shift_div (
     .i_clk       (i_core_clk),
@@ -97,30 +111,124 @@ module wjr_clk_ctrl
   // Camera build: the raw pin reset returns the mux to the divider without a
   // tester edge
   if (TESTER_CLOCK) begin : g_tester_mux
-    logic div_active;
-    logic tester_active;
+    logic                        mux_sel_r;
+    logic                        div_active;
+    logic                        tester_active;
+    logic                        div_on;
+    logic                        tester_level;
+    logic                        tester_level_r;
+    logic [TESTER_CNT_WIDTH-1:0] quiet_r;
 
+    // Tester clock only from the take to the release or abort, so that the
+    // clear step always runs on the divider. The selection changes only
+    // after the previous switch has completed, except on a lost clock, whose
+    // forced release needs no edge.
+    logic                        switch_done;
+
+    assign switch_done = mux_sel_r ? (tester_on & ~div_on) : (div_on & ~tester_on);
+
+    always_ff @(posedge i_core_clk) begin
+      if (!core_pin_rst_n || tester_lost_r) begin
+        mux_sel_r <= 1'b0;
+      end else if (switch_done) begin
+        mux_sel_r <= i_tester_sel & in_session;
+      end
+    end
+
+    // An abort leaves the tester branch through the glitch-free switch. Only
+    // a lost tester clock forces it off, which needs no tester edge.
     wjr_clk_mux2 u_shift_mux (
       .i_clk0       (div_clk),
       .i_clk1       (i_tester_clk),
-      .i_sel        (i_tester_sel),
+      .i_sel        (mux_sel_r),
       .i_arst_n     (i_core_rst_n),
-      .i_force_off  (stop_r & i_tester_sel),
+      .i_force_off  (i_tester_sel & tester_lost_r),
       .o_clk        (clk_shift),
       .o_sel0_active(div_active),
       .o_sel1_active(tester_active)
     );
 
-    assign source_ok = i_tester_sel ? tester_active : div_active;
+    wjr_sync_bit #(
+      .WIDTH      (2),
+      .STAGES     (SYNC_STAGES),
+      .RESET_VALUE(2'b00)
+    ) u_active_sync (
+      .i_clk  (i_core_clk),
+      .i_rst_n(core_pin_rst_n),
+      .i_d    ({tester_active, div_active}),
+      .o_q    ({tester_on, div_on})
+    );
+
+    assign mux_sel   = mux_sel_r;
+    assign source_ok = mux_sel_r ? tester_on : div_on & ~tester_on;
+
+    // ------------------------------------------------------------------------
+    // Tester clock detector
+    // ------------------------------------------------------------------------
+    // The tester clock is sampled as data. Each of its phases is longer than
+    // a core cycle, so every rising edge is seen.
+    wjr_sync_bit #(
+      .WIDTH      (1),
+      .STAGES     (SYNC_STAGES),
+      .RESET_VALUE(1'b0)
+    ) u_tester_sync (
+      .i_clk  (i_core_clk),
+      .i_rst_n(core_pin_rst_n),
+      .i_d    (i_tester_clk),
+      .o_q    (tester_level)
+    );
+
+    assign tester_rise = tester_level & ~tester_level_r;
+
+    // A shift gate latch on the tester clock has taken a low enable once a
+    // low tester level is seen that was sampled after the last open cycle
+    logic [1:0] since_open_r;
+
+    always_ff @(posedge i_core_clk) begin
+      if (!core_pin_rst_n || shift_open) begin
+        since_open_r <= '0;
+      end else if (since_open_r != 2'd3) begin
+        since_open_r <= since_open_r + 1'b1;
+      end
+    end
+
+    assign tester_hold = tester_level | (since_open_r != 2'd3);
+
+    // Lost stays set for the rest of the selection
+    always_ff @(posedge i_core_clk) begin
+      if (!core_pin_rst_n || !i_tester_sel) begin
+        tester_level_r    <= 1'b0;
+        quiet_r           <= '0;
+        tester_lost_r     <= 1'b0;
+        o_tester_clk_lost <= 1'b0;
+      end else begin
+        tester_level_r    <= tester_level;
+        o_tester_clk_lost <= 1'b0;
+        if (tester_rise) begin
+          quiet_r <= '0;
+        end else if (quiet_r != TESTER_CNT_WIDTH'(TESTER_CLOCK_LIMIT)) begin
+          quiet_r <= quiet_r + 1'b1;
+        end else if (!tester_lost_r) begin
+          tester_lost_r     <= 1'b1;
+          o_tester_clk_lost <= 1'b1;
+        end
+      end
+    end
   end else begin : g_divider_only
     // The tester ports exist in both builds and have no load here
     /* verilator lint_off UNUSEDSIGNAL */
     logic tester_unused;
     /* verilator lint_on UNUSEDSIGNAL */
 
-    assign tester_unused = i_tester_clk ^ i_tester_sel;
-    assign clk_shift     = div_clk;
-    assign source_ok     = 1'b1;
+    assign tester_unused     = i_tester_clk ^ i_tester_sel;
+    assign clk_shift         = div_clk;
+    assign mux_sel           = 1'b0;
+    assign source_ok         = 1'b1;
+    assign tester_on         = 1'b0;
+    assign tester_rise       = 1'b0;
+    assign tester_lost_r     = 1'b0;
+    assign tester_hold       = 1'b0;
+    assign o_tester_clk_lost = 1'b0;
   end
 
   assign o_clk_shift = clk_shift;
@@ -139,11 +247,20 @@ module wjr_clk_ctrl
   logic   [SETTLE_CNT_WIDTH-1:0] settle_nxt;
   logic                          div_prev_r;
   logic                          div_rise;
+  logic                          settle_tick;
   logic   [     NUM_DOMAINS-1:0] shift_ready;
   logic   [     NUM_DOMAINS-1:0] ready_core;
+  logic   [     NUM_DOMAINS-1:0] late_r;
   logic                          all_ready;
   logic                          all_func;
-  logic                          in_session;
+  logic   [ LIMIT_CNT_WIDTH-1:0] limit_cnt_r;
+  logic                          limit_hit;
+  logic                          take_wait;
+  logic                          return_wait;
+  logic                          phase_change;
+  logic                          take_late_r;
+  logic                          return_late;
+  logic   [     NUM_DOMAINS-1:0] late_domains_r;
 
   // Left without reset: the core must always see the live branch state of
   // every OCC, also while a reset is still propagating through it.
@@ -158,10 +275,21 @@ module wjr_clk_ctrl
     .o_q    (ready_core)
   );
 
-  assign all_ready  = &ready_core;
-  assign all_func   = ~|ready_core;
+  // A domain that missed a return is left out until it is seen functional
+  assign all_ready = &(ready_core & ~late_r);
+  assign all_func = ~|(ready_core & ~late_r);
   assign in_session = (state_r == ST_TAKE) || (state_r == ST_SETTLE) || (state_r == ST_SESSION);
-  assign div_rise   = div_clk & ~div_prev_r;
+  assign div_rise = div_clk & ~div_prev_r;
+  assign settle_tick = source_ok & (tester_on ? tester_rise : div_rise);
+
+  // Stopped functional clock limits
+  assign take_wait = (state_r == ST_TAKE) || (state_r == ST_SETTLE);
+  assign return_wait = ((state_r == ST_RELEASE) || (state_r == ST_ABORT)) && !all_func;
+  assign limit_hit = (limit_cnt_r == LIMIT_CNT_WIDTH'(FUNC_CLOCK_LIMIT - 1));
+  assign return_late = return_wait & limit_hit;
+
+  // The hand-over counts as one phase from the take to the session
+  assign phase_change = (state_nxt != state_r) && !((state_r == ST_TAKE) && (state_nxt == ST_SETTLE));
 
   always_comb begin
     state_nxt   = state_r;
@@ -183,7 +311,7 @@ module wjr_clk_ctrl
     end else begin
       case (state_r)
         ST_RELEASE: begin
-          if (all_func) begin
+          if (all_func || return_late) begin
             state_nxt = ST_FUNC;
           end
         end
@@ -201,7 +329,7 @@ module wjr_clk_ctrl
         end
         ST_SETTLE: begin
           // One whole shift period with both branches off
-          if (div_rise) begin
+          if (settle_tick) begin
             settle_nxt = settle_r + 1'b1;
             if (settle_r == SETTLE_CNT_WIDTH'(SETTLE_EDGES - 1)) begin
               state_nxt   = ST_SESSION;
@@ -210,7 +338,7 @@ module wjr_clk_ctrl
           end
         end
         ST_ABORT: begin
-          if (all_func) begin
+          if (all_func || return_late) begin
             state_nxt = ST_DONE;
             stop_nxt  = 1'b0;
           end
@@ -248,8 +376,42 @@ module wjr_clk_ctrl
     div_prev_r <= div_clk;
   end
 
-  assign o_clk_taken    = session_r;
-  assign o_clk_released = ((state_r == ST_FUNC) || (state_r == ST_DONE)) && source_ok;
+  // Limit counter, restarted by every change of phase. The hand-over is
+  // reported once and then waits for the abort.
+  always_ff @(posedge i_core_clk) begin
+    if (!core_pin_rst_n) begin
+      limit_cnt_r    <= '0;
+      take_late_r    <= 1'b0;
+      late_r         <= '0;
+      late_domains_r <= '0;
+    end else begin
+      if (phase_change) begin
+        limit_cnt_r <= '0;
+      end else if ((take_wait || return_wait) && !limit_hit) begin
+        limit_cnt_r <= limit_cnt_r + 1'b1;
+      end
+
+      take_late_r <= take_wait && !phase_change
+                  && (limit_cnt_r == LIMIT_CNT_WIDTH'(FUNC_CLOCK_LIMIT - 2));
+
+      if (state_r == ST_FUNC && state_nxt == ST_TAKE) begin
+        late_domains_r <= '0;
+      end else if (take_wait && limit_hit) begin
+        late_domains_r <= ~(ready_core & ~late_r);
+      end else if (return_late) begin
+        late_domains_r <= ready_core & ~late_r;
+      end
+
+      // A late domain rejoins once its OCC is seen on the functional branch
+      late_r <= ready_core & (late_r | {NUM_DOMAINS{return_late}});
+    end
+  end
+
+  assign o_clk_taken         = session_r;
+  assign o_clk_released      = ((state_r == ST_FUNC) || (state_r == ST_DONE)) && source_ok;
+  assign o_take_late         = take_late_r;
+  assign o_return_late       = return_late;
+  assign o_func_late_domains = late_domains_r;
 
   // ==========================================================================
   // Shift gate status
@@ -257,15 +419,20 @@ module wjr_clk_ctrl
   // Tells the functional side whether a shift gate latch may still hold an
   // enable. A latch passes its enable while clk_shift is low and holds it
   // through the high phase, so the status clears one cycle after a low core
-  // cycle with every enable off. No reset is needed or wanted: it follows the
-  // latches it models, which a reset does not clear either.
-  logic shift_open;
-  logic shift_busy_r;
+  // cycle with every enable off. The tester clock is seen through its
+  // sampling synchronizer instead.
+  // No reset is needed or wanted: it follows the latches it models, which a
+  // reset does not clear either.
+  logic                   shift_hold;
+  logic [NUM_DOMAINS-1:0] shift_en;
+  logic [NUM_DOMAINS-1:0] shift_busy_r;
 
   assign shift_open = i_advance & session_r;
+  assign shift_en   = {NUM_DOMAINS{shift_open}} & ready_core & ~late_r;
+  assign shift_hold = tester_on ? tester_hold : div_clk;
 
   always_ff @(posedge i_core_clk) begin
-    shift_busy_r <= shift_open | (shift_busy_r & div_clk);
+    shift_busy_r <= shift_en | (shift_busy_r & {NUM_DOMAINS{shift_hold}});
   end
 
   // ==========================================================================
@@ -337,9 +504,9 @@ module wjr_clk_ctrl
       .i_func_clk   (i_func_clk[d]),
       .i_func_rst_n (func_rst_n[d]),
       .i_shift_clk  (clk_shift),
-      .i_shift_en   (shift_open & ready_core[d]),
-      .i_take       (take_r),
-      .i_shift_busy (shift_busy_r),
+      .i_shift_en   (shift_en[d]),
+      .i_take       (take_r & ~late_r[d]),
+      .i_shift_busy (shift_busy_r[d]),
       .i_start      (domain_start[d]),
       .i_pulses_m1  (domain_pulses_m1[d]),
       .i_part_en    (i_part_en),
@@ -492,12 +659,20 @@ module wjr_clk_ctrl
   assert property (@(posedge i_core_clk) disable iff (check_off)
     in_abort && was_abort_r |-> !div_clk);
 
-  // Every OCC is back on its functional branch, as the core sees it, within
-  // ABORT_LIMIT core cycles of an abort. This holds for functional clocks of
-  // 50 MHz and faster.
+  // Every OCC is back on its functional branch, as the core sees it, or
+  // reported late within FUNC_CLOCK_LIMIT core cycles of an abort. The bound
+  // of 64 cycles for running clocks is measured by the testbench.
   a_abort_bound :
   assert property (@(posedge i_core_clk) disable iff (check_off)
-    in_abort && !was_abort_r |-> ##[1:ABORT_LIMIT] !in_abort);
+    in_abort && !was_abort_r |-> ##[1:FUNC_CLOCK_LIMIT] !in_abort);
+
+  // A late domain never has its shift gate enabled
+  a_late_shift_closed :
+  assert property (@(posedge i_core_clk) disable iff (check_off) (shift_busy_r & late_r) == '0);
+
+  // The tester branch is left as soon as the tester clock is lost
+  a_lost_divider :
+  assert property (@(posedge i_core_clk) disable iff (check_off) tester_lost_r |=> !mux_sel);
 
   // The session never runs with a functional branch open
   a_session_ready :

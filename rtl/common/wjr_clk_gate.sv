@@ -37,15 +37,28 @@ module wjr_clk_gate (
   // ==========================================================================
 `ifndef SYNTHESIS
 `ifndef FORMAL
-  // Gated clock rises and falls only together with the input clock
-  always @(o_clk) begin
-    a_no_glitch : assert (o_clk == i_clk);
+  // The latch holds no defined value before the first low phase, so the
+  // checks start at the first rising edge of the clock
+  bit   armed;
+  logic enable_at_rise;
+
+  initial armed = 1'b0;
+
+  always @(posedge i_clk) begin
+    armed          <= 1'b1;
+    enable_at_rise <= enable_latched;
   end
 
-  // Enable stable while the clock is high
-  always @(enable_latched) begin
-    a_enable_low_phase : assert (!i_clk);
+  // Gated clock rises and falls only together with the input clock
+  always @(o_clk) begin
+    if (armed) begin
+      a_no_glitch : assert (o_clk == i_clk);
+    end
   end
+
+  // The enable seen by the gate changes only in the low phase of its clock
+  a_enable_low_phase :
+  assert property (@(negedge i_clk) disable iff (!armed) enable_latched == enable_at_rise);
 `endif
 `endif
 

@@ -16,12 +16,13 @@ module wjr_clk_mux2 (
   localparam int unsigned SYNC_STAGES = 2;
 
   // Branch requests
+  logic                   sel1;
   logic                   want0;
   logic                   want1;
 
-  // Branch clears, asynchronous and active low
-  logic                   clear0_n;
+  // Clear of branch 1, asynchronous and active low
   logic                   clear1_n;
+  logic                   reclear_r;
 
   // Enable synchronizers on the falling edge of their own clock
   logic [SYNC_STAGES-1:0] enable0_r;
@@ -30,29 +31,37 @@ module wjr_clk_mux2 (
   logic                   enable0;
   logic                   enable1;
 
-  assign enable0  = enable0_r[SYNC_STAGES-1];
-  assign enable1  = enable1_r[SYNC_STAGES-1];
+  assign enable0 = enable0_r[SYNC_STAGES-1];
+  assign enable1 = enable1_r[SYNC_STAGES-1];
 
-  // Reset forces the selection to clk0, and each branch waits for the other
-  // to be off before it turns on.
-  assign want0    = ~(i_sel & i_arst_n) & ~enable1;
-  assign want1    = (i_sel & i_arst_n) & ~enable0;
+  // Reset and force hold the selection at clk0, and each branch waits for the
+  // other to be off before it turns on.
+  assign sel1    = i_sel & i_arst_n & ~i_force_off;
+  assign want0   = ~sel1 & ~enable1;
+  assign want1   = sel1 & ~enable0;
 
-  // Reset clears only the clk1 branch. The clk0 branch is never reset,
-  // so a running clk0 is not cut short and it takes over on its own edges.
-  assign clear0_n = ~i_force_off;
-  assign clear1_n = ~i_force_off & i_arst_n;
-
-  // Branch 0
-  always_ff @(negedge i_clk0 or negedge clear0_n) begin
-    if (!clear0_n) begin
-      enable0_r <= '0;
-    end else begin
-      enable0_r <= {enable0_r[SYNC_STAGES-2:0], want0};
-    end
+  // ==========================================================================
+  // Branch 1 clear
+  // ==========================================================================
+  // During reset the clear is released and reapplied on every other falling
+  // edge of clk0. A reset that is low from time zero has no edge of its own,
+  // and a two-state simulation would otherwise never clear branch 1. The
+  // branch 1 input is low in reset, so the gaps cannot turn it on.
+  always_ff @(negedge i_clk0) begin
+    reclear_r <= ~i_arst_n & ~reclear_r;
   end
 
-  // Branch 1
+  assign clear1_n = i_arst_n ? ~i_force_off : reclear_r;
+
+  // ==========================================================================
+  // Branches
+  // ==========================================================================
+  // Branch 0 is never reset, so a running clk0 is not cut short and it takes
+  // over on its own edges
+  always_ff @(negedge i_clk0) begin
+    enable0_r <= {enable0_r[SYNC_STAGES-2:0], want0};
+  end
+
   always_ff @(negedge i_clk1 or negedge clear1_n) begin
     if (!clear1_n) begin
       enable1_r <= '0;
@@ -70,20 +79,31 @@ module wjr_clk_mux2 (
   // ==========================================================================
 `ifndef SYNTHESIS
 `ifndef FORMAL
-  // Checks start once branch 1 has been cleared, because the flops hold no
-  // defined value before the first reset.
-  logic cleared_once;
+  // Checks start once branch 1 has been cleared in a reset and branch 0 has
+  // had time to fill, because the flops hold no defined value before that.
+  bit          cleared_once;
+  bit          armed;
+  int unsigned fill_edges;
 
   initial begin
     cleared_once = 1'b0;
+    armed        = 1'b0;
+    fill_edges   = 0;
   end
 
   always @(negedge clear1_n) begin
-    cleared_once <= 1'b1;
+    if (!i_arst_n) cleared_once <= 1'b1;
   end
 
-  // A release without a clear means the simulation never applied the reset.
-  // Transitions at time zero are initialization and are skipped.
+  always @(negedge i_clk0) begin
+    if (cleared_once && !armed) begin
+      fill_edges <= fill_edges + 1;
+      if (fill_edges >= SYNC_STAGES) armed <= 1'b1;
+    end
+  end
+
+  // A release before branch 1 was cleared means the reset saw no falling
+  // edge of clk0. Transitions at time zero are initialization and are skipped.
   always @(posedge i_arst_n) begin
     if ($time > 0) begin
       a_cleared_before_release : assert (cleared_once);
@@ -92,34 +112,41 @@ module wjr_clk_mux2 (
 
   // Never both branches on
   always @(enable0 or enable1) begin
-    if (cleared_once) begin
+    if (armed) begin
       a_one_branch : assert (!(enable0 && enable1));
     end
   end
 
   // The selection may change only once the previous switch has completed
   always @(i_sel) begin
-    if (cleared_once && i_arst_n && !i_force_off) begin
+    if (armed && i_arst_n && !i_force_off) begin
       a_sel_settled : assert (i_sel ? (enable0 && !enable1) : (enable1 && !enable0));
     end
   end
 
   // Branch enables change only while their clock is low, except when cleared
   always @(enable0) begin
-    a_enable0_low_phase : assert (!i_clk0 || !clear0_n);
+    if (armed) begin
+      a_enable0_low_phase : assert (!i_clk0);
+    end
   end
 
   always @(enable1) begin
-    a_enable1_low_phase : assert (!i_clk1 || !clear1_n);
+    if (armed) begin
+      a_enable1_low_phase : assert (!i_clk1 || !clear1_n);
+    end
   end
+
+  // Branch 1 is off while it is held cleared
+  a_forced_off :
+  assert property (@(negedge i_clk0) disable iff (!armed) i_arst_n && i_force_off |-> !enable1);
 
   // Branches settle on the selection
   a_sel0_settled :
-  assert property (@(negedge i_clk0) disable iff (i_force_off)
-    want0 [* SYNC_STAGES + 1] |-> enable0);
+  assert property (@(negedge i_clk0) disable iff (!armed) want0 [* SYNC_STAGES + 1] |-> enable0);
 
   a_sel1_settled :
-  assert property (@(negedge i_clk1) disable iff (i_force_off || !i_arst_n)
+  assert property (@(negedge i_clk1) disable iff (!armed || i_force_off || !i_arst_n)
     want1 [* SYNC_STAGES + 1] |-> enable1);
 `endif
 `endif

@@ -250,10 +250,19 @@ module wjr_fifo_dc #(
 `else
   // The state of one side is void from the moment the other side enters
   // reset until its own reset, so pointer checks skip that window.
-  logic rd_side_stale;
-  logic wr_side_stale;
-  logic wr_rst_n_seen;
-  logic rd_rst_n_seen;
+  // Time zero counts as the start of a reset of both sides, so the checks
+  // hold from power-up without depending on random initial values
+  bit rd_side_stale;
+  bit wr_side_stale;
+  bit wr_rst_n_seen;
+  bit rd_rst_n_seen;
+
+  initial begin
+    rd_side_stale = 1'b0;
+    wr_side_stale = 1'b0;
+    wr_rst_n_seen = 1'b1;
+    rd_rst_n_seen = 1'b1;
+  end
 
   always @(posedge i_rd_clk) begin
     wr_rst_n_seen <= i_wr_rst_n;

@@ -4,7 +4,9 @@
 
 `timescale 1ps / 1ps
 
-module wjr_clk_ctrl_tb;
+module wjr_clk_ctrl_tb #(
+  parameter bit TESTER = 1'b0
+);
   import wjr_lbist_pkg::*;
 
   // ==========================================================================
@@ -16,10 +18,12 @@ module wjr_clk_ctrl_tb;
   localparam int unsigned CORE_PERIOD = CORE_HIGH + CORE_LOW;
   localparam int unsigned MIN_LOW = CORE_LOW - 1;
   localparam int unsigned ABORT_LIMIT = 64;
+  localparam int unsigned FUNC_CLOCK_LIMIT = 512;
+  localparam int unsigned TESTER_CLOCK_LIMIT = 32;
   localparam int unsigned RELEASE_LIMIT = 16;
   localparam int unsigned WAIT_LIMIT = 4000;
   localparam int unsigned CAPTURE_LIMIT = 200;
-  localparam longint WATCHDOG_CYCLES = 3_000_000;
+  localparam longint WATCHDOG_CYCLES = 200_000;
   localparam int unsigned BUDGET_ROUNDS = 240;
   // A functional run this long cannot be a capture train
   localparam int unsigned RUN_MIN = MAX_PULSES + 2;
@@ -28,6 +32,7 @@ module wjr_clk_ctrl_tb;
   localparam int unsigned HALF_480 = 1041;
   localparam int unsigned HALF_200 = 2500;
   localparam int unsigned HALF_50 = 10000;
+  localparam int unsigned HALF_TESTER = 5000;
 
   typedef int unsigned counts_t[NUM_PARTITIONS][NUM_DOMAINS];
 
@@ -42,6 +47,9 @@ module wjr_clk_ctrl_tb;
   longint                        func_rise_t     [NUM_DOMAINS];
   longint                        func_prev_rise_t[NUM_DOMAINS];
   longint                        func_fall_t     [NUM_DOMAINS];
+  bit                            func_stop       [NUM_DOMAINS];
+  bit                            func_stop_high  [NUM_DOMAINS];
+  bit                            func_held       [NUM_DOMAINS];
 
   initial begin
     core_clk = 1'b0;
@@ -62,10 +70,20 @@ module wjr_clk_ctrl_tb;
         func_rise_t[d]      = $time;
         func_clk[d]         = 1'b1;
         #(func_high[d]);
+        if (func_stop[d] && func_stop_high[d]) begin
+          func_held[d] = 1'b1;
+          wait (!func_stop[d]);
+          func_held[d] = 1'b0;
+        end
         func_fall_t[d] = $time;
         func_clk[d]    = 1'b0;
         #(func_low[d] + func_delay[d]);
         func_delay[d] = 0;
+        if (func_stop[d] && !func_stop_high[d]) begin
+          func_held[d] = 1'b1;
+          wait (!func_stop[d]);
+          func_held[d] = 1'b0;
+        end
       end
     end
   end
@@ -75,6 +93,32 @@ module wjr_clk_ctrl_tb;
     func_high[domain] = half;
     func_low[domain]  = half;
   endfunction
+
+  // Tester clock, stopped low or high on request
+  bit tester_stop;
+  bit tester_stop_high;
+  bit tester_held;
+
+  initial begin
+    tester_clk = 1'b0;
+    #(557);
+    forever begin
+      tester_clk = 1'b1;
+      #(HALF_TESTER);
+      if (tester_stop && tester_stop_high) begin
+        tester_held = 1'b1;
+        wait (!tester_stop);
+        tester_held = 1'b0;
+      end
+      tester_clk = 1'b0;
+      #(HALF_TESTER);
+      if (tester_stop && !tester_stop_high) begin
+        tester_held = 1'b1;
+        wait (!tester_stop);
+        tester_held = 1'b0;
+      end
+    end
+  end
 
   // Moves the phase of every functional clock by a random amount
   function automatic void shuffle_phases();
@@ -99,6 +143,12 @@ module wjr_clk_ctrl_tb;
   logic                                                clk_released;
   logic                                                func_reset;
   logic          [  DOMAIN_WIDTH-1:0]                  func_reset_domain;
+  logic                                                take_late;
+  logic                                                return_late;
+  logic          [   NUM_DOMAINS-1:0]                  func_late_domains;
+  logic                                                tester_clk_lost;
+  logic                                                tester_clk;
+  logic                                                tester_sel;
   logic                                                advance;
   logic                                                scan_en_seq;
   logic                                                capture_start;
@@ -108,13 +158,15 @@ module wjr_clk_ctrl_tb;
   logic          [NUM_PARTITIONS-1:0]                  scan_en;
   logic          [NUM_PARTITIONS-1:0]                  test_mode;
 
-  wjr_clk_ctrl u_dut (
+  wjr_clk_ctrl #(
+    .TESTER_CLOCK(TESTER)
+  ) u_dut (
     .i_core_clk         (core_clk),
     .i_core_rst_n       (core_rst_n),
     .i_func_clk         (func_clk),
     .i_func_rst_n       (func_rst_n),
-    .i_tester_clk       (1'b0),
-    .i_tester_sel       (1'b0),
+    .i_tester_clk       (tester_clk),
+    .i_tester_sel       (tester_sel),
     .o_core_rst_n       (core_rst_int_n),
     .o_clk_shift        (clk_shift),
     .o_shift_rst_n      (shift_rst_n),
@@ -126,6 +178,10 @@ module wjr_clk_ctrl_tb;
     .o_clk_released     (clk_released),
     .o_func_reset       (func_reset),
     .o_func_reset_domain(func_reset_domain),
+    .o_take_late        (take_late),
+    .o_return_late      (return_late),
+    .o_func_late_domains(func_late_domains),
+    .o_tester_clk_lost  (tester_clk_lost),
     .i_advance          (advance),
     .i_scan_en          (scan_en_seq),
     .i_capture_start    (capture_start),
@@ -139,6 +195,8 @@ module wjr_clk_ctrl_tb;
   // ==========================================================================
   // Results
   // ==========================================================================
+  longint      core_cycles;
+  string       scenario;
   int unsigned errors;
   int unsigned sessions;
   int unsigned captures;
@@ -146,6 +204,9 @@ module wjr_clk_ctrl_tb;
   int unsigned aborts;
   int unsigned func_resets;
   int unsigned core_resets;
+  int unsigned stopped_sessions;
+  int unsigned tester_sessions;
+  int unsigned tester_stops;
   longint      pulses_checked;
   int unsigned abort_return_max;
   int unsigned reset_return_max;
@@ -159,10 +220,49 @@ module wjr_clk_ctrl_tb;
   int unsigned other_min;
   int unsigned other_max;
 
+  // The first failed check ends the run, so that a fault gives its verdict
+  // at once instead of running every later scenario into its wait limits
   task automatic fail(string text);
     $display("ERROR %s at %0t", text, $time);
     errors++;
+    $display("FAIL wjr_clk_ctrl_tb: %0d errors, first at %0d core cycles in %s", errors,
+             core_cycles, scenario);
+    $fatal(1);
   endtask
+
+  // ==========================================================================
+  // Late and lost reports
+  // ==========================================================================
+  // Every report must be expected by the running scenario, checked from the
+  // power-up reset on
+  bit          reports_on;
+  bit          expect_take_late;
+  bit          expect_return_late;
+  bit          expect_tester_lost;
+  int unsigned take_late_seen;
+  int unsigned return_late_seen;
+  int unsigned tester_lost_seen;
+  longint      take_late_t;
+  longint      return_late_t;
+  longint      tester_lost_t;
+
+  always @(posedge core_clk) begin
+    if (reports_on && take_late) begin
+      take_late_seen++;
+      take_late_t = $time;
+      if (!expect_take_late) fail("hand-over reported late with every clock running");
+    end
+    if (reports_on && return_late) begin
+      return_late_seen++;
+      return_late_t = $time;
+      if (!expect_return_late) fail("return reported late with every clock running");
+    end
+    if (reports_on && tester_clk_lost) begin
+      tester_lost_seen++;
+      tester_lost_t = $time;
+      if (!expect_tester_lost) fail("tester clock reported lost while running");
+    end
+  end
 
   // ==========================================================================
   // Partition clock monitor
@@ -251,12 +351,11 @@ module wjr_clk_ctrl_tb;
   // ==========================================================================
   // Watchdog
   // ==========================================================================
-  longint core_cycles;
-
   always @(posedge core_clk) begin
     core_cycles++;
     if (core_cycles > WATCHDOG_CYCLES) begin
-      $display("FAIL wjr_clk_ctrl_tb: cycle watchdog after %0d core cycles", core_cycles);
+      $display("FAIL wjr_clk_ctrl_tb: cycle watchdog after %0d core cycles in %s", core_cycles,
+               scenario);
       $fatal(1);
     end
   end
@@ -530,7 +629,7 @@ module wjr_clk_ctrl_tb;
   } return_kind_e;
 
   task automatic check_abort_return(string tag, longint seen_t, bit check_now,
-                                    return_kind_e kind = RETURN_ABORT);
+                                    return_kind_e kind = RETURN_ABORT, int skip = -1);
     longint      limit_t = seen_t + longint'(ABORT_LIMIT) * CORE_PERIOD;
     int unsigned cycles;
     #1;
@@ -541,6 +640,7 @@ module wjr_clk_ctrl_tb;
     while ($time < limit_t + 2 * (return_run + 1) * slowest_half() + 10) @(posedge core_clk);
     for (int p = 0; p < NUM_PARTITIONS; p++) begin
       for (int d = 0; d < NUM_DOMAINS; d++) begin
+        if (d == skip) continue;
         if (returned_t[p][d] < 0 || returned_t[p][d] > limit_t) begin
           fail($sformatf(
                "%s: p%0d d%0d functional from %0t, limit %0t", tag, p, d, returned_t[p][d], limit_t
@@ -595,10 +695,12 @@ module wjr_clk_ctrl_tb;
   task automatic power_up();
     int unsigned shift_edges = 0;
     int unsigned high_cycles = 0;
+    scenario       = "power_up";
     core_rst_n     = 1'b0;
     func_rst_n     = '0;
     int_reset_seen = 1'b1;
     core_wait(6);
+    reports_on = 1'b1;
     func_rst_n = '1;
     fork
       begin
@@ -612,7 +714,6 @@ module wjr_clk_ctrl_tb;
     @(posedge core_clk);
     core_rst_n <= 1'b1;
     measure_release(high_cycles);
-    $asserton(0);
     monitor_on = 1'b1;
     wait_released();
     check_functional("power-up", $time + 4 * slowest_half());
@@ -620,6 +721,7 @@ module wjr_clk_ctrl_tb;
 
   // Random programs at mixed functional clocks
   task automatic mixed_sessions(int unsigned count, shift_div_e div);
+    scenario = "mixed_sessions";
     for (int n = 0; n < int'(count); n++) begin
       int unsigned latency;
       configure(div, random_parts(), random_prog($urandom_range(1, NUM_CAPTURE_SLOTS), MAX_PULSES));
@@ -644,6 +746,7 @@ module wjr_clk_ctrl_tb;
   // Capture starts issued on the edge of the last advance
   task automatic early_start_sessions(shift_div_e div);
     int unsigned latency;
+    scenario = "early_start_sessions";
     configure(div, random_parts(), random_prog($urandom_range(1, NUM_CAPTURE_SLOTS), MAX_PULSES));
     shuffle_phases();
     take_clocks();
@@ -663,6 +766,7 @@ module wjr_clk_ctrl_tb;
   // clk_shift, so the last shift pulse is a whole high phase after it.
   task automatic release_during_shift(shift_div_e div, bit aligned);
     longint seen_t;
+    scenario = "release_during_shift";
     configure(div, random_parts(), random_prog(2, 2));
     shuffle_phases();
     take_clocks();
@@ -699,6 +803,7 @@ module wjr_clk_ctrl_tb;
 
   // Four slots of two pulses at 480 MHz, the capture window budget case
   task automatic budget_sessions();
+    scenario = "budget_sessions";
     for (int d = 0; d < NUM_DOMAINS; d++) set_func(d, HALF_480);
     for (int n = 0; n < 4; n++) begin
       capture_prog_t prog;
@@ -726,6 +831,7 @@ module wjr_clk_ctrl_tb;
   task automatic ratio_check(shift_div_e div);
     int unsigned expected = (div == SHIFT_DIV_2) ? 2 : (div == SHIFT_DIV_4) ? 4 : 8;
     longint      last_t;
+    scenario = "ratio_check";
     configure(div, random_parts(), random_prog(2, 2));
     take_clocks();
     seq_reset();
@@ -756,8 +862,9 @@ module wjr_clk_ctrl_tb;
     int unsigned                        slow;
     int unsigned                        fast;
     int unsigned                        watch_p;
-    parts   = random_parts();
-    watch_p = 0;
+    scenario = "abort_session";
+    parts    = random_parts();
+    watch_p  = 0;
     while (!parts[watch_p]) watch_p++;
     // Domains 0 and 3 run at 480 MHz, domain 2 at 50 MHz
     fast = 0;
@@ -837,6 +944,7 @@ module wjr_clk_ctrl_tb;
   task automatic func_reset_session(shift_div_e div);
     longint      seen_t;
     int unsigned domain = $urandom_range(NUM_DOMAINS - 1);
+    scenario = "func_reset_session";
     configure(div, random_parts(), random_prog($urandom_range(1, NUM_CAPTURE_SLOTS), 2));
     take_clocks();
     seq_reset();
@@ -892,6 +1000,7 @@ module wjr_clk_ctrl_tb;
     int unsigned high = $urandom_range(low + 1, NUM_DOMAINS - 1);
     int unsigned reports = 0;
     int unsigned n = 0;
+    scenario = "func_reset_at_take";
     configure(SHIFT_DIV_2, random_parts(), random_prog(1, 1));
     func_rst_n[low]  = 1'b0;
     func_rst_n[high] = 1'b0;
@@ -931,6 +1040,7 @@ module wjr_clk_ctrl_tb;
     bit            reported = 1'b0;
     int unsigned   latency;
     capture_prog_t prog;
+    scenario           = "func_reset_idle";
     start_t            = $time;
     func_rst_n[domain] = 1'b0;
     repeat (12) begin
@@ -960,6 +1070,7 @@ module wjr_clk_ctrl_tb;
     int unsigned shift_edges = 0;
     int unsigned high_cycles = 0;
     int unsigned latency;
+    scenario = "core_reset_session";
     configure(div, random_parts(), random_prog($urandom_range(1, NUM_CAPTURE_SLOTS), 3));
     take_clocks();
     seq_reset();
@@ -1049,19 +1160,312 @@ module wjr_clk_ctrl_tb;
   endtask
 
   // ==========================================================================
+  // Stopped functional clock
+  // ==========================================================================
+  // Holds a functional clock at its next edge of the given level
+  task automatic stop_func(int unsigned domain, bit high);
+    func_stop_high[domain] = high;
+    func_stop[domain]      = 1'b1;
+    wait (func_held[domain]);
+    // The last pulse is classified just after its falling edge
+    #(2);
+  endtask
+
+  // Pulses on every partition clock of one domain
+  function automatic longint domain_pulses(int unsigned domain);
+    longint total = 0;
+    for (int p = 0; p < NUM_PARTITIONS; p++) total += func_cnt[p][domain] + shift_cnt[p][domain];
+    return total;
+  endfunction
+
+  // Waits for a late report, which must come after the limit and not long
+  // after it
+  task automatic wait_late(string tag, ref int unsigned seen, input int unsigned reports_at,
+                           input longint from_t, ref longint at_t);
+    int unsigned n = 0;
+    while (seen == reports_at) begin
+      @(posedge core_clk);
+      if (++n > FUNC_CLOCK_LIMIT + 16) begin
+        fail($sformatf("%s: no late report", tag));
+        return;
+      end
+    end
+    if (at_t - from_t < longint'(FUNC_CLOCK_LIMIT - 2) * CORE_PERIOD) begin
+      fail($sformatf("%s: late report after %0d ps, before the limit", tag, at_t - from_t));
+    end
+  endtask
+
+  // A program whose slots avoid one domain
+  function automatic capture_prog_t prog_without(int unsigned domain);
+    capture_prog_t prog = '0;
+    int unsigned   slot = 0;
+    for (int d = 0; d < NUM_DOMAINS; d++) begin
+      if (d != int'(domain)) begin
+        prog[slot] = '{enable: 1'b1, domain: DOMAIN_WIDTH'(d), pulses_m1: 2'(slot % 2)};
+        slot++;
+      end
+    end
+    return prog;
+  endfunction
+
+  // The clock of one domain stops before the take. The hand-over is reported
+  // late, the abort brings the other domains back, and the stopped domain
+  // follows its clock again once it runs.
+  task automatic stopped_at_take(bit high);
+    int unsigned domain = $urandom_range(NUM_DOMAINS - 1);
+    int unsigned reports_at;
+    longint      take_t;
+    longint      seen_t;
+    longint      pulses;
+    scenario = "stopped_at_take";
+    configure(SHIFT_DIV_2, random_parts(), prog_without(domain));
+    stop_func(domain, high);
+    pulses           = domain_pulses(domain);
+    expect_take_late = 1'b1;
+    reports_at       = take_late_seen;
+    @(posedge core_clk);
+    clk_take <= 1'b1;
+    @(posedge core_clk);
+    take_t = $time;
+    wait_late("stopped at take", take_late_seen, reports_at, take_t, take_late_t);
+    if (clk_taken) fail("stopped at take: clocks taken");
+    if (!func_late_domains[domain]) begin
+      fail($sformatf("stopped at take: late domains %b without %0d", func_late_domains, domain));
+    end
+    expect_take_late = 1'b0;
+    pulse_abort(seen_t);
+    check_abort_return("stopped at take", seen_t, 1'b1, RETURN_ABORT, domain);
+    wait_released();
+    @(posedge core_clk);
+    clk_take <= 1'b0;
+    core_wait(8);
+    if (domain_pulses(domain) != pulses) fail("stopped at take: pulse on the stopped domain");
+    func_stop[domain] = 1'b0;
+    // Two synchronizer stages and the branch flop on the returning clock
+    #(12 * slowest_half());
+    check_functional("stopped at take, clock back", $time);
+    stopped_sessions++;
+  endtask
+
+  // The clock of one domain stops during a session. The return is reported
+  // late, the release completes, a second take is reported late while the
+  // clock is still stopped, and the domain comes back once its clock runs.
+  task automatic stopped_in_session(bit high, bit by_abort);
+    int unsigned   domain = $urandom_range(NUM_DOMAINS - 1);
+    int unsigned   reports_at;
+    int unsigned   latency;
+    longint        end_t;
+    longint        take_t;
+    longint        seen_t;
+    longint        pulses;
+    capture_prog_t prog;
+    scenario = "stopped_in_session";
+    prog     = prog_without(domain);
+    configure(SHIFT_DIV_2, random_parts(), prog);
+    take_clocks();
+    seq_reset();
+    seq_load(8, 0);
+    seq_window(latency);
+    stop_func(domain, high);
+    seq_load(12, 20);
+    seq_window(latency);
+    seq_load(6, 0);
+    expect_return_late = 1'b1;
+    reports_at         = return_late_seen;
+    if (by_abort) begin
+      pulse_abort(seen_t);
+    end else begin
+      @(posedge core_clk);
+      clk_take <= 1'b0;
+      @(posedge core_clk);
+      seen_t = $time;
+      arm_return(RUN_MIN);
+    end
+    end_t = seen_t;
+    check_abort_return("stopped in session", seen_t, 1'b1, RETURN_ABORT, domain);
+    wait_late("stopped in session", return_late_seen, reports_at, end_t, return_late_t);
+    if (func_late_domains != NUM_DOMAINS'(1 << domain)) begin
+      fail($sformatf(
+           "stopped in session: late domains %b, expected domain %0d", func_late_domains, domain));
+    end
+    wait_released();
+    expect_return_late = 1'b0;
+    @(posedge core_clk);
+    clk_take <= 1'b0;
+    core_wait(8);
+    pulses           = domain_pulses(domain);
+
+    // Still stopped: the domain stays out of the next hand-over
+    expect_take_late = 1'b1;
+    reports_at       = take_late_seen;
+    @(posedge core_clk);
+    clk_take <= 1'b1;
+    @(posedge core_clk);
+    take_t = $time;
+    wait_late("second take", take_late_seen, reports_at, take_t, take_late_t);
+    expect_take_late = 1'b0;
+    pulse_abort(seen_t);
+    check_abort_return("second take", seen_t, 1'b1, RETURN_ABORT, domain);
+    wait_released();
+    @(posedge core_clk);
+    clk_take <= 1'b0;
+    core_wait(8);
+    if (domain_pulses(domain) != pulses) fail("stopped in session: pulse on the stopped domain");
+
+    // Clock back: functional at once, then a capture in that domain
+    func_stop[domain] = 1'b0;
+    // Two synchronizer stages and the branch flop on the returning clock
+    #(12 * slowest_half());
+    check_functional("stopped in session, clock back", $time);
+    prog    = '0;
+    prog[0] = '{enable: 1'b1, domain: DOMAIN_WIDTH'(domain), pulses_m1: 2'd1};
+    configure(SHIFT_DIV_2, random_parts(), prog);
+    take_clocks();
+    seq_reset();
+    seq_load(6, 0);
+    seq_window(latency);
+    release_clocks();
+    check_functional("capture after a stopped clock", $time);
+    stopped_sessions++;
+  endtask
+
+  // ==========================================================================
+  // Tester clock
+  // ==========================================================================
+  // clk_shift runs from the divider at the configured ratio
+  task automatic check_divider(string tag, shift_div_e div);
+    int unsigned expected = (div == SHIFT_DIV_2) ? 2 : (div == SHIFT_DIV_4) ? 4 : 8;
+    longint      last_t;
+    @(posedge clk_shift);
+    last_t = $time;
+    for (int k = 0; k < 8; k++) begin
+      @(posedge clk_shift);
+      if ($time - last_t != longint'(expected) * CORE_PERIOD) begin
+        fail($sformatf("%s: clk_shift period %0d ps, not the divider", tag, $time - last_t));
+      end
+      last_t = $time;
+    end
+  endtask
+
+  // A session on the tester clock, ended normally
+  task automatic tester_session(shift_div_e div);
+    int unsigned latency;
+    longint      last_t;
+    scenario = "tester_session";
+    configure(div, random_parts(), random_prog($urandom_range(1, NUM_CAPTURE_SLOTS), MAX_PULSES));
+    @(posedge core_clk);
+    tester_sel <= 1'b1;
+    take_clocks();
+    seq_reset();
+    @(posedge clk_shift);
+    last_t = $time;
+    @(posedge clk_shift);
+    if ($time - last_t != 2 * HALF_TESTER)
+      fail("tester session: clk_shift is not the tester clock");
+    for (int k = 0; k < 3; k++) begin
+      seq_load($urandom_range(4, 24), 20);
+      seq_window(latency);
+    end
+    seq_load(4, 0);
+    release_clocks();
+    @(posedge core_clk);
+    tester_sel <= 1'b0;
+    check_divider("after a tester session", div);
+    check_functional("tester session", $time);
+    tester_sessions++;
+  endtask
+
+  // The tester clock stops during a tester session, alone or with an abort
+  // in the same cycle (a TAP reset). The loss is reported, the abort brings
+  // the functional clocks back within the abort limit, and clk_shift returns
+  // to the divider so that the clear step can run.
+  task automatic tester_clock_stop(bit high, bit with_abort);
+    int unsigned reports_at;
+    int unsigned n = 0;
+    longint      seen_t;
+    longint      stop_t;
+    scenario = "tester_clock_stop";
+    configure(SHIFT_DIV_2, random_parts(), random_prog($urandom_range(1, NUM_CAPTURE_SLOTS), 2));
+    @(posedge core_clk);
+    tester_sel <= 1'b1;
+    take_clocks();
+    seq_reset();
+    expect_tester_lost = 1'b1;
+    reports_at         = tester_lost_seen;
+    fork
+      begin
+        int unsigned latency;
+        while (!seq_abandon) begin
+          seq_load($urandom_range(8, 40), 20);
+          if (!seq_abandon) seq_window(latency);
+        end
+      end
+      begin
+        while (!load_phase) @(posedge core_clk);
+        core_wait($urandom_range(3, 40));
+        tester_stop_high = high;
+        tester_stop      = 1'b1;
+        wait (tester_held);
+        stop_t = $time;
+        if (with_abort) begin
+          pulse_abort(seen_t);
+          seq_abandon = 1'b1;
+        end
+        while (tester_lost_seen == reports_at) begin
+          @(posedge core_clk);
+          if (++n > 4 * TESTER_CLOCK_LIMIT) begin
+            fail("tester clock loss never reported");
+            break;
+          end
+        end
+        if (tester_lost_t - stop_t > longint'(TESTER_CLOCK_LIMIT + 4) * CORE_PERIOD) begin
+          fail($sformatf("tester clock loss reported %0d ps after the stop", tester_lost_t - stop_t
+               ));
+        end
+        if (!with_abort) begin
+          pulse_abort(seen_t);
+          seq_abandon = 1'b1;
+        end
+        check_abort_return("tester clock stop", seen_t, 1'b1);
+      end
+    join
+    wait_released();
+    @(posedge core_clk);
+    clk_take   <= 1'b0;
+    tester_sel <= 1'b0;
+    seq_reset();
+    check_divider("tester clock stopped", SHIFT_DIV_2);
+    expect_tester_lost = 1'b0;
+    tester_stop        = 1'b0;
+    check_functional("tester clock stop", $time);
+    tester_stops++;
+  endtask
+
+  // ==========================================================================
   // Main
   // ==========================================================================
-  // The immediate assertions of the clock gate and mux wrappers see the
-  // random power-up values at time 0, so assertions start after power-up reset.
-  initial $assertoff(0);
-
   initial begin
     int unsigned seed;
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     void'($urandom(seed));
 
     errors             = 0;
+    core_cycles        = 0;
     monitor_on         = 1'b0;
+    tester_sel         = 1'b0;
+    tester_stop        = 1'b0;
+    tester_stop_high   = 1'b0;
+    tester_held        = 1'b0;
+    reports_on         = 1'b0;
+    expect_take_late   = 1'b0;
+    expect_return_late = 1'b0;
+    expect_tester_lost = 1'b0;
+    take_late_seen     = 0;
+    stopped_sessions   = 0;
+    tester_sessions    = 0;
+    tester_stops       = 0;
+    return_late_seen   = 0;
+    tester_lost_seen   = 0;
     budget_min         = '1;
     other_min          = '1;
     abort_return_max   = 0;
@@ -1069,6 +1473,9 @@ module wjr_clk_ctrl_tb;
     release_return_max = 0;
     reset_release_max  = 0;
     for (int d = 0; d < NUM_DOMAINS; d++) begin
+      func_stop[d]        = 1'b0;
+      func_stop_high[d]   = 1'b0;
+      func_held[d]        = 1'b0;
       func_delay[d]       = 0;
       func_rise_t[d]      = -10;
       func_prev_rise_t[d] = -20;
@@ -1143,6 +1550,22 @@ module wjr_clk_ctrl_tb;
       core_reset_session(SHIFT_DIV_2, 1'b0, 1'b1, $urandom_range(3, 6));
     end
 
+    for (int n = 0; n < 2; n++) begin
+      stopped_at_take(n[0]);
+      stopped_in_session(n[0], 1'b0);
+      stopped_in_session(~n[0], 1'b1);
+    end
+
+    if (TESTER) begin
+      tester_session(SHIFT_DIV_2);
+      tester_session(SHIFT_DIV_8);
+      for (int n = 0; n < 2; n++) begin
+        tester_clock_stop(n[0], 1'b0);
+        tester_clock_stop(~n[0], 1'b1);
+        tester_session(SHIFT_DIV_4);
+      end
+    end
+
     mixed_sessions(2, SHIFT_DIV_2);
     budget_sessions();
 
@@ -1164,10 +1587,14 @@ module wjr_clk_ctrl_tb;
              release_return_max);
     $display("Internal core reset released at most %0d core cycles after the pin (limit %0d)",
              reset_release_max, RELEASE_LIMIT);
+    $display("Stopped functional clock: %0d scenarios, %0d late hand-overs, %0d late returns",
+             stopped_sessions, take_late_seen, return_late_seen);
+    $display("Tester clock: %0d sessions, %0d stops, %0d losses reported", tester_sessions,
+             tester_stops, tester_lost_seen);
     if (errors == 0) begin
       $display(
-          "PASS wjr_clk_ctrl_tb: %0d sessions, %0d loads, %0d captures, %0d aborts, %0d functional resets, %0d core resets, %0d pulses checked",
-          sessions, loads, captures, aborts, func_resets, core_resets, pulses_checked);
+          "PASS wjr_clk_ctrl_tb: %0d sessions, %0d loads, %0d captures, %0d aborts, %0d functional resets, %0d core resets, %0d pulses checked, %0d core cycles",
+          sessions, loads, captures, aborts, func_resets, core_resets, pulses_checked, core_cycles);
     end else begin
       $display("FAIL wjr_clk_ctrl_tb: %0d errors", errors);
     end

@@ -281,39 +281,102 @@ module wjr_clk_prims_tb;
       mux_check_follow(1'b0);
     end
 
-    // Force off with both clocks stopped
-    for (int select = 0; select < 2; select++) begin
+    // Forced release of branch 1 with clk1 stopped low or high. Branch 1
+    // turns off without an edge, clk0 takes over on its own edges, and the
+    // selection returns to clk1 once the force is lifted.
+    for (int stop_high = 0; stop_high < 2; stop_high++) begin
       mux_async_point();
-      mux_sel = select[0];
+      mux_sel = 1'b1;
       mux_settle();
-      mux_stop0_high = $urandom_range(1) != 0;
-      mux_stop1_high = $urandom_range(1) != 0;
-      mux_run0       = 1'b0;
+      mux_check_follow(1'b1);
+      mux_stop1_high = (stop_high != 0);
       mux_run1       = 1'b0;
-      #(4 * (mux_half0_ps + mux_half1_ps));
+      #(4 * mux_half1_ps);
       mux_async_point();
       mux_force_off = 1'b1;
       #2;
-      if (mux_sel0_active || mux_sel1_active || mux_out) begin
-        fail("clock mux not off under force with both clocks stopped");
+      if (mux_sel1_active || (mux_out && !mux_clk0)) begin
+        fail("clock mux kept clk1 under force with clk1 stopped");
       end
-      mux_run0 = 1'b1;
+      #(6 * mux_half0_ps);
+      mux_check_follow(1'b0);
       mux_run1 = 1'b1;
       mux_settle();
-      if (mux_sel0_active || mux_sel1_active || mux_out) begin
-        fail("clock mux turned on under force");
+      if (mux_sel1_active) begin
+        fail("clock mux turned clk1 on under force");
       end
       mux_async_point();
       mux_force_off = 1'b0;
       mux_settle();
-      mux_check_follow(select[0]);
+      mux_check_follow(1'b1);
     end
+    mux_async_point();
+    mux_sel = 1'b0;
+    mux_settle();
+    mux_check_follow(1'b0);
 
     if (mux_switches < 100) begin
       fail("clock mux coverage: too few switches");
     end
     $display("clk_mux2: half_periods=%0d/%0d ps switches=%0d output_edges=%0d", mux_half0_ps,
              mux_half1_ps, mux_switches, mux_edges);
+  endtask
+
+  // ==========================================================================
+  // Clock mux held in reset from time zero
+  // ==========================================================================
+  // The reset never has an edge and clk1 never runs, so only the random
+  // initial state decides where the flops start.
+  logic        cold_clk0 = 1'b0;
+  logic        cold_arst_n = 1'b0;
+  logic        cold_sel = 1'b0;
+  logic        cold_out;
+  logic        cold_sel0_active;
+  logic        cold_sel1_active;
+  int unsigned cold_half_ps = 700;
+
+  wjr_clk_mux2 u_cold_mux (
+    .i_clk0       (cold_clk0),
+    .i_clk1       (1'b0),
+    .i_sel        (cold_sel),
+    .i_arst_n     (cold_arst_n),
+    .i_force_off  (1'b0),
+    .o_clk        (cold_out),
+    .o_sel0_active(cold_sel0_active),
+    .o_sel1_active(cold_sel1_active)
+  );
+
+  initial begin
+    forever begin
+      #(cold_half_ps);
+      cold_clk0 = ~cold_clk0;
+    end
+  end
+
+  task automatic test_cold_mux();
+    // Branch 0 on within the reset, after a few clk0 cycles
+    #(8 * cold_half_ps + 1);
+    if (!cold_sel0_active || cold_sel1_active) begin
+      fail($sformatf("cold clock mux status %b%b in reset", cold_sel1_active, cold_sel0_active));
+    end
+    repeat (4) begin
+      @(cold_clk0);
+      #1;
+      if (cold_out != cold_clk0) fail("cold clock mux output does not follow clk0 in reset");
+    end
+
+    // Still on clk0 after the release
+    cold_arst_n = 1'b1;
+    #(8 * cold_half_ps + 1);
+    if (!cold_sel0_active || cold_sel1_active) begin
+      fail($sformatf("cold clock mux status %b%b after reset", cold_sel1_active, cold_sel0_active));
+    end
+    repeat (4) begin
+      @(cold_clk0);
+      #1;
+      if (cold_out != cold_clk0) fail("cold clock mux output does not follow clk0 after reset");
+    end
+    $display("clk_mux2 cold: reset from time zero, clk1 never started, clk0 selected");
   endtask
 
   // ==========================================================================
@@ -538,6 +601,7 @@ module wjr_clk_prims_tb;
     fork
       test_clk_gate();
       test_clk_mux();
+      test_cold_mux();
       begin
         wait_src(4);
         wait_dst(4);
