@@ -273,6 +273,13 @@ alone.
 Limitations
 ===========
 
+A two-state simulator sees no falling edge of a TRST that is already low at
+time zero, so no asynchronous reset of the TAP runs and the TAP keeps its
+random power-up state until TCK and TMS reset it. A testbench must therefore
+let TRST fall after time zero, as the power-up ramp of a tester does. The RTL
+does not pulse the TAP reset from another clock to cover this, because the
+TAP must stay in reset while TRST is low even with TCK running.
+
 The scan-out pins have no deskew. The status segment samples each bit with
 its own synchronizer, so the bits of one capture may come from cycles up to
 one TCK cycle apart. A register access in flight at a TAP reset may be made
