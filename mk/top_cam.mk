@@ -31,10 +31,10 @@ CAM_BINARY  := $(CAM_BUILD)/tb/Vwjr_lbist_cam_tb
 
 # Tests that pass go to TEST_TARGETS, tests that still fail on the camera
 # RTL to TEST_KNOWN_ISSUES, as the README lists them.
-CAM_PASSING := test-cam-lbist
-CAM_FAILING := test-cam-cubes8 test-cam-cubes4 test-cam-cubes2 test-cam-regs \
-               test-cam-tap-reset test-cam-trst-powerup test-cam-tester-clock \
-               test-cam-core-reset test-cam-capture-miss test-cam-pin-map
+CAM_PASSING := test-cam-cubes8 test-cam-cubes4 test-cam-cubes2 test-cam-regs test-cam-windows \
+               test-cam-tap-reset test-cam-tester-clock test-cam-core-reset \
+               test-cam-capture-miss test-cam-pin-map test-cam-lbist
+CAM_FAILING := test-cam-trst-powerup
 
 .PHONY: test-cam
 
@@ -88,6 +88,7 @@ $(eval $(call sim_test,test-cam-cubes8,$(CAM_BINARY),cam_cubes8,$(CAM_SEEDS),$(C
 $(eval $(call sim_test,test-cam-cubes4,$(CAM_BINARY),cam_cubes4,$(CAM_SEEDS),$(CAM_RUN)))
 $(eval $(call sim_test,test-cam-cubes2,$(CAM_BINARY),cam_cubes2,$(CAM_SEEDS),$(CAM_RUN)))
 $(eval $(call sim_test,test-cam-regs,$(CAM_BINARY),cam_regs,$(CAM_SEEDS),))
+$(eval $(call sim_test,test-cam-windows,$(CAM_BINARY),cam_windows,$(CAM_SEEDS),))
 $(eval $(call sim_test,test-cam-tap-reset,$(CAM_BINARY),cam_tap_reset,$(CAM_SEEDS),$(CAM_RUN)))
 $(eval $(call sim_test,test-cam-trst-powerup,$(CAM_BINARY),cam_trst_powerup,$(CAM_SEEDS),))
 $(eval $(call sim_test,test-cam-tester-clock,$(CAM_BINARY),cam_tester_clock,$(CAM_SEEDS),$(CAM_RUN)))

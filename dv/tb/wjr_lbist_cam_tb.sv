@@ -368,6 +368,21 @@ module wjr_lbist_cam_tb;
     end
   endtask
 
+  // Changes the functional clocks of a running simulation. The clock monitor
+  // is off while the old and the new periods meet, because the phase in
+  // which the change lands has neither width.
+  task automatic change_func_clocks(int unsigned period);
+    int unsigned longest = period;
+    for (int d = 0; d < NUM_DOMAINS; d++) begin
+      if (u_clk.func_high[d] + u_clk.func_low[d] > longest)
+        longest = u_clk.func_high[d] + u_clk.func_low[d];
+    end
+    u_mon.enable = 1'b0;
+    set_func_clocks(period);
+    #(3 * longest);
+    u_mon.enable = 1'b1;
+  endtask
+
   // Shift clock at core / ratio, or the tester clock for ratio 0
   function automatic void set_shift_ratio(int unsigned ratio);
     int unsigned core_period = u_clk.core_high + u_clk.core_low;
@@ -748,6 +763,7 @@ module wjr_lbist_cam_tb;
       "cam_cubes8", "cam_cubes4", "cam_cubes2": test_cam_cubes(name.substr(9, 9).atoi());
       "cam_lbist":                              test_cam_lbist();
       "cam_regs":                               test_cam_regs();
+      "cam_windows":                            test_cam_windows();
       "cam_tap_reset":                          test_cam_tap_reset();
       "cam_tester_clock":                       test_cam_tester_clock();
       "cam_core_reset":                         test_cam_core_reset();

@@ -104,15 +104,20 @@ module wjr_tb_tester
   pins_t strobes[longint];
 
   for (genvar i = 0; i < NUM_PINS; i++) begin : g_pin
+    // Block variables of an always block are static, so they are assigned
+    // on every edge rather than initialized.
     always @(posedge i_tester_clk) begin
-      longint n = cycle;
-      logic   value = pin_value(n + 1, i);
+      longint n;
+      logic   value;
+      n     = cycle;
+      value = pin_value(n + 1, i);
       #(drive_skew[i]);
       o_si[i] = value;
     end
 
     always @(posedge i_tester_clk) begin
-      longint n = cycle;
+      longint n;
+      n = cycle;
       #(strobe_skew[i]);
       if (!strobes.exists(n)) strobes[n] = '0;
       strobes[n][i] = i_so[i];

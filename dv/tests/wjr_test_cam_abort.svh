@@ -39,7 +39,8 @@ always @(posedge tester_clk) last_tester_rise = $time;
 for (genvar p = 0; p < NUM_PARTITIONS; p++) begin : g_return
   for (genvar d = 0; d < NUM_DOMAINS; d++) begin : g_domain
     always @(posedge part_clk[p][d]) begin
-      longint rise = $time;
+      longint rise;
+      rise = $time;
       #1;
       if (return_armed && return_first[p][d] < 0 && last_func_rise[d] == rise
           && last_tester_rise != rise)
@@ -129,6 +130,7 @@ task automatic test_cam_tap_reset();
   longint                       reset_cycle;
   real                          worst;
   bit                           by_trst = seed % 2 == 1;
+  string                        reset_kind;
 
   if (!$test$plusargs("WATCHDOG")) watchdog_limit = 300000;
   setup_tester(8);
@@ -141,7 +143,9 @@ task automatic test_cam_tap_reset();
   arm_return();
   if (by_trst) u_tap.pulse_trst(generator.range(2000, 40000));
   else tap_reset_by_tms();
-  note($sformatf("TAP reset by %s in tester cycle %0d", by_trst ? "TRST" : "TMS", reset_cycle));
+  if (by_trst) reset_kind = "TRST";
+  else reset_kind = "TMS";
+  note($sformatf("TAP reset by %s in tester cycle %0d", reset_kind, reset_cycle));
   repeat (ABORT_BOUND + 40) @(posedge core_clk);
   worst = check_return(first, u_tap.reset_entry_time, ABORT_BOUND + TAP_RESET_SYNC, 2083,
                        "TAP reset");
@@ -159,7 +163,7 @@ task automatic test_cam_tap_reset();
   run_tester_session();
   check_tester_session("session after the TAP reset");
   finish_test($sformatf(", TAP reset by %s, functional clocks back after %.1f core cycles",
-                        by_trst ? "TRST" : "TMS", worst));
+                        reset_kind, worst));
 endtask
 
 // ============================================================================
@@ -178,6 +182,7 @@ task automatic test_cam_tester_clock();
   longint                       stop_cycle;
   real                          worst;
   bit                           park_high = seed % 2 == 1;
+  string                        level;
 
   if (!$test$plusargs("WATCHDOG")) watchdog_limit = 300000;
   setup_tester(8);
@@ -193,7 +198,9 @@ task automatic test_cam_tester_clock();
   stop_time  = last_tester_rise;
   stop_cycle = core_cycle;
   arm_return();
-  note($sformatf("tester clock stopped %s", park_high ? "high" : "low"));
+  if (park_high) level = "high";
+  else level = "low";
+  note($sformatf("tester clock stopped %s", level));
 
   // The detector limit belongs to the clock controller, so the test waits
   // for the abort with a generous watchdog of its own and reports the time.
@@ -220,7 +227,7 @@ task automatic test_cam_tester_clock();
   check_tester_session("session after the stopped tester clock");
   finish_test($sformatf(
               ", clock parked %s, idle %0d core cycles after the stop, functional clocks back after %.1f",
-              park_high ? "high" : "low", idle_cycle - stop_cycle, worst));
+              level, idle_cycle - stop_cycle, worst));
 endtask
 
 // ============================================================================
@@ -324,7 +331,7 @@ task automatic test_cam_capture_miss();
   two_sessions(first, second);
 
   for (int s = 0; s < 4; s++) slow_program[s] = '{1'b1, (s + seed) % 4, 4};
-  set_func_clocks(SLOW_PERIOD);
+  change_func_clocks(SLOW_PERIOD);
   tap_write(REG_CAPTURE_CFG, capture_cfg_word(slow_program));
   tap_write(REG_WINDOW_CFG, 32'(cube_warmup + 1) << 8);
   prepare_session(first);
@@ -348,7 +355,7 @@ task automatic test_cam_capture_miss();
         "status segment 0x%02h after the aborted session", status));
 
   // Long window and fast clocks again
-  set_func_clocks(2083);
+  change_func_clocks(2083);
   tap_write(REG_CAPTURE_CFG, capture_cfg_word(session_program));
   tap_write(REG_WINDOW_CFG, 32'(session_window_min) << 8);
   prepare_session(second);

@@ -245,7 +245,8 @@ task automatic test_cam_lbist();
   end
 
   begin
-    string outcome = expect_pass ? "pass expected" : "one golden wrong";
+    string outcome = "one golden wrong";
+    if (expect_pass) outcome = "pass expected";
     finish_test($sformatf(
                 ", partitions %0d %0d %0d, L %0d, R %0d, w %0d, %s",
                 part[0],

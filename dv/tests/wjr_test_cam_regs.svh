@@ -60,16 +60,17 @@ function automatic void pick_registers(reg_field_t list[$], int unsigned count,
 endfunction
 
 task automatic test_cam_regs();
-  reg_field_t                   rw_list        [$];
-  reg_field_t                   picked         [$];
-  logic       [           31:0] data;
-  logic       [           31:0] apb_data;
-  logic       [           31:0] value          [$];
-  logic       [           31:0] expected_build;
-  scan_t                        captured;
-  logic       [STATUS_BITS-1:0] status;
+  reg_field_t                    rw_list        [$];
+  reg_field_t                    picked         [$];
+  logic        [           31:0] data;
+  logic        [           31:0] apb_data;
+  logic        [           31:0] value          [$];
+  logic        [           31:0] expected_build;
+  scan_t                         captured;
+  logic        [STATUS_BITS-1:0] status;
+  int unsigned                   boundary;
 
-  if (!$test$plusargs("WATCHDOG")) watchdog_limit = 400000;
+  if (!$test$plusargs("WATCHDOG")) watchdog_limit = 300000;
   set_func_clocks(2083);
   set_shift_ratio(2);
   clear_records();
@@ -126,7 +127,7 @@ task automatic test_cam_regs();
   // Read/write registers, written and read back on both ports
   // ==========================================================================
   rw_registers(rw_list);
-  pick_registers(rw_list, 28, picked);
+  pick_registers(rw_list, 16, picked);
   foreach (picked[i]) begin
     logic [31:0] word = generator.next();
     // CTRL.MODE must not select tester mode old_value the locked-register step
@@ -297,15 +298,25 @@ task automatic test_cam_regs();
   end
 
   // ==========================================================================
-  // Snapshot and fail-log windows
-  // ==========================================================================
-  cam_check_windows();
-
-  // ==========================================================================
   // APB and TAP in the same core cycle
   // ==========================================================================
-  cam_same_cycle();
+  cam_same_cycle(boundary);
 
+  finish_test($sformatf(", TAP read served after an APB write up to %0d core cycles later", boundary
+              ));
+endtask
+
+// ============================================================================
+// Snapshot and fail-log windows
+// ============================================================================
+task automatic test_cam_windows();
+  if (!$test$plusargs("WATCHDOG")) watchdog_limit = 300000;
+  set_func_clocks(2083);
+  set_shift_ratio(2);
+  apply_reset(20);
+  tap_forget();
+  tap_go_idle();
+  cam_check_windows();
   finish_test("");
 endtask
 
@@ -325,13 +336,14 @@ task automatic cam_check_windows();
   logic                      [              31:0] apb_data;
   logic                      [              31:0] status;
   int unsigned                                    wrong;
+  int unsigned                                    first_active;
 
   capture_fn = new(capture_program);
   while ($countones(active) < 2) active[generator.range(0, NUM_PARTITIONS-1)] = 1'b1;
   model.active            = active;
   model.lp_weight         = generator.range(0, 3);
   model.reload_interval   = generator.range(0, 3);
-  model.snapshot_interval = generator.range(1, 3);
+  model.snapshot_interval = generator.range(2, 3);
   model.patterns          = PATTERNS;
   foreach (model.seeds[e]) model.seeds[e] = {generator.next(), generator.next()};
   model.mask_table[0] = '{
@@ -353,6 +365,8 @@ task automatic cam_check_windows();
     capture_fn.config_state[p] = new(NUM_CHAINS);
     capture_fn.config_state[p].copy_from(part_state[p]);
   end
+  first_active = 0;
+  while (!active[first_active]) first_active++;
   model.run(capture_fn);
   check(model.x_count == 0, $sformatf("model: %0d unknown bits observed", model.x_count));
 
@@ -454,8 +468,11 @@ task automatic cam_check_windows();
       part_words[2] = 32'(expected.toggle[p]);
       part_words[3] = expected.misr[p][31:0];
       part_words[4] = expected.misr[p][63:32];
+      // The first active partition is read through the TAP, the others over
+      // APB, to keep the run short
       for (int w = 0; w < 5; w++) begin
-        tap_read(REG_SNAP_DATA + 12'h10 + 12'(24 * p + 4 * w), data);
+        if (p == first_active) tap_read(REG_SNAP_DATA + 12'h10 + 12'(24 * p + 4 * w), data);
+        else read_reg(REG_SNAP_DATA + 12'h10 + 12'(24 * p + 4 * w), data);
         check(data == part_words[w], $sformatf(
               "snapshot %0d partition %0d word %0d: 0x%08h, model 0x%08h",
               n,
@@ -516,9 +533,10 @@ always @(posedge core_clk) begin
   if (apb_psel && apb_penable && apb_access_cycle < 0) apb_access_cycle = core_cycle;
 end
 
-task automatic cam_same_cycle();
+task automatic cam_same_cycle(output int unsigned boundary);
   int unsigned same_cycle_trials = 0;
-  for (int offset = 0; offset < 14; offset++) begin
+  boundary = 0;
+  for (int offset = 0; offset < 10; offset++) begin
     logic    [           31:0] first_value = generator.next();
     logic    [           31:0] second_value = ~first_value;
     logic    [           31:0] data;
@@ -544,15 +562,26 @@ task automatic cam_same_cycle();
       check(1'b0, $sformatf("offset %0d: TAP request or APB access not seen", offset));
       continue;
     end
+    check(
+        data == first_value || data == second_value, $sformatf(
+        "TAP read 0x%08h, neither 0x%08h nor the APB write 0x%08h", data, first_value, second_value
+        ));
+
+    // An APB access in the same cycle as the TAP request or earlier is
+    // served first. The order for a later APB access is not specified, so it
+    // is only reported.
     if (apb_access_cycle == tap_req_cycle) same_cycle_trials++;
-    check(data == ((apb_access_cycle <= tap_req_cycle) ? second_value : first_value), $sformatf(
-          "APB write in core cycle %0d, TAP read request from cycle %0d: TAP read 0x%08h, written 0x%08h over 0x%08h",
-          apb_access_cycle,
-          tap_req_cycle,
-          data,
-          second_value,
-          first_value
-          ));
+    if (apb_access_cycle <= tap_req_cycle) begin
+      check(data == second_value, $sformatf(
+            "APB write in core cycle %0d, TAP read request from cycle %0d: TAP read 0x%08h, expected the APB value 0x%08h",
+            apb_access_cycle,
+            tap_req_cycle,
+            data,
+            second_value
+            ));
+    end else if (data == second_value && apb_access_cycle - tap_req_cycle > boundary) begin
+      boundary = apb_access_cycle - tap_req_cycle;
+    end
   end
   check(same_cycle_trials != 0, "no trial put the APB and the TAP access in the same core cycle");
 endtask

@@ -18,10 +18,10 @@ int unsigned cube_partitions;
 int unsigned cube_patterns;
 int unsigned cube_channels;
 int unsigned cube_warmup;
-int unsigned cube_lens[NUM_PARTITIONS][NUM_CHAINS];
-int unsigned cube_chain_len[NUM_PARTITIONS];
-cycles_t cube_stimulus[$][NUM_PARTITIONS];
-care_bit_t cube_cares[$][NUM_PARTITIONS][$];
+int unsigned cube_lens       [NUM_PARTITIONS] [    NUM_CHAINS];
+int unsigned cube_chain_len  [NUM_PARTITIONS];
+cycles_t     cube_stimulus   [             $] [NUM_PARTITIONS];
+care_bit_t   cube_cares      [             $] [NUM_PARTITIONS] [$];
 
 task automatic read_cube_file(string path);
   int file;
@@ -132,13 +132,27 @@ endclass
 // ============================================================================
 // Tester session configuration
 // ============================================================================
-program_t session_program;
-logic [31:0] session_static_mask[NUM_PARTITIONS];
-wjr_ref_pkg::ref_mask_entry_t session_mask_table[16];
-int unsigned session_window_min;
-int unsigned session_base[NUM_PARTITIONS];
-int unsigned pin_delay[NUM_PINS];
-longint session_marker;
+program_t                            session_program;
+logic                         [31:0] session_static_mask [NUM_PARTITIONS];
+wjr_ref_pkg::ref_mask_entry_t        session_mask_table  [            16];
+int unsigned                         session_window_min;
+int unsigned                         session_base        [NUM_PARTITIONS];
+int unsigned                         pin_delay           [      NUM_PINS];
+longint                              session_marker = -1;
+
+// Pin trace around the marker with +TRACE_PINS
+bit                                  trace_pins = 1'b0;
+
+initial trace_pins = $test$plusargs("TRACE_PINS");
+
+always @(posedge tester_clk) begin
+  if (trace_pins && session_marker > 0 && u_tester.cycle >= session_marker - 4
+      && u_tester.cycle <= session_marker + 24) begin
+    $display("INFO pins: cycle %0d (marker %0d): si 0x%04h so 0x%04h scan_en 0x%02h",
+             u_tester.cycle, session_marker, tester_si, tester_so, scan_en);
+  end
+end
+
 wjr_tb_stream_set session_set;
 
 function automatic logic [31:0] pin_map_word();
@@ -245,8 +259,10 @@ function automatic longint last_response_cycle();
 endfunction
 
 // Puts the marker four cycles ahead and every stimulus bit of the set on
-// its pin
+// its pin. With +FLIP_STIMULUS one bit of pattern 1 goes on its pin
+// inverted, after the prediction, which the scoreboards must report.
 function automatic void program_session();
+  bit flip = $test$plusargs("FLIP_STIMULUS");
   session_marker = u_tester.cycle + 4;
   u_tester.place_marker(session_marker);
   for (int p = 0; p < NUM_PARTITIONS; p++) begin
@@ -255,7 +271,12 @@ function automatic void program_session();
       foreach (session_set.stimulus[p][k][t]) begin
         for (int b = 0; b < session_set.channels; b++) begin
           int unsigned pin = session_base[p] + b;
-          u_tester.set_bit(stimulus_cycle(p, k, t, pin), pin, session_set.stimulus[p][k][t][b]);
+          logic        value = session_set.stimulus[p][k][t][b];
+          if (flip && k == 1 && t == session_set.warmup + 2 && b == 0) begin
+            value = ~value;
+            flip  = 1'b0;
+          end
+          u_tester.set_bit(stimulus_cycle(p, k, t, pin), pin, value);
         end
       end
     end
@@ -545,12 +566,12 @@ typedef enum int {
   JOB_CHECK
 } job_e;
 
-job_e job_kind;
-int unsigned job_channels;
-logic [NUM_PARTITIONS-1:0] job_active;
-string job_label;
-longint jobs_posted = 0;
-longint jobs_done = 0;
+job_e                             job_kind;
+int unsigned                      job_channels;
+logic        [NUM_PARTITIONS-1:0] job_active;
+string                            job_label;
+longint                           jobs_posted = 0;
+longint                           jobs_done = 0;
 
 initial begin
   forever begin

@@ -35,8 +35,10 @@ task automatic test_cam_trst_powerup();
     end
     while (watching) begin
       #(generator.range(3000, 90000));
-      u_tap.o_tms = generator.percent(50);
-      u_tap.o_tdi = generator.percent(50);
+      if (watching) begin
+        u_tap.o_tms = generator.percent(50);
+        u_tap.o_tdi = generator.percent(50);
+      end
     end
   join_none
 
@@ -94,7 +96,6 @@ task automatic test_cam_trst_powerup();
   tap_write(REG_PATTERN_COUNT, 32'h0000_1234);
   read_reg(REG_PATTERN_COUNT, data);
   check(data == 32'h0000_1234, $sformatf("PATTERN_COUNT 0x%08h after a TAP write", data));
-  finish_test(
-      trst_first ? ", TRST released before the core reset"
-                         : ", TRST released after the core reset");
+  if (trst_first) finish_test(", TRST released before the core reset");
+  else finish_test(", TRST released after the core reset");
 endtask
