@@ -399,6 +399,8 @@ Scenario                    Purpose
 ``stream_mixed_one``        one-cell partition
 ``stream_budget``           ``L = 256``, ``W = 8``, one settle cycle each way,
                             capture of 11 cycles, window length against 16
+``stream_budget_unequal``   The same with eight partitions of 200 to 256
+                            cells, same window and session length
 ``tester_exact``,           Exact tester windows, and a capture miss
 ``tester_miss``
 ``tester_timeline``,        Start on ``i_tester_go``, load starts at

@@ -1472,6 +1472,27 @@ module wjr_seq_tb;
     check(window_worst <= BUDGET_WINDOW, $sformatf("budget window %0d cycles", window_worst));
     stream_windows = window_worst;
 
+    // Eight partitions of unequal chains keep the same window
+    scenario_begin("stream_budget_unequal");
+    mode = MODE_STREAM;
+    random_lengths(200, 256);
+    chain_len[3]  = CHAIN_LEN_WIDTH'(MAX_CHAIN_LEN);
+    warmup        = 6'd8;
+    num_patterns  = 5;
+    settle_fall   = 3'd1;
+    settle_rise   = 3'd1;
+    window_min    = 6'd0;
+    capture_min   = BUDGET_CAPTURE;
+    fixed_capture = 1'b1;
+    run_session();
+    check(window_worst <= BUDGET_WINDOW, $sformatf(
+          "eight unequal partitions: window %0d cycles", window_worst));
+    check(int'(session_cycles) == budget_cycles, $sformatf(
+          "eight unequal partitions: %0d shift cycles, equal chains %0d",
+          session_cycles,
+          budget_cycles
+          ));
+
     // ------------------------------------------------------------------------
     // Tester windows of exact length, then a capture that misses its window
     // ------------------------------------------------------------------------
