@@ -230,11 +230,14 @@ Cycles below are core cycles and are counted from the first cycle in which
 * A grant sampled low between the grant and ``o_sm_done`` is a revocation.
   ``o_abort`` is high in the next cycle. The request stays high until the
   cycle after ``i_clk_released`` is accepted, and done stays low.
-* Once the request has fallen without a result (grant timeout or abort), a
-  grant that rises is answered with ``o_sm_done`` high and ``o_sm_pass`` low
-  from the next cycle until the cycle after the grant is sampled low. A grant
-  that was already high when the request fell is waited out without a done.
-  Busy stays high until the grant reads low.
+* Once the outcome of a run is fixed without a result (grant timeout or
+  abort) and the clocks are back, a grant that is high keeps the request
+  high and is answered with ``o_sm_done`` high and ``o_sm_pass`` low from the
+  next cycle. With the grant low the request falls, and a grant that rises
+  later is answered with done until the cycle after it is sampled low. A
+  flag that the request rose in this session keeps a grant that was high
+  before the start from being answered. Busy stays high until the grant
+  reads low.
 
 Run Watchdog and Aborts
 =======================
@@ -307,19 +310,9 @@ Fail Path
 Record collection
 -----------------
 
-``wjr_fail_collect`` has one record slot per partition for the golden compare
-and one for checkpoints. A mismatch of an active partition fills its slot,
-and all slots filled in one cycle are kept. An output register takes the
-lowest filled slot whenever it is free or its record enters the FIFO, so one
-record leaves per shift cycle, lowest partition first, golden before
-checkpoint. Checkpoints of one partition are at least 16 observation steps
-apart, so a slot is always empty when its next record arrives, and an
-assertion checks it.
-
-A golden record takes its signature from ``i_misr`` when it leaves its slot.
-The MISR must hold its value from the golden compare until the next session
-starts. A checkpoint record is stored in its slot with its pattern, step and
-signature.
+``wjr_fail_collect`` belongs to the signature unit and is described in the
+Partition Slice Design, section Snapshot Store and Checkpoints. Session
+control uses only its settled flag, golden results and clear acknowledge.
 
 ``o_settled`` is a single synchronized bit, high when no slot or output
 record is pending, the FIFO write side is empty, and, in LBIST mode, every

@@ -667,6 +667,15 @@ that rises in the meantime is answered with ``o_sm_done`` high and
 ``o_sm_pass`` low, without the clocks being taken, and the four-phase exit
 above follows. The status reads busy until the grant is low again.
 
+A run aborted by any other cause (see `Abort`_) ends its handshake once the
+clocks are back. If the grant is still high then, ``o_sm_done`` rises with
+``o_sm_pass`` low and holds, and the four-phase exit of step 4 follows. If
+the grant is low then, as after a revocation, the request falls and a grant
+that rises before ``STATUS.BUSY`` falls is answered as after a grant
+timeout. An abort before the grant is seen drops the request at once, and a
+grant that was already high before the request rose is waited out without a
+done.
+
 With ``RUN_WATCHDOG`` nonzero, a session (any mode) that lasts longer than
 ``RUN_WATCHDOG`` x 1024 core cycles from the clock hand-over is aborted with
 cause ``RUN_TIMEOUT``.
@@ -858,10 +867,12 @@ On an abort, in this order and without waiting for the shift domain:
 For functional clocks of 50 MHz and faster the functional clocks are back on
 every ``o_part_clk`` within 64 core cycles of the core edge that sees the
 abort event. The status then reads incomplete with the cause, and never pass.
-In stream mode an egress packet whose header has left is completed through
-``tlast``, with zero beats in place of the response that was not produced,
-before the egress FIFOs are cleared, and no new egress packet starts. The
-number of response packets discarded is added to ``EGRESS_DISCARDED``.
+In stream mode an egress packet whose first header beat has been offered
+(``o_m_axis_tvalid`` high) is completed through ``tlast``, with zero beats in
+place of the response that was not produced, before the egress FIFOs are
+cleared, and no new egress packet starts. ``STATUS.BUSY`` stays high until
+that packet has left, which depends on the sink. The number of response
+packets discarded is added to ``EGRESS_DISCARDED``.
 
 Stopped functional clock
 ------------------------

@@ -201,7 +201,7 @@ module wjr_lbist_ctrl
   // Handshake and unit controls
   logic                                  req_r;
   logic                                  req_nxt;
-  logic                                  gnt_seen_r;
+  logic                                  requested_r;
   logic                                  done_r;
   logic                                  done_nxt;
   logic                                  pass_r;
@@ -485,15 +485,17 @@ module wjr_lbist_ctrl
           end
         end
 
-        if (abort_hit) begin
+        // An abort once the release is complete needs no clock abort
+        if ((release_count_r == RELEASE_CNT_WIDTH'(RELEASE_MIN))
+            && i_clk_released && !i_clk_taken) begin
+          clocks_nxt       = 1'b0;
+          stream_abort_nxt = stream & abort_hit;
+          state_nxt        = ended_nxt ? S_CLEAR : S_SETTLE;
+        end else if (abort_hit) begin
           abort_nxt         = 1'b1;
           stream_abort_nxt  = stream;
           session_open_nxt  = 1'b0;
           release_count_nxt = '0;
-        end else if ((release_count_r == RELEASE_CNT_WIDTH'(RELEASE_MIN))
-                     && i_clk_released && !i_clk_taken) begin
-          clocks_nxt = 1'b0;
-          state_nxt  = ended_nxt ? S_CLEAR : S_SETTLE;
         end
       end
 
@@ -577,18 +579,19 @@ module wjr_lbist_ctrl
     end
     clear_nxt = (state_nxt == S_CLEAR);
 
-    // A request of an aborted or timed-out run falls once the clocks are back
-    if (ended_nxt && ((state_nxt == S_CLEAR) || (state_nxt == S_CLEAR_END)
-                      || (state_nxt == S_EXIT))) begin
-      req_nxt = 1'b0;
-    end
-
-    // A grant that rises after the request fell without a result is answered
-    // with done and pass low until it falls. A grant that was already high
-    // when the request fell is only waited out.
-    if (lbist && ended_r && !req_r && (state_r != S_IDLE)) begin
-      done_nxt = i_sm_gnt & (done_r | ~gnt_seen_r) & (state_nxt != S_IDLE);
+    // Handshake of a run that ended without a result, once the clocks are
+    // back. A grant still high is answered with done and pass low and left
+    // through the four-phase exit, otherwise the request falls. A grant that
+    // rises after the request fell is answered the same way until it falls.
+    if (lbist && ended_nxt && ((state_nxt == S_CLEAR) || (state_nxt == S_CLEAR_END)
+                               || (state_nxt == S_EXIT))) begin
       pass_nxt = 1'b0;
+      if (req_r) begin
+        req_nxt  = i_sm_gnt;
+        done_nxt = i_sm_gnt;
+      end else begin
+        done_nxt = i_sm_gnt & requested_r;
+      end
     end
 
     // Status update when the session has fully ended
@@ -629,7 +632,7 @@ module wjr_lbist_ctrl
       check_count_r   <= '0;
       tester_sel_r    <= 1'b0;
       req_r           <= 1'b0;
-      gnt_seen_r      <= 1'b0;
+      requested_r     <= 1'b0;
       done_r          <= 1'b0;
       pass_r          <= 1'b0;
       clk_take_r      <= 1'b0;
@@ -662,7 +665,7 @@ module wjr_lbist_ctrl
       tester_sel_r    <= (mode_nxt == MODE_TESTER)
                        & ((state_nxt == S_TAKE) | (state_nxt == S_RUN) | (state_nxt == S_RELEASE));
       req_r <= req_nxt;
-      gnt_seen_r <= i_sm_gnt;
+      requested_r <= ~accept & (requested_r | req_nxt);
       done_r <= done_nxt;
       pass_r <= pass_nxt;
       clk_take_r <= clk_take_nxt;

@@ -1354,8 +1354,8 @@ module wjr_ctrl_tb;
     check_status(R_INCOMPLETE, 4'(CAUSE_SW_ABORT));
     check_errors(16'(1 << ERR_SW_ABORT));
 
-    // During the clear step the outcome still changes to incomplete, and a
-    // grant that was already high when the request fell gets no done
+    // During the clear step the outcome still changes to incomplete, and the
+    // grant that is still high is answered with done and pass low
     seq_plan(20, '1);
     u_seq.clear_delay  = 60;
     u_sm.release_delay = 30;
@@ -1365,7 +1365,8 @@ module wjr_ctrl_tb;
       wait_state(7, 5000);
       wr(ADDR_CMD, 32'h2);
       wait_idle(2000);
-      check_eq(u_sm.dones, dones, "no done for an aborted run");
+      check_eq(u_sm.dones, dones + 1, "done for an aborted run with the grant high");
+      check_eq(u_sm.last_pass, 1'b0, "pass low for an aborted run");
     end
     u_sm.release_delay = 3;
     check_status(R_INCOMPLETE, 4'(CAUSE_SW_ABORT));
@@ -2108,7 +2109,8 @@ module wjr_ctrl_tb;
       start_session(MODE_LBIST);
       wait_idle(5000);
       check_eq(abort_count, aborts + 1, "one abort after the late hand-over");
-      check_eq(u_sm.dones, dones, "no done after a late hand-over");
+      check_eq(u_sm.dones, dones + 1, "done after a late hand-over with the grant high");
+      check_eq(u_sm.last_pass, 1'b0, "pass low after a late hand-over");
     end
     check_eq(t_abort, t_take_late + 1, "abort in the cycle after the late report");
     check_status(R_INCOMPLETE, 4'(CAUSE_FUNC_CLOCK));
@@ -2123,7 +2125,8 @@ module wjr_ctrl_tb;
       int unsigned dones = u_sm.dones;
       start_session(MODE_LBIST);
       wait_idle(5000);
-      check_eq(u_sm.dones, dones, "no done after a late return");
+      check_eq(u_sm.dones, dones + 1, "done after a late return with the grant high");
+      check_eq(u_sm.last_pass, 1'b0, "pass low after a late return");
     end
     check_status(R_INCOMPLETE, 4'(CAUSE_FUNC_CLOCK));
     check_errors(16'(1 << ERR_FUNC_CLOCK));
@@ -2236,6 +2239,123 @@ module wjr_ctrl_tb;
     rd_check(ADDR_RESULT, 32'h0, {what, ": RESULT empty"});
     check_errors(16'(1 << ERR_GRANT_REVOKED));
     u_sm.manual = 1'b0;
+  endtask
+
+
+  // A grant that falls in a cycle before the first cycle of o_sm_done is a
+  // revocation, in that cycle or later the normal exit. The grant is dropped
+  // at every delay from the release of the clocks to after done.
+  task automatic test_revoke_at_done();
+    longint      t_done;
+    int unsigned revoked = 0;
+    test_name = "grant falls around done";
+    clear_sticky();
+    program_session(NP'('1), 100, 0, 0);
+    seq_plan(40, '1);
+    for (int delay = 0; delay <= 40; delay++) begin
+      u_sm.manual     = 1'b1;
+      u_sm.manual_gnt = 1'b0;
+      start_session(MODE_LBIST);
+      manual_grant_after_request(1);
+      wait_state(5, 20000);
+      repeat (delay) @(negedge core_clk);
+      u_sm.manual_gnt = 1'b0;
+      wait_idle(2000);
+      t_done = (t_done_rise > t_busy_rise) ? t_done_rise : -1;
+      if (t_done < 0 || t_gnt_fall < t_done) begin
+        revoked++;
+        check(t_done < 0, $sformatf("delay %0d: no done after a revocation", delay));
+        check_status(R_INCOMPLETE, 4'(CAUSE_GRANT_REVOKED));
+        check_errors(16'(1 << ERR_GRANT_REVOKED));
+      end else begin
+        check_eq(t_done_fall, t_gnt_fall + 1, $sformatf(
+                 "delay %0d: done falls after the grant", delay));
+        check_status(R_PASS, 4'd0);
+        check_errors(16'h0);
+      end
+    end
+    check(revoked > 0 && revoked < 41, $sformatf("both outcomes seen, %0d revocations", revoked));
+    u_sm.manual = 1'b0;
+    wr(ADDR_EVENT, 32'h3);
+  endtask
+
+  // An LBIST run aborted after the grant by any cause but a revocation ends
+  // with done and pass low once the clocks are back, then the four-phase exit
+  task automatic abort_exit_check(input string what, input logic [3:0] cause);
+    check(t_done_rise > t_busy_rise && t_done_rise > t_released, {
+          what, ": done once the clocks are back"});
+    check(u_sm.last_pass == 1'b0, {what, ": pass low with done"});
+    check_eq(t_done_fall, t_gnt_fall + 1, {what, ": done falls in the cycle after the grant"});
+    check_eq(t_req_fall, t_done_fall, {what, ": request and done fall together"});
+    check_status(R_INCOMPLETE, cause);
+  endtask
+
+  task automatic test_abort_exit();
+    int unsigned dones;
+    test_name = "exit after an abort";
+    clear_sticky();
+    program_session(NP'('1), 100, 0, 0);
+    seq_plan(3000, '1);
+
+    // Software abort mid-run
+    dones = u_sm.dones;
+    start_session(MODE_LBIST);
+    wait_state(4, 5000);
+    wait_cycles(30);
+    wr(ADDR_CMD, 32'h2);
+    wait_idle(5000);
+    check_eq(u_sm.dones, dones + 1, "software abort: one done");
+    abort_exit_check("software abort", 4'(CAUSE_SW_ABORT));
+    check_errors(16'(1 << ERR_SW_ABORT));
+
+    // Run watchdog
+    test_name = "exit after the run watchdog";
+    wr(ADDR_RUN_WATCHDOG, 32'd1);
+    dones = u_sm.dones;
+    start_session(MODE_LBIST);
+    wait_idle(5000);
+    check_eq(u_sm.dones, dones + 1, "run watchdog: one done");
+    abort_exit_check("run watchdog", 4'(CAUSE_RUN_TIMEOUT));
+    check_errors(16'(1 << ERR_RUN_TIMEOUT));
+    wr(ADDR_RUN_WATCHDOG, 32'd0);
+
+    // Functional reset
+    test_name = "exit after a functional reset";
+    dones     = u_sm.dones;
+    start_session(MODE_LBIST);
+    wait_state(4, 5000);
+    wait_cycles(30);
+    @(negedge core_clk);
+    func_reset = 1'b1;
+    @(negedge core_clk);
+    func_reset = 1'b0;
+    wait_idle(5000);
+    check_eq(u_sm.dones, dones + 1, "functional reset: one done");
+    abort_exit_check("functional reset", 4'(CAUSE_FUNC_RESET));
+    check_errors(16'(1 << ERR_FUNC_RESET));
+
+    // A grant rising one to three cycles after the timeout is answered
+    test_name = "grant after the timeout";
+    wr(ADDR_GRANT_TIMEOUT, 32'd12);
+    u_sm.manual     = 1'b1;
+    u_sm.manual_gnt = 1'b0;
+    for (int offset = 1; offset <= 3; offset++) begin
+      start_session(MODE_LBIST);
+      manual_grant_after_request(12 + offset);
+      wait_cycles(3);
+      check(sm_done && !sm_pass && !sm_req, $sformatf(
+            "grant %0d cycles after the timeout answered with done, pass low", offset));
+      wait_cycles(10);
+      check(busy && sm_done, "busy and done held while the grant is high");
+      u_sm.manual_gnt = 1'b0;
+      wait_idle(200);
+      check_eq(t_done_fall, t_gnt_fall + 1, "done falls in the cycle after the grant");
+      check_status(R_GNT_TO, 4'd0);
+      check_errors(16'(1 << ERR_GRANT_TIMEOUT));
+    end
+    u_sm.manual = 1'b0;
+    wr(ADDR_GRANT_TIMEOUT, 32'd0);
+    wr(ADDR_EVENT, 32'h3);
   endtask
 
   task automatic test_abort_steps();
@@ -2391,6 +2511,8 @@ module wjr_ctrl_tb;
     test_func_clock();
     test_restart();
     test_abort_steps();
+    test_revoke_at_done();
+    test_abort_exit();
     test_random();
 
     fails += u_clk.errors + u_stream.errors;
