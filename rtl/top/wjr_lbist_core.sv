@@ -77,15 +77,15 @@ module wjr_lbist_core
   input  logic       [                   31:0]                      i_egress_discarded,
   input  logic                                                      i_stray,
   // TAP register access and TAP reset, core domain (camera build)
-  input  logic                                                      i_tap_req = 1'b0,
-  input  logic                                                      i_tap_write = 1'b0,
-  input  logic       [     APB_ADDR_WIDTH-1:0]                      i_tap_addr = '0,
-  input  logic       [     APB_DATA_WIDTH-1:0]                      i_tap_wdata = '0,
+  input  logic                                                      i_tap_req,
+  input  logic                                                      i_tap_write,
+  input  logic       [     APB_ADDR_WIDTH-1:0]                      i_tap_addr,
+  input  logic       [     APB_DATA_WIDTH-1:0]                      i_tap_wdata,
   output logic                                                      o_tap_ack,
   output logic       [     APB_DATA_WIDTH-1:0]                      o_tap_rdata,
   output logic                                                      o_tap_err,
-  input  logic                                                      i_tap_reset = 1'b0,
-  input  logic                                                      i_tester_go = 1'b0,
+  input  logic                                                      i_tap_reset,
+  input  logic                                                      i_tester_go,
   // Session and pin router configuration for the camera top
   output mode_e                                                     o_mode,
   output logic                                                      o_busy,
@@ -222,12 +222,6 @@ module wjr_lbist_core
   // ==========================================================================
   // Clock controller
   // ==========================================================================
-  // The late-clock and lost-tester-clock reports are not built in this
-  // clock controller yet
-  assign take_late       = 1'b0;
-  assign return_late     = 1'b0;
-  assign tester_clk_lost = 1'b0;
-
   wjr_clk_ctrl #(
     .TESTER_CLOCK(CAMERA)
   ) u_clk_ctrl (
@@ -248,6 +242,10 @@ module wjr_lbist_core
     .o_clk_released     (clk_released),
     .o_func_reset       (func_reset),
     .o_func_reset_domain(),
+    .o_take_late        (take_late),
+    .o_return_late      (return_late),
+    .o_func_late_domains(),
+    .o_tester_clk_lost  (tester_clk_lost),
     .i_advance          (advance),
     .i_scan_en          (seq_scan_en),
     .i_capture_start    (capture_start),
