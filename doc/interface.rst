@@ -1362,13 +1362,13 @@ zero. An address that is not word aligned completes with ``PSLVERR``.
 
 In the camera build the TAP's register-access segment reaches the same map as
 a second master in the core domain, with the rules above and ``PSTRB`` all
-ones. A TAP request is taken one core cycle after it is first seen and the
-access is performed in the first cycle after that in which no APB transfer is
-in its access phase. Every APB access that completes before or in the cycle
-in which the TAP request arrives is therefore served first, and a TAP read
-then returns the value after an APB write of that cycle. A TAP request that
-arrives one cycle before an APB setup phase is performed in that setup cycle,
-ahead of the APB transfer, which then takes one wait state. The result
+ones. The TAP access is performed in the first cycle, from the cycle after
+its request is first seen high, in which no APB transfer is in its access
+phase. An APB transfer whose setup phase is in or before the cycle in which
+the TAP request arrives is therefore served first, and a TAP read then
+returns the value after that APB write. A TAP request that arrives in the
+cycle before an APB setup phase is performed in that setup cycle, ahead of
+the APB transfer, which then takes one wait state. The result
 returns to the segment in the cycle after the access, or two cycles after it
 for a window read. A write to ``CMD`` from either master acts in the cycle of
 its access, so commands from the two masters in consecutive cycles are each
