@@ -34,6 +34,10 @@ $(eval $(call lbist_test,test-lbist-keyon,lbist_keyon,keyon))
 $(eval $(call lbist_test,test-lbist-defect,lbist_defect,defect_good defect_bad))
 $(eval $(call lbist_test,test-lbist-restart,lbist_restart,restart_full restart_0 restart_1 restart_2))
 $(eval $(call lbist_test,test-lbist-checkpoints,lbist_checkpoints,checkpoints_shared))
+$(eval $(call sim_test,test-lbist-stream-log,$(TOP_BIN),lbist_stream_log,$(LBIST_SEEDS),))
+$(eval $(call sim_test,test-lbist-abort,$(TOP_BIN),lbist_abort,$(LBIST_SEEDS),))
+$(eval $(call sim_test,test-lbist-handshake,$(TOP_BIN),lbist_handshake,$(LBIST_SEEDS),))
 
-TEST_TARGETS      += test-lbist-single test-lbist-keyon
-TEST_KNOWN_ISSUES += test-lbist-defect test-lbist-restart test-lbist-checkpoints
+TEST_TARGETS      += test-lbist-single test-lbist-keyon test-lbist-defect test-lbist-restart
+TEST_KNOWN_ISSUES += test-lbist-checkpoints test-lbist-stream-log test-lbist-abort \
+                     test-lbist-handshake

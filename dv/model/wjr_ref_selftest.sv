@@ -432,10 +432,17 @@ module wjr_ref_selftest;
         end
       end
     end
+    // An entry whose step is L_p or more is never compared, and the first
+    // invalid entry ends the table, so neither of the last two entries of
+    // the table may write a record
+    good.checkpoints[next_entry] = '{1'b1, 3'(session_parts[0]), 22, 8'(session_lengths[0] + 3),
+                                     64'h0};
+    good.checkpoints[next_entry+2] = '{1'b1, 3'(session_parts[1]), 22, 8'(2), 64'h0};
     good.run(cap);
     foreach (good.checkpoints[e]) begin
       int p = good.checkpoints[e].partition;
-      if (good.checkpoints[e].valid)
+      if (!good.checkpoints[e].valid) break;
+      if (good.checkpoints[e].step < good.chain_len[p])
         good.checkpoints[e].expected = good.misr_after_step(
             p, good.checkpoints[e].pattern, good.checkpoints[e].step
         );

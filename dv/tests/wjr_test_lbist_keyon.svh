@@ -8,22 +8,22 @@ bit          lbist_toggle_enable = 1'b0;
 longint      lbist_toggle_bits   [NUM_PARTITIONS];
 longint      lbist_toggle_steps  [NUM_PARTITIONS];
 
-for (genvar p = 0; p < NUM_PARTITIONS; p++) begin : g_lbist_toggle
+for (genvar toggle_part = 0; toggle_part < NUM_PARTITIONS; toggle_part++) begin : g_lbist_toggle
   logic [NUM_CHAINS-1:0] previous;
   bit                    have_previous = 1'b0;
 
   initial begin
-    lbist_toggle_bits[p]  = 0;
-    lbist_toggle_steps[p] = 0;
+    lbist_toggle_bits[toggle_part]  = 0;
+    lbist_toggle_steps[toggle_part] = 0;
   end
 
-  always @(negedge part_clk[p][0]) begin
-    if (lbist_toggle_enable && test_mode[p] && scan_en[p]) begin
+  always @(negedge part_clk[toggle_part][0]) begin
+    if (lbist_toggle_enable && test_mode[toggle_part] && scan_en[toggle_part]) begin
       if (have_previous) begin
-        lbist_toggle_bits[p] += $countones(scan_in[p] ^ previous);
-        lbist_toggle_steps[p]++;
+        lbist_toggle_bits[toggle_part] += $countones(scan_in[toggle_part] ^ previous);
+        lbist_toggle_steps[toggle_part]++;
       end
-      previous      = scan_in[p];
+      previous      = scan_in[toggle_part];
       have_previous = 1'b1;
     end
   end
@@ -111,7 +111,10 @@ task automatic test_lbist_keyon();
   end
   check(samples != 0, "no scan-in toggles sampled");
   measured = $sformatf(
-      ", L=%0d: %0d shift cycles per pattern at worst; fill weight %0d: scan-in toggle rate %0.1f%%",
-      model.session_len(), worst, weight, 100.0 * real'(toggles) / real'(samples > 0 ? samples : 1));
+      ", L=%0d: %0d shift cycles per pattern at worst with pulses %0d%0d%0d%0d in domains %0d%0d%0d%0d; fill weight %0d: scan-in toggle rate %0.1f%%",
+      model.session_len(), worst, capture_program[0].pulses, capture_program[1].pulses,
+      capture_program[2].pulses, capture_program[3].pulses, capture_program[0].domain,
+      capture_program[1].domain, capture_program[2].domain, capture_program[3].domain, weight,
+      100.0 * real'(toggles) / real'(samples > 0 ? samples : 1));
   finish_test(measured);
 endtask

@@ -170,7 +170,7 @@ endfunction
 // ============================================================================
 // Defects and checkpoints
 // ============================================================================
-// A stuck-at cell of partition p in an unmasked chain whose good capture
+// A stuck-at cell of partition p in an unmasked, pulsed chain whose good capture
 // holds the stuck level for the first `quiet` patterns and not for the
 // next, so the defect shows late. Returns 0 when no cell qualifies.
 function automatic bit lbist_find_defect(wjr_ref_lbist model, wjr_lbist_capture capture_fn,
@@ -183,7 +183,10 @@ function automatic bit lbist_find_defect(wjr_ref_lbist model, wjr_lbist_capture 
     cells_t      same_one;
     cells_t      same_zero;
     cells_t      hit;
+    cells_t      to_one;
+    // A stuck-at cell acts only when its domain is pulsed
     if (model.static_mask[p][c/16]) continue;
+    if (program_pulses(capture_fn.capture_program, chain_domain(c)) == 0) continue;
     same_one  = length_mask(part_state[p].length[c]);
     same_zero = same_one;
     for (int k = 0; k < quiet; k++) begin
@@ -193,13 +196,14 @@ function automatic bit lbist_find_defect(wjr_ref_lbist model, wjr_lbist_capture 
     end
     begin
       wjr_tb_part_state state = capture_fn.expected_capture[p][quiet];
-      hit = (same_one & ~state.value[c]) | (same_zero & state.value[c]);
+      to_one = same_one & ~state.value[c] & ~state.unknown[c];
+      hit    = to_one | (same_zero & state.value[c] & ~state.unknown[c]);
     end
     for (int x = 0; x < MAX_CHAIN_LEN; x++) begin
       if (hit[x]) begin
         chain = c;
         defect_cell  = x;
-        level = same_one[x];
+        level = to_one[x];
         return 1'b1;
       end
     end
@@ -347,27 +351,19 @@ function automatic void lbist_log_add(wjr_ref_lbist model, bit start);
   end
 endfunction
 
-// Fail log against the expected records. Records of one observation step
-// may be stored in any order, so both lists are compared sorted by run,
-// step and partition, and the stored order must not go back in steps. Of
-// a step whose records are cut by the end of the log, only the step is
-// compared.
+// Fail log against the expected records, in order: checkpoint records by
+// step and, within one step, by partition, then the golden records
 task automatic lbist_check_fail_log(string run);
   logic        [31:0] data;
-  logic        [95:0] key_stored[$];
-  logic        [95:0] key_model [$];
-  logic        [63:0] signature [$];
   int unsigned        count;
   int unsigned        stored = (lbist_log.size() < 64) ? lbist_log.size() : 64;
   int unsigned        lost = lbist_log.size() - stored;
-  int unsigned        first_run [$];
   read_reg(REG_FAIL_COUNT, data);
   count = (data > 64) ? 64 : data;
   check(data == stored, $sformatf("%s: FAIL_COUNT %0d, expected %0d", run, data, stored));
   read_reg(REG_FAIL_LOST, data);
   check(data == lost, $sformatf("%s: FAIL_LOST %0d, expected %0d", run, data, lost));
-
-  for (int n = 0; n < count; n++) begin
+  for (int n = 0; n < count && n < stored; n++) begin
     ref_fail_record_t record;
     logic [31:0] word0, word1;
     write_reg(LB_REG_FAIL_SELECT, n);
@@ -378,53 +374,16 @@ task automatic lbist_check_fail_log(string run);
     record.kind      = word0[5:4];
     record.step      = word0[23:16];
     record.pattern   = word1;
-    // The run of a stored record follows from its position
-    key_stored.push_back({32'(n < lbist_log_run.size() ? lbist_log_run[n] : 0),
-                          lbist_fail_key(record)});
-    signature.push_back(record.signature);
-  end
-  for (int n = 0; n < stored; n++) begin
-    key_model.push_back({32'(lbist_log_run[n]), lbist_fail_key(lbist_log[n])});
-  end
-  if (stored < lbist_log.size()) begin
-    logic [95:0] cut = {32'(lbist_log_run[stored]), lbist_fail_key(lbist_log[stored])};
-    foreach (key_model[n]) if (key_model[n][95:24] == cut[95:24]) key_model[n][7:0] = 8'hFF;
-  end
-
-  for (int n = 1; n < key_stored.size(); n++) begin
-    check(key_stored[n][95:24] >= key_stored[n-1][95:24], $sformatf(
-          "%s: fail record %0d is of an earlier step than record %0d", run, n, n - 1));
-  end
-  for (int n = 0; n < key_stored.size(); n++) begin
-    bit found = 1'b0;
-    for (int m = 0; m < stored; m++) begin
-      if (lbist_fail_key(lbist_log[m]) == key_stored[n][63:0] && lbist_log[m].signature == signature[n])
-        found = 1'b1;
-    end
-    check(found, $sformatf("%s: fail record %0d (%s) with signature 0x%016h is not expected", run,
-                           n, lbist_key_text(key_stored[n][63:0]), signature[n]));
-  end
-  foreach (key_model[n]) if (key_model[n][7:0] == 8'hFF) key_stored[n][7:0] = 8'hFF;
-  key_stored.sort();
-  key_model.sort();
-  for (int n = 0; n < key_model.size() && n < key_stored.size(); n++) begin
-    check(key_stored[n] == key_model[n], $sformatf(
-          "%s: fail record %0d: %s, expected %s", run, n, lbist_key_text(key_stored[n][63:0]),
-          lbist_key_text(key_model[n][63:0])));
+    check(record == lbist_log[n], $sformatf(
+          "%s: fail record %0d: %s, signature 0x%016h; expected %s, 0x%016h (run %0d)", run, n,
+          lbist_record_text(record), record.signature, lbist_record_text(lbist_log[n]),
+          lbist_log[n].signature, lbist_log_run[n]));
   end
 endtask
 
-// Order of a record: pattern, step, partition and kind. A golden record
-// sorts last, and its pattern and step are not compared.
-function automatic logic [63:0] lbist_fail_key(ref_fail_record_t record);
-  if (record.kind == 2) return {32'hFFFF_FFFF, 8'hFF, 16'd0, 5'(record.partition), 3'(2)};
-  return {record.pattern, record.step, 16'd0, 5'(record.partition), 3'(record.kind)};
-endfunction
-
-function automatic string lbist_key_text(logic [63:0] key);
-  if (key[2:0] == 2) return $sformatf("golden record of partition %0d", key[7:3]);
-  return $sformatf("kind %0d partition %0d pattern %0d step %0d", key[2:0], key[7:3], key[63:32],
-                   key[31:24]);
+function automatic string lbist_record_text(ref_fail_record_t record);
+  return $sformatf("kind %0d partition %0d pattern %0d step %0d", record.kind, record.partition,
+                   record.pattern, record.step);
 endfunction
 
 // Loads, captures and pulses of every window against the model
@@ -537,6 +496,9 @@ endtask
 `include "wjr_test_lbist_defect.svh"
 `include "wjr_test_lbist_restart.svh"
 `include "wjr_test_lbist_checkpoints.svh"
+`include "wjr_test_lbist_abort.svh"
+`include "wjr_test_lbist_handshake.svh"
+`include "wjr_test_lbist_stream_log.svh"
 
 // Runs the named test and sets known, or leaves known low for a name that
 // belongs to another area
@@ -548,6 +510,9 @@ task automatic run_lbist_test(string name, output bit known);
     "lbist_defect":  test_lbist_defect();
     "lbist_restart": test_lbist_restart();
     "lbist_checkpoints": test_lbist_checkpoints();
+    "lbist_abort":       test_lbist_abort();
+    "lbist_handshake":   test_lbist_handshake();
+    "lbist_stream_log":  test_lbist_stream_log();
     default:        known = 1'b0;
   endcase
 endtask
