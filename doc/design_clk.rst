@@ -59,7 +59,7 @@ Port                       Dir Width  Description
 ``i_func_clk``             in  D      Functional clocks
 ``i_func_rst_n``           in  D      Functional reset pins, raw
 ``i_tester_clk``           in  1      Tester shift clock, no load unless ``TESTER_CLOCK`` is 1
-``i_tester_sel``           in  1      Static, selects the tester clock, no load unless ``TESTER_CLOCK`` is 1
+``i_tester_sel``           in  1      Core level, tester session, no load unless ``TESTER_CLOCK`` is 1
 ``o_core_rst_n``           out 1      Internal core reset, released after the shift acknowledge
 ``o_clk_shift``            out 1      Shift clock
 ``o_shift_rst_n``          out 1      Shift-domain reset
@@ -71,6 +71,10 @@ Port                       Dir Width  Description
 ``o_clk_released``         out 1      Core level, every OCC functional and ``clk_shift`` running
 ``o_func_reset``           out 1      Core pulse, a functional reset was seen while the clocks are taken
 ``o_func_reset_domain``    out 2      Domain of ``o_func_reset``
+``o_take_late``            out 1      Core pulse, the hand-over missed ``FUNC_CLOCK_LIMIT``
+``o_return_late``          out 1      Core pulse, the return missed ``FUNC_CLOCK_LIMIT``, one cycle before the release
+``o_func_late_domains``    out D      Domains that missed the limit, held until the next take
+``o_tester_clk_lost``      out 1      Core pulse, no tester-clock edge for ``TESTER_CLOCK_LIMIT`` cycles
 ``i_advance``              in  1      Shift, registered advance enable of the sequencer
 ``i_scan_en``              in  1      Shift, registered scan enable of the sequencer
 ``i_capture_start``        in  1      Shift, capture start toggle
@@ -113,11 +117,52 @@ reset also gives the divider a known phase when a simulation starts from
 unknown register values.
 
 With ``TESTER_CLOCK`` set (camera build), ``wjr_clk_mux2`` selects
-``i_tester_clk`` when ``i_tester_sel`` is set. The raw ``i_core_rst_n`` is its
-asynchronous reset, which returns it to the divider without a tester-clock
-edge, and ``i_force_off`` is driven by the abort stop in tester mode. In the
+``i_tester_clk`` while ``i_tester_sel`` is high and the controller is between
+the take and the release or abort, so the clear step always runs on the
+divider. The select register changes only once the previous switch is seen
+complete through the synchronized branch status. The raw ``i_core_rst_n`` is
+the mux's asynchronous reset, which returns it to the divider without a
+tester-clock edge. An abort leaves the tester branch through the glitch-free
+switch, so a running tester clock is never cut short. In the
 central-compute build ``clk_shift`` is the divider register itself, with no
 gate in its path.
+
+Stopped Clocks
+==============
+
+A limit counter runs in the core domain during the hand-over (``ST_TAKE`` and
+``ST_SETTLE``) and during the return (``ST_RELEASE`` and ``ST_ABORT``). It
+restarts at every change of phase. The limits are listed below.
+
+====================== ======= ==================================================
+Limit                  Value   Action when reached
+====================== ======= ==================================================
+``FUNC_CLOCK_LIMIT``   512     Hand-over: ``o_take_late`` pulses once and the
+                               controller waits for the abort. Return: the
+                               domains still on the shift side are marked late,
+                               ``o_return_late`` pulses and the controller goes
+                               on as if they had returned.
+``TESTER_CLOCK_LIMIT`` 12      No rising edge of the sampled tester clock:
+                               ``o_tester_clk_lost`` pulses, the tester branch is
+                               forced off and the select falls, until
+                               ``i_tester_sel`` falls.
+====================== ======= ==================================================
+
+A late domain gets no take and no shift-gate enable. Its OCC therefore asks
+for its functional branch and opens it through its own synchronizers once
+its clock runs again. The core counts it neither for the release nor for the
+next hand-over until its shift-ready bit reads low, so a session that starts
+while the clock is still stopped is reported late at its hand-over.
+
+The tester clock is sampled as data through a two-flop synchronizer in the
+core domain. Each phase of a 100 MHz tester clock lasts more than two core
+cycles, so every rising edge is seen, and the synchronized level also tells
+the shift-gate status when a tester-clock low phase has passed. A forced
+release clears the tester branch of the mux at once, so ``clk_shift`` and
+every shift-gate output fall without a tester edge, and the divider branch
+takes over on its own edges. In ``make test-clk`` the camera variant stops the
+tester clock high and low, alone and in the cycle of an abort, and the
+functional clocks came back within 47 core cycles of the abort edge.
 
 OCC
 ===

@@ -126,6 +126,12 @@ takes effect in the next low phase, so ``o_clk`` only rises and falls
 together with ``i_clk`` and every pulse is a full high phase of ``i_clk``.
 ``i_test_en`` forces the gate open for scan.
 
+The behavioural model carries a concurrent assertion that the latched enable
+seen at each falling edge of ``i_clk`` equals the one taken at the rising
+edge before it, so the enable of every gate changes only in the low phase of
+its clock. It and the glitch check start at the first rising edge, because
+the latch holds no defined value before its first low phase.
+
 With ``WJR_ASAP7`` defined the module instantiates the platform cell
 ``ICGx1_ASAP7_75t_R`` with the connections below, and otherwise a behavioural
 latch. The cell ORs its ``SE`` pin into the enable ahead of its latch, which is
@@ -174,7 +180,7 @@ Port               Dir   Function
 ``i_clk1``         in    Clock selected by ``i_sel`` high
 ``i_sel``          in    Selection, asynchronous
 ``i_arst_n``       in    Asynchronous reset, active low, selects ``i_clk0``
-``i_force_off``    in    Asynchronous, both branches off
+``i_force_off``    in    Asynchronous, branch 1 off and ``i_clk0`` selected
 ``o_clk``          out   Selected clock
 ``o_sel0_active``  out   Branch 0 enabled
 ``o_sel1_active``  out   Branch 1 enabled
@@ -188,18 +194,26 @@ This module is an exception to the synchronous reset rule, because
 branch 1 flops at once, without an edge of ``i_clk1``, and holds the
 selection at ``i_clk0``. Branch 0 is not reset, so a running ``i_clk0`` is
 never cut short, and it turns on after two of its own falling edges.
-``i_force_off`` high clears the flops of both branches at once, so
-``o_clk`` falls and stays low without an edge of either clock. After
+``i_force_off`` high clears branch 1 in the same way while ``i_arst_n`` is
+high, and also holds the selection at ``i_clk0``. ``o_clk`` loses ``i_clk1``
+at once, and branch 0 turns on after two falling edges of ``i_clk0``. After
 ``i_force_off`` falls the selected branch turns on after two falling edges of
 its clock.
 
-Both clears can cut a high phase of the branch they turn off, so they are used
-only when that clock has stopped or its loads are idle. In simulation an
-asynchronous clear acts only on a falling edge of the clear, so a reset held
-low from time zero needs an initial edge (Verilator ``--x-initial-edge``) or a
-testbench that drives the reset high and then low. The assertion
-``a_cleared_before_release`` fails on a release that was not preceded by a
-clear.
+A simulation applies an asynchronous clear only on a falling edge of the
+clear, and a reset that is low from time zero has none. While ``i_arst_n`` is
+low the branch 1 clear is therefore released and reapplied on every second
+falling edge of ``i_clk0``, and branch 1 takes a low input in reset, so the
+gaps change nothing. The mux thus selects ``i_clk0`` in a two-state
+simulation from random initial values as soon as ``i_clk0`` has run for four
+cycles in reset, and ``make test-clk-prims`` checks this from time zero with
+``i_clk1`` never started. The assertions start once branch 1 has been
+cleared in a reset and branch 0 has filled. ``a_cleared_before_release``
+fails on a release of ``i_arst_n`` before any clear, which means that
+``i_clk0`` never fell during the reset.
+
+The clears can cut a high phase of ``i_clk1``, so they are used only when that
+clock has stopped or its loads are idle.
 
 Dual-clock FIFO
 ===============

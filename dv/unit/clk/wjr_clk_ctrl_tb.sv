@@ -95,15 +95,17 @@ module wjr_clk_ctrl_tb #(
   endfunction
 
   // Tester clock, stopped low or high on request
-  bit tester_stop;
-  bit tester_stop_high;
-  bit tester_held;
+  bit     tester_stop;
+  bit     tester_stop_high;
+  bit     tester_held;
+  longint tester_rise_t;
 
   initial begin
     tester_clk = 1'b0;
     #(557);
     forever begin
-      tester_clk = 1'b1;
+      tester_rise_t = $time;
+      tester_clk    = 1'b1;
       #(HALF_TESTER);
       if (tester_stop && tester_stop_high) begin
         tester_held = 1'b1;
@@ -1383,7 +1385,6 @@ module wjr_clk_ctrl_tb #(
     int unsigned reports_at;
     int unsigned n = 0;
     longint      seen_t;
-    longint      stop_t;
     scenario = "tester_clock_stop";
     configure(SHIFT_DIV_2, random_parts(), random_prog($urandom_range(1, NUM_CAPTURE_SLOTS), 2));
     @(posedge core_clk);
@@ -1406,7 +1407,6 @@ module wjr_clk_ctrl_tb #(
         tester_stop_high = high;
         tester_stop      = 1'b1;
         wait (tester_held);
-        stop_t = $time;
         if (with_abort) begin
           pulse_abort(seen_t);
           seq_abandon = 1'b1;
@@ -1418,8 +1418,11 @@ module wjr_clk_ctrl_tb #(
             break;
           end
         end
-        if (tester_lost_t - stop_t > longint'(TESTER_CLOCK_LIMIT + 4) * CORE_PERIOD) begin
-          fail($sformatf("tester clock loss reported %0d ps after the stop", tester_lost_t - stop_t
+        // Limit, synchronizer and edge detector, from the last rising edge
+        if (tester_lost_t - tester_rise_t > longint'(TESTER_CLOCK_LIMIT + 5) * CORE_PERIOD) begin
+          fail($sformatf(
+               "tester clock loss reported %0d ps after its last rising edge",
+               tester_lost_t - tester_rise_t
                ));
         end
         if (!with_abort) begin
