@@ -805,7 +805,8 @@ package wjr_ref_pkg;
         if (!active[p]) continue;
         signature[p] = slices[p].misr.value;
         passed[p]    = signature[p] == golden[p];
-        if (!passed[p]) add_fail(p, FAIL_KIND_GOLDEN, patterns - 1, chain_len[p] - 1, signature[p], '1);
+        if (!passed[p])
+          add_fail(p, FAIL_KIND_GOLDEN, patterns - 1, chain_len[p] - 1, signature[p], '1);
       end
     endfunction
 

@@ -291,7 +291,7 @@ module wjr_ref_selftest;
     model.mask_table[1] = '{1'b1, 3'd1, 32'd9, 32'h0000_0040};
     model.mask_table[2] = '{1'b1, 3'd6, 32'd12, 32'h0000_0001};
     model.mask_table[3] = '{1'b1, 3'd4, 32'd12, 32'h0000_0080};
-    model.mask_table[4] = '{1'b1, 3'd1, 32'd21, 32'h0000_0020};
+    model.mask_table[4] = '{1'b1, 3'd1, 32'd13, 32'h0000_0020};
     return model;
   endfunction
 
@@ -435,8 +435,13 @@ module wjr_ref_selftest;
     // An entry whose step is L_p or more is never compared, and the first
     // invalid entry ends the table, so neither of the last two entries of
     // the table may write a record
-    good.checkpoints[next_entry] = '{1'b1, 3'(session_parts[0]), 22, 8'(session_lengths[0] + 3),
-                                     64'h0};
+    good.checkpoints[next_entry] = '{
+        1'b1,
+        3'(session_parts[0]),
+        22,
+        8'(session_lengths[0] + 3),
+        64'h0
+    };
     good.checkpoints[next_entry+2] = '{1'b1, 3'(session_parts[1]), 22, 8'(2), 64'h0};
     good.run(cap);
     foreach (good.checkpoints[e]) begin
