@@ -221,8 +221,11 @@ own reset, so the shift domain never leaves reset before the core domain.
 Two elements use an asynchronous reset, because their clock may not run:
 
 * The clock mux of the camera build returns to the divided clock on
-  ``i_core_rst_n`` low or on a forced release (see `Abort`_) without an edge
-  of the tester clock.
+  ``i_core_rst_n`` low or on a forced release (see `Stopped tester clock`_)
+  without an edge of the tester clock. While ``i_core_rst_n`` is low the
+  clear is reapplied on every second falling edge of the divided clock, so
+  the mux also selects the divided clock when the reset has been low since
+  power-up.
 * The TAP controller, instruction register, network update registers and the
   register-access request are reset asynchronously by ``i_trst_n``, with the
   release synchronized to ``i_tck``, as IEEE 1149.1 requires a reset without
@@ -746,7 +749,7 @@ at ``k`` again into slot 0, equal to the one it was loaded from, and its later
 signatures, snapshots, checkpoint compares and fail records match those of
 the original run bit for bit. This holds when the configuration is the one
 of the original run. A partition that was not active when the snapshot was
-taken loads unspecified state.
+taken starts from a zero ring, toggle-control LFSR and MISR.
 
 The snapshots of a run form its intermediate-signature log. To locate the
 first failing patterns of a run that fails its golden compare, the MISR words
@@ -891,7 +894,32 @@ The OCC of a stopped domain keeps its shift gate closed and its functional
 branch requested. Its functional gate opens through its own synchronizer on
 the edges of its clock once the clock runs again, so the partitions of that
 domain get their functional clock back without a shortened pulse. The OCCs
-of the other domains are not affected.
+of the other domains are not affected, and their clocks come back within the
+abort bound. A domain whose return missed the limit takes no part in a later
+hand-over until its OCC has been seen back on its functional branch, so a
+session started while that clock is still stopped ends at its hand-over with
+cause ``FUNC_CLOCK``. A stopped domain gets no pulse on any ``o_part_clk``.
+
+Stopped tester clock
+--------------------
+
+In tester mode the block samples ``i_tester_clk`` in the core domain from the
+clock hand-over until every OCC is back on its functional branch. When no
+rising edge of ``i_tester_clk`` is seen for ``TESTER_CLOCK_LIMIT`` = 12 core
+cycles (25 ns, two and a half periods of the 100 MHz tester clock), the
+tester clock counts as stopped. A running tester clock of 40 MHz or faster
+never reaches the limit, and a clock that stops high is treated like one that
+stops low.
+
+A stopped tester clock aborts the session with cause ``TESTER_CLOCK``. The
+loss is reported at most 17 core cycles after the last rising edge, and the
+functional clocks are then back within 64 core cycles of the abort edge as
+for every abort. The tester branch of the clock mux is forced off without a
+tester-clock edge, every shift gate sees ``clk_shift`` low, and ``clk_shift``
+returns to the divider, so the return and the clear step complete. The same
+holds when the tester clock stops together with a TAP reset. The functional
+clocks are then back within 64 core cycles of the abort edge of the TAP
+reset.
 
 Errors
 ------
@@ -958,6 +986,16 @@ bits 15:0 and ``C`` in bits 19:16. Response bit ``b`` of observation step
 Packets of one partition leave in pattern order. Packets of different
 partitions are interleaved only between packets, round robin among the
 partitions with a complete packet waiting.
+
+A response packet is complete once its last payload word has entered its
+partition's egress FIFO. After an abort no new response packet starts. A
+packet whose header has already left is completed through ``tlast``. Its
+payload beats carry its response while the egress FIFO still holds it, and
+zeros from the start of the clear step, also when the sink takes them only
+after the clear step has ended. When the clear step ends,
+``EGRESS_DISCARDED`` is increased by the number of complete packets whose
+header never left, including packets completed between the abort and the
+clear step. A packet whose last word was never produced is not counted.
 
 Ordering and flow control
 -------------------------

@@ -190,13 +190,23 @@ module wjr_snap_read
     end
   end
 
+  // A partition that was not active in the snapshot has no words in it and
+  // starts from zero. Every read of the loader also reads the global part.
+  logic [NUM_PARTITIONS-1:0][PART_RAM_WIDTH-1:0] load_data;
+
+  always_comb begin
+    for (int unsigned p = 0; p < NUM_PARTITIONS; p++) begin
+      load_data[p] = i_global_rd_data.active[p] ? i_part_rd_data[p] : '0;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (capture_r) begin
       for (int unsigned p = 0; p < NUM_PARTITIONS; p++) begin
         unique case (capture_word_r)
-          WORD_RING:   o_restart_ring[p] <= i_part_rd_data[p];
-          WORD_TOGGLE: o_restart_toggle[p] <= i_part_rd_data[p][TOGGLE_WIDTH-1:0];
-          default:     o_restart_misr[p] <= i_part_rd_data[p];
+          WORD_RING:   o_restart_ring[p] <= load_data[p];
+          WORD_TOGGLE: o_restart_toggle[p] <= load_data[p][TOGGLE_WIDTH-1:0];
+          default:     o_restart_misr[p] <= load_data[p];
         endcase
       end
       if (capture_word_r == WORD_RING) begin

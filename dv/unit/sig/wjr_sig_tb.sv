@@ -721,6 +721,11 @@ module wjr_sig_tb;
           || (restart_toggle[p] != s.part[p].toggle) || (restart_misr[p] != s.part[p].misr))) begin
         fail($sformatf("restart state of partition %0d differs from slot %0d", p, slot));
       end
+      if (!s.active[p] && ((restart_ring[p] != '0) || (restart_toggle[p] != '0)
+          || (restart_misr[p] != '0))) begin
+        fail($sformatf("restart state of partition %0d, inactive in slot %0d, is not zero", p, slot
+             ));
+      end
     end
   endtask
 
