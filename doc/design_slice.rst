@@ -376,9 +376,8 @@ When ``i_restart`` rises, the loader reads the ring, toggle and MISR words and
 the global part of slot ``SNAP_SELECT`` into holding registers, in cycles in
 which the register file does not read the window. The words of a partition
 that was not active in the snapshot are loaded as zero. ``o_restart_ready``
-is high
-once all three words are captured, and session control holds the run until
-then. The holding registers stay static for the whole session, so they reach
+is high once all three words are captured, and session control holds the run
+until then. The holding registers stay static for the whole session, so they reach
 the slices, the sequencer and the checkpoint walks in the shift domain as
 static values, like the locked configuration.
 
