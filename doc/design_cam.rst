@@ -251,6 +251,14 @@ Test-Logic-Reset           Through TMS during a slow read: reset level within
                            result of the read never captured
 ========================== ===================================================
 
+A second TAP testbench runs the power-up case in Icarus, four-state, with
+TRST, TCK, TMS and TDI unknown until 1 ns, TRST then low and TCK static. It
+checks that ``o_tap_req`` and the request arriving in the core domain stay a
+known zero, that ``o_tap_reset`` is one and TDO quiet, also after TRST is
+released with TCK still static, and that the first scan after TCK starts
+reads IDCODE. It runs without the concurrent assertions, which Icarus does not
+take.
+
 The pin router testbench runs 40 sessions with a random channel mode, random
 non-overlapping pin bases, random active partitions and a random deskew on
 every pin. Every fifth session runs in LBIST mode. It checks, on every cycle,

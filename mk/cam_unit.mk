@@ -15,11 +15,14 @@ PIN_RTL   := rtl/pkg/wjr_lbist_pkg.sv \
              rtl/pkg/wjr_lbist_regs_pkg.sv \
              $(shell grep -hv '^\s*//' rtl/pin.f | grep '\.sv')
 
+IVERILOG ?= iverilog
+VVP      ?= vvp
+
 CAM_UNIT_VFLAGS := --binary --timing --assert --timescale 1ps/1ps -j 2 \
                    --x-assign unique --x-initial unique \
                    -Wno-fatal -Wno-lint -Wno-style
 
-.PHONY: test-cam-tap test-cam-tap-lint test-cam-pin test-cam-pin-lint
+.PHONY: test-cam-tap test-cam-tap-lint test-cam-tap-x test-cam-pin test-cam-pin-lint
 TEST_TARGETS += test-cam-tap test-cam-pin
 
 # Each seed randomizes the initial state of every register
@@ -40,8 +43,21 @@ endef
 # ============================================================================
 # TAP with register network and access unit
 # ============================================================================
-test-cam-tap: test-cam-tap-lint $(TAP_TB)
+test-cam-tap: test-cam-tap-lint test-cam-tap-x $(TAP_TB)
 	$(call cam_unit_run,tap,$(TAP_TB),$(TAP_BUILD),$(TAP_SEEDS))
+
+# Four-state power-up in Icarus: TRST, TCK, TMS and TDI start unknown. The
+# concurrent assertions are left out, because Icarus does not take them.
+test-cam-tap-x: $(TAP_RTL) dv/unit/tap/wjr_tap_powerup_tb.sv
+	@mkdir -p $(TAP_BUILD)
+	$(IVERILOG) -g2012 -DSYNTHESIS -s wjr_tap_powerup_tb -o $(TAP_BUILD)/powerup.vvp \
+	  $(TAP_RTL) dv/unit/tap/wjr_tap_powerup_tb.sv > $(TAP_BUILD)/powerup_build.log 2>&1 \
+	  || { tail -n 20 $(TAP_BUILD)/powerup_build.log; echo "FAIL test-cam-tap-x: build"; exit 1; }
+	@$(VVP) -n $(TAP_BUILD)/powerup.vvp > $(TAP_BUILD)/powerup.log 2>&1; status=$$?; \
+	if [ $$status -ne 0 ] || ! grep -q '^PASS tap_powerup' $(TAP_BUILD)/powerup.log; then \
+	  tail -n 20 $(TAP_BUILD)/powerup.log; echo "FAIL test-cam-tap-x"; exit 1; \
+	fi; \
+	echo "PASS test-cam-tap-x: four-state power-up"
 
 test-cam-tap-lint: $(TAP_RTL)
 	$(VERILATOR) --lint-only -Wall -Wno-UNUSEDPARAM --top-module wjr_tap $(TAP_RTL)

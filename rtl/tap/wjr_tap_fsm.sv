@@ -21,23 +21,119 @@ module wjr_tap_fsm
   // ==========================================================================
   always_comb begin
     unique case (state_r)
-      TAP_RESET:      state_nxt = i_tms ? TAP_RESET : TAP_IDLE;
-      TAP_IDLE:       state_nxt = i_tms ? TAP_SELECT_DR : TAP_IDLE;
-      TAP_SELECT_DR:  state_nxt = i_tms ? TAP_SELECT_IR : TAP_CAPTURE_DR;
-      TAP_CAPTURE_DR: state_nxt = i_tms ? TAP_EXIT1_DR : TAP_SHIFT_DR;
-      TAP_SHIFT_DR:   state_nxt = i_tms ? TAP_EXIT1_DR : TAP_SHIFT_DR;
-      TAP_EXIT1_DR:   state_nxt = i_tms ? TAP_UPDATE_DR : TAP_PAUSE_DR;
-      TAP_PAUSE_DR:   state_nxt = i_tms ? TAP_EXIT2_DR : TAP_PAUSE_DR;
-      TAP_EXIT2_DR:   state_nxt = i_tms ? TAP_UPDATE_DR : TAP_SHIFT_DR;
-      TAP_UPDATE_DR:  state_nxt = i_tms ? TAP_SELECT_DR : TAP_IDLE;
-      TAP_SELECT_IR:  state_nxt = i_tms ? TAP_RESET : TAP_CAPTURE_IR;
-      TAP_CAPTURE_IR: state_nxt = i_tms ? TAP_EXIT1_IR : TAP_SHIFT_IR;
-      TAP_SHIFT_IR:   state_nxt = i_tms ? TAP_EXIT1_IR : TAP_SHIFT_IR;
-      TAP_EXIT1_IR:   state_nxt = i_tms ? TAP_UPDATE_IR : TAP_PAUSE_IR;
-      TAP_PAUSE_IR:   state_nxt = i_tms ? TAP_EXIT2_IR : TAP_PAUSE_IR;
-      TAP_EXIT2_IR:   state_nxt = i_tms ? TAP_UPDATE_IR : TAP_SHIFT_IR;
-      TAP_UPDATE_IR:  state_nxt = i_tms ? TAP_SELECT_DR : TAP_IDLE;
-      default:        state_nxt = TAP_RESET;
+      TAP_RESET: begin
+        if (i_tms) begin
+          state_nxt = TAP_RESET;
+        end else begin
+          state_nxt = TAP_IDLE;
+        end
+      end
+      TAP_IDLE: begin
+        if (i_tms) begin
+          state_nxt = TAP_SELECT_DR;
+        end else begin
+          state_nxt = TAP_IDLE;
+        end
+      end
+      TAP_SELECT_DR: begin
+        if (i_tms) begin
+          state_nxt = TAP_SELECT_IR;
+        end else begin
+          state_nxt = TAP_CAPTURE_DR;
+        end
+      end
+      TAP_CAPTURE_DR: begin
+        if (i_tms) begin
+          state_nxt = TAP_EXIT1_DR;
+        end else begin
+          state_nxt = TAP_SHIFT_DR;
+        end
+      end
+      TAP_SHIFT_DR: begin
+        if (i_tms) begin
+          state_nxt = TAP_EXIT1_DR;
+        end else begin
+          state_nxt = TAP_SHIFT_DR;
+        end
+      end
+      TAP_EXIT1_DR: begin
+        if (i_tms) begin
+          state_nxt = TAP_UPDATE_DR;
+        end else begin
+          state_nxt = TAP_PAUSE_DR;
+        end
+      end
+      TAP_PAUSE_DR: begin
+        if (i_tms) begin
+          state_nxt = TAP_EXIT2_DR;
+        end else begin
+          state_nxt = TAP_PAUSE_DR;
+        end
+      end
+      TAP_EXIT2_DR: begin
+        if (i_tms) begin
+          state_nxt = TAP_UPDATE_DR;
+        end else begin
+          state_nxt = TAP_SHIFT_DR;
+        end
+      end
+      TAP_UPDATE_DR: begin
+        if (i_tms) begin
+          state_nxt = TAP_SELECT_DR;
+        end else begin
+          state_nxt = TAP_IDLE;
+        end
+      end
+      TAP_SELECT_IR: begin
+        if (i_tms) begin
+          state_nxt = TAP_RESET;
+        end else begin
+          state_nxt = TAP_CAPTURE_IR;
+        end
+      end
+      TAP_CAPTURE_IR: begin
+        if (i_tms) begin
+          state_nxt = TAP_EXIT1_IR;
+        end else begin
+          state_nxt = TAP_SHIFT_IR;
+        end
+      end
+      TAP_SHIFT_IR: begin
+        if (i_tms) begin
+          state_nxt = TAP_EXIT1_IR;
+        end else begin
+          state_nxt = TAP_SHIFT_IR;
+        end
+      end
+      TAP_EXIT1_IR: begin
+        if (i_tms) begin
+          state_nxt = TAP_UPDATE_IR;
+        end else begin
+          state_nxt = TAP_PAUSE_IR;
+        end
+      end
+      TAP_PAUSE_IR: begin
+        if (i_tms) begin
+          state_nxt = TAP_EXIT2_IR;
+        end else begin
+          state_nxt = TAP_PAUSE_IR;
+        end
+      end
+      TAP_EXIT2_IR: begin
+        if (i_tms) begin
+          state_nxt = TAP_UPDATE_IR;
+        end else begin
+          state_nxt = TAP_SHIFT_IR;
+        end
+      end
+      TAP_UPDATE_IR: begin
+        if (i_tms) begin
+          state_nxt = TAP_SELECT_DR;
+        end else begin
+          state_nxt = TAP_IDLE;
+        end
+      end
+      default: state_nxt = TAP_RESET;
     endcase
   end
 
