@@ -486,8 +486,9 @@ Checkpoints sections of the Interface Specification predicts every snapshot
 word, every checkpoint compare and every fail record. Each round runs a
 session with more snapshots than slots, a session with stalls between
 advances, a restart from one of its snapshots while window reads hold the
-read port, and a session cut inside a snapshot load. It reads every word of
-every slot after each session, checks the restart values and that the
+read port, and a session cut inside a snapshot load. It reads the selected
+slot at random times during each session and every word of every slot after
+it, checks the restart values and that the
 restarted snapshots repeat the MISR words and checkpoint pointers of the
 original run, and checks that the fail records of each partition arrive in
 order with the golden records last. Checkpoint tables put two active

@@ -884,7 +884,14 @@ module wjr_sig_tb;
       repeat (8) plan.push_back(quiet(patterns - 1));
     end
     @(posedge clk_s);
-    drive_plan();
+    plan_done = 1'b0;
+    fork
+      begin
+        drive_plan();
+        plan_done = 1'b1;
+      end
+      read_during_session();
+    join
 
     // Golden records follow every checkpoint record of the run
     if (complete) begin
@@ -945,6 +952,40 @@ module wjr_sig_tb;
     check_status({label, " at end"});
     if (dropped_seen != dropped_expected) begin
       fail($sformatf("%s: %0d overflow pulses, want %0d", label, dropped_seen, dropped_expected));
+    end
+  endtask
+
+  // Reads the selected slot while the session writes later ones. A slot
+  // counts as stored only once both the model and the count say so.
+  bit plan_done;
+  int session_reads;
+
+  task automatic read_during_session();
+    logic [31:0] data;
+    logic [31:0] want;
+    int          word;
+    bit          stored_before;
+    while (!plan_done) begin
+      repeat ($urandom_range(20, 60)) @(posedge clk_c);
+      if (plan_done) break;
+      word          = $urandom_range(0, WINDOW_WORDS - 1);
+      stored_before = (int'(snap_count) > int'(snap_select));
+      window_read(word, data);
+      window_idle();
+      if (stored_before && (model_count > int'(snap_select))
+          && !((loose != '0) && ((word == 1) || (word == 3)))) begin
+        want = expected_word(int'(snap_select), word);
+        session_reads++;
+        if (data !== want) begin
+          fail($sformatf(
+               "slot %0d word %0d read during the session: %h, want %h",
+               snap_select,
+               word,
+               data,
+               want
+               ));
+        end
+      end
     end
   endtask
 
@@ -1058,6 +1099,7 @@ module wjr_sig_tb;
     pattern_total         = 0;
     mismatch_cycles_multi = 0;
     compares_seen         = 0;
+    session_reads         = 0;
     rec_ready             = 1'b1;
     snap_select           = '0;
     pattern_count         = '0;
@@ -1147,9 +1189,11 @@ module wjr_sig_tb;
 
     if (mismatch_cycles_multi == 0) fail("no cycle with more than one checkpoint mismatch");
     if (compares_seen == 0) fail("no checkpoint compared");
+    if (session_reads == 0) fail("no window read of a stored slot during a session");
     if (errors == 0) begin
-      $display("PASS wjr_sig_tb: %0d patterns, %0d compares, %0d multi-mismatch cycles, seed %0d",
-               pattern_total, compares_seen, mismatch_cycles_multi, seed);
+      $display(
+          "PASS wjr_sig_tb: %0d patterns, %0d compares, %0d multi-mismatch cycles, %0d reads in sessions, seed %0d",
+          pattern_total, compares_seen, mismatch_cycles_multi, session_reads, seed);
     end else begin
       $display("FAIL wjr_sig_tb: %0d errors, seed %0d", errors, seed);
     end
