@@ -4,7 +4,6 @@
 
 TOP_BUILD  := $(BUILD_DIR)/top
 TOP_SEEDS  ?= 1 2 3 4
-TOP_PYTHON ?= python3
 
 # Warnings of the testbench code itself are not lint findings, the lint
 # target checks the RTL.
@@ -32,8 +31,7 @@ TOP_RTL_SRC := $(shell grep -hv '^\s*//' $(TOP_RTL_F) 2>/dev/null | grep '\.sv')
 # every area runs on it, chosen with +TEST and +SEED.
 TOP_BIN := $(TOP_BUILD)/tb/Vwjr_lbist_cc_tb
 
-.PHONY: test-top-lbist
-TEST_TARGETS += test-top-selftest test-top-stream test-top-lbist
+TEST_TARGETS += test-top-selftest
 
 # ============================================================================
 # Model self-test
@@ -52,7 +50,7 @@ $(eval $(call sim_test,test-top-selftest,$(TOP_SELFTEST_BIN),wjr_tb_selftest,1,)
 # Top-level testbench
 # ============================================================================
 $(TOP_BIN): $(TOP_RTL_F) $(TOP_RTL_SRC) $(TOP_MODEL) $(TOP_TB_MODELS) dv/tb/wjr_lbist_cc_tb.sv \
-            $(TOP_TESTS) mk/top.mk
+            $(TOP_TESTS)
 	@mkdir -p $(TOP_BUILD)/tb
 	$(VERILATOR) $(TOP_VFLAGS) --top-module wjr_lbist_cc_tb -Mdir $(TOP_BUILD)/tb \
 	  -o Vwjr_lbist_cc_tb -Idv/tests -Idv/model -f $(TOP_RTL_F) $(TOP_TB_MODELS) $(TOP_MODEL) \
@@ -62,14 +60,39 @@ $(TOP_BIN): $(TOP_RTL_F) $(TOP_RTL_SRC) $(TOP_MODEL) $(TOP_TB_MODELS) dv/tb/wjr_
 # ============================================================================
 # Stream tests
 # ============================================================================
+TOP_STREAM_SEEDS ?= 1 2
+
 $(eval $(call sim_test,test-top-stream,$(TOP_BIN),stream_single,$(TOP_SEEDS),))
 
-# ============================================================================
-# LBIST tests
-# ============================================================================
-# The signatures of every run are divided again in Python
-$(eval $(call sim_test,test-top-lbist-runs,$(TOP_BIN),lbist_single,$(TOP_SEEDS),+DUMP=$(TOP_BUILD)/lbist_single))
+# Eight partitions, then the same set at 4 and 2 channels and at 120 and
+# 60 MHz shift
+$(eval $(call sim_test,test-top-stream-eight,$(TOP_BIN),stream_eight,$(TOP_SEEDS),))
+$(eval $(call sim_test,test-top-stream-eight-c4,$(TOP_BIN),stream_eight,$(TOP_STREAM_SEEDS),+CHANNELS=4))
+$(eval $(call sim_test,test-top-stream-eight-c2,$(TOP_BIN),stream_eight,$(TOP_STREAM_SEEDS),+CHANNELS=2))
+$(eval $(call sim_test,test-top-stream-eight-s120,$(TOP_BIN),stream_eight,$(TOP_STREAM_SEEDS),+SHIFT_DIV=1))
+$(eval $(call sim_test,test-top-stream-eight-s60,$(TOP_BIN),stream_eight,$(TOP_STREAM_SEEDS),+SHIFT_DIV=2))
 
-test-top-lbist: test-top-lbist-runs
-	$(TOP_PYTHON) dv/py/misr_div.py $(TOP_BUILD)/lbist_single_good.txt \
-	  $(TOP_BUILD)/lbist_single_defect.txt
+# Directed stream tests, each on its own seeds
+TOP_STREAM_TESTS := reorder mask_queue dry_last egress_full empty_start drain_end xmask \
+                    abort_shift abort_pulse abort_discard reset_core reset_func func_clock_stop
+$(foreach test,$(TOP_STREAM_TESTS),$(eval $(call sim_test,test-top-stream-$(subst _,-,$(test)),$(TOP_BIN),stream_$(test),$(TOP_STREAM_SEEDS),)))
+
+# One target per protocol error code
+TOP_PROTO_CODES := 1 2 3 4 5 6 7
+$(foreach code,$(TOP_PROTO_CODES),$(eval $(call sim_test,test-top-stream-proto$(code),$(TOP_BIN),stream_proto,$(TOP_STREAM_SEEDS),+CODE=$(code))))
+
+TOP_STREAM_TARGETS := test-top-stream test-top-stream-eight test-top-stream-eight-c4 \
+                      test-top-stream-eight-c2 test-top-stream-eight-s120 \
+                      test-top-stream-eight-s60 \
+                      $(foreach test,$(TOP_STREAM_TESTS),test-top-stream-$(subst _,-,$(test))) \
+                      $(foreach code,$(TOP_PROTO_CODES),test-top-stream-proto$(code))
+
+# The core-reset test fails on a design fault listed in the README
+TOP_STREAM_KNOWN := test-top-stream-reset-core
+
+TEST_TARGETS      += $(filter-out $(TOP_STREAM_KNOWN),$(TOP_STREAM_TARGETS))
+TEST_KNOWN_ISSUES += $(TOP_STREAM_KNOWN)
+
+# All stream targets side by side
+.PHONY: test-top-stream-all
+test-top-stream-all: $(TOP_STREAM_TARGETS)

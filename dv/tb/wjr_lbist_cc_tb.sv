@@ -178,11 +178,13 @@ module wjr_lbist_cc_tb;
   // ==========================================================================
   // The state of every partition is copied when scan enable falls (the load
   // just completed) and when it rises again (the capture just taken).
-  wjr_tb_part_state part_state    [NUM_PARTITIONS];
+  wjr_tb_part_state part_state      [NUM_PARTITIONS];
   wjr_tb_stream_set x_plan = null;
-  int unsigned      load_advances [NUM_PARTITIONS];
-  wjr_tb_part_state loaded        [NUM_PARTITIONS] [$];
-  wjr_tb_part_state captured      [NUM_PARTITIONS] [$];
+  int unsigned      load_advances   [NUM_PARTITIONS];
+  bit               edge_log = 1'b0;
+  longint           edge_times      [NUM_PARTITIONS] [NUM_DOMAINS] [$];
+  wjr_tb_part_state loaded          [NUM_PARTITIONS] [          $];
+  wjr_tb_part_state captured        [NUM_PARTITIONS] [          $];
 
   for (genvar p = 0; p < NUM_PARTITIONS; p++) begin : g_part
     wjr_tb_partition #(
@@ -216,6 +218,15 @@ module wjr_lbist_cc_tb;
 
     always @(posedge part_clk[p][0]) begin
       if (test_mode[p] && scan_en[p]) load_advances[p]++;
+    end
+
+    always @(posedge test_mode[p]) load_advances[p] = 0;
+
+    // Rising edges of every partition clock while a test logs them
+    for (genvar d = 0; d < NUM_DOMAINS; d++) begin : g_edge
+      always @(posedge part_clk[p][d]) begin
+        if (edge_log) edge_times[p][d].push_back($time);
+      end
     end
 
     always @(posedge scan_en[p]) begin

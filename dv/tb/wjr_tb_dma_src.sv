@@ -41,6 +41,11 @@ module wjr_tb_dma_src
     foreach (words[i]) pending.push_back({i == words.size() - 1, words[i]});
   endfunction
 
+  // A packet with tlast where the test puts it
+  function automatic void send_framed(logic [63:0] words[$], bit lasts[$]);
+    foreach (words[i]) pending.push_back({lasts[i], words[i]});
+  endfunction
+
   function automatic bit idle();
     return pending.size() == 0 && !o_tvalid;
   endfunction

@@ -44,6 +44,7 @@ module wjr_tb_safety_mgr (
   state_e      state = SM_IDLE;
   int unsigned count = 0;
   longint      cycle = 0;
+  bit          revoke_fresh = 1'b0;
 
   // ==========================================================================
   // Handshake
@@ -84,7 +85,8 @@ module wjr_tb_safety_mgr (
           end else if (revoke_after != 0 && count + 1 >= revoke_after) begin
             o_gnt <= 1'b0;
             revocations++;
-            state <= SM_REVOKED;
+            state        <= SM_REVOKED;
+            revoke_fresh <= 1'b1;
           end else begin
             count <= count + 1;
           end
@@ -94,8 +96,20 @@ module wjr_tb_safety_mgr (
           else count <= count + 1;
           if (!o_gnt && !i_req) state <= SM_IDLE;
         end
+        // Done seen on the first edge after the grant fell was raised
+        // before the design could sample the grant low, so it is the
+        // normal exit.
         SM_REVOKED: begin
-          if (!i_req) state <= SM_IDLE;
+          revoke_fresh <= 1'b0;
+          if (revoke_fresh && i_done) begin
+            dones++;
+            last_pass  = i_pass;
+            done_cycle = cycle;
+            state <= SM_RELEASE;
+            count <= 0;
+          end else if (!i_req) begin
+            state <= SM_IDLE;
+          end
         end
         default: state <= SM_IDLE;
       endcase
@@ -116,7 +130,9 @@ module wjr_tb_safety_mgr (
         $display("ERROR SM: request rose while the grant was high");
         errors++;
       end
-      if (i_done && !i_req) begin
+      // A grant that rises after a grant timeout is answered with done
+      // while the request is already low
+      if (i_done && !i_req && !(o_gnt && state != SM_GRANTED)) begin
         $display("ERROR SM: done without a request");
         errors++;
       end
@@ -136,7 +152,7 @@ module wjr_tb_safety_mgr (
         $display("ERROR SM: request and done did not fall together");
         errors++;
       end
-      if (state == SM_REVOKED && i_done) begin
+      if (state == SM_REVOKED && i_done && !revoke_fresh) begin
         $display("ERROR SM: done after a revocation");
         errors++;
       end

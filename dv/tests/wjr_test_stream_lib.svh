@@ -428,3 +428,105 @@ task automatic stream_clocks(int unsigned shift_ratio, int unsigned func_period 
   set_func_clocks(func_period);
   set_shift_ratio(shift_ratio);
 endtask
+
+// ============================================================================
+// Clock return
+// ============================================================================
+function automatic void edge_log_start();
+  for (int p = 0; p < NUM_PARTITIONS; p++) begin
+    for (int d = 0; d < NUM_DOMAINS; d++) edge_times[p][d].delete();
+  end
+  edge_log = 1'b1;
+endfunction
+
+// Logs partition clock edges for 200 core cycles after event_time and finds,
+// for every clock of an active partition, the first rising edge from which
+// every later edge is one functional period apart. That edge must come
+// within 64 core cycles of the event, and scan enable must be low by then.
+// Returns the latest one in core cycles.
+task automatic check_clock_return(logic [7:0] active, longint event_time, string what,
+                                  output real latest);
+  int unsigned core_period = u_clk.core_high + u_clk.core_low;
+  latest = 0.0;
+  while ($time < event_time + 64 * core_period) @(posedge core_clk);
+  check(scan_en == '0, $sformatf("%s: scan enable 0x%02h 64 core cycles after the event", what,
+                                 scan_en));
+  while ($time < event_time + 200 * core_period) @(posedge core_clk);
+  edge_log = 1'b0;
+  for (int p = 0; p < NUM_PARTITIONS; p++) begin
+    if (!active[p]) continue;
+    for (int d = 0; d < NUM_DOMAINS; d++) begin
+      longint period = u_clk.func_high[d] + u_clk.func_low[d];
+      int     i = edge_times[p][d].size() - 1;
+      real    back;
+      if (edge_times[p][d].size() < 4) begin
+        check(1'b0, $sformatf("%s: partition %0d domain %0d clock not running after the event",
+                              what, p, d));
+        continue;
+      end
+      while (i > 0 && edge_times[p][d][i] - edge_times[p][d][i-1] <= period + 2 &&
+             edge_times[p][d][i] - edge_times[p][d][i-1] + 2 >= period) begin
+        i--;
+      end
+      back = real'(edge_times[p][d][i] - event_time) / core_period;
+      check(back <= 64.0, $sformatf(
+            "%s: partition %0d domain %0d functional clock back %.1f core cycles after the event",
+            what,
+            p,
+            d,
+            back
+            ));
+      if (back > latest) latest = back;
+    end
+  end
+endtask
+
+// Every partition clock runs at its functional rate
+task automatic check_func_clocks_running(string what);
+  int unsigned prior[NUM_PARTITIONS][NUM_DOMAINS];
+  int unsigned core_period = u_clk.core_high + u_clk.core_low;
+  for (int p = 0; p < NUM_PARTITIONS; p++) begin
+    for (int d = 0; d < NUM_DOMAINS; d++) prior[p][d] = u_mon.total_pulses[p][d];
+  end
+  repeat (200) @(posedge core_clk);
+  for (int p = 0; p < NUM_PARTITIONS; p++) begin
+    for (int d = 0; d < NUM_DOMAINS; d++) begin
+      int unsigned expected = 200 * core_period / (u_clk.func_high[d] + u_clk.func_low[d]);
+      int unsigned seen = u_mon.total_pulses[p][d] - prior[p][d];
+      check(seen + 2 >= expected && seen <= expected + 2, $sformatf(
+            "%s: partition %0d domain %0d gave %0d pulses in 200 core cycles, expected %0d",
+            what,
+            p,
+            d,
+            seen,
+            expected
+            ));
+    end
+  end
+endtask
+
+// Waits until the first active partition has made n advances of load k
+task automatic wait_advance(wjr_tb_stream_set set, int unsigned k, int unsigned n,
+                            longint limit = 60000);
+  int unsigned p = 0;
+  longint      start = core_cycle;
+  while (!set.is_active(p)) p++;
+  while (!(loaded[p].size() == k && load_advances[p] >= n) && core_cycle - start < limit)
+    @(posedge core_clk);
+  check(loaded[p].size() == k && load_advances[p] >= n, $sformatf(
+        "advance %0d of load %0d never reached (load %0d, advance %0d)",
+        n,
+        k,
+        loaded[p].size(),
+        load_advances[p]
+        ));
+endtask
+
+// Waits until window k of the first active partition has opened
+task automatic wait_window_open(wjr_tb_stream_set set, int unsigned k, longint limit = 60000);
+  int unsigned p = 0;
+  longint      start = core_cycle;
+  while (!set.is_active(p)) p++;
+  while (loaded[p].size() < k + 1 && core_cycle - start < limit) @(posedge core_clk);
+  check(loaded[p].size() >= k + 1, $sformatf("window %0d never opened", k));
+endtask
