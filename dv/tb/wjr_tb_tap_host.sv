@@ -52,11 +52,16 @@ module wjr_tb_tap_host #(
   longint      updates_dr = 0;
   longint      reset_entry_time = 0;
 
+  // TRST falls 1 ns after time zero. A two-state simulator has no X-to-0
+  // edge, so a TRST that is low from time zero would never trigger the
+  // asynchronous reset that the power-up level gives in silicon.
   initial begin
     o_tck    = 1'b0;
-    o_trst_n = 1'b0;
+    o_trst_n = 1'b1;
     o_tms    = 1'b1;
     o_tdi    = 1'b0;
+    #1000;
+    o_trst_n = 1'b0;
   end
 
   // ==========================================================================

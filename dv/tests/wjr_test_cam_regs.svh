@@ -517,30 +517,53 @@ task automatic cam_check_windows();
 endtask
 
 // ============================================================================
-// APB and TAP access in the same core cycle
+// APB and TAP access in neighbouring core cycles
 // ============================================================================
 // The TAP read request reaches the register file as the core's TAP request
-// level. A write to the same register over APB is swept across the cycles
-// around its arrival. An APB access that arrives in the same cycle or
-// earlier is served first, so the TAP read returns the written value.
+// level, first seen high in cycle T. A write to the same register over APB
+// is swept across the cycles around it. By the rule of the specification
+// the APB write is served first when its access phase is in cycle T + 1 or
+// earlier (setup phase in or before T), and the TAP read then returns the
+// written value. Later, the TAP read is served first, and an APB access
+// phase in cycle T + 2 takes one wait state.
 longint tap_req_cycle = -1;
 longint apb_access_cycle = -1;
+longint apb_done_cycle = -1;
 logic   tap_req_seen = 1'b0;
 
 always @(posedge core_clk) begin
   if (u_dut.u_core.i_tap_req && !tap_req_seen && tap_req_cycle < 0) tap_req_cycle = core_cycle;
   tap_req_seen = u_dut.u_core.i_tap_req;
   if (apb_psel && apb_penable && apb_access_cycle < 0) apb_access_cycle = core_cycle;
+  if (apb_psel && apb_penable && apb_pready && apb_done_cycle < 0) apb_done_cycle = core_cycle;
 end
 
 task automatic cam_same_cycle(output int unsigned boundary);
-  int unsigned same_cycle_trials = 0;
+  int unsigned        seen       [int];
+  longint             plain_waits[2];
+  logic        [31:0] data;
   boundary = 0;
+
+  // Wait states of a write and a read with the TAP idle: none, by Access
+  for (int i = 0; i < 2; i++) begin
+    apb_access_cycle = -1;
+    apb_done_cycle   = -1;
+    if (i == 0) u_apb.write(REG_PATTERN_COUNT, generator.next());
+    else u_apb.read(REG_PATTERN_COUNT, data);
+    plain_waits[i] = apb_done_cycle - apb_access_cycle;
+  end
+  check(plain_waits[0] == 0 && plain_waits[1] == 0, $sformatf(
+        "APB write and read with the TAP idle took %0d and %0d wait states, expected none",
+        plain_waits[0],
+        plain_waits[1]
+        ));
+
   for (int offset = 0; offset < 10; offset++) begin
     logic    [           31:0] first_value = generator.next();
     logic    [           31:0] second_value = ~first_value;
     logic    [           31:0] data;
     longint                    updates;
+    longint                    lead;
     logic    [STATUS_BITS-1:0] status;
     access_t                   result;
     write_reg(REG_PATTERN_COUNT, first_value);
@@ -548,6 +571,7 @@ task automatic cam_same_cycle(output int unsigned boundary);
     updates          = u_tap.updates_dr;
     tap_req_cycle    = -1;
     apb_access_cycle = -1;
+    apb_done_cycle   = -1;
     fork
       tap_request(1'b0, REG_PATTERN_COUNT, 32'h0, 1'b0);
       begin
@@ -558,30 +582,30 @@ task automatic cam_same_cycle(output int unsigned boundary);
     join
     network_scan(1'b1, 1'b1, '0, status, result);
     data = result[35:4];
-    if (tap_req_cycle < 0 || apb_access_cycle < 0) begin
+    if (tap_req_cycle < 0 || apb_access_cycle < 0 || apb_done_cycle < 0) begin
       check(1'b0, $sformatf("offset %0d: TAP request or APB access not seen", offset));
       continue;
     end
-    check(
-        data == first_value || data == second_value, $sformatf(
-        "TAP read 0x%08h, neither 0x%08h nor the APB write 0x%08h", data, first_value, second_value
-        ));
-
-    // An APB access in the same cycle as the TAP request or earlier is
-    // served first. The order for a later APB access is not specified, so it
-    // is only reported.
-    if (apb_access_cycle == tap_req_cycle) same_cycle_trials++;
-    if (apb_access_cycle <= tap_req_cycle) begin
-      check(data == second_value, $sformatf(
-            "APB write in core cycle %0d, TAP read request from cycle %0d: TAP read 0x%08h, expected the APB value 0x%08h",
-            apb_access_cycle,
-            tap_req_cycle,
-            data,
-            second_value
-            ));
-    end else if (data == second_value && apb_access_cycle - tap_req_cycle > boundary) begin
-      boundary = apb_access_cycle - tap_req_cycle;
-    end
+    lead = apb_access_cycle - tap_req_cycle;
+    if (lead >= -2 && lead <= 3) seen[int'(lead)] = 1;
+    check(data == ((lead <= 1) ? second_value : first_value), $sformatf(
+          "APB access phase in core cycle %0d, TAP request from cycle %0d: TAP read 0x%08h, expected 0x%08h",
+          apb_access_cycle,
+          tap_req_cycle,
+          data,
+          (lead <= 1) ? second_value : first_value
+          ));
+    check(apb_done_cycle - apb_access_cycle == plain_waits[0] + ((lead == 2) ? 1 : 0), $sformatf(
+          "APB access phase in core cycle %0d, TAP request from cycle %0d: %0d wait states, %0d without the TAP",
+          apb_access_cycle,
+          tap_req_cycle,
+          apb_done_cycle - apb_access_cycle,
+          plain_waits[0]
+          ));
+    if (data == second_value && lead > 0 && lead > boundary) boundary = int'(lead);
   end
-  check(same_cycle_trials != 0, "no trial put the APB and the TAP access in the same core cycle");
+  check(seen.exists(0) && seen.exists(1) && seen.exists(2), $sformatf(
+        "the sweep did not place the APB access phase in cycles T, T + 1 and T + 2 (seen %0d)",
+        seen.size()
+        ));
 endtask
