@@ -243,6 +243,7 @@ module wjr_sig_tb;
   int               errors;
   int               compares_seen;
   int               mismatch_cycles_multi;
+  int               queued_groups;
 
   function automatic void fail(input string message);
     errors++;
@@ -324,6 +325,10 @@ module wjr_sig_tb;
       if ($countones(ckpt_valid & ~ckpt_match & part_en) > 1) begin
         mismatch_cycles_multi++;
       end
+      // A group that waits behind another in the fail collector
+      if (u_fail_collect.group_push) begin
+        queued_groups++;
+      end
       for (int p = 0; p < P; p++) begin
         if (ckpt_valid[p]) begin
           compares_seen++;
@@ -357,7 +362,7 @@ module wjr_sig_tb;
   // Fail record sink
   // ==========================================================================
   always @(posedge clk_c) begin
-    rec_ready <= ($urandom_range(0, 3) != 0);
+    rec_ready <= slow_sink ? ($urandom_range(0, 3) == 0) : ($urandom_range(0, 3) != 0);
     if (rst_c_n && rec_valid && rec_ready) begin
       record_t record;
       record.part      = int'(rec_data.part);
@@ -760,11 +765,12 @@ module wjr_sig_tb;
       int pos;
       // Mostly two busy partitions, so that each has several entries
       p = ($urandom_range(0, 3) != 0) ? busy[$urandom_range(0, 1)] : $urandom_range(0, P - 1);
-      if ((e < 2) && ($countones(part_en) >= 2)) begin
-        // Two active partitions that both mismatch on one step
+      if ((e < 3) && ($countones(part_en) >= e + 1)) begin
+        // Two active partitions that both mismatch on one step, and a third
+        // one on the next step, so that a group waits behind another
         int short_len;
         int lowest;
-        lowest = (e == 0) ? 0 : int'(table_cfg[0].part) + 1;
+        lowest = (e == 0) ? 0 : int'(table_cfg[e-1].part) + 1;
         p      = -1;
         for (int n = P - 1; n >= lowest; n--) begin
           if (part_en[n]) p = n;
@@ -775,10 +781,10 @@ module wjr_sig_tb;
             if (part_en[n] && (int'(chain_len[n]) < short_len)) short_len = int'(chain_len[n]);
           end
           u = $urandom_range(patterns / 2, patterns - 1);
-          i = $urandom_range(0, short_len - 1);
+          i = $urandom_range(0, (short_len > 1) ? short_len - 2 : 0);
         end else begin
           u = int'(table_cfg[0].pattern);
-          i = int'(table_cfg[0].step);
+          i = int'(table_cfg[0].step) + ((e == 2) ? 1 : 0);
         end
         table_cfg[e].valid    = 1'b1;
         table_cfg[e].part     = 3'(p);
@@ -791,10 +797,11 @@ module wjr_sig_tb;
       if ((e > 0) && dense_table && ($urandom_range(
               0, 2
           ) == 0) && (int'(table_cfg[e-1].part) != P - 1)) begin
-        // Same step as the entry before, on another partition
+        // Same step as the entry before, or one or two steps later, on
+        // another partition, so that compare groups follow each other
         p = int'(table_cfg[e-1].part) + 1 + $urandom_range(0, P - 2 - int'(table_cfg[e-1].part));
         u = int'(table_cfg[e-1].pattern);
-        i = int'(table_cfg[e-1].step);
+        i = int'(table_cfg[e-1].step) + $urandom_range(0, 2);
       end else begin
         // Mostly a few patterns after the partition's last checkpoint
         u = (last_pos[p] < 0) ? $urandom_range(0, patterns / 3) :
@@ -959,6 +966,7 @@ module wjr_sig_tb;
   // counts as stored only once both the model and the count say so.
   bit plan_done;
   int session_reads;
+  bit slow_sink;
 
   task automatic read_during_session();
     logic [31:0] data;
@@ -1100,6 +1108,8 @@ module wjr_sig_tb;
     mismatch_cycles_multi = 0;
     compares_seen         = 0;
     session_reads         = 0;
+    queued_groups         = 0;
+    slow_sink             = 1'b0;
     rec_ready             = 1'b1;
     snap_select           = '0;
     pattern_count         = '0;
@@ -1130,6 +1140,7 @@ module wjr_sig_tb;
         check_status("after reset");
       end
 
+      slow_sink     = (n % 4) == 2;
       first         = 0;
       restarted     = 1'b0;
       stop_at       = 1 << 30;
@@ -1190,10 +1201,11 @@ module wjr_sig_tb;
     if (mismatch_cycles_multi == 0) fail("no cycle with more than one checkpoint mismatch");
     if (compares_seen == 0) fail("no checkpoint compared");
     if (session_reads == 0) fail("no window read of a stored slot during a session");
+    if (queued_groups == 0) fail("no fail record group waited behind another");
     if (errors == 0) begin
       $display(
-          "PASS wjr_sig_tb: %0d patterns, %0d compares, %0d multi-mismatch cycles, %0d reads in sessions, seed %0d",
-          pattern_total, compares_seen, mismatch_cycles_multi, session_reads, seed);
+          "PASS wjr_sig_tb: %0d patterns, %0d compares, %0d multi-mismatch cycles, %0d queued groups, %0d reads in sessions, seed %0d",
+          pattern_total, compares_seen, mismatch_cycles_multi, queued_groups, session_reads, seed);
     end else begin
       $display("FAIL wjr_sig_tb: %0d errors, seed %0d", errors, seed);
     end
