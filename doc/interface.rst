@@ -233,7 +233,12 @@ Two elements use an asynchronous reset, because their clock may not run:
 
 No port accepts a transfer while the logic behind it is in reset. While the
 core domain is in reset, ``o_apb_pready``, ``o_s_axis_tready`` and
-``o_m_axis_tvalid`` are low and ``o_sm_req`` is low. The internal reset ends
+``o_m_axis_tvalid`` are low and ``o_sm_req`` is low. The internal reset
+follows ``i_core_rst_n`` through a two-stage synchronizer and one register.
+If ``i_core_rst_n`` is first sampled low at rising edge 0 of ``i_core_clk``,
+``o_apb_pready``, ``o_s_axis_tready`` and ``o_m_axis_tvalid`` are sampled
+low from edge 3 on, and ``o_sm_req``, ``o_sm_done`` and ``o_sm_pass`` from
+edge 4 on. The internal reset ends
 at most 16 core cycles after ``i_core_rst_n`` is sampled high. Every port
 accepts a transfer in the first cycle after its reset ends, which is the first
 cycle in which ``o_apb_pready`` (for an access in its access phase) or
@@ -655,9 +660,9 @@ The handshake is four-phase on every exit.
 4. When ``i_sm_gnt`` is seen low, ``o_sm_req``, ``o_sm_done`` and
    ``o_sm_pass`` fall together in the next cycle.
 
-A grant sampled low in any cycle from the grant to the cycle before the first
-cycle in which ``o_sm_done`` reads high is a revocation. A grant sampled low
-in that first cycle or later is the exit of step 4. On a revocation the run
+A grant first sampled low at a rising edge of ``i_core_clk`` before the edge
+at which ``o_sm_done`` rises is a revocation. A grant first sampled low at
+that edge or later is the exit of step 4. On a revocation the run
 is aborted with cause ``GRANT_REVOKED`` (see `Abort`_), and ``o_sm_req``
 falls once the clocks are back. ``o_sm_done`` and ``o_sm_pass`` stay low.
 A revocation during the clear step, when the clocks are already back, ends
