@@ -129,7 +129,7 @@ task automatic test_lbist_handshake();
         timeout));
   repeat (generator.range(1, 6)) @(posedge core_clk);
   // The model is idle while it refuses, so the test drives its grant
-  u_sm.o_gnt = 1'b1;
+  u_sm.o_gnt <= 1'b1;
   fork
     begin
       wait (sm_done);
@@ -145,7 +145,7 @@ task automatic test_lbist_handshake();
   check(status[0], $sformatf("grant after the timeout: STATUS 0x%08h not busy with the grant high",
                              status));
   repeat (generator.range(1, 20)) @(posedge core_clk);
-  u_sm.o_gnt = 1'b0;
+  u_sm.o_gnt <= 1'b0;
   wait_idle(16, status);
   check(!sm_done, "grant after the timeout: done still high after the grant fell");
   check(status[6:4] == RESULT_GNT_TO, $sformatf(
