@@ -636,3 +636,26 @@ the ingress beats offered in the first cycles after the reset are taken and
 counted in ``INGRESS_DROPPED``, but ``ERROR.STRAY_DATA`` reads zero. A stray
 beat offered 64 cycles later sets it. Every other check of the test passes.
 The target runs among the known issues until the design is fixed.
+
+LBIST measurements
+------------------
+
+The figures below were measured by ``make test-lbist-keyon`` with seeds 1
+and 2, whose capture programs and fill weights are drawn per seed. Shift
+cycles are counted from the first advance of one load to the first advance
+of the next. The toggle rate is the share of scan-in bits that change
+between consecutive advances over all eight partitions, pad cycles of the
+shorter partitions included, which is why it lies below the free-running
+value of one half times ``1 - w/8``. The requirements set no target for
+either figure.
+
+==== ===== ================================ ====================== ======== ============
+Seed ``L`` Capture program (domain:pulses)  Shift cycles per       Fill     Scan-in
+                                            pattern, at worst      weight   toggle rate
+==== ===== ================================ ====================== ======== ============
+1    68    1:4, 3:3, 2:1, 0:4               89                     5        15.1%
+2    65    2:2, 3:3, 0:1, 1:4               83                     2        31.8%
+==== ===== ================================ ====================== ======== ============
+
+The functional clocks of these runs lie between 250 and 480 MHz, drawn per
+domain, so the capture window is longer than with four domains at 480 MHz.
