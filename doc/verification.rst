@@ -416,7 +416,7 @@ Item                                         Covering test
 ============================================ =====================================================
 DR-2, restart with reload and mask entries   ``lbist_restart``
 DR-8, grant one cycle before the timeout     ``lbist_handshake``
-DR-17, checkpoints of two partitions at one  ``lbist_checkpoints``, ``lbist_stream_log``
+DR-17, checkpoints of two partitions at one  ``lbist_checkpoints``
 step
 Seed reload coinciding with a snapshot       ``lbist_restart`` (restart from it), ``make
                                              test-model``
