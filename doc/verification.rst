@@ -396,8 +396,9 @@ Test                  Make target                Stimulus and checks
                                                  revoking edge, scan enable and test mode are low,
                                                  and the result is incomplete with cause
                                                  GRANT_REVOKED and ``o_sm_pass`` low, or a normal
-                                                 end when the grant fell in or after the first
-                                                 cycle of done. A new run then passes.
+                                                 end when the grant was first sampled low at the
+                                                 edge at which done rose or later. A new run then
+                                                 passes.
 ``lbist_handshake``   ``test-lbist-handshake``   Grant seen one cycle before the grant timeout and
                                                  an immediate retry, a grant after the timeout, the
                                                  run watchdog, a reset of each functional domain
