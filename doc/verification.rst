@@ -229,7 +229,8 @@ No.   Use case                               Covering test
 2     Streaming with random backpressure,    ``stream_eight`` with eight partitions and
       every bit in order, every response     the 94% target per pattern, and the other
       once, efficiency at 60% valid          tests of the Stream mode section
-3     Tester session on the camera build     None yet (camera build not built)
+3     Tester session on the camera build     ``cam_cubes8``, ``cam_cubes4`` and
+                                             ``cam_cubes2`` (Camera build section)
 4     Diagnosis: snapshots, fail log,        None yet
       restart from a snapshot
 5     Abort and restore within 64 core       ``stream_abort_shift`` and
@@ -269,7 +270,7 @@ Backpressure on the last shift before    ``stream_dry_last``
 capture
 Abort during a double pulse              ``stream_abort_pulse``
 Seed reload coinciding with a snapshot   None yet
-TAP reset mid-session                    None yet (camera build not built)
+TAP reset mid-session                    ``cam_tap_reset``
 All-X chain group                        ``stream_xmask``
 ======================================== =========================================
 
@@ -301,16 +302,19 @@ DR-4    Session warm-up, every bit of pattern 0 and of   Every stream test
         the last pattern
 DR-5    First and last bit of every response, final      Every stream test, ``lbist_single``
         signature
-DR-6    Core reset mid-session, access right after       ``stream_reset_core``
+DR-6    Core reset mid-session, access right after       ``stream_reset_core``, and
+                                                         ``cam_core_reset`` with the tester
+                                                         clock stopped
 DR-7    Protocol error and restart                       ``stream_proto``
 DR-8    Grant one cycle before the timeout, retry        None yet at the top level
 DR-9    Encoder run time                                 Not a top-level item
-DR-10   Tester tests at 2, 4 and 8 channels              None yet (camera build not built)
+DR-10   Tester tests at 2, 4 and 8 channels              ``cam_cubes2``, ``cam_cubes4``,
+                                                         ``cam_cubes8``
 DR-11   Macro count                                      Not a top-level item
 DR-12   Mask queue of four entries                       ``stream_mask_queue``
-DR-13   TAP reset without TCK                            None yet (camera build not built)
+DR-13   TAP reset without TCK                            ``cam_trst_powerup``
 DR-14   Functional reset during shift                    ``stream_reset_func``
-DR-15   Stopped tester clock                             None yet (camera build not built)
+DR-15   Stopped tester clock                             ``cam_tester_clock``
 DR-16   Clear step against a half-sent egress packet     ``stream_abort_discard``
 DR-17   Checkpoints of two partitions at one step        None yet
 ======= ================================================ ===================================
