@@ -896,7 +896,9 @@ The clock bounds add two functional periods to the core cycles above, as
 stated under Tests. The wall-clock figure was measured while the machine ran
 at a load average near 30 on 8 cores, and 4 min 23 s of it is the Verilator
 build of the testbench, so it does not show whether the target is met on an
-idle machine.
+idle machine. In that run the 24 simulations took 262 s of CPU time in
+total, the longest 18 s, and the build 4 min 22 s of CPU time with two
+compiler jobs.
 
 Coverage of the camera items
 ----------------------------
