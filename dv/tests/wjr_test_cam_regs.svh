@@ -103,6 +103,26 @@ task automatic test_cam_regs();
   tap_select(IR_IDCODE);
   tap_dr(32, '0, captured);
   check(captured[31:0] == IDCODE_VALUE, $sformatf("IDCODE 0x%08h", captured[31:0]));
+
+  // The network in its other SIB settings: the access segment alone (50
+  // bits) for a read of ID, the status segment alone (10 bits), and both
+  // closed (2 bits). Every scan checks the SIB bits at their positions.
+  begin
+    access_t request = '0;
+    access_t result;
+    tap_select(IR_NETWORK);
+    network_scan(1'b0, 1'b1, '0, status, result);
+    request[0]     = 1'b1;
+    request[47:36] = REG_ID;
+    network_scan(1'b0, 1'b1, request, status, result);
+    tap_steps(ACCESS_WAIT, 1'b0);
+    network_scan(1'b1, 1'b0, '0, status, result);
+    check(result[35:4] == ID_VALUE && result[2:0] == 0 && result[47:36] == REG_ID, $sformatf(
+          "access segment alone: ID read captured 0x%012h", result));
+    network_scan(1'b0, 1'b0, '0, status, result);
+    check(status[ST_CORE_READY], $sformatf("status segment alone read 0x%02h", status));
+    network_scan(1'b0, 1'b0, '0, status, result);
+  end
   tap_wait_status(ST_CORE_READY, 1'b1, 20, status);
 
   // ==========================================================================
