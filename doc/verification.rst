@@ -762,7 +762,9 @@ Test                    Stimulus and checks
                         length, settle cycles, capture program and mask-table
                         entries. The whole configuration goes through the TAP.
 ``cam_regs``            Through the TAP: IDCODE, BYPASS and an unlisted
-                        instruction, the read-only, write-only and
+                        instruction, a read with the access segment alone,
+                        the status segment alone and both closed, the
+                        read-only, write-only and
                         write-one-to-clear registers, 16 read/write registers
                         drawn per seed and read back on both ports, the
                         interrupt, locked registers while a tester session
