@@ -361,10 +361,12 @@ Verification
 ============
 
 The unit testbench ``dv/unit/clk/wjr_clk_ctrl_tb.sv`` runs with ``make
-test-clk`` (Verilator, random initial state, fixed seed). Assertions are
-turned on when the power-up reset ends, because the immediate assertions of
-the gate wrappers react to the random register values at time zero. The
-testbench drives the controller with a model of the sequencer in the shift
+test-clk`` (Verilator, random initial state, fixed seed), built once for
+the divider and once for the camera build with the tester mux. Assertions are
+on from time zero, because every assertion of the unit and of the wrappers is
+qualified by its own reset. The first failed check ends the run, and a cycle
+watchdog of 200,000 core cycles (a passing run takes about 60,000) ends a hang.
+The testbench drives the controller with a model of the sequencer in the shift
 domain and of the session controller in the core domain. The core clock runs
 at 480 MHz, and the functional clocks at 480, 200, 50 and 480 MHz, with their
 phases moved at random before sessions and captures.
@@ -404,10 +406,27 @@ Core reset                     In a load and in a window, with the pin low for
                                in the first cycle after the internal reset ends
 Capture budget                 Four slots of two pulses at 480 MHz, ratio 2, 240
                                captures
+Stopped functional clock       A clock stopped high or low before the take: the
+                               late hand-over after 512 cycles and not before,
+                               the other domains back within 64 cycles of the
+                               abort. A clock stopped in a session, ended by a
+                               release or an abort: late return after 512
+                               cycles, a second take reported late while it is
+                               still stopped, no pulse on that domain, then the
+                               clock restarted, functional again and captured
+                               in the next session. No late report with every
+                               clock running.
+Tester clock (camera variant)  Sessions on the 100 MHz tester clock, then
+                               ``clk_shift`` back on the divider. The tester
+                               clock stopped high or low, alone or in the cycle
+                               of an abort: loss reported within 17 core cycles
+                               of its last rising edge, functional clocks back
+                               within 64 cycles of the abort edge, ``clk_shift``
+                               on the divider afterwards.
 ============================== ==================================================
 
-The results of ``make test-clk`` with its default seed are listed below. The
-same run passes with 28 other seeds.
+The results of ``make test-clk`` (divider variant) with its default seed are
+listed below. Both variants also passed with seeds 1 to 6.
 
 ================================================== ===================================
 Measurement                                        Result
@@ -419,8 +438,10 @@ Capture start to done, random programs at          3 to 32 shift cycles
 Functional clocks back after an abort              at most 39 core cycles
 Functional clocks back after a core reset,         at most 40 core cycles
 from the pin sampled low
-Functional clocks back after a release during      at most 43 core cycles
+Functional clocks back after a release during      at most 44 core cycles
 shift
+Functional clocks back after an abort, camera      at most 47 core cycles
+variant with tester-clock stops
 Internal core reset after the pin is sampled high  at most 10 core cycles
 ================================================== ===================================
 
@@ -440,8 +461,11 @@ Assertion                  Module              Property
 ``a_abort_session``        ``wjr_clk_ctrl``    Session flop clear and stop set after an abort
 ``a_abort_divider``        ``wjr_clk_ctrl``    ``clk_shift`` low two edges after an abort
 ``a_abort_stopped``        ``wjr_clk_ctrl``    ``clk_shift`` held low during the abort
-``a_abort_bound``          ``wjr_clk_ctrl``    Every OCC seen functional within 64 core cycles
-                                               (functional clocks of 50 MHz and faster)
+``a_abort_bound``          ``wjr_clk_ctrl``    Every OCC seen functional, or reported late,
+                                               within ``FUNC_CLOCK_LIMIT`` core cycles of an
+                                               abort. The 64-cycle bound is measured above.
+``a_late_shift_closed``    ``wjr_clk_ctrl``    No shift-gate status on a late domain
+``a_lost_divider``         ``wjr_clk_ctrl``    Tester branch deselected once the clock is lost
 ``a_session_ready``        ``wjr_clk_ctrl``    No session with a functional branch open
 ``a_core_after_shift``     ``wjr_reset_ctrl``  Core released only while the shift reset is
                                                seen
@@ -453,14 +477,9 @@ Assertion                  Module              Property
 Limitations
 ===========
 
-* Every functional clock must run for the hand-over and for the return after
-  an abort, because each OCC confirms its branch change in its own domain. A
-  stopped functional clock stalls the hand-over or the return, and with it
-  the session controller.
-* The tester-clock path (``TESTER_CLOCK`` = 1) is lint-clean but not yet
-  simulated. The shift-gate status models the gate latches with the divided
-  clock, so in tester mode it is not exact, and the stopped-tester-clock
-  detection is not part of this unit.
+* A functional clock that stops during a session, between hand-over and
+  return, stops the captures of its domain. The session then ends only by the
+  run watchdog or a software abort, and the return is reported late.
 * After an abort a capture train continues for up to two functional cycles
   until the withdrawn take reaches its domain, and it stops at a pulse
   boundary. The functional clock follows within two more cycles.

@@ -94,7 +94,7 @@ Port                       Dir   Width                 Domain Description
 ``o_proto_part``           out   3                     core   Partition of the last error
 ``o_proto_headers``        out   16                    core   Headers accepted before the last error
 ``o_end_of_set``           out   1                     core   Consistent end-of-set accepted, pulse
-``o_egress_idle``          out   1                     core   No packet in flight, egress FIFOs empty
+``o_egress_idle``          out   1                     core   Packers, egress FIFOs and framer empty
 ``o_ingress_idle``         out   1                     core   Ingress FIFOs empty from the write side
 ``o_ingress_dropped``      out   32                    core   Beats discarded since reset
 ``o_egress_discarded``     out   32                    core   Response packets discarded since reset
@@ -273,8 +273,8 @@ Clear step
 The clear step uses both clear inputs together. ``i_stream_clear`` resets the
 unpackers, mask queues and packers, stops every egress FIFO write and flushes
 every ingress FIFO read side. ``i_egress_clear`` flushes every egress FIFO read
-side, resets the response indices and counts the waiting packets that are
-dropped. ``o_stream_clear_done`` rises when every ingress FIFO is empty on its
+side and resets the response indices. Its end adds the discarded packets to
+``o_egress_discarded``. ``o_stream_clear_done`` rises when every ingress FIFO is empty on its
 read side, every egress FIFO is empty on its write side, and a core-side flag
 (both FIFO sides empty as seen from the core) has arrived through a
 synchronizer, all held for four shift cycles. It falls with
@@ -289,12 +289,31 @@ Abort
 header beat 0 is already in the output buffer is finished through ``tlast``.
 Its words come from the FIFO while the FIFO holds them, and once
 ``i_egress_clear`` has started the rest of the packet is sent as zero beats.
-Such a packet is never completed with data of a later session. At the start
-of ``i_egress_clear`` the waiting packets of every partition are added to
-``o_egress_discarded``. A packet that becomes complete in the shift domain
-less than a few core cycles before the clear starts is flushed without being
-counted. The session controller starts the clear only after the functional
-clocks are back, which takes far longer.
+Such a packet is never completed with data of a later session, also when
+the sink takes its last beats after the clear has ended.
+
+Each packer counts the packets whose last word it has written into its FIFO,
+as an 8-bit Gray count that the egress takes through a synchronizer. The
+egress counts the packets it has granted. When ``i_egress_clear`` falls, the
+difference of the two counts of every partition is added to
+``o_egress_discarded`` and the granted count is set to the completed one. The
+shift side has then been quiet through the whole clear step, so a packet
+completed in the cycles just before the clear is counted as well. The counts
+wrap at 256, far above the 128 packets that one egress FIFO can hold.
+
+Idle
+----
+
+``o_egress_idle`` is high only while every packer holds no part of a packet
+and no finished word, every egress FIFO is empty on its write side, and the
+framer is idle with its output buffer and every egress FIFO read side empty.
+The write side shows a word until the core has read it, so the shift-side
+part, which crosses through a two-stage synchronizer, has no gap within a
+packet. A first push into an empty packer reaches the core up to one shift
+cycle and three core cycles later, so the flag rises only after both parts
+have read idle for 12 core cycles, more than that delay at ratio 8. The
+session controller waits on this signal at a normal end before the clear
+step.
 
 Reset
 -----
@@ -329,7 +348,14 @@ Random sessions                  ``C``, ``W``, ``L_p``, active partitions, patte
                                  source and sink rates drawn at random
 Protocol errors                  Codes 1 to 7 with every ``tlast`` case, against a
                                  reference parser written from the specification
-Abort                            Sink stalled inside a packet, abort, clear, then drain
+Abort                            Sink stalled inside a packet, abort, clear, then drain. Also
+                                 with the sink held until the clear has ended, and with
+                                 responses that go on after the abort until a packet
+                                 completes one shift cycle before the clear
+Header credit                    Partitions 0 and 1, partition 0 two patterns ahead as the
+                                 packet order allows, sequencer waiting. Short packets run
+                                 out of mask entries at pattern 4, long ones out of FIFO
+                                 room at pattern 3, and that header must wait
 Core reset                       Reset in mid-traffic, the next session's first beat offered
                                  during reset and taken in the first cycle after it
 Stray beats                      Beats outside a session dropped and flagged
@@ -346,7 +372,9 @@ granted must be served before that partition is granted again. The protocol
 cases check the code, partition and header count, ``tready`` after the error,
 the number of dropped beats and the stray flags. The abort case checks that
 the open packet ends with ``tlast``, that no packet starts after the abort and
-that ``o_egress_discarded`` grows by the complete packets never sent.
+that ``o_egress_discarded`` grows by the complete packets never sent. A
+monitor fails the run when ``o_egress_idle`` is high while response data has
+been in the port for more than ``4 + 2 * div`` core cycles.
 Assertions in the RTL are on.
 
 ``make test-stream`` builds the testbench with Verilator from random initial

@@ -13,36 +13,40 @@ module wjr_stream_egress
 #(
   parameter int unsigned NUM_PARTITIONS = wjr_lbist_pkg::NUM_PARTITIONS
 ) (
-  input  logic                                                 i_clk,
-  input  logic                                                 i_rst_n,
+  input  logic                                                  i_clk,
+  input  logic                                                  i_rst_n,
   // AXI4-Stream master
-  output logic                                                 o_m_axis_tvalid,
-  input  logic                                                 i_m_axis_tready,
-  output logic       [    AXIS_WIDTH-1:0]                      o_m_axis_tdata,
-  output logic                                                 o_m_axis_tlast,
+  output logic                                                  o_m_axis_tvalid,
+  input  logic                                                  i_m_axis_tready,
+  output logic       [    AXIS_WIDTH-1:0]                       o_m_axis_tdata,
+  output logic                                                  o_m_axis_tlast,
   // Static configuration
-  input  chan_mode_e                                           i_chan_mode,
-  input  logic       [NUM_PARTITIONS-1:0][CHAIN_LEN_WIDTH-1:0] i_chain_len,
+  input  chan_mode_e                                            i_chan_mode,
+  input  logic       [NUM_PARTITIONS-1:0][ CHAIN_LEN_WIDTH-1:0] i_chain_len,
   // Session
-  input  logic                                                 i_abort,
-  input  logic                                                 i_clear,
+  input  logic                                                  i_abort,
+  input  logic                                                  i_clear,
   // Egress FIFO read sides
-  input  logic       [NUM_PARTITIONS-1:0]                      i_fifo_valid,
-  output logic       [NUM_PARTITIONS-1:0]                      o_fifo_ready,
-  input  logic       [NUM_PARTITIONS-1:0][     AXIS_WIDTH-1:0] i_fifo_data,
-  input  logic       [NUM_PARTITIONS-1:0][    LEVEL_WIDTH-1:0] i_fifo_level,
+  input  logic       [NUM_PARTITIONS-1:0]                       i_fifo_valid,
+  output logic       [NUM_PARTITIONS-1:0]                       o_fifo_ready,
+  input  logic       [NUM_PARTITIONS-1:0][      AXIS_WIDTH-1:0] i_fifo_data,
+  input  logic       [NUM_PARTITIONS-1:0][     LEVEL_WIDTH-1:0] i_fifo_level,
+  // Packets completed by the packers (shift, Gray count)
+  input  logic       [NUM_PARTITIONS-1:0][PACKET_CNT_WIDTH-1:0] i_packets,
   // Status
-  output logic                                                 o_idle,
-  output logic       [ COUNTER_WIDTH-1:0]                      o_discarded
+  output logic                                                  o_idle,
+  output logic       [ COUNTER_WIDTH-1:0]                       o_discarded
 );
 
   localparam int unsigned OUT_DEPTH = 2;
   localparam int unsigned GRANT_WIDTH = (NUM_PARTITIONS > 1) ? $clog2(NUM_PARTITIONS) : 1;
-  localparam int unsigned SUM_WIDTH = LEVEL_WIDTH + $clog2(NUM_PARTITIONS + 1);
+  localparam int unsigned SUM_WIDTH = PACKET_CNT_WIDTH + $clog2(NUM_PARTITIONS + 1);
+  localparam int unsigned SYNC_STAGES = 2;
 
   typedef logic [GRANT_WIDTH-1:0] grant_t;
   typedef logic [PATTERN_WIDTH-1:0] index_t;
   typedef logic [SUM_WIDTH-1:0] sum_t;
+  typedef logic [PACKET_CNT_WIDTH-1:0] packet_cnt_t;
 
   typedef struct packed {
     logic  last;
@@ -90,15 +94,11 @@ module wjr_stream_egress
   logic   [NUM_PARTITIONS-1:0] grant_onehot;
   logic   [NUM_PARTITIONS-1:0] waiting_any;
   logic                        clear_d_r;
-  logic                        clear_start;
-  sum_t                        discard_sum_r;
-  sum_t                        discard_sum_nxt;
-  logic                        discard_add_r;
-  logic   [ COUNTER_WIDTH-1:0] discarded_r;
+  logic                        clear_end;
 
-  assign clear_start = i_clear & ~clear_d_r;
+  assign clear_end  = clear_d_r & ~i_clear;
 
-  assign word_taken  = o_fifo_ready & i_fifo_valid;
+  assign word_taken = o_fifo_ready & i_fifo_valid;
 
   always_comb begin
     for (int p = 0; p < NUM_PARTITIONS; p++) begin
@@ -122,25 +122,70 @@ module wjr_stream_egress
     end
   end
 
-  // Packets still waiting when the clear starts are discarded
+  // ==========================================================================
+  // Discarded packets
+  // ==========================================================================
+  // Every packet that a packer completed and whose header never left is
+  // discarded. The count is taken when the clear step ends, when the shift
+  // side has been quiet for longer than the synchronizer takes, so a packet
+  // completed just before the clear is counted too.
+  logic        [NUM_PARTITIONS-1:0][PACKET_CNT_WIDTH-1:0] packets_gray;
+  packet_cnt_t [NUM_PARTITIONS-1:0]                       completed;
+  packet_cnt_t [NUM_PARTITIONS-1:0]                       accounted_r;
+  packet_cnt_t [NUM_PARTITIONS-1:0]                       pending_r;
+  sum_t                                                   discard_sum;
+  sum_t                                                   discard_sum_r;
+  logic                                                   discard_add_r;
+  logic        [ COUNTER_WIDTH-1:0]                       discarded_r;
+
+  wjr_sync_bit #(
+    .WIDTH      (NUM_PARTITIONS * PACKET_CNT_WIDTH),
+    .STAGES     (SYNC_STAGES),
+    .RESET_VALUE('0)
+  ) u_packets_sync (
+    .i_clk  (i_clk),
+    .i_rst_n(i_rst_n),
+    .i_d    (i_packets),
+    .o_q    (packets_gray)
+  );
+
   always_comb begin
-    discard_sum_nxt = '0;
     for (int p = 0; p < NUM_PARTITIONS; p++) begin
-      discard_sum_nxt = discard_sum_nxt + sum_t'(waiting_r[p]);
+      completed[p][PACKET_CNT_WIDTH-1] = packets_gray[p][PACKET_CNT_WIDTH-1];
+      for (int b = PACKET_CNT_WIDTH - 2; b >= 0; b--) begin
+        completed[p][b] = completed[p][b+1] ^ packets_gray[p][b];
+      end
+    end
+  end
+
+  always_comb begin
+    discard_sum = '0;
+    for (int p = 0; p < NUM_PARTITIONS; p++) begin
+      discard_sum = discard_sum + sum_t'(pending_r[p]);
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       clear_d_r     <= 1'b0;
+      accounted_r   <= '0;
+      pending_r     <= '0;
       discard_add_r <= 1'b0;
       discard_sum_r <= '0;
       discarded_r   <= '0;
     end else begin
-      clear_d_r     <= i_clear;
-      discard_add_r <= clear_start;
-      if (clear_start) begin
-        discard_sum_r <= discard_sum_nxt;
+      clear_d_r <= i_clear;
+      for (int p = 0; p < NUM_PARTITIONS; p++) begin
+        pending_r[p] <= completed[p] - accounted_r[p];
+        if (clear_end) begin
+          accounted_r[p] <= completed[p];
+        end else begin
+          accounted_r[p] <= accounted_r[p] + packet_cnt_t'(grant_onehot[p]);
+        end
+      end
+      discard_add_r <= clear_end;
+      if (clear_end) begin
+        discard_sum_r <= discard_sum;
       end
       if (discard_add_r) begin
         discarded_r <= discarded_r + COUNTER_WIDTH'(discard_sum_r);

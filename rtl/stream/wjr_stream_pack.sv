@@ -6,25 +6,30 @@ module wjr_stream_pack
   import wjr_lbist_pkg::*;
   import wjr_stream_pkg::*;
 (
-  input  logic                             i_clk,
-  input  logic                             i_rst_n,
-  input  logic                             i_clear,
+  input  logic                              i_clk,
+  input  logic                              i_rst_n,
+  input  logic                              i_clear,
   // Static configuration
-  input  chan_mode_e                       i_chan_mode,
-  input  logic       [CHAIN_LEN_WIDTH-1:0] i_chain_len,
+  input  chan_mode_e                        i_chan_mode,
+  input  logic       [ CHAIN_LEN_WIDTH-1:0] i_chain_len,
   // Channel interface
-  input  logic                             i_push,
-  input  logic       [  COMPACT_WIDTH-1:0] i_data,
-  output logic                             o_ok,
+  input  logic                              i_push,
+  input  logic       [   COMPACT_WIDTH-1:0] i_data,
+  output logic                              o_ok,
   // Egress FIFO write side
-  output logic                             o_fifo_valid,
-  input  logic                             i_fifo_ready,
-  output beat_t                            o_fifo_data,
-  input  level_t                           i_fifo_level
+  output logic                              o_fifo_valid,
+  input  logic                              i_fifo_ready,
+  output beat_t                             o_fifo_data,
+  input  level_t                            i_fifo_level,
+  // Status
+  output logic                              o_idle,
+  output logic       [PACKET_CNT_WIDTH-1:0] o_packets
 );
 
   // Room for the word in flight and the words of two more pushes
   localparam int unsigned LEVEL_LIMIT = FIFO_DEPTH - 3;
+
+  typedef logic [PACKET_CNT_WIDTH-1:0] packet_cnt_t;
 
   typedef logic [WORD_CYCLE_WIDTH-1:0] slot_t;
   typedef logic [CHAIN_LEN_WIDTH-1:0] step_t;
@@ -47,6 +52,7 @@ module wjr_stream_pack
   slot_t slot_r;
   step_t step_r;
   logic  write_r;
+  logic  packet_end_r;
   logic  word_done;
 
   // Response bit b of cycle i goes to word bit i*C + b. A new word starts
@@ -88,11 +94,13 @@ module wjr_stream_pack
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
-      slot_r  <= '0;
-      step_r  <= '0;
-      write_r <= 1'b0;
+      slot_r       <= '0;
+      step_r       <= '0;
+      write_r      <= 1'b0;
+      packet_end_r <= 1'b0;
     end else begin
-      write_r <= i_push & word_done;
+      write_r      <= i_push & word_done;
+      packet_end_r <= i_push & (step_r == last_step_r);
       if (i_push) begin
         slot_r <= word_done ? '0 : slot_r + slot_t'(1);
         step_r <= (step_r == last_step_r) ? '0 : step_r + step_t'(1);
@@ -106,6 +114,31 @@ module wjr_stream_pack
   assign o_fifo_data  = word_r;
 
   assign o_ok         = ~i_clear & (i_fifo_level <= level_t'(LEVEL_LIMIT));
+
+  // ==========================================================================
+  // Status
+  // ==========================================================================
+  // Packets whose last word has entered the FIFO, as a Gray count that the
+  // core domain samples through a synchronizer. A word dropped by the clear
+  // completes no packet.
+  packet_cnt_t packets_r;
+  packet_cnt_t packets_gray_r;
+  packet_cnt_t packets_nxt;
+
+  assign packets_nxt = packets_r + packet_cnt_t'({o_fifo_valid & packet_end_r});
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      packets_r      <= '0;
+      packets_gray_r <= '0;
+    end else begin
+      packets_r      <= packets_nxt;
+      packets_gray_r <= packets_nxt ^ (packets_nxt >> 1);
+    end
+  end
+
+  assign o_packets = packets_gray_r;
+  assign o_idle    = (slot_r == '0) & (step_r == '0) & ~write_r;
 
   // ==========================================================================
   // Assertions

@@ -41,6 +41,10 @@ package wjr_stream_pkg;
   localparam int unsigned COUNTER_WIDTH = 32;
   localparam int unsigned BEAT_SHIFT = $clog2(AXIS_WIDTH);
 
+  // Completed response packets, counted modulo a range above the most that
+  // an egress FIFO can hold
+  localparam int unsigned PACKET_CNT_WIDTH = 8;
+
   typedef logic [AXIS_WIDTH-1:0] beat_t;
   typedef logic [CYCLE_WIDTH-1:0] cycles_t;
   typedef logic [BEAT_CNT_WIDTH-1:0] beats_t;

@@ -69,9 +69,22 @@ module wjr_stream_port
   localparam int unsigned CLEAR_SETTLE = 4;
   localparam int unsigned CLEAR_WIDTH = $clog2(CLEAR_SETTLE + 1);
 
+  // Core cycles both egress idle parts must hold, more than a shift cycle at
+  // ratio 8 plus the synchronizer
+  localparam int unsigned IDLE_SETTLE = 12;
+  localparam int unsigned IDLE_WIDTH = $clog2(IDLE_SETTLE + 1);
+
   // ==========================================================================
   // Ingress
   // ==========================================================================
+  // Both handshakes are closed in every cycle of a core reset, including the
+  // first one, before the registers behind them have been reset
+  logic ingress_tready;
+  logic egress_tvalid;
+
+  assign o_s_axis_tready = ingress_tready & i_core_rst_n;
+  assign o_m_axis_tvalid = egress_tvalid & i_core_rst_n;
+
   logic   [NUM_PARTITIONS-1:0] in_wr_valid;
   logic   [NUM_PARTITIONS-1:0] in_wr_ready;
   beat_t                       in_wr_data;
@@ -90,7 +103,7 @@ module wjr_stream_port
     .i_clk          (i_core_clk),
     .i_rst_n        (i_core_rst_n),
     .i_s_axis_tvalid(i_s_axis_tvalid),
-    .o_s_axis_tready(o_s_axis_tready),
+    .o_s_axis_tready(ingress_tready),
     .i_s_axis_tdata (i_s_axis_tdata),
     .i_s_axis_tlast (i_s_axis_tlast),
     .i_part_en      (i_part_en),
@@ -115,15 +128,17 @@ module wjr_stream_port
   // ==========================================================================
   // Per-partition FIFOs, unpackers, mask queues and packers
   // ==========================================================================
-  logic   [NUM_PARTITIONS-1:0] out_wr_valid;
-  logic   [NUM_PARTITIONS-1:0] out_wr_ready;
-  beat_t  [NUM_PARTITIONS-1:0] out_wr_data;
-  level_t [NUM_PARTITIONS-1:0] out_wr_level;
-  logic   [NUM_PARTITIONS-1:0] out_wr_empty;
-  logic   [NUM_PARTITIONS-1:0] out_rd_valid;
-  logic   [NUM_PARTITIONS-1:0] out_rd_ready;
-  beat_t  [NUM_PARTITIONS-1:0] out_rd_data;
-  level_t [NUM_PARTITIONS-1:0] out_rd_level;
+  logic   [NUM_PARTITIONS-1:0]                       out_wr_valid;
+  logic   [NUM_PARTITIONS-1:0]                       out_wr_ready;
+  beat_t  [NUM_PARTITIONS-1:0]                       out_wr_data;
+  level_t [NUM_PARTITIONS-1:0]                       out_wr_level;
+  logic   [NUM_PARTITIONS-1:0]                       out_wr_empty;
+  logic   [NUM_PARTITIONS-1:0]                       out_rd_valid;
+  logic   [NUM_PARTITIONS-1:0]                       out_rd_ready;
+  beat_t  [NUM_PARTITIONS-1:0]                       out_rd_data;
+  level_t [NUM_PARTITIONS-1:0]                       out_rd_level;
+  logic   [NUM_PARTITIONS-1:0]                       pack_idle;
+  logic   [NUM_PARTITIONS-1:0][PACKET_CNT_WIDTH-1:0] pack_packets;
 
   for (genvar p = 0; p < NUM_PARTITIONS; p++) begin : g_part
     logic  mask_push;
@@ -205,7 +220,9 @@ module wjr_stream_port
       .o_fifo_valid(out_wr_valid[p]),
       .i_fifo_ready(out_wr_ready[p]),
       .o_fifo_data (out_wr_data[p]),
-      .i_fifo_level(out_wr_level[p])
+      .i_fifo_level(out_wr_level[p]),
+      .o_idle      (pack_idle[p]),
+      .o_packets   (pack_packets[p])
     );
 
     wjr_fifo_dc #(
@@ -232,12 +249,16 @@ module wjr_stream_port
   // ==========================================================================
   // Egress
   // ==========================================================================
+  logic egress_core_idle;
+  logic shift_idle_r;
+  logic shift_idle_core;
+
   wjr_stream_egress #(
     .NUM_PARTITIONS(NUM_PARTITIONS)
   ) u_egress (
     .i_clk          (i_core_clk),
     .i_rst_n        (i_core_rst_n),
-    .o_m_axis_tvalid(o_m_axis_tvalid),
+    .o_m_axis_tvalid(egress_tvalid),
     .i_m_axis_tready(i_m_axis_tready),
     .o_m_axis_tdata (o_m_axis_tdata),
     .o_m_axis_tlast (o_m_axis_tlast),
@@ -249,9 +270,50 @@ module wjr_stream_port
     .o_fifo_ready   (out_rd_ready),
     .i_fifo_data    (out_rd_data),
     .i_fifo_level   (out_rd_level),
-    .o_idle         (o_egress_idle),
+    .i_packets      (pack_packets),
+    .o_idle         (egress_core_idle),
     .o_discarded    (o_egress_discarded)
   );
+
+  // ==========================================================================
+  // Egress idle
+  // ==========================================================================
+  // Idle means every packer, both sides of every egress FIFO, the framer and
+  // its output buffer are empty. A word stays visible on the write side until
+  // the core has read it, so the shift-side flag has no gap within a packet.
+  always_ff @(posedge i_shift_clk) begin
+    if (!i_shift_rst_n) begin
+      shift_idle_r <= 1'b1;
+    end else begin
+      shift_idle_r <= (&pack_idle) & (&out_wr_empty);
+    end
+  end
+
+  wjr_sync_bit #(
+    .WIDTH      (1),
+    .STAGES     (2),
+    .RESET_VALUE(1'b0)
+  ) u_shift_idle_sync (
+    .i_clk  (i_core_clk),
+    .i_rst_n(i_core_rst_n),
+    .i_d    (shift_idle_r),
+    .o_q    (shift_idle_core)
+  );
+
+  // The shift-side flag reaches the core up to one slowest shift cycle and
+  // the synchronizer after a first push into an empty port, so idle is
+  // reported only once both parts have read idle for longer than that.
+  logic [IDLE_WIDTH-1:0] idle_cnt_r;
+
+  always_ff @(posedge i_core_clk) begin
+    if (!i_core_rst_n || !(egress_core_idle && shift_idle_core)) begin
+      idle_cnt_r <= '0;
+    end else if (idle_cnt_r != IDLE_WIDTH'(IDLE_SETTLE)) begin
+      idle_cnt_r <= idle_cnt_r + IDLE_WIDTH'(1);
+    end
+  end
+
+  assign o_egress_idle = (idle_cnt_r == IDLE_WIDTH'(IDLE_SETTLE));
 
   // ==========================================================================
   // Clear handshake

@@ -154,6 +154,7 @@ module wjr_stream_port_tb;
   longint burst_stalls = 0;
   int     reset_cases = 0;
   int     abort_cases = 0;
+  int     credit_cases = 0;
 
   function automatic void fail(string message);
     errors++;
@@ -361,6 +362,34 @@ module wjr_stream_port_tb;
     if (busy_check && core_rst_n && !m_tvalid && completion_seen > packets_finished) begin
       idle_violations++;
       if (idle_violations <= 5) fail("egress idle with a complete packet waiting");
+    end
+  end
+
+  // Egress idle must be low while response data is anywhere in the port: a
+  // packer holds part of a packet, a word has not left, or a packet is open.
+  // The shift-side part reaches the core through a synchronizer, so a first
+  // push into an empty port is given that long.
+  int     idle_grace;
+  int     data_age = 0;
+  longint idle_checks = 0;
+  bit     port_cleared = 0;
+
+  always @(posedge stream_clear) port_cleared = 1;
+  always @(negedge core_rst_n) port_cleared = 1;
+
+  always @(posedge core_clk) begin
+    bit holding;
+    holding = !port_cleared && ((sink_beat != 0) || (packets_finished < completed_total));
+    for (int p = 0; p < PARTS; p++) begin
+      if (!port_cleared && (resp_step[p] != 0 || resp_acc_bits[p] != 0
+                            || resp_words_q[p].size() != 0)) begin
+        holding = 1;
+      end
+    end
+    data_age = (holding && core_rst_n && !egress_clear) ? data_age + 1 : 0;
+    if (data_age > idle_grace) begin
+      idle_checks++;
+      if (egress_idle) fail("egress idle while response data is in the port");
     end
   end
 
@@ -616,6 +645,10 @@ module wjr_stream_port_tb;
       end
     end
 
+    emit_source(order);
+  endfunction
+
+  function automatic void emit_source(order_s order[$]);
     source_q.delete();
     foreach (stim_q[p]) stim_q[p].delete();
     foreach (mask_of[p]) mask_of[p].delete();
@@ -727,7 +760,7 @@ module wjr_stream_port_tb;
     repeat (cycles) @(posedge shift_clk);
   endtask
 
-  task automatic clear_step();
+  task automatic clear_step(bit open_packet = 1'b0);
     int guard;
     @(posedge shift_clk);
     stream_clear <= 1'b1;
@@ -745,7 +778,7 @@ module wjr_stream_port_tb;
     egress_clear <= 1'b0;
     wait_core(8);
     if (!ingress_idle) fail("ingress not idle after the clear step");
-    if (!egress_idle) fail("egress not idle after the clear step");
+    if (!egress_idle && !open_packet) fail("egress not idle after the clear step");
   endtask
 
   task automatic open_session();
@@ -756,6 +789,7 @@ module wjr_stream_port_tb;
     end
     reset_scoreboard();
     build_slots();
+    port_cleared = 0;
     @(posedge core_clk);
     session_open <= 1'b1;
   endtask
@@ -1083,11 +1117,16 @@ module wjr_stream_port_tb;
   endtask
 
   // Abort with the sink stalled inside a packet: the packet is finished with
-  // zeros once the clear step has emptied its FIFO, and nothing follows it
-  task automatic abort_session();
+  // zeros once the clear step has emptied its FIFO, and nothing follows it.
+  // With hold_through the sink stays stalled until the clear step has ended,
+  // so the open packet must keep taking zeros afterwards. With late_packet
+  // the responses run on after the abort, as the sequencer's do, until a
+  // packet completes just before the clear.
+  task automatic abort_session(bit hold_through, bit late_packet);
     int     lengths          [MAX_PARTS];
     longint discarded_before;
     longint started_at_abort;
+    longint completed_at;
     int     guard;
     foreach (lengths[p]) lengths[p] = $urandom_range(MAX_CHAIN_LEN, 96);
     set_config(2, 4, 8, PARTS'($urandom()) | PARTS'(1), lengths);
@@ -1111,33 +1150,59 @@ module wjr_stream_port_tb;
 
     // Let complete packets pile up behind the stalled one
     guard     = 0;
-    while (guard < SESSION_LIMIT && completed_total < packets_started + 3) begin
+    while (guard < SESSION_LIMIT && completed_total < packets_started + (late_packet ? 1 : 3)) begin
       @(posedge core_clk);
       guard++;
     end
     @(posedge core_clk);
     abort <= 1'b1;
-    consumer_run = 0;
+    if (!late_packet) consumer_run = 0;
     @(posedge core_clk);
     abort        <= 1'b0;
     session_open <= 1'b0;
     source_enable = 0;
-    wait_core(64 + 8 * shift_div);
+    if (late_packet) begin
+      // Session control raises the egress clear before the stream clear has
+      // crossed into the shift domain. The responses run on until then, and
+      // the egress clear starts one push before a packet completes.
+      guard = 0;
+      while (guard < 20000 && !one_push_left()) begin
+        @(posedge shift_clk);
+        guard++;
+      end
+      completed_at = completed_total;
+      @(posedge core_clk);
+      egress_clear <= 1'b1;
+      wait_shift(4);
+      consumer_run = 0;
+      if (completed_total == completed_at) fail("no packet completed after the egress clear");
+    end else begin
+      wait_core(64 + 8 * shift_div);
+    end
     started_at_abort = packets_started;
     sink_zero_ok     = 1;
 
     // Clear with the sink still held, then let it drain
     fork
-      clear_step();
+      clear_step(hold_through);
       begin
-        wait_core(20);
+        if (hold_through) begin
+          wait (egress_clear);
+          wait (!egress_clear);
+          wait_core(30);
+          if (!m_tvalid || sink_beat == 0) fail("aborted egress packet not held open");
+        end else begin
+          wait_core(20);
+        end
         sink_hold = 0;
       end
     join
     wait_core(200);
     if (sink_beat != 0) fail("aborted egress packet not finished");
     if (packets_started != started_at_abort) fail("egress packet started after an abort");
-    if (completed_total - packets_started < 3) fail("abort case without waiting packets");
+    if (completed_total - packets_started < (late_packet ? 2 : 3)) begin
+      fail("abort case without waiting packets");
+    end
     if (longint'(egress_discarded) - discarded_before != completed_total - packets_started) begin
       fail($sformatf(
            "discarded %0d packets, expected %0d",
@@ -1147,6 +1212,71 @@ module wjr_stream_port_tb;
     end
     abort_cases++;
     source_q.delete();
+  endtask
+
+  // Some active partition is one response push short of a complete packet
+  function automatic bit one_push_left();
+    for (int p = 0; p < PARTS; p++) begin
+      if (cfg_part_en[p] && resp_step[p] == cfg_len[p] - 1) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // Header credit with the packet order that the specification allows:
+  // partition 0 runs two patterns ahead of partition 1 while the sequencer
+  // waits. With short packets the four mask entries of partition 0 run out
+  // first, with long ones its FIFO room, and the next header of partition 0
+  // must wait until the sequencer frees an entry or words.
+  task automatic credit_session(bit long_packets);
+    int     lengths      [MAX_PARTS];
+    order_s order        [        $];
+    int     held_head;
+    int     packet_words;
+    longint head_pos;
+    longint taken;
+    foreach (lengths[p]) lengths[p] = long_packets ? MAX_CHAIN_LEN : 16;
+    set_config(long_packets ? 2 : 0, long_packets ? 16 : 4, 8, PARTS'(3), lengths);
+    order.push_back('{k: 0, p: 0});
+    order.push_back('{k: 1, p: 0});
+    order.push_back('{k: 0, p: 1});
+    for (int k = 2; k < cfg_patterns; k++) begin
+      order.push_back('{k: k, p: 0});
+      order.push_back('{k: k - 1, p: 1});
+    end
+    order.push_back('{k: cfg_patterns - 1, p: 1});
+    emit_source(order);
+    open_session();
+
+    // Partition 0 holds patterns 0 to 3 (masks) or as many as its FIFO takes
+    // (a header needs room for its whole packet). The waiting header and at
+    // most two beats after it sit in the parser.
+    packet_words = stim_beats(cfg_warmup, cfg_len[0], cfg_chans) + 1;
+    held_head    = FIFO_DEPTH / packet_words;
+    if (held_head > 4) held_head = 4;
+    head_pos = -1;
+    foreach (source_q[i]) begin
+      if (head_pos < 0 && source_q[i].data[3:0] == 4'h1 && source_q[i].data[10:8] == 3'd0
+          && int'(source_q[i].data[63:32]) == held_head) begin
+        head_pos = longint'(i);
+      end
+    end
+    source_valid_pct = 100;
+    sink_ready_pct   = 100;
+    source_enable    = 1;
+    wait_core(4000);
+    taken = longint'(source_total) - longint'(source_q.size());
+    if (taken < head_pos || taken > head_pos + 3) begin
+      fail($sformatf(
+           "credit: %0d beats taken, header of pattern %0d at beat %0d", taken, held_head, head_pos
+           ));
+    end
+    credit_cases++;
+
+    // The sequencer frees room and the session completes
+    busy_margin  = 2 * shift_div + 24;
+    busy_check   = 1;
+    consumer_run = 1;
+    finish_session();
   endtask
 
   // Core reset in mid-traffic, then a new session whose first beat is taken
@@ -1174,6 +1304,7 @@ module wjr_stream_port_tb;
     random_config();
     build_source(1);
     reset_scoreboard();
+    port_cleared = 0;
     build_slots();
     session_open <= 1'b1;
     source_valid_pct  = 100;
@@ -1211,6 +1342,7 @@ module wjr_stream_port_tb;
   initial begin
     int        lengths     [MAX_PARTS];
     static int source_rates[        4] = '{100, 60, 30, 15};
+    idle_grace = 4 + 2 * shift_div;
     wait_core(4);
     reset_pin_n <= 1'b1;
     wait (core_rst_n);
@@ -1239,7 +1371,12 @@ module wjr_stream_port_tb;
       error_session(inject_e'(c));
     end
 
-    abort_session();
+    abort_session(1'b0, 1'b0);
+    abort_session(1'b1, 1'b0);
+    abort_session(1'b0, 1'b1);
+    abort_session(1'b1, 1'b1);
+    credit_session(1'b0);
+    credit_session(1'b1);
     reset_session();
 
     // A clean session after the special cases
@@ -1255,7 +1392,8 @@ module wjr_stream_port_tb;
                resp_checked);
       $display("  %0d ingress beats, %0d egress beats, %0d stall slots, %0d response stalls,",
                ingress_beats, egress_beats, stall_slots, resp_stalls);
-      $display("  %0d round-robin checks", rr_checks);
+      $display("  %0d round-robin checks, %0d credit cases, %0d egress idle checks", rr_checks,
+               credit_cases, idle_checks);
       $finish;
     end else begin
       $display("FAIL wjr_stream_port_tb div=%0d seed=%0d: %0d errors", shift_div, seed, errors);
