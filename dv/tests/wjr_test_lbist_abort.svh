@@ -127,13 +127,14 @@ task automatic lbist_revoked_run(wjr_ref_lbist model, string run, int unsigned m
   lbist_check_clocks_back(lbist_time_gnt_low, run);
   lbist_edge_log = 1'b0;
 
-  // A grant seen low before done first reads high is a revocation,
-  // otherwise the run has ended normally
-  revoked = lbist_cycle_done < 0 || lbist_cycle_done > lbist_cycle_gnt_low;
+  // A grant first sampled low at an edge before the edge at which done
+  // rises is a revocation, otherwise the run has ended normally. Done that
+  // rises at edge n is first sampled high at edge n + 1.
+  revoked = lbist_cycle_done < 0 || lbist_cycle_done > lbist_cycle_gnt_low + 1;
   if (revoked) begin
     check(lbist_cycle_done < 0, $sformatf(
-          "%s: o_sm_done rose in cycle %0d after the grant was seen low in cycle %0d", run,
-          lbist_cycle_done, lbist_cycle_gnt_low));
+          "%s: o_sm_done rose at edge %0d after the grant was first sampled low at edge %0d", run,
+          lbist_cycle_done - 1, lbist_cycle_gnt_low));
     check(!lbist_pass_seen, {run, ": o_sm_pass rose after a revocation"});
     check(status[2] && status[6:4] == RESULT_INCOMPL && status[11:8] == LB_CAUSE_GRANT_REVOKED,
           $sformatf("%s: STATUS 0x%08h, expected incomplete with cause GRANT_REVOKED", run,
@@ -143,8 +144,8 @@ task automatic lbist_revoked_run(wjr_ref_lbist model, string run, int unsigned m
     write_reg(REG_ERROR, data);
   end else begin
     check(lbist_pass_seen && status[6:4] == RESULT_PASS, $sformatf(
-          "%s: done seen in cycle %0d before the grant fell in cycle %0d, STATUS 0x%08h", run,
-          lbist_cycle_done, lbist_cycle_gnt_low, status));
+          "%s: done rose at edge %0d, grant first sampled low at edge %0d, STATUS 0x%08h", run,
+          lbist_cycle_done - 1, lbist_cycle_gnt_low, status));
   end
   check(scan_en == '0 && test_mode == '0, $sformatf(
         "%s: scan enable %b and test mode %b after the run", run, scan_en, test_mode));
