@@ -1566,6 +1566,11 @@ Bits    Field            Set by
 15      FUNC_CLOCK       Functional clock stopped during a hand-over
 ======= ================ ================================================
 
+For an ingress beat discarded outside a session, ``INGRESS_DROPPED`` counts
+the beat from the first rising edge of ``i_core_clk`` after the edge that
+transfers it, and ``STRAY_DATA`` reads set from the second. An APB read
+returns the register as it was in its setup cycle.
+
 ``EVENT`` holds sticky events, cleared by writing one: bit 0 DONE (a session
 ended), bit 1 FAIL (a fail record was written).
 
