@@ -873,9 +873,7 @@ Measured results
 
 The figures below come from one run of ``make -j8 test-cam`` with seeds 1
 and 2 on the camera build at the time of writing, in which every camera
-target passed except ``test-cam-regs`` (listed among the known issues, because
-every plain APB access takes one wait state). Each figure is the worst of
-the two seeds.
+target passed. Each figure is the worst of the two seeds.
 
 =========================================== ============== ============ ===========================
 Figure                                      Bound          Measured     Make target

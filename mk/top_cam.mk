@@ -31,10 +31,10 @@ CAM_BINARY  := $(CAM_BUILD)/tb/Vwjr_lbist_cam_tb
 
 # Tests that pass go to TEST_TARGETS, tests that still fail on the camera
 # RTL to TEST_KNOWN_ISSUES, as the README lists them.
-CAM_PASSING := test-cam-cubes8 test-cam-cubes4 test-cam-cubes2 test-cam-windows \
+CAM_PASSING := test-cam-cubes8 test-cam-cubes4 test-cam-cubes2 test-cam-regs test-cam-windows \
                test-cam-tap-reset test-cam-tester-clock test-cam-core-reset \
                test-cam-capture-miss test-cam-pin-map test-cam-lbist test-cam-trst-powerup
-CAM_FAILING := test-cam-regs
+CAM_FAILING :=
 
 .PHONY: test-cam
 

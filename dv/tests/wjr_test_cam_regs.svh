@@ -549,13 +549,27 @@ endtask
 longint tap_req_cycle = -1;
 longint apb_access_cycle = -1;
 longint apb_done_cycle = -1;
+longint sweep_cycle = 0;
 logic   tap_req_seen = 1'b0;
+logic   tap_req_mid = 1'b0;
+logic   pready_mid = 1'b0;
+
+// The request level and PREADY change just after a rising edge, so they are
+// sampled on the falling edge, and the rising edge that ends the cycle uses
+// those samples. PSEL and PENABLE change on the falling edge and are read on
+// the rising one. The cycles are counted here, so the numbers never depend
+// on the order of processes on one edge.
+always @(negedge core_clk) begin
+  tap_req_mid = u_dut.u_core.i_tap_req;
+  pready_mid  = apb_pready;
+end
 
 always @(posedge core_clk) begin
-  if (u_dut.u_core.i_tap_req && !tap_req_seen && tap_req_cycle < 0) tap_req_cycle = core_cycle;
-  tap_req_seen = u_dut.u_core.i_tap_req;
-  if (apb_psel && apb_penable && apb_access_cycle < 0) apb_access_cycle = core_cycle;
-  if (apb_psel && apb_penable && apb_pready && apb_done_cycle < 0) apb_done_cycle = core_cycle;
+  sweep_cycle++;
+  if (tap_req_mid && !tap_req_seen && tap_req_cycle < 0) tap_req_cycle = sweep_cycle;
+  tap_req_seen = tap_req_mid;
+  if (apb_psel && apb_penable && apb_access_cycle < 0) apb_access_cycle = sweep_cycle;
+  if (apb_psel && apb_penable && pready_mid && apb_done_cycle < 0) apb_done_cycle = sweep_cycle;
 end
 
 task automatic cam_same_cycle(output int unsigned boundary);
