@@ -872,8 +872,10 @@ Measured results
 ----------------
 
 The figures below come from one run of ``make -j8 test-cam`` with seeds 1
-and 2 on the camera build at the time of writing, in which every camera
-target passed. Each figure is the worst of the two seeds.
+and 2 on the camera build at the time of writing. Every camera target passed
+in it except ``test-cam-regs``, whose sweep then sampled the TAP request on
+the edge that changes it. After that was corrected, ``test-cam-regs`` passed
+both seeds in a separate run. Each figure is the worst of the two seeds.
 
 =========================================== ============== ============ ===========================
 Figure                                      Bound          Measured     Make target
