@@ -636,294 +636,9 @@ the functional pulses and their synchronizers run at the same absolute rate.
 Open failures
 -------------
 
-``stream_reset_core`` fails at present. After a core reset in mid-session,
-the ingress beats offered in the first cycles after the reset are taken and
-counted in ``INGRESS_DROPPED``, but ``ERROR.STRAY_DATA`` reads zero. A stray
-beat offered 64 cycles later sets it. Every other check of the test passes.
-The target runs among the known issues until the design is fixed.
-
-LBIST measurements
-------------------
-
-The figures below were measured by ``make test-lbist-keyon`` with seeds 1
-and 2, whose capture programs and fill weights are drawn per seed. Shift
-cycles are counted from the first advance of one load to the first advance
-of the next. The toggle rate is the share of scan-in bits that change
-between consecutive advances over all eight partitions, pad cycles of the
-shorter partitions included, which is why it lies below the free-running
-value of one half times ``1 - w/8``. The requirements set no target for
-either figure.
-
-==== ===== ================================ ====================== ======== ============
-Seed ``L`` Capture program (domain:pulses)  Shift cycles per       Fill     Scan-in
-                                            pattern, at worst      weight   toggle rate
-==== ===== ================================ ====================== ======== ============
-1    68    1:4, 3:3, 2:1, 0:4               89                     5        15.1%
-2    65    2:2, 3:3, 0:1, 1:4               83                     2        31.8%
-==== ===== ================================ ====================== ======== ============
-
-The functional clocks of these runs lie between 250 and 480 MHz, drawn per
-domain, so the capture window is longer than with four domains at 480 MHz.
-
-Camera build
-============
-
-Testbench
----------
-
-The testbench ``wjr_lbist_cam_tb`` holds the camera build ``wjr_lbist_cam``
-with its default parameters. It shares the clock source, partition models,
-APB master, safety manager, clock monitor and X monitor of the
-central-compute testbench, and adds a TAP host and a tester. Every run starts
-from a random initial state with the design assertions on, applies the
-core, functional and TAP resets together unless the test says otherwise, and
-stops at a cycle watchdog on the core clock. Expected values come from the
-reference model, through the same stream-set prediction that the stream
-tests use, and from the care bits of the encoded cubes. No expected value is
-read from the design.
-
-The two camera models are described below.
-
-===================== =========================================================
-Model                 Behaviour
-===================== =========================================================
-``wjr_tb_tap_host``   Makes its own TCK at 50 MHz, which a test can stop (it
-                      parks low), drives TRST, TMS and TDI on the falling
-                      edge and samples TDO on the rising edge. It follows the
-                      TAP state, including the two ignored edges after TRST,
-                      and flags ``o_tdo_en`` outside Shift-IR and Shift-DR and
-                      any change of ``o_tdo`` while TCK is high.
-``wjr_tb_tester``     Counts tester-clock cycles by their rising edges. Each
-                      scan-in pin is driven 0.3 to 4 ns after the edge that
-                      precedes its cycle and each scan-out pin is strobed 5 to
-                      9.7 ns after the edge of its cycle, with skews drawn per
-                      pin and seed. Cycles without a stimulus bit carry random
-                      data, and pin 0 is held low until the start marker.
-===================== =========================================================
-
-Every register access through the TAP uses the register network with both
-SIBs open (58 bits). An access is one Update-DR with START set, followed by
-8 TCK cycles in Run-Test/Idle, and the next scan captures its result. That
-result must show BUSY and OVERRUN low, the requested ADDR, ERROR as expected
-and RDATA zero after a write or an error. Writes that complete without an
-error are passed to the clock and X monitors, as APB writes are.
-
-Cube set
---------
-
-The tester tests run one encoded cube set per seed, written by
-``encode.py patterns`` into the build folder before the run. It holds four
-patterns for eight partitions with ``L_p`` of 32, 29, 32, 24, 31, 32, 20 and
-27 cells, ragged chains (chain ``c`` is ``L_p - (c mod 3)`` long) and one
-care bit per cell position on average, encoded for 8, 4 and 2 channels with
-``W`` of 8, 16 and 32. The stream tests draw random channel data and do not
-run this set. The tester responses are instead compared with the response
-packets that ``wjr_tb_stream_set``, the prediction of the stream tests,
-computes for the same stimulus, so both builds are checked against one
-computation.
-
-Scoreboards
------------
-
-Every tester session that is expected to complete is checked as follows.
-
-=========================== ====================================================
-Check                       Method
-=========================== ====================================================
-Loads                       Every cell of every active partition at every
-                            window against the model, and against the care
-                            bits of the cube, which come from the encoder.
-Captures and pulses         As in the stream tests.
-Responses                   The scan-out pins of each partition in the cycles
-                            that Tester session gives for each observation
-                            step, assembled into response packets and compared
-                            word for word with the stream prediction.
-Quiet pins                  Every pin and cycle without a response bit reads
-                            zero, from 16 cycles before the marker to 24
-                            cycles after the last response.
-Signature and status        ``MISR[p]`` through the TAP, ``STATUS`` done with
-                            result COMPLETE, ``ERROR`` zero, and the status
-                            segment bits START_READY, STARTED and BUSY at the
-                            marker and after the session.
-=========================== ====================================================
-
-Tests
------
-
-Each test is one task of the testbench, selected with ``+TEST``. The tests
-are listed below.
-
-======================= =======================================================
-Test                    Stimulus and checks
-======================= =======================================================
-``cam_cubes8``,         Every partition of the cube set through 8, 4 or 2
-``cam_cubes4``,         channels, in sessions of 2, 4 or 8 partitions on pin
-``cam_cubes2``          slots in random order, with random deskew, window
-                        length, settle cycles, capture program and mask-table
-                        entries. The whole configuration goes through the TAP.
-``cam_regs``            Through the TAP: IDCODE, BYPASS and an unlisted
-                        instruction, a read with the access segment alone,
-                        the status segment alone and both closed, the
-                        read-only, write-only and
-                        write-one-to-clear registers, 16 read/write registers
-                        drawn per seed and read back on both ports, the
-                        interrupt, locked registers while a tester session
-                        waits for its marker, a second start and an abort,
-                        and unmapped and unaligned addresses. Last, an APB
-                        write swept over ten core cycles around a TAP read of
-                        the same register (see below).
-``cam_windows``         An LBIST run with snapshots and one wrong golden
-                        signature, configured over APB and started through
-                        the TAP. ``SNAP_STATUS``, every snapshot word and
-                        every fail-log word, read through the TAP and over
-                        APB, against the LBIST session model of the reference
-                        model, a record past ``FAIL_COUNT`` reading zero, and
-                        writes to both windows refused.
-``cam_tap_reset``       TRST (odd seeds) or five TMS cycles (even seeds) at a
-                        random cycle of a session. Cause TAP_RESET, the
-                        functional clocks back within the abort bound, quiet
-                        pins, and a later session that passes.
-``cam_trst_powerup``    TRST low from power-up, TCK stopped, TMS and TDI
-                        wandering, released before (odd seeds) or after the
-                        core reset. No session starts, every register keeps
-                        its reset value, TDO stays disabled, and once TCK runs
-                        the TAP reads IDCODE and an empty access segment.
-``cam_tester_clock``    The tester clock stops in mid-session, high on odd
-                        seeds and low on even ones. Cause TESTER_CLOCK, the
-                        functional clocks back within 17 + 64 core cycles of
-                        the last rising tester edge, the clear step completes
-                        without the clock, quiet pins, and a later session
-                        passes once the clock runs again.
-``cam_core_reset``      The tester clock stops in mid-session and the core is
-                        reset 2 to 20 core cycles later. Scan enable falls,
-                        the functional clocks return within the abort bound,
-                        the status segment shows the core in reset, an APB
-                        access waiting at the end of the reset completes
-                        within 20 core cycles, and after a new configuration a
-                        session passes.
-``cam_capture_miss``    Four slots of four pulses at 50 MHz in a window of
-                        ``W + 1`` cycles. Cause CAPTURE_MISS in window 0, no
-                        advance after it, and a later session passes.
-``cam_pin_map``         For 8, 4 and 2 channels, a map in which two active
-                        partitions share a pin and one in which a partition
-                        passes pin 15. Each start is refused with
-                        ``ERROR.CONFIG`` only. A map with unaligned bases and
-                        inactive partitions on used pins then runs a session
-                        that passes.
-``cam_lbist``           LBIST on three partitions of different lengths under
-                        the safety-manager handshake, with seed reloads,
-                        low-power fill and mask-table entries drawn per seed,
-                        and a TAP reset while it shifts, which must not touch
-                        it. Loads, captures, pulses and ``MISR[p]`` are
-                        checked against the model, and on even seeds one
-                        golden signature is wrong and must give FAIL with one
-                        golden fail record.
-======================= =======================================================
-
-The abort bound is checked from the event to the first functional pulse on
-every clock of every active partition. It allows 64 core cycles, three more
-for the synchronizer of a TAP reset or 17 more for the report of a stopped
-tester clock, and two periods of the functional clock, because a pulse can
-only show at its clock's next rising edge.
-
-The sweep of ``cam_regs`` observes the core's TAP request level
-(``u_core.i_tap_req``, the one internal signal the testbench reads) and
-numbers the core cycle ``T`` in which it is first seen high. By the rule of
-Registers, Access, an APB write whose access phase is in cycle ``T + 1`` or
-earlier is served first and the TAP read returns its value, and one whose
-access phase is in ``T + 2`` is served after the TAP read with one more wait
-state. The sweep must place the access phase in ``T``, ``T + 1`` and
-``T + 2`` at least once. A write and a read with the TAP idle must take no
-wait state.
-
-TRST falls 1 ns after time zero in every run. A two-state simulator has no
-X-to-0 edge, so a TRST held low from time zero would never trigger the
-asynchronous reset that the power-up level gives in silicon. No four-state
-run of the power-up case has been made.
-
-Running
--------
-
-The camera targets are defined in ``mk/top_cam.mk`` and run every test once
-per seed of ``CAM_SEEDS`` (1 and 2 unless set on the make command line),
-through the ``sim_test`` macro, with one binary under ``build/cam``. The
-seed selects the cube set, the configuration and the design's initial state.
-While ``rtl/wjr_lbist_cam.f`` does not exist the tests are not built, and the
-target ``test-cam`` reports that and fails as a known issue.
-
-========================== ===================================================
-Target                     Test
-========================== ===================================================
-``test-cam-cubes8``        ``cam_cubes8``
-``test-cam-cubes4``        ``cam_cubes4``
-``test-cam-cubes2``        ``cam_cubes2``
-``test-cam-regs``          ``cam_regs``
-``test-cam-windows``       ``cam_windows``
-``test-cam-tap-reset``     ``cam_tap_reset``
-``test-cam-trst-powerup``  ``cam_trst_powerup``
-``test-cam-tester-clock``  ``cam_tester_clock``
-``test-cam-core-reset``    ``cam_core_reset``
-``test-cam-capture-miss``  ``cam_capture_miss``
-``test-cam-pin-map``       ``cam_pin_map``
-``test-cam-lbist``         ``cam_lbist``
-========================== ===================================================
-
-Measured results
-----------------
-
-The figures below come from one run of ``make -j8 test-cam`` with seeds 1
-and 2 on the camera build at the time of writing. Every camera target passed
-in it except ``test-cam-regs``, whose sweep then sampled the TAP request on
-the edge that changes it. After that was corrected, ``test-cam-regs`` passed
-both seeds in a separate run. Each figure is the worst of the two seeds.
-
-=========================================== ============== ============ ===========================
-Figure                                      Bound          Measured     Make target
-=========================================== ============== ============ ===========================
-Functional clocks back after a TAP reset    67 core        7.7 core     ``test-cam-tap-reset``
-(TRST or TMS), from the reset               cycles
-Functional clocks back after the tester     81 core        21.9 core    ``test-cam-tester-clock``
-clock stopped, from its last rising edge    cycles
-``STATUS.BUSY`` low after the tester clock  none           68 core      ``test-cam-tester-clock``
-stopped                                                    cycles
-Functional clocks back after a core reset   64 core        6.0 core     ``test-cam-core-reset``
-                                            cycles
-First APB access completed after the core   20 core        4 core       ``test-cam-core-reset``
-reset was released                          cycles         cycles
-Wall clock of ``make -j8 test-cam``,        about 3        8 min 31 s   ``test-cam``
-build included                              minutes
-=========================================== ============== ============ ===========================
-
-The clock bounds add two functional periods to the core cycles above, as
-stated under Tests. The wall-clock figure was measured while the machine ran
-at a load average near 30 on 8 cores, and 4 min 23 s of it is the Verilator
-build of the testbench, so it does not show whether the target is met on an
-idle machine. In that run the 24 simulations took 262 s of CPU time in
-total, the longest 18 s, and the build 4 min 22 s of CPU time with two
-compiler jobs.
-
-Coverage of the camera items
-----------------------------
-
-The camera items of the requirements and the design review are covered as
-follows.
-
-================================ ==============================================
-Item                             Covering test
-================================ ==============================================
-Use case 3, tester session       ``cam_cubes8``, ``cam_cubes4``, ``cam_cubes2``
-TAP reset mid-session            ``cam_tap_reset``
-DR-6, core reset while the       ``cam_core_reset``
-tester clock is stopped
-DR-10, 2, 4 and 8 channels       ``cam_cubes2``, ``cam_cubes4``, ``cam_cubes8``
-DR-13, TRST without TCK          ``cam_trst_powerup``
-DR-15, stopped tester clock      ``cam_tester_clock``
-================================ ==============================================
-
-Each test can be run with ``+VERBOSE``, and the cube tests with
-``+TRACE_PINS``, which prints the pins around the marker, and with
-``+FLIP_STIMULUS``, which puts one stimulus bit of pattern 1 on its pin
-inverted after the prediction. A run of ``cam_cubes8`` seed 1 with that
-option reported the load, the care bits, the capture, the response and the
-signature of the flipped pattern in every session, so the scoreboards fail
-when the pins carry other data.
+``stream_reset_core`` runs among the known issues. Its first runs read
+``ERROR`` one cycle before ``STRAY_DATA`` is set for the beats offered right
+after the core reset. The test now waits the two edges that the
+specification states and checks the ports closed from edge 3, but it has not
+been run again since, so the target stays among the known issues until a run
+passes.

@@ -131,8 +131,8 @@ module wjr_tb_safety_mgr (
         errors++;
       end
       // A grant that rises after a grant timeout is answered with done
-      // while the request is already low
-      if (i_done && !i_req && !(o_gnt && state != SM_GRANTED)) begin
+      // while the request is already low, until one edge after it falls
+      if (i_done && !i_req && !((o_gnt || gnt_r) && state != SM_GRANTED)) begin
         $display("ERROR SM: done without a request");
         errors++;
       end

@@ -21,8 +21,12 @@ task automatic access_after_reset(int unsigned limit, string what);
         "%s: first APB read took %0d core cycles", what, core_cycle - start));
   while (u_src.beats_sent == sent_before && core_cycle - start < 200) @(posedge core_clk);
   taken_cycle = core_cycle;
-  check(u_src.beats_sent != sent_before && core_cycle - start <= limit + 3, $sformatf(
-        "%s: first ingress beat taken after %0d core cycles", what, core_cycle - start));
+  check(u_src.beats_sent != sent_before && taken_cycle - start <= limit + 3, $sformatf(
+        "%s: first ingress beat taken after %0d core cycles", what, taken_cycle - start));
+
+  // STRAY_DATA is set on the second edge after the transfer, and a read
+  // returns the register of its setup cycle
+  repeat (2) @(posedge core_clk);
   read_reg(REG_ERROR, data);
   read_reg(REG_INGRESS_DROPPED, dropped);
   check(data[8], $sformatf(
@@ -59,8 +63,9 @@ task automatic test_stream_reset_core();
   stream_send_all(set);
   wait_advance(set, 2, advance);
 
-  // Reset for 12 cycles. The specification gives no latency for entering
-  // the reset, so the ports are checked closed from the fifth edge on.
+  // Reset for 12 cycles. Counting from the first edge that samples the
+  // reset low as edge 0, the stream ports are closed from edge 3 and the
+  // request from edge 4.
   edge_log_start();
   @(negedge core_clk);
   core_rst_n = 1'b0;
@@ -68,7 +73,7 @@ task automatic test_stream_reset_core();
   u_src.flush();
   for (int i = 0; i < 12; i++) begin
     @(posedge core_clk);
-    if (i >= 4 && (s_tready || m_tvalid || sm_req)) begin
+    if ((i >= 3 && (s_tready || m_tvalid)) || (i >= 4 && sm_req)) begin
       closed_errors++;
       $display("INFO %s: reset cycle %0d: tready %b, egress tvalid %b, request %b", test_name, i,
                s_tready, m_tvalid, sm_req);
