@@ -33,6 +33,9 @@ UNITS = {
     "seq": "test-seq",
     "stream": "test-stream",
     "ctrl": "test-ctrl",
+    "sig": "test-sig",
+    "tap": "test-cam-tap",
+    "pin": "test-cam-pin",
 }
 
 # Fixed operator list, tried in this order on each drawn line
@@ -133,11 +136,11 @@ def write_table(rows):
         writer.writerows(rows)
 
 
-def draw(count):
+def draw(count, units):
     rows = read_table()
     taken = {(row["file"], row["line"]) for row in rows}
     pool = {"control": [], "data": []}
-    for unit in UNITS:
+    for unit in units or UNITS:
         for kind, key in candidates(unit):
             unit_name, file_name, number = key.split("|")
             if (file_name, number) not in taken:
@@ -262,6 +265,7 @@ def main():
     sub = parser.add_subparsers(dest="command", required=True)
     draw_parser = sub.add_parser("draw")
     draw_parser.add_argument("count", type=int)
+    draw_parser.add_argument("--units", nargs="*", default=[])
     run_parser = sub.add_parser("run")
     run_parser.add_argument("--ids", nargs="*", default=[])
     run_parser.add_argument("--units", nargs="*", default=[])
@@ -269,7 +273,7 @@ def main():
     run_parser.add_argument("--timeout", type=int, default=900)
     args = parser.parse_args()
     if args.command == "draw":
-        draw(args.count)
+        draw(args.count, args.units)
         return 0
     return run(args.ids, args.units, args.jobs, args.timeout)
 
