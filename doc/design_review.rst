@@ -29,8 +29,10 @@ or run that covers it with its current status.
        full egress FIFO, never saw a pointer move and hung.
      - ``clk_shift`` runs for the whole session. A stall is one registered
        advance enable computed a cycle ahead from the FIFO levels.
-     - Stream test starting with every ingress FIFO empty, and one holding
-       the sink not ready until an egress FIFO is full. Not yet written.
+     - ``make test-top-stream-empty-start`` (every ingress FIFO empty at
+       the start), ``-dry-last`` (one FIFO dry at the last advance of a
+       load) and ``-egress-full`` (sink held until an egress FIFO is full),
+       eight partitions each, and ``make test-seq``. Pass.
    * - DR-2
      - high
      - A restart from a snapshot restored only PRPG, MISR and pattern index,
@@ -40,8 +42,11 @@ or run that covers it with its current status.
        to the next reload, mask-table pointer and checkpoint pointers, sampled
        after any reload at ``k``. A restart restores them and never reloads
        at ``k``.
-     - LBIST restart test with reload, snapshot and mask entries straddling
-       the restart point. Snapshots are not built yet.
+     - ``make test-lbist-restart`` restarts from a snapshot at a seed
+       reload, one in mid-run and one followed by a mask-table entry, and
+       compares later signatures, checkpoints and snapshots bit for bit
+       with the uninterrupted run. ``make test-seq`` and ``make test-sig``
+       cover the unit parts. Pass.
    * - DR-3
      - high
      - Packet ``k`` carried the mask of response ``k-1``. The last response
@@ -49,8 +54,9 @@ or run that covers it with its current status.
        compacted with a stale mask and an X reached the egress and the MISR.
      - Packet ``k`` carries the mask of its own response, which waits in the
        partition's mask queue until that response is unloaded.
-     - Stream test with an X source in the last pattern's response, masked
-       by that packet. Not yet written.
+     - ``make test-top-stream-xmask`` puts an X in the last pattern's
+       response, masked by its own packet. The X monitor of every top-level
+       test checks each compactor and MISR input. Pass.
    * - DR-4
      - high
      - Warm-up existed only inside capture windows, so load 0 had none and
@@ -59,8 +65,10 @@ or run that covers it with its current status.
      - A compression session starts with exactly ``W`` warm-up cycles with
        the chain clocks gated. The window after the last capture clears the
        rings and takes no channel data.
-     - ``make test-top-stream`` (``W`` = 8, every loaded bit of every
-       pattern checked). Passes.
+     - Every stream test checks every loaded bit of pattern 0 and of the
+       last pattern, and ``make test-cam-cubes2``, ``-cubes4`` and
+       ``-cubes8`` run tester sessions with warm-ups of 8, 16 and 32
+       cycles. Pass.
    * - DR-5
      - medium
      - The registered scan-out stage delayed the unload by one cycle. The
@@ -68,8 +76,10 @@ or run that covers it with its current status.
        current last bit.
      - The observation side runs exactly one advance behind the chain shift
        and gets its last step in the first cycle of the next window.
-     - ``make test-top-stream`` checks every bit of every response packet,
-       and ``make test-top-lbist`` the signatures. Both pass.
+     - Every stream and tester test checks every bit of every response,
+       ``make test-lbist-single`` and ``make test-lbist-keyon`` the
+       signatures, and ``make test-lbist-checkpoints`` the checkpoint
+       numbering. Pass.
    * - DR-6
      - high
      - The divider stopped during a core reset, so the shift-domain reset
@@ -79,9 +89,11 @@ or run that covers it with its current status.
        reset waits for the shift domain's acknowledge. Scan enable and shift
        gates are qualified by a core-domain session flop that resets to zero.
        The clock mux returns to the divided clock without a tester-clock edge.
-     - ``make test-clk`` applies core resets in mid-session and passes.
-       Top-level core reset in mid-session is not yet written, and the
-       camera build is not built yet.
+     - ``make test-clk`` (core resets in mid-session), ``make
+       test-clk-prims`` (clock mux held in reset from time zero), ``make
+       test-cam-core-reset`` (core reset with the tester clock stopped) and
+       ``make test-top-stream-reset-core``. Pass. The gate-level run from X
+       is not done, because there is no synthesis target yet.
    * - DR-7
      - high
      - An abort left FIFOs, unpackers and packers mid-packet, so the next
@@ -89,17 +101,19 @@ or run that covers it with its current status.
      - Every session ends with a clear step that empties every FIFO side,
        unpacker, packer, mask queue, sequencer state and fail-record path.
        Credits reload after the acknowledge.
-     - ``make test-stream`` runs protocol errors, an abort and the clear
-       between sessions, and passes. The top-level protocol error and
-       restart is not yet written.
+     - ``make test-top-stream-proto1`` to ``-proto7`` raise each protocol
+       error in mid-traffic and then run a session that passes bit for bit.
+       ``make test-stream`` and ``make test-ctrl`` cover the clear step at
+       unit level. Pass.
    * - DR-8
      - medium
      - A grant arriving one cycle before the grant timeout was stranded, and
        an immediate retry took the clocks from live functional logic.
      - The handshake is four-phase on every exit. After a timeout the
        request falls and a late grant is answered with done and pass low.
-     - ``make test-ctrl`` with a grant in the last timeout cycle followed by
-       an immediate retry. Passes.
+     - ``make test-ctrl`` (grant in the last timeout cycle, late grant and
+       immediate retry) and ``make test-lbist-handshake`` at the top level.
+       Pass.
    * - DR-9
      - medium
      - A dense GF(2) solve of each 1,310 by 2,112 cube system made the
@@ -114,14 +128,17 @@ or run that covers it with its current status.
        and 16 pins serve at most two partitions at 8 channels.
      - Stream and tester tests share one sparse cube set, encoded separately
        for 2, 4 and 8 channels. Tester sessions run 2, 4 or 8 partitions.
-     - Tester tests. The camera build is not built yet.
+     - ``make test-cam-cubes2``, ``-cubes4`` and ``-cubes8`` run sessions
+       of 8, 4 and 2 partitions and compare every scan-out pin with the
+       model. Pass. The stream tests draw their own random channel data
+       rather than the same cubes.
    * - DR-11
      - medium
      - The fail log of 64 records exceeds 4,096 bits and needed a macro the
        budget left out.
      - The fail log sits behind the RAM wrapper as a 128 x 64 macro. The
        budget counts 25, 9 and 7 macros.
-     - ``make synth`` macro count. Not yet run.
+     - ``make synth`` macro count. Not built yet.
    * - DR-12
      - high
      - The DMA sends P0 patterns 2 and 3, then P1 pattern 2, during load 1,
@@ -132,8 +149,10 @@ or run that covers it with its current status.
        accepted only when both the FIFO and the mask queue have room. Under
        the stated order a partition holds at most the masks of patterns
        ``j-1`` to ``j+2`` during load ``j``.
-     - Not yet written. The header gating on mask-entry room is in the
-       stream port.
+     - ``make test-top-stream-mask-queue`` sends P0 patterns 2 and 3 ahead
+       of P1 pattern 2 during load 1, and ``make test-top-stream-reorder``
+       the most reordered legal order. ``make test-stream`` covers the
+       header gating. Pass.
    * - DR-13
      - high
      - A camera ECU powers up with TRST low and TCK static. A synchronous TAP
@@ -142,7 +161,10 @@ or run that covers it with its current status.
      - The TAP state, instruction, network update registers and access
        request reset asynchronously from ``i_trst_n``, released in step with
        TCK.
-     - TAP is not built yet.
+     - ``make test-cam-trst-powerup`` (no access and no session after
+       power-up with TCK stopped), the power-up case of ``make
+       test-cam-tap`` from random state, and its four-state run in Icarus.
+       Pass.
    * - DR-14
      - high
      - A functional-domain reset during shift put its OCC in the reset state
@@ -152,7 +174,8 @@ or run that covers it with its current status.
        requests the normal abort, and the functional gate opens only after
        the shift gate is seen closed.
      - ``make test-clk`` with functional resets during shift, checking that
-       the branches never overlap. Passes.
+       the branches never overlap, and ``make test-top-stream-reset-func``
+       at the top level. Pass.
    * - DR-15
      - high
      - A tester that stops its clock after the last cycle leaves the clock
@@ -161,7 +184,10 @@ or run that covers it with its current status.
      - A core-domain detector sees the stopped tester clock and aborts, and
        the mux and shift branches are forced off through the asynchronous
        path used for reset.
-     - Camera build not built yet.
+     - ``make test-cam-tester-clock`` stops the tester clock in a session,
+       checks cause ``TESTER_CLOCK``, the clear step and a later session,
+       and ``make test-clk`` stops it high and low, alone and with an
+       abort. Pass.
    * - DR-16
      - high
      - The clear step after an abort emptied the egress FIFO with a packet
@@ -170,16 +196,21 @@ or run that covers it with its current status.
      - After a normal session the clear waits for empty egress and
        fail-record paths. After an abort a started packet is completed
        through ``tlast`` with zero filler.
-     - ``make test-stream`` aborts with packets piled up and checks the
-       zero-filled completion. Passes. The wait for empty egress at a normal
-       end has no top-level test yet.
+     - ``make test-top-stream-abort-discard`` aborts with packets piled up
+       and the sink held, and checks the completed packet and
+       ``EGRESS_DISCARDED``. ``make test-top-stream-drain-end`` checks that
+       a normal end waits for every response. ``make test-stream`` covers
+       packets completing during the egress clear. Pass.
    * - DR-17
      - medium
      - Checkpoints of two partitions at the same step were served by one
        pointer, so the second was missed and every later checkpoint with it.
      - Each partition has its own checkpoint pointer, saved in the snapshot,
        and fail records of one cycle are queued.
-     - Checkpoints are not built yet.
+     - ``make test-lbist-checkpoints`` compares checkpoints of two
+       partitions at one step with a defect in the second, and fills the
+       log (72 records, ``FAIL_COUNT`` 64, ``FAIL_LOST`` 8). ``make
+       test-sig`` covers several mismatches in one cycle. Pass.
 
 Budgets
 =======

@@ -294,7 +294,7 @@ ID      Case                                             Covering top-level test
 DR-1    Stream start with empty ingress FIFOs, egress    ``stream_empty_start``,
         FIFO full                                        ``stream_egress_full``,
                                                          ``stream_dry_last``
-DR-2    Restart from a snapshot with reload and mask     None yet
+DR-2    Restart from a snapshot with reload and mask     ``lbist_restart``
         state
 DR-3    X in the last pattern's response masked by its   ``stream_xmask``, ``stream_single``
         own packet
@@ -306,7 +306,7 @@ DR-6    Core reset mid-session, access right after       ``stream_reset_core``, 
                                                          ``cam_core_reset`` with the tester
                                                          clock stopped
 DR-7    Protocol error and restart                       ``stream_proto``
-DR-8    Grant one cycle before the timeout, retry        None yet at the top level
+DR-8    Grant one cycle before the timeout, retry        ``lbist_handshake``
 DR-9    Encoder run time                                 Not a top-level item
 DR-10   Tester tests at 2, 4 and 8 channels              ``cam_cubes2``, ``cam_cubes4``,
                                                          ``cam_cubes8``
@@ -316,7 +316,7 @@ DR-13   TAP reset without TCK                            ``cam_trst_powerup``
 DR-14   Functional reset during shift                    ``stream_reset_func``
 DR-15   Stopped tester clock                             ``cam_tester_clock``
 DR-16   Clear step against a half-sent egress packet     ``stream_abort_discard``
-DR-17   Checkpoints of two partitions at one step        None yet
+DR-17   Checkpoints of two partitions at one step        ``lbist_checkpoints``
 ======= ================================================ ===================================
 
 LBIST, diagnosis and abort
@@ -636,9 +636,6 @@ the functional pulses and their synchronizers run at the same absolute rate.
 Open failures
 -------------
 
-``stream_reset_core`` runs among the known issues. Its first runs read
-``ERROR`` one cycle before ``STRAY_DATA`` is set for the beats offered right
-after the core reset. The test now waits the two edges that the
-specification states and checks the ports closed from edge 3, but it has not
-been run again since, so the target stays among the known issues until a run
+None. ``stream_reset_core`` reads ``ERROR`` two edges after the beats that
+it offers right after the core reset, as the specification states, and
 passes.

@@ -87,11 +87,7 @@ TOP_STREAM_TARGETS := test-top-stream test-top-stream-eight test-top-stream-eigh
                       $(foreach test,$(TOP_STREAM_TESTS),test-top-stream-$(subst _,-,$(test))) \
                       $(foreach code,$(TOP_PROTO_CODES),test-top-stream-proto$(code))
 
-# The core-reset test fails on a design fault listed in the README
-TOP_STREAM_KNOWN := test-top-stream-reset-core
-
-TEST_TARGETS      += $(filter-out $(TOP_STREAM_KNOWN),$(TOP_STREAM_TARGETS))
-TEST_KNOWN_ISSUES += $(TOP_STREAM_KNOWN)
+TEST_TARGETS += $(TOP_STREAM_TARGETS)
 
 # All stream targets side by side
 .PHONY: test-top-stream-all

@@ -39,5 +39,5 @@ $(eval $(call sim_test,test-lbist-abort,$(TOP_BIN),lbist_abort,$(LBIST_SEEDS),))
 $(eval $(call sim_test,test-lbist-handshake,$(TOP_BIN),lbist_handshake,$(LBIST_SEEDS),))
 
 TEST_TARGETS      += test-lbist-single test-lbist-keyon test-lbist-defect test-lbist-restart \
-                     test-lbist-checkpoints test-lbist-stream-log test-lbist-abort
-TEST_KNOWN_ISSUES += test-lbist-handshake
+                     test-lbist-checkpoints test-lbist-stream-log test-lbist-abort \
+                     test-lbist-handshake
