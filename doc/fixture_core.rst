@@ -1,0 +1,269 @@
+=================
+Fixture Core
+=================
+
+.. sectnum::
+
+Function
+========
+
+``wjr_fixture_core`` is a scan-ready test partition used to measure the fault
+coverage of the LBIST path. It is not part of either shipped build. It holds
+a multiply-accumulate unit shared by eight requesters. Two request ports take
+one request each per cycle, port ``p`` for requesters ``4p`` to ``4p + 3``.
+Each requester has a queue of two requests, a dual round-robin arbiter issues
+up to two requests per cycle into two identical multiplier lanes, and each lane ends in a 40-bit
+saturating accumulator update and a result register. Every requester owns two
+accumulators (banks 0 and 1), so the core holds 16 of them.
+
+A request carries two signed 16-bit operands ``a`` and ``b``, a bank, a 5-bit
+tag and two operation bits. The product ``p`` is ``a*b``, or ``-(a*b)`` with
+``negate`` set. The operations are listed in the table below.
+
+========= ========== ======== =========================================================
+Operation ``negate`` ``load`` Accumulator update
+========= ========== ======== =========================================================
+MAC       0          0        ``acc + a*b``, saturated
+MSU       1          0        ``acc - a*b``, saturated
+LOAD      0          1        ``a*b``, saturation flag cleared
+LOADN     1          1        ``-(a*b)``, saturation flag cleared
+========= ========== ======== =========================================================
+
+An accumulator holds a signed value in ``[-2^39, 2^39 - 1]`` and a saturation
+flag. When the exact sum of a MAC or MSU falls outside that range, the value
+is set to the nearest limit and the flag is set. The flag stays set until the
+next LOAD or LOADN of that accumulator. Accumulators and their flags are not
+reset, so software must start every accumulator with a LOAD or LOADN.
+
+The core has four clock domains, one per functional clock of a partition. In
+functional operation the four clocks are one clock, so the core is a single
+synchronous pipeline. Paths between the domains are ordinary single-cycle
+paths.
+
+Ports
+=====
+
+The ports of the core are listed in the table below. The test ports follow
+the partition interface of the Interface Specification, and every functional
+output is driven directly by a flop. Every request input has one field per
+port, port 0 in the least significant bits.
+
+===================== ===== ======== ======================================================
+Port                  Dir   Width    Description
+===================== ===== ======== ======================================================
+``i_clk``             in    4        Clock of each domain (``o_part_clk[p]``)
+``i_rst_n``           in    1        Reset, synchronous, active low, sampled per domain
+``i_test_mode``       in    1        Test mode, forces the functional inputs to zero
+``i_scan_en``         in    1        Scan enable
+``i_scan_in``         in    512      Scan-in bit of each chain
+``o_scan_out``        out   512      Scan-out bit of each chain (cell 0)
+``i_req_valid``       in    2 x 1    Request valid
+``i_req_id``          in    2 x 2    Requester within the port (requester ``4p + id``)
+``i_req_negate``      in    2 x 1    Negate the product
+``i_req_load``        in    2 x 1    Replace the accumulator instead of adding
+``i_req_bank``        in    2 x 1    Accumulator bank of the requester
+``i_req_tag``         in    2 x 5    Tag, returned with the result
+``i_req_a``           in    2 x 16   Operand ``a``, signed
+``i_req_b``           in    2 x 16   Operand ``b``, signed
+``o_req_ready``       out   8        Queue of each requester can take a request
+``o_res_valid``       out   2        Result valid, one per lane
+``o_res_id``          out   2 x 3    Requester of the result
+``o_res_bank``        out   2 x 1    Bank of the result
+``o_res_tag``         out   2 x 5    Tag of the request
+``o_res_value``       out   2 x 40   Accumulator value after the operation
+``o_res_saturated``   out   2 x 1    Saturation flag after the operation
+===================== ===== ======== ======================================================
+
+Operation
+=========
+
+Requests
+--------
+
+Edges are numbered as they sample the request ports. A request is presented
+on its port with ``i_req_valid`` high in the cycle before edge ``t``. It may
+be presented for requester ``r`` only while ``o_req_ready[r]`` is high, and an
+assertion checks this. After every edge, ``o_req_ready[r]`` is high when the
+queue of ``r`` holds fewer than two requests, counting a request for ``r``
+that the input stage of its port took on that edge. There is no other flow control, and results
+leave without backpressure.
+
+Pipeline
+--------
+
+A request moves through the registers in the table below, one stage per edge.
+A request taken by the input stage on edge ``t`` enters its queue on edge
+``t+1``.
+
+============ ====== =====================================================================
+Stage        Domain Content
+============ ====== =====================================================================
+input        0      The request of each port as presented, zero in test mode
+queue        0      Two entries per requester, in order of arrival
+slot         1      One request per requester, taken from the queue head
+grant        1      The slot request chosen for each lane
+operand      1      ``a`` and the radix-4 Booth digits of ``b`` (digit signs flipped for
+                    ``negate``)
+partial      2      Eight partial products and their sign corrections per lane
+compress     2      Sum and carry rows of the 3:2 compressor tree
+product      2      The 32-bit product
+result       3      Updated accumulator, the result register of the lane
+============ ====== =====================================================================
+
+On every edge, the slot of requester ``r`` takes the head of its queue when the
+slot is empty or is granted on that edge, and becomes empty when the queue is
+then empty. The queue head leaves the queue on the same edge. A request that
+enters its queue on edge ``e`` can reach the slot on edge ``e+1`` at the
+earliest. A slot granted on edge ``g`` gives its result in the cycle after
+edge ``g+5``. With an idle core the shortest time from request to result is
+therefore nine edges, and a result is visible in the cycle after edge
+``t+8``.
+
+Arbitration
+-----------
+
+Every edge issues up to two grants from the slots as they were before the
+edge. Lane 0 takes the first full slot at or after the round-robin pointer,
+in the order ``ptr``, ``ptr+1`` and so on modulo 8. Lane 1 takes the next full
+slot after that in the same order. Lane 1 is never granted without lane 0.
+When at least one grant is issued, the pointer moves to one past the
+requester granted last (lane 1 if it has a grant, otherwise lane 0). The
+pointer is zero after reset.
+
+A requester is granted at most once per edge, and both lanes have the same
+latency, so the operations of one requester update its accumulators in the
+order of its requests. The two lanes never update the same accumulator on one
+edge.
+
+Reset
+-----
+
+``i_rst_n`` low on an edge with ``i_scan_en`` low empties the input stages,
+every queue, slot and pipeline stage, and the result registers, sets every
+``o_req_ready`` high and clears the round-robin pointer. Data fields and the
+accumulators keep taking their functional next state during reset.
+
+Test
+====
+
+Domains
+-------
+
+Every flop of the core is a scan cell. The state of domain ``d`` is one
+packed structure of ``wjr_fixture_pkg`` held in the register ``cells_r`` of
+the scan bank ``u_bank<d>``. ``wjr_fixture_pkg::DOMAIN_CELLS`` gives the
+width of each bank, as listed in the table below. The four domains hold 2,607
+cells.
+
+====== ======= ==============================================================
+Domain Cells   Contents
+====== ======= ==============================================================
+0      766     Input stages, queues, ``o_req_ready``
+1      521     Slots, round-robin pointer, grant and operand registers
+2      562     Partial products, compressor rows and products of both lanes
+3      758     Accumulators and result registers
+====== ======= ==============================================================
+
+The first field of a structure is placed in the most significant bits. The
+fields occupy the bits in the table below, with element ``i`` of a field of
+``n``-bit elements starting at the lowest bit of the field plus ``n*i``.
+
+====== =========== ======= ====================================================
+Domain Bits        Element Field
+====== =========== ======= ====================================================
+0      765 to 680  43      Input stage of port ``p``
+0      679 to 8    84      Queue of requester ``r``
+0      7 to 0      1       ``o_req_ready[r]``
+1      520 to 193  41      Slot of requester ``r``
+1      192 to 190  3       Round-robin pointer
+1      189 to 102  44      Grant register of lane ``l``
+1      101 to 0    51      Operand register of lane ``l``
+2      561 to 236  163     Partial products of lane ``l``
+2      235 to 86   75      Compressor rows of lane ``l``
+2      85 to 0     43      Product of lane ``l``
+3      757 to 102  41      Accumulator of requester ``r`` and bank ``k``
+                           (element ``2r + k``)
+3      101 to 0    51      Result register of lane ``l``
+====== =========== ======= ====================================================
+
+Chains
+------
+
+Domain ``d`` owns chains ``128d`` to ``128d + 127``. Bit ``b`` of domain
+``d`` is cell ``floor(b / 128)`` of chain ``128d + (b mod 128)``, and cell 0 is
+the cell nearest the scan-out end. Chain ``128d + m`` therefore has
+``ceil((DOMAIN_CELLS[d] - m) / 128)`` cells. The chain lengths are given in the
+table below, and the longest chain of the partition has 6 cells.
+
+====== ======================== ========================
+Domain Chains of the longer     Chains of the shorter
+       length                   length
+====== ======================== ========================
+0      0 to 125, 6 cells        126 to 127, 5 cells
+1      128 to 136, 5 cells      137 to 255, 4 cells
+2      256 to 305, 5 cells      306 to 383, 4 cells
+3      384 to 501, 6 cells      502 to 511, 5 cells
+====== ======================== ========================
+
+Shift and capture
+-----------------
+
+Domain ``d`` acts on every rising edge of ``i_clk[d]`` as follows.
+
+* With ``i_scan_en`` high, bit ``b`` takes bit ``b + 128`` when
+  ``b + 128 < DOMAIN_CELLS[d]``, and otherwise ``i_scan_in[128d + (b mod 128)]``.
+  Scan takes priority over reset.
+* With ``i_scan_en`` low, every bit takes its functional next state. The next
+  state is a function of the current bits of all four domains and of the
+  functional inputs, which are zero in test mode. With ``i_rst_n`` low the
+  control fields take their reset values instead.
+
+``o_scan_out[128d + m]`` is bit ``m`` of domain ``d``. A clock edge of one
+domain changes only that domain, and the bits of the other domains hold. A
+capture program that pulses one domain at a time is therefore modelled exactly
+by applying the next-state function of one domain per pulse.
+
+In a test session the functional inputs are held at zero and ``i_rst_n`` is
+held high. The functional outputs are left open.
+
+Test points
+-----------
+
+The core has no test points. The multiplier negates a product by flipping the
+signs of the Booth digits of ``b`` rather than by negating ``a``, because the
+carry chain of a negation is hard to test with random patterns.
+
+Assertions
+----------
+
+The core checks that a request is presented only while its requester is
+ready, that no request enters a full queue, that lane 1 is granted only with
+lane 0 and never to the same requester, that every grant comes from a full
+slot, and that the two lanes never reach the same accumulator on one edge.
+These checks start at the first reset that follows power-up or the end of a
+test session, because a scan load leaves arbitrary state behind. The scan
+bank checks the shift and the reset of its control bits in every state.
+
+Verification
+============
+
+``make test-fixture`` runs the unit testbench with seeds 1 and 2, each from a
+random state of every register. The testbench checks the items below, with
+the expected values taken from the chain map and from a cycle model of the
+pipeline, the arbitration and the accumulator rules of this document.
+
+* Every cell after a load of six shifts, once with ``i_rst_n`` high and once
+  with it low, against the chain map.
+* Every scan-out bit during 40 further shifts, against the bit that entered
+  its chain one chain length earlier.
+* A capture pulse of each domain alone, which must leave the other three
+  domains unchanged and, in domain 0, the input stages at zero while the
+  request ports carry ones.
+* ``o_req_ready`` and every result port on every cycle of 30,000 cycles of
+  random requests on both ports, including a reset in mid-traffic and a
+  request in the first cycle after it.
+* Two accumulators driven to the positive and the negative limit, followed by
+  a step back from the limit with the flag still set.
+
+The test fails when fewer than 1,000 cycles issue on both lanes, when a limit
+is never reached, or when a requester is granted fewer than 100 times.
