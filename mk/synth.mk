@@ -1,0 +1,48 @@
+# ============================================================================
+# synth.mk : Full-size synthesis and slow-corner timing
+# ============================================================================
+
+SYNTH_BUILDS := wjr_lbist_cc wjr_lbist_cam
+SYNTH_DIR    := $(BUILD_DIR)/synth
+SYNTH_CORES  ?= 4
+STA          ?= sta
+
+.PHONY: synth $(addprefix synth-,$(SYNTH_BUILDS))
+
+# Both builds run even when one fails
+synth:
+	@$(MAKE) --no-print-directory -k $(addprefix synth-,$(SYNTH_BUILDS)); \
+	status=$$?; \
+	for build in $(SYNTH_BUILDS); do \
+	  echo "== $$build"; cat $(SYNTH_DIR)/$$build/sta/summary.txt 2>/dev/null \
+	    || echo "FAIL synth $$build: no timing summary"; \
+	done; \
+	if [ $$status -ne 0 ]; then echo "FAIL synth: see the builds above"; exit 1; fi; \
+	echo "PASS synth: $(words $(SYNTH_BUILDS)) builds"
+
+# $(call synth_build,TOP)
+# Runs the flow's synthesis step into the build's own work folder, then times
+# its netlist with the build's SDC. The target fails on a flow error, on a
+# missing netlist or summary, and on any timing miss in the summary.
+define synth_build
+synth-$(1):
+	@if [ -z "$$$$FLOW_HOME" ]; then echo "FAIL synth $(1): FLOW_HOME is not set"; exit 1; fi
+	@work=$(CURDIR)/$(SYNTH_DIR)/$(1); flow="$$(MAKE) --no-print-directory \
+	  -f $$$$FLOW_HOME/Makefile DESIGN_CONFIG=$(CURDIR)/syn/$(1)/config.mk \
+	  WORK_HOME=$$$$work NUM_CORES=$(SYNTH_CORES)"; \
+	mkdir -p $$$$work/sta; rm -f $$$$work/sta/summary.txt; \
+	echo "synth $(1): flow log in $$$$work/synth.log"; \
+	TMPDIR=/tmp nice -n 5 $$$$flow synth > $$$$work/synth.log 2>&1 \
+	  || { tail -n 20 $$$$work/synth.log; echo "FAIL synth $(1): flow synthesis failed"; exit 1; }; \
+	netlist=$$$$work/results/asap7/$(1)/base/1_2_yosys.v; \
+	test -s $$$$netlist || { echo "FAIL synth $(1): no netlist"; exit 1; }; \
+	libs="$$$$($$$$flow print-LIB_FILES 2>/dev/null | sed -n 's/^LIB_FILES: *//p')"; \
+	test -n "$$$$libs" || { echo "FAIL synth $(1): no Liberty files"; exit 1; }; \
+	WJR_TOP=$(1) WJR_NETLIST=$$$$netlist WJR_SDC=$(CURDIR)/syn/$(1)/constraint.sdc \
+	  WJR_REPORT_DIR=$$$$work/sta WJR_LIBS="$$$$libs" \
+	  $(STA) -no_init -no_splash -exit $(CURDIR)/syn/sta.tcl > $$$$work/sta/sta.log 2>&1 \
+	  || { tail -n 20 $$$$work/sta/sta.log; echo "FAIL synth $(1): timing run failed"; exit 1; }; \
+	tail -n 1 $$$$work/sta/summary.txt; grep -q '^PASS synth $(1)$$$$' $$$$work/sta/summary.txt
+endef
+
+$(foreach build,$(SYNTH_BUILDS),$(eval $(call synth_build,$(build))))

@@ -1,0 +1,118 @@
+# ============================================================================
+# constraint.sdc : Timing constraints of wjr_lbist_cam
+# ============================================================================
+
+# Units are picoseconds and femtofarads (ASAP7 libraries)
+
+# ============================================================================
+# Clocks
+# ============================================================================
+set core_period    2083
+set shift_divide   2
+set func_period    2083
+set tester_period  10000
+set tck_period     20000
+set num_domains    4
+
+create_clock -name core_clk -period $core_period [get_ports i_core_clk]
+create_clock -name tester_clk -period $tester_period [get_ports i_tester_clk]
+create_clock -name tck -period $tck_period [get_ports i_tck]
+
+for {set d 0} {$d < $num_domains} {incr d} {
+  create_clock -name func_clk$d -period $func_period [get_ports "i_func_clk\[$d\]"]
+}
+
+# The divider register, timed at ratio 2, the fastest setting
+set shift_div_pin [get_pins -of_objects [get_cells {u_core.u_clk_ctrl.u_shift_div.o_clk$_DFF*}] \
+                     -filter "direction == output"]
+create_generated_clock -name clk_div -source [get_ports i_core_clk] \
+  -divide_by $shift_divide $shift_div_pin
+
+# The shift clock mux passes either the divided clock or the tester clock.
+# Both are declared on its output gate, and they never reach the shift
+# domain together.
+set shift_mux_pin [get_pins {u_core.u_clk_ctrl.g_tester_mux.u_shift_mux.u_out_gate/Y}]
+create_generated_clock -name clk_shift_div -source $shift_div_pin \
+  -master_clock clk_div -divide_by 1 $shift_mux_pin
+create_generated_clock -name clk_shift_tester -source [get_ports i_tester_clk] \
+  -master_clock tester_clk -divide_by 1 -add $shift_mux_pin
+
+set_clock_groups -physically_exclusive \
+  -group clk_shift_div \
+  -group clk_shift_tester
+
+# The tester clock, TCK and the functional clocks have their own sources and
+# are asynchronous to the core clock and to one another. Their crossings all
+# pass synchronizers or dual-clock FIFOs.
+set_clock_groups -asynchronous \
+  -group {core_clk clk_div clk_shift_div} \
+  -group {tester_clk clk_shift_tester} \
+  -group tck \
+  -group func_clk0 \
+  -group func_clk1 \
+  -group func_clk2 \
+  -group func_clk3
+
+# ============================================================================
+# Port environment
+# ============================================================================
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y \
+  [delete_from_list [all_inputs] [get_ports {i_core_clk i_func_clk* i_tester_clk i_tck}]]
+set_load 2.0 [all_outputs]
+
+# Input and output delays as a fraction of the period of the port's clock.
+# The minimum output delay is the negative of the receiver's hold time.
+set in_max_share   0.20
+set in_min_share   0.05
+set out_max_share  0.20
+set out_min_share  -0.05
+
+proc port_delays {clock period inputs outputs args} {
+  global in_max_share in_min_share out_max_share out_min_share
+  if {[llength $inputs] > 0} {
+    set_input_delay -clock $clock -max [expr {$in_max_share * $period}] {*}$args $inputs
+    set_input_delay -clock $clock -min [expr {$in_min_share * $period}] {*}$args $inputs
+  }
+  if {[llength $outputs] > 0} {
+    set_output_delay -clock $clock -max [expr {$out_max_share * $period}] {*}$args $outputs
+    set_output_delay -clock $clock -min [expr {$out_min_share * $period}] {*}$args $outputs
+  }
+}
+
+# Core domain, reset pin included although it enters a synchronizer
+port_delays core_clk $core_period \
+  [get_ports {i_core_rst_n i_apb_* i_sm_gnt}] \
+  [get_ports {o_apb_* o_sm_* o_irq o_test_mode*}]
+
+# Functional-domain resets, each entering its own domain's synchronizer
+for {set d 0} {$d < $num_domains} {incr d} {
+  port_delays func_clk$d $func_period [get_ports "i_func_rst_n\[$d\]"] {}
+}
+
+# TAP inputs on the rising edge, TDO on the falling edge. TRST is
+# asynchronous but gets delays like the other TAP inputs.
+port_delays tck $tck_period [get_ports {i_tms i_tdi i_trst_n}] {}
+port_delays tck $tck_period {} [get_ports {o_tdo o_tdo_en}] -clock_fall
+
+# Tester pins on the tester clock
+port_delays tester_clk $tester_period [get_ports {i_tester_si*}] [get_ports {o_tester_so*}]
+
+# Scan ports move on the partition clocks, which are either shift clock gated
+port_delays clk_shift_div [expr {$shift_divide * $core_period}] \
+  [get_ports {i_scan_out*}] \
+  [get_ports {o_scan_in* o_scan_en*}]
+port_delays clk_shift_tester $tester_period \
+  [get_ports {i_scan_out*}] \
+  [get_ports {o_scan_in* o_scan_en*}] \
+  -add_delay
+
+# o_part_clk carries the gated partition clocks, which the partitions take
+# as their clocks, so it has no data delay
+
+# ============================================================================
+# Resets
+# ============================================================================
+# Every reset is timed as data, before placement as well. The mapper has
+# already put buffer trees on the reset synchronizer outputs, so no reset
+# path is left out. The asynchronous clears of the TAP and
+# of the shift clock mux get their recovery and removal checks.
