@@ -70,7 +70,20 @@ module wjr_clk_mux2 (
     end
   end
 
-  assign o_clk         = (i_clk0 & enable0) | (i_clk1 & enable1);
+`ifdef WJR_ASAP7
+  // Output gate placed by hand, so that the mapper cannot restructure the
+  // clock path and the branch clocks have a fixed pin to be declared on
+  AO22x1_ASAP7_75t_R u_out_gate (
+    .A1(i_clk0),
+    .A2(enable0),
+    .B1(i_clk1),
+    .B2(enable1),
+    .Y (o_clk)
+  );
+`else
+  assign o_clk = (i_clk0 & enable0) | (i_clk1 & enable1);
+`endif
+
   assign o_sel0_active = enable0;
   assign o_sel1_active = enable1;
 
