@@ -11,13 +11,12 @@ Function
 coverage of the LBIST path. It is not part of either shipped build. It holds
 a multiply-accumulate unit shared by eight requesters. Two request ports take
 one request each per cycle, port ``p`` for requesters ``4p`` to ``4p + 3``.
-Each requester has a queue of two requests, a dual round-robin arbiter issues
-up to two requests per cycle into two identical multiplier lanes, and each lane ends in a 40-bit
-saturating accumulator update and a result register. Every requester owns two
-accumulators (banks 0 and 1), so the core holds 16 of them.
+Each requester has a queue of two requests and one 40-bit accumulator. A dual
+round-robin arbiter issues up to two requests per cycle into two identical
+lanes, each with a Booth multiplier and a saturating accumulator update.
 
-A request carries two signed 16-bit operands ``a`` and ``b``, a bank, a 5-bit
-tag and two operation bits. The product ``p`` is ``a*b``, or ``-(a*b)`` with
+A request carries two signed 16-bit operands ``a`` and ``b``, a 6-bit tag and
+two operation bits. The product ``p`` is ``a*b``, or ``-(a*b)`` with
 ``negate`` set. The operations are listed in the table below.
 
 ========= ========== ======== =========================================================
@@ -37,8 +36,7 @@ reset, so software must start every accumulator with a LOAD or LOADN.
 
 The core has four clock domains, one per functional clock of a partition. In
 functional operation the four clocks are one clock, so the core is a single
-synchronous pipeline. Paths between the domains are ordinary single-cycle
-paths.
+synchronous pipeline.
 
 Ports
 =====
@@ -61,15 +59,13 @@ Port                  Dir   Width    Description
 ``i_req_id``          in    2 x 2    Requester within the port (requester ``4p + id``)
 ``i_req_negate``      in    2 x 1    Negate the product
 ``i_req_load``        in    2 x 1    Replace the accumulator instead of adding
-``i_req_bank``        in    2 x 1    Accumulator bank of the requester
-``i_req_tag``         in    2 x 5    Tag, returned with the result
+``i_req_tag``         in    2 x 6    Tag, returned with the result
 ``i_req_a``           in    2 x 16   Operand ``a``, signed
 ``i_req_b``           in    2 x 16   Operand ``b``, signed
 ``o_req_ready``       out   8        Queue of each requester can take a request
 ``o_res_valid``       out   2        Result valid, one per lane
 ``o_res_id``          out   2 x 3    Requester of the result
-``o_res_bank``        out   2 x 1    Bank of the result
-``o_res_tag``         out   2 x 5    Tag of the request
+``o_res_tag``         out   2 x 6    Tag of the request
 ``o_res_value``       out   2 x 40   Accumulator value after the operation
 ``o_res_saturated``   out   2 x 1    Saturation flag after the operation
 ===================== ===== ======== ======================================================
@@ -85,8 +81,8 @@ on its port with ``i_req_valid`` high in the cycle before edge ``t``. It may
 be presented for requester ``r`` only while ``o_req_ready[r]`` is high, and an
 assertion checks this. After every edge, ``o_req_ready[r]`` is high when the
 queue of ``r`` holds fewer than two requests, counting a request for ``r``
-that the input stage of its port took on that edge. There is no other flow control, and results
-leave without backpressure.
+that the input stage of its port took on that edge. There is no other flow
+control, and results leave without backpressure.
 
 Pipeline
 --------
@@ -95,29 +91,37 @@ A request moves through the registers in the table below, one stage per edge.
 A request taken by the input stage on edge ``t`` enters its queue on edge
 ``t+1``.
 
-============ ====== =====================================================================
-Stage        Domain Content
-============ ====== =====================================================================
-input        0      The request of each port as presented, zero in test mode
-queue        0      Two entries per requester, in order of arrival
-slot         1      One request per requester, taken from the queue head
-grant        1      The slot request chosen for each lane
-operand      1      ``a`` and the radix-4 Booth digits of ``b`` (digit signs flipped for
-                    ``negate``)
-partial      2      Eight partial products and their sign corrections per lane
-compress     2      Sum and carry rows of the 3:2 compressor tree
-product      2      The 32-bit product
-result       3      Updated accumulator, the result register of the lane
-============ ====== =====================================================================
+================ ====== =================================================================
+Stage            Domain Content
+================ ====== =================================================================
+input            0      The request of each port as presented, zero in test mode
+queue            0      Two entries per requester, the head in entry 0
+slot             1      One request per requester, taken from the queue head
+grant            1      The slot request chosen for each lane
+operand          1      ``a`` and the radix-4 Booth digits of ``b``, with the digit signs
+                        flipped for ``negate``
+multiplier input 2      Copy of the operand register
+partial          2      Eight partial products and their sign corrections
+compress         2      Sum and carry rows of the 3:2 compressor tree
+product          2      The 32-bit product
+adder input      3      Copy of the product register
+sum              3      Accumulator (or zero for a load) plus the product, unsaturated
+result           3      Saturated value, written to the accumulator and the result
+                        register
+================ ====== =================================================================
 
 On every edge, the slot of requester ``r`` takes the head of its queue when the
 slot is empty or is granted on that edge, and becomes empty when the queue is
 then empty. The queue head leaves the queue on the same edge. A request that
 enters its queue on edge ``e`` can reach the slot on edge ``e+1`` at the
 earliest. A slot granted on edge ``g`` gives its result in the cycle after
-edge ``g+5``. With an idle core the shortest time from request to result is
-therefore nine edges, and a result is visible in the cycle after edge
-``t+8``.
+edge ``g+8``. With an idle core the shortest time from request to result is
+therefore twelve edges, and a result is visible in the cycle after edge
+``t+11``.
+
+An accumulator written on an edge is forwarded to the sum stage of the same
+edge, so consecutive operations of one requester see each other's results in
+either lane.
 
 Arbitration
 -----------
@@ -131,8 +135,8 @@ requester granted last (lane 1 if it has a grant, otherwise lane 0). The
 pointer is zero after reset.
 
 A requester is granted at most once per edge, and both lanes have the same
-latency, so the operations of one requester update its accumulators in the
-order of its requests. The two lanes never update the same accumulator on one
+latency, so the operations of one requester update its accumulator in the
+order of its requests. The two lanes never write the same accumulator on one
 edge.
 
 Reset
@@ -141,7 +145,9 @@ Reset
 ``i_rst_n`` low on an edge with ``i_scan_en`` low empties the input stages,
 every queue, slot and pipeline stage, and the result registers, sets every
 ``o_req_ready`` high and clears the round-robin pointer. Data fields and the
-accumulators keep taking their functional next state during reset.
+accumulators keep taking their functional next state during reset, so an
+operation in the sum stage on the first reset edge still updates its
+accumulator.
 
 Test
 ====
@@ -152,16 +158,16 @@ Domains
 Every flop of the core is a scan cell. The state of domain ``d`` is one
 packed structure of ``wjr_fixture_pkg`` held in the register ``cells_r`` of
 the scan bank ``u_bank<d>``. ``wjr_fixture_pkg::DOMAIN_CELLS`` gives the
-width of each bank, as listed in the table below. The four domains hold 2,607
+width of each bank, as listed in the table below. The four domains hold 2,557
 cells.
 
 ====== ======= ==============================================================
 Domain Cells   Contents
 ====== ======= ==============================================================
-0      766     Input stages, queues, ``o_req_ready``
+0      750     Input stages, queues, ``o_req_ready``
 1      521     Slots, round-robin pointer, grant and operand registers
-2      562     Partial products, compressor rows and products of both lanes
-3      758     Accumulators and result registers
+2      664     Multiplier input, partial products, compressor rows, products
+3      622     Adder input, sums, accumulators and result registers
 ====== ======= ==============================================================
 
 The first field of a structure is placed in the most significant bits. The
@@ -171,18 +177,20 @@ fields occupy the bits in the table below, with element ``i`` of a field of
 ====== =========== ======= ====================================================
 Domain Bits        Element Field
 ====== =========== ======= ====================================================
-0      765 to 680  43      Input stage of port ``p``
-0      679 to 8    84      Queue of requester ``r``
+0      749 to 664  43      Input stage of port ``p``
+0      663 to 8    82      Queue of requester ``r``
 0      7 to 0      1       ``o_req_ready[r]``
 1      520 to 193  41      Slot of requester ``r``
 1      192 to 190  3       Round-robin pointer
 1      189 to 102  44      Grant register of lane ``l``
 1      101 to 0    51      Operand register of lane ``l``
+2      663 to 562  51      Multiplier input of lane ``l``
 2      561 to 236  163     Partial products of lane ``l``
 2      235 to 86   75      Compressor rows of lane ``l``
 2      85 to 0     43      Product of lane ``l``
-3      757 to 102  41      Accumulator of requester ``r`` and bank ``k``
-                           (element ``2r + k``)
+3      621 to 536  43      Adder input of lane ``l``
+3      535 to 430  53      Sum of lane ``l``
+3      429 to 102  41      Accumulator of requester ``r``
 3      101 to 0    51      Result register of lane ``l``
 ====== =========== ======= ====================================================
 
@@ -199,10 +207,10 @@ table below, and the longest chain of the partition has 6 cells.
 Domain Chains of the longer     Chains of the shorter
        length                   length
 ====== ======================== ========================
-0      0 to 125, 6 cells        126 to 127, 5 cells
+0      0 to 109, 6 cells        110 to 127, 5 cells
 1      128 to 136, 5 cells      137 to 255, 4 cells
-2      256 to 305, 5 cells      306 to 383, 4 cells
-3      384 to 501, 6 cells      502 to 511, 5 cells
+2      256 to 279, 6 cells      280 to 383, 5 cells
+3      384 to 493, 5 cells      494 to 511, 4 cells
 ====== ======================== ========================
 
 Shift and capture
@@ -226,12 +234,28 @@ by applying the next-state function of one domain per pulse.
 In a test session the functional inputs are held at zero and ``i_rst_n`` is
 held high. The functional outputs are left open.
 
-Test points
------------
+At-speed structure
+------------------
 
-The core has no test points. The multiplier negates a product by flipping the
-signs of the Booth digits of ``b`` rather than by negating ``a``, because the
-carry chain of a negation is hard to test with random patterns.
+A transition is launched and captured at speed only by two consecutive pulses
+of one domain, because the other domains hold during its slot of the capture
+program. The core is therefore built so that almost every gate lies inside
+one domain:
+
+* The multiplier and the accumulator lanes start with a plain input register
+  in their own domain (multiplier input, adder input), so the paths from
+  domain 1 to 2 and from 2 to 3 hold no logic.
+* The accumulator update is split into a sum stage and a write-back stage.
+  The accumulator written on one pulse is then in general not the one written
+  on the next, so the hold path of every accumulator sees launched
+  transitions.
+* The multiplier negates a product by flipping the signs of the Booth digits
+  of ``b`` rather than by negating ``a``, because the carry chain of a
+  negation is hard to test with random patterns.
+
+The queue handshake between domains 0 and 1 (the slot refill from the queue
+head, and the pop that the slot returns) is the only logic that spans two
+domains. The core has no test points.
 
 Assertions
 ----------
@@ -239,7 +263,7 @@ Assertions
 The core checks that a request is presented only while its requester is
 ready, that no request enters a full queue, that lane 1 is granted only with
 lane 0 and never to the same requester, that every grant comes from a full
-slot, and that the two lanes never reach the same accumulator on one edge.
+slot, and that the two lanes never write the same accumulator on one edge.
 These checks start at the first reset that follows power-up or the end of a
 test session, because a scan load leaves arbitrary state behind. The scan
 bank checks the shift and the reset of its control bits in every state.
