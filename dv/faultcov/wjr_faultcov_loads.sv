@@ -1,0 +1,153 @@
+// ============================================================================
+// wjr_faultcov_loads.sv : Fixture-core LBIST loads from the reference model
+// ============================================================================
+
+// Writes the load of every fixture cell, one line per pattern, with bit 0 of
+// domain 0 in the least significant position
+class wjr_faultcov_writer extends wjr_ref_pkg::wjr_ref_capture;
+  localparam int unsigned NUM_DOMAINS = wjr_lbist_pkg::NUM_DOMAINS;
+  localparam int unsigned DOMAIN_CHAINS = wjr_lbist_pkg::NUM_CHAINS / NUM_DOMAINS;
+  localparam int unsigned TOTAL_CELLS = wjr_fixture_pkg::DOMAIN_CELLS[0] +
+      wjr_fixture_pkg::DOMAIN_CELLS[1] + wjr_fixture_pkg::DOMAIN_CELLS[2] +
+      wjr_fixture_pkg::DOMAIN_CELLS[3];
+
+  int          fd;
+  int unsigned lines;
+
+  function new(int fd);
+    this.fd = fd;
+    lines   = 0;
+  endfunction
+
+  virtual function void capture(
+      input int p, input int unsigned k, input wjr_ref_pkg::chain_cells_t load,
+      output wjr_ref_pkg::chain_cells_t value, output wjr_ref_pkg::chain_cells_t unknown);
+    logic        [TOTAL_CELLS-1:0] cells = '0;
+    int unsigned                   offset = 0;
+
+    for (int d = 0; d < NUM_DOMAINS; d++) begin
+      for (int b = 0; b < wjr_fixture_pkg::DOMAIN_CELLS[d]; b++) begin
+        cells[offset+b] = load[d*DOMAIN_CHAINS+b%DOMAIN_CHAINS][b/DOMAIN_CHAINS];
+      end
+      offset += wjr_fixture_pkg::DOMAIN_CELLS[d];
+    end
+    $fdisplay(fd, "%h", cells);
+    lines++;
+
+    // The response is not used, so the load is returned unchanged
+    value = load;
+    foreach (unknown[c]) unknown[c] = '0;
+  endfunction
+endclass
+
+module wjr_faultcov_loads;
+  import wjr_lbist_pkg::*;
+  import wjr_ref_pkg::*;
+
+  localparam int unsigned DOMAIN_CHAINS = NUM_CHAINS / NUM_DOMAINS;
+
+  // ==========================================================================
+  // Plusargs
+  // ==========================================================================
+  function automatic void parse_seeds(input string text, ref logic [63:0] seeds[NUM_SEEDS]);
+    int start = 0;
+    int entry = 0;
+    for (int i = 0; i <= text.len(); i++) begin
+      if (i == text.len() || text[i] == ",") begin
+        if (entry >= NUM_SEEDS || i == start || $sscanf(
+                text.substr(start, i - 1), "%h", seeds[entry]
+            ) != 1)
+          $fatal(1, "wjr_faultcov_loads: bad +SEEDS entry %0d in '%s'", entry, text);
+        entry++;
+        start = i + 1;
+      end
+    end
+    if (entry != NUM_SEEDS)
+      $fatal(1, "wjr_faultcov_loads: +SEEDS has %0d entries, %0d expected", entry, NUM_SEEDS);
+  endfunction
+
+  // Slots "d:n,d:n": each domain at most once, 1 to 4 pulses
+  function automatic void check_program(input string text);
+    bit [NUM_DOMAINS-1:0] seen = '0;
+    int                   slots = 0;
+    int                   start = 0;
+    for (int i = 0; i <= text.len(); i++) begin
+      if (i == text.len() || text[i] == ",") begin
+        int domain;
+        int pulses;
+        if (i == start || $sscanf(
+                text.substr(start, i - 1), "%d:%d", domain, pulses
+            ) != 2 || domain < 0 || domain >= NUM_DOMAINS || pulses < 1 || pulses > 4 ||
+                seen[domain])
+          $fatal(1, "wjr_faultcov_loads: bad +PROGRAM slot %0d in '%s'", slots, text);
+        seen[domain] = 1'b1;
+        slots++;
+        start = i + 1;
+      end
+    end
+  endfunction
+
+  // ==========================================================================
+  // Run
+  // ==========================================================================
+  initial begin
+    wjr_ref_lbist              model;
+    wjr_faultcov_writer        writer;
+    int unsigned               patterns;
+    int unsigned               reload;
+    string                     seeds_text;
+    string                     program_text;
+    string                     loads_name;
+    string                     layout_name;
+    logic               [63:0] seeds        [NUM_SEEDS];
+    int                        lens         [       ];
+    int                        fd;
+
+    if (!$value$plusargs("PATTERNS=%d", patterns) || patterns == 0)
+      $fatal(1, "wjr_faultcov_loads: +PATTERNS missing or zero");
+    if (!$value$plusargs("RELOAD=%d", reload)) $fatal(1, "wjr_faultcov_loads: +RELOAD missing");
+    if (!$value$plusargs("SEEDS=%s", seeds_text)) $fatal(1, "wjr_faultcov_loads: +SEEDS missing");
+    if (!$value$plusargs("PROGRAM=%s", program_text))
+      $fatal(1, "wjr_faultcov_loads: +PROGRAM missing");
+    if (!$value$plusargs("LOADS=%s", loads_name)) $fatal(1, "wjr_faultcov_loads: +LOADS missing");
+    if (!$value$plusargs("LAYOUT=%s", layout_name))
+      $fatal(1, "wjr_faultcov_loads: +LAYOUT missing");
+    parse_seeds(seeds_text, seeds);
+    check_program(program_text);
+
+    // Chain d*128+m holds the bits m, m+128, ... of domain d
+    lens = new[NUM_CHAINS];
+    for (int d = 0; d < NUM_DOMAINS; d++) begin
+      for (int m = 0; m < DOMAIN_CHAINS; m++) begin
+        lens[d*DOMAIN_CHAINS+m] =
+            (wjr_fixture_pkg::DOMAIN_CELLS[d] - m + DOMAIN_CHAINS - 1) / DOMAIN_CHAINS;
+      end
+    end
+
+    model        = new(NUM_CHAINS);
+    model.active = 1;
+    model.set_lengths(0, lens);
+    model.seeds           = seeds;
+    model.reload_interval = reload;
+    model.patterns        = patterns;
+
+    fd                    = $fopen(layout_name, "w");
+    if (fd == 0) $fatal(1, "wjr_faultcov_loads: cannot write %s", layout_name);
+    $fdisplay(fd, "DOMAIN_CELLS %0d %0d %0d %0d", wjr_fixture_pkg::DOMAIN_CELLS[0],
+              wjr_fixture_pkg::DOMAIN_CELLS[1], wjr_fixture_pkg::DOMAIN_CELLS[2],
+              wjr_fixture_pkg::DOMAIN_CELLS[3]);
+    $fdisplay(fd, "CHAIN_LEN %0d", model.chain_len[0]);
+    $fclose(fd);
+
+    fd = $fopen(loads_name, "w");
+    if (fd == 0) $fatal(1, "wjr_faultcov_loads: cannot write %s", loads_name);
+    writer = new(fd);
+    model.run(writer);
+    $fclose(fd);
+
+    if (writer.lines != patterns)
+      $fatal(1, "wjr_faultcov_loads: %0d loads written for %0d patterns", writer.lines, patterns);
+    $display("PASS wjr_faultcov_loads: %0d patterns, L_p %0d", patterns, model.chain_len[0]);
+    $finish;
+  end
+endmodule

@@ -1,0 +1,110 @@
+# ============================================================================
+# faultcov.mk : Fixture-core netlist, LBIST loads and fault coverage
+# ============================================================================
+
+FAULTCOV_BUILD    := $(BUILD_DIR)/faultcov
+FAULTCOV_PYTHON   ?= python3
+FAULTCOV_FILELIST ?= rtl/wjr_fixture_core.f
+FAULTCOV_PKG      ?= rtl/fixture/wjr_fixture_pkg.sv
+FAULTCOV_NETLIST  := $(FAULTCOV_BUILD)/fixture_gates.v
+FAULTCOV_HARNESS  := $(FAULTCOV_BUILD)/harness/wjr_faultcov_loads
+FAULTCOV_SCRIPT   := scripts/faultcov.py
+
+FAULTCOV_SOURCES  := $(shell grep -hv '^\s*//' $(FAULTCOV_FILELIST) 2>/dev/null | grep '\.sv')
+FAULTCOV_SYN      := syn/fixture/wjr_fixture_gates.tcl syn/fixture/wjr_fixture_cells.v \
+                     syn/fixture/wjr_fixture_lib.v
+FAULTCOV_MODEL    := rtl/pkg/wjr_lbist_pkg.sv rtl/pkg/wjr_lbist_tables_pkg.sv $(FAULTCOV_PKG) \
+                     dv/model/wjr_ref_pkg.sv dv/faultcov/wjr_faultcov_loads.sv
+FAULTCOV_VFLAGS   := --binary -O2 -j 2 -Wno-fatal -Wno-lint -Wno-style
+
+# Top-level LBIST test: loads and captures of its own configuration
+FAULTCOV_CASE_ARGS     := dv/tests/cases/fixture_lbist.args
+FAULTCOV_CASE_DIR      := $(FAULTCOV_BUILD)/lbist_case
+FAULTCOV_CASE_LOADS    := $(FAULTCOV_CASE_DIR)/loads.hex
+FAULTCOV_CASE_CAPTURES := $(FAULTCOV_CASE_DIR)/captures.hex
+
+# Full measurement. The seed table is the one of the top-level test, and the
+# seeds are never reloaded, because 16 entries reloaded every R patterns
+# repeat the whole set after 16 x R patterns.
+FAULTCOV_PATTERNS ?= 16384
+FAULTCOV_RELOAD   ?= 0
+FAULTCOV_PROGRAM  ?= 0:4,1:4,2:4,3:4
+FAULTCOV_JOBS     ?= 4
+FAULTCOV_FULL_DIR := $(FAULTCOV_BUILD)/full
+FAULTCOV_REPORT   := $(FAULTCOV_BUILD)/report.txt
+
+.PHONY: faultcov faultcov-case faultcov-netlist faultcov-always
+
+# ============================================================================
+# Netlist
+# ============================================================================
+faultcov-netlist: $(FAULTCOV_NETLIST)
+
+$(FAULTCOV_NETLIST): $(FAULTCOV_FILELIST) $(FAULTCOV_SOURCES) $(FAULTCOV_SYN)
+	@mkdir -p $(FAULTCOV_BUILD)
+	@rm -f $@
+	@TMPDIR=/tmp FIXTURE_FILELIST=$(FAULTCOV_FILELIST) FIXTURE_NETLIST=$@.tmp \
+	  $(YOSYS) -q -l $(FAULTCOV_BUILD)/yosys.log -c syn/fixture/wjr_fixture_gates.tcl \
+	  > /dev/null 2>&1 || { tail -n 30 $(FAULTCOV_BUILD)/yosys.log; \
+	  echo "FAIL faultcov: Yosys netlist of $(FAULTCOV_FILELIST)"; exit 1; }
+	@mv $@.tmp $@
+	@mv $@.tmp.stat $@.stat
+
+# ============================================================================
+# Reference-model loads
+# ============================================================================
+$(FAULTCOV_HARNESS): $(FAULTCOV_MODEL)
+	@mkdir -p $(dir $@)
+	@$(VERILATOR) $(FAULTCOV_VFLAGS) --top-module wjr_faultcov_loads -Mdir $(dir $@)obj \
+	  -o ../$(notdir $@) $(FAULTCOV_MODEL) > $(dir $@)build.log 2>&1 \
+	  || { tail -n 40 $(dir $@)build.log; echo "FAIL faultcov: harness build"; exit 1; }
+
+# $(call faultcov_loads,DIR,PLUSARGS): loads.hex and layout.txt in DIR
+define faultcov_loads
+	@mkdir -p $(1)
+	@rm -f $(1)/loads.hex
+	@$(FAULTCOV_HARNESS) $(2) +LOADS=$(1)/loads.hex.tmp +LAYOUT=$(1)/layout.txt \
+	  > $(1)/loads.log 2>&1; status=$$?; \
+	  if [ $$status -ne 0 ] || ! grep -q '^PASS wjr_faultcov_loads' $(1)/loads.log; then \
+	    tail -n 20 $(1)/loads.log; echo "FAIL faultcov: loads in $(1)"; exit 1; fi
+	@mv $(1)/loads.hex.tmp $(1)/loads.hex
+endef
+
+# ============================================================================
+# Top-level test files
+# ============================================================================
+faultcov-case: $(FAULTCOV_CASE_LOADS) $(FAULTCOV_CASE_CAPTURES)
+
+$(FAULTCOV_CASE_LOADS): $(FAULTCOV_HARNESS) $(FAULTCOV_CASE_ARGS)
+	$(call faultcov_loads,$(FAULTCOV_CASE_DIR),$(shell cat $(FAULTCOV_CASE_ARGS)))
+
+$(FAULTCOV_CASE_CAPTURES): $(FAULTCOV_CASE_LOADS) $(FAULTCOV_NETLIST) $(FAULTCOV_SCRIPT)
+	@rm -f $@
+	@$(FAULTCOV_PYTHON) $(FAULTCOV_SCRIPT) capture --netlist $(FAULTCOV_NETLIST) \
+	  --layout $(FAULTCOV_CASE_DIR)/layout.txt --loads $(FAULTCOV_CASE_LOADS) \
+	  --args $(FAULTCOV_CASE_ARGS) --captures $@.tmp > $(FAULTCOV_CASE_DIR)/capture.log 2>&1; \
+	  status=$$?; grep -E '^(PASS|FAIL)' $(FAULTCOV_CASE_DIR)/capture.log; \
+	  if [ $$status -ne 0 ] || ! grep -q '^PASS faultcov capture' $(FAULTCOV_CASE_DIR)/capture.log; \
+	  then tail -n 20 $(FAULTCOV_CASE_DIR)/capture.log; echo "FAIL faultcov: captures"; exit 1; fi
+	@mv $@.tmp $@
+
+# ============================================================================
+# Full measurement
+# ============================================================================
+faultcov-always:
+
+FAULTCOV_FULL_ARGS = +PATTERNS=$(FAULTCOV_PATTERNS) +RELOAD=$(FAULTCOV_RELOAD) \
+                     +PROGRAM=$(FAULTCOV_PROGRAM) $(shell grep '^+SEEDS=' $(FAULTCOV_CASE_ARGS))
+
+# Rebuilt on every run, because it depends on the make variables above
+$(FAULTCOV_FULL_DIR)/loads.hex: $(FAULTCOV_HARNESS) $(FAULTCOV_CASE_ARGS) faultcov-always
+	$(call faultcov_loads,$(FAULTCOV_FULL_DIR),$(FAULTCOV_FULL_ARGS))
+
+faultcov: $(FAULTCOV_NETLIST) $(FAULTCOV_FULL_DIR)/loads.hex
+	@$(FAULTCOV_PYTHON) $(FAULTCOV_SCRIPT) coverage --netlist $(FAULTCOV_NETLIST) \
+	  --layout $(FAULTCOV_FULL_DIR)/layout.txt --loads $(FAULTCOV_FULL_DIR)/loads.hex \
+	  --patterns $(FAULTCOV_PATTERNS) --program $(FAULTCOV_PROGRAM) --jobs $(FAULTCOV_JOBS) \
+	  --report $(FAULTCOV_REPORT) 2>&1 | tee $(FAULTCOV_BUILD)/coverage.log; \
+	  status=$${PIPESTATUS[0]}; \
+	  if [ $$status -ne 0 ] || ! grep -q '^PASS faultcov coverage' $(FAULTCOV_BUILD)/coverage.log; \
+	  then echo "FAIL faultcov: coverage run"; exit 1; fi
