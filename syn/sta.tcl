@@ -104,7 +104,11 @@ proc path_depth {path_end} {
       incr depth
     }
   }
-  return [expr {max($depth - 1, 0)}]
+  set start [get_full_name [get_property $path_end startpoint]]
+  if {[llength [get_ports -quiet $start]] == 0} {
+    incr depth -1
+  }
+  return [expr {max($depth, 0)}]
 }
 
 set worst_paths [find_timing_paths -path_delay max -sort_by_slack \
