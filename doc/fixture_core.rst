@@ -51,7 +51,7 @@ Port                  Dir   Width    Description
 ===================== ===== ======== ======================================================
 ``i_clk``             in    4        Clock of each domain (``o_part_clk[p]``)
 ``i_rst_n``           in    1        Reset, synchronous, active low, sampled per domain
-``i_test_mode``       in    1        Test mode, forces the functional inputs to zero
+``i_test_mode``       in    1        Test mode, blocks the functional inputs
 ``i_scan_en``         in    1        Scan enable
 ``i_scan_in``         in    512      Scan-in bit of each chain
 ``o_scan_out``        out   512      Scan-out bit of each chain (cell 0)
@@ -94,7 +94,7 @@ A request taken by the input stage on edge ``t`` enters its queue on edge
 ================ ====== =================================================================
 Stage            Domain Content
 ================ ====== =================================================================
-input            0      The request of each port as presented, zero in test mode
+input            0      The request of each port as presented
 queue            0      Two entries per requester, the head in entry 0
 slot             1      One request per requester, taken from the queue head
 grant            1      The slot request chosen for each lane
@@ -223,8 +223,12 @@ Domain ``d`` acts on every rising edge of ``i_clk[d]`` as follows.
   Scan takes priority over reset.
 * With ``i_scan_en`` low, every bit takes its functional next state. The next
   state is a function of the current bits of all four domains and of the
-  functional inputs, which are zero in test mode. With ``i_rst_n`` low the
-  control fields take their reset values instead.
+  functional inputs. With ``i_rst_n`` low the control fields take their reset
+  values instead.
+* With ``i_test_mode`` high, the functional inputs are blocked ahead of the
+  input stages, and on a capture pulse of domain 0 the input stage of port 0
+  takes the contents of the input stage of port 1 and the reverse. The next
+  state then depends on the bits of the four domains alone.
 
 ``o_scan_out[128d + m]`` is bit ``m`` of domain ``d``. A clock edge of one
 domain changes only that domain, and the bits of the other domains hold. A
@@ -249,13 +253,16 @@ one domain:
   The accumulator written on one pulse is then in general not the one written
   on the next, so the hold path of every accumulator sees launched
   transitions.
+* The input stages exchange their contents in test mode rather than taking
+  zero, so a request is still written into a queue on the second pulse of the
+  domain 0 slot, with other data than on the first.
 * The multiplier negates a product by flipping the signs of the Booth digits
   of ``b`` rather than by negating ``a``, because the carry chain of a
   negation is hard to test with random patterns.
 
 The queue handshake between domains 0 and 1 (the slot refill from the queue
 head, and the pop that the slot returns) is the only logic that spans two
-domains. The core has no test points.
+domains. The exchange of the input stages is the only test point.
 
 Assertions
 ----------
@@ -280,9 +287,9 @@ pipeline, the arbitration and the accumulator rules of this document.
   with it low, against the chain map.
 * Every scan-out bit during 40 further shifts, against the bit that entered
   its chain one chain length earlier.
-* A capture pulse of each domain alone, which must leave the other three
-  domains unchanged and, in domain 0, the input stages at zero while the
-  request ports carry ones.
+* A capture pulse of each domain alone in test mode, which must leave the
+  other three domains unchanged and, in domain 0, exchange the two input
+  stages while the request ports carry ones.
 * ``o_req_ready`` and every result port on every cycle of 30,000 cycles of
   random requests on both ports, including a reset in mid-traffic and a
   request in the first cycle after it.
