@@ -364,6 +364,7 @@ class Universe:
 
         self._classify_lines()
         self._structural()
+        self._launch_domains()
 
     def _classify_lines(self):
         fixture = self.machine.fixture
@@ -418,6 +419,21 @@ class Universe:
             self.value[mode] = values
             self.observable[mode] = observable
 
+    def _launch_domains(self):
+        """Domains whose flops reach each line, and whether one domain with
+        two pulses or more both launches and captures through the line."""
+        machine = self.machine
+        launch = np.zeros(self.gen_len, dtype=np.uint8)
+        launch[self.q_gen] = 1 << machine.fixture.cell_domain
+        propagate_domains(machine.full_ops[:, 1], machine.inputs, launch)
+        self.at_speed = np.zeros(self.lines, dtype=np.bool_)
+        data = self.data_lines
+        for domain, pulses in machine.program:
+            if pulses < 2:
+                continue
+            captured = self.domain_ops[domain][self.op_of_line[data]]
+            self.at_speed[data] |= captured & ((launch[data] >> domain) & 1).astype(np.bool_)
+
     def testable(self, mode, line, model):
         value = self.value[mode][line]
         if not self.observable[mode][line]:
@@ -427,6 +443,15 @@ class Universe:
         if model == SA1:
             return value != ONE
         return value == UNKNOWN
+
+
+@numba.njit
+def propagate_domains(outputs, inputs, launch):
+    for op in range(len(outputs)):
+        mask = launch[outputs[op]]
+        for k in range(4):
+            mask |= launch[inputs[op, k]]
+        launch[outputs[op]] = mask
 
 
 @numba.njit
@@ -550,7 +575,6 @@ class FaultSim:
 
     def load_block(self, state, valid):
         self.valid = valid
-        self.state = state
         self.final, self.frames = self.machine.run(state, keep_frames=True)
 
     def _cone(self, fault_op, starts, domain):
@@ -595,8 +619,8 @@ class FaultSim:
 
     def reference(self, line, model):
         """The same detection by plain simulation of the whole netlist: every
-        pulse of the faulty machine from the load, then its final state
-        against the good one."""
+        pulse of the faulty machine, then its final state against the good
+        one."""
         machine = self.machine
         sim = machine.sim
         hold = self.universe.clock_cells.get(line)
@@ -606,8 +630,11 @@ class FaultSim:
             runs = self.transitions(line, model)
         detected = np.zeros_like(self.valid)
         for run in runs:
-            state = self.state.copy()
-            for frame_index, (domain, _, _, _) in enumerate(machine.pulses):
+            # Before its capture frame a transition fault has had no effect
+            start = 0 if run is None else run[0]
+            state = self.frames[start][machine.q_loc, 0].copy()
+            for frame_index in range(start, len(machine.pulses)):
+                domain = machine.pulses[frame_index][0]
                 c = self.frames[frame_index].copy()
                 c[machine.q_loc, 0] = state
                 if hold is not None:
@@ -701,6 +728,74 @@ class FaultSim:
                 if detected.any():
                     return detected
         return detected
+
+
+class ShiftCheck:
+    """Two shift cycles from random cell states and scan inputs. A fault of
+    the shift-path class is credited only when it changes a flop input or a
+    scan output in them."""
+
+    def __init__(self, universe, seed, patterns=256):
+        self.universe = universe
+        machine = universe.machine
+        fixture = machine.fixture
+        sim = machine.sim
+        rng = np.random.default_rng(seed)
+        nbytes = patterns // 8
+        self.valid = np.full(nbytes, 255, dtype=np.uint8)
+        scan_in = [sim.c_locs[sim.ppi_offset + i] for name, i in fixture.inputs.items()
+                   if name.startswith('i_scan_in[')]
+        scan_out = [sim.c_locs[sim.ppo_offset + i] for i in fixture.scan_out]
+        self.observed = np.concatenate([machine.d_loc, np.array(scan_out, dtype=np.int64)])
+        self.all_ops = np.ones(len(machine.full_ops), dtype=np.bool_)
+        self.stamp = np.zeros(len(machine.full_ops), dtype=np.int32)
+        self.scratch = np.zeros(len(machine.full_ops), dtype=np.int32)
+        self.tag = 0
+
+        c = np.zeros((sim.c_len, 1, nbytes), dtype=np.uint8)
+        machine.set_inputs(c, scan_en=1)
+        state = rng.integers(0, 256, (fixture.total, nbytes), dtype=np.uint8)
+        self.frames = []
+        sim.ops = machine.full_ops
+        for _ in range(2):
+            c[scan_in, 0] = rng.integers(0, 256, (len(scan_in), nbytes), dtype=np.uint8)
+            c[machine.q_loc, 0] = state
+            sim.c = c
+            sim.c_prop()
+            self.frames.append(c.copy())
+            state = c[machine.d_loc, 0].copy()
+
+    def shows(self, line, model):
+        universe = self.universe
+        machine = universe.machine
+        sim = machine.sim
+        if line in universe.clock_cells:
+            # A held cell differs from its shifted value in about half the cycles
+            cells = universe.clock_cells[line]
+            frame = self.frames[0]
+            return bool((frame[machine.q_loc[cells], 0] ^ frame[machine.d_loc[cells], 0]).any())
+        loc = sim.c_locs[line]
+        if model in (SA0, SA1):
+            frame, mask, fault_model = self.frames[0], self.valid, model
+        else:
+            before, after = self.frames[0][loc, 0], self.frames[1][loc, 0]
+            mask = (~before & after) if model == STR else (before & ~after)
+            frame, fault_model = self.frames[1], SA0 if model == STR else SA1
+            if not mask.any():
+                return False
+        self.tag += 1
+        ops = cone_ops(universe.op_of_line[line], np.zeros(0, dtype=np.int32),
+                       universe.readers_ptr, universe.readers_idx, universe.op_out,
+                       self.all_ops, self.stamp, self.tag, self.scratch)
+        out_locs = sim.c_locs[universe.op_out[ops]]
+        saved = frame[out_locs].copy()
+        good = frame[self.observed].copy()
+        sim.c = frame
+        sim.ops = machine.full_ops[ops]
+        sim.c_prop(fault_line=line, fault_mask=mask, fault_model=fault_model)
+        changed = bool((frame[self.observed] ^ good).any())
+        frame[out_locs] = saved
+        return changed
 
 
 # ============================================================================
@@ -833,7 +928,8 @@ def command_coverage(args):
     # A fault that the structural analysis finds constant or blocked in
     # capture cannot change any cell, so it is not simulated
     clock = np.isin(faults[:, 0], universe.clock_lines)
-    simulated = np.array([bool(clock[i]) or universe.testable('capture', int(line), int(model))
+    simulated = np.array([bool(clock[i]) or (universe.testable('capture', int(line), int(model))
+                                             and (model in (SA0, SA1) or universe.at_speed[line]))
                           for i, (line, model) in enumerate(faults)])
 
     context = CONTEXT
@@ -880,22 +976,38 @@ def percent(part, whole):
     return 100.0 * part / whole if whole else 0.0
 
 
+# Classes of a fault that the capture program does not detect
+SHIFT, SHIFT_UNSHOWN, UNTESTABLE, CROSS, UNDETECTED = (
+    'shift', 'shift-unshown', 'untestable', 'cross', 'undetected')
+TARGETS = {'stuck-at': 95.0, 'transition': 80.0}
+
+
+def fault_class(universe, line, model):
+    if line in universe.clock_cells:
+        return SHIFT
+    capture = universe.testable('capture', line, model)
+    if not capture:
+        return SHIFT if universe.testable('shift', line, model) else UNTESTABLE
+    if model in (STR, STF) and not universe.at_speed[line]:
+        return CROSS
+    return UNDETECTED
+
+
 def report(args, universe, faults, first, checks, elapsed):
     machine = universe.machine
     fixture = machine.fixture
     context = CONTEXT
     lines = []
     out = lines.append
+    classes = np.array([fault_class(universe, int(line), int(model)) if first[i] < 0 else ''
+                        for i, (line, model) in enumerate(faults)], dtype=object)
+
+    # The shift-path class is credited only where two shift cycles show the fault
+    shift_check = ShiftCheck(universe, args.seed)
+    for index in np.flatnonzero(classes == SHIFT):
+        if not shift_check.shows(int(faults[index, 0]), int(faults[index, 1])):
+            classes[index] = SHIFT_UNSHOWN
     stuck = np.isin(faults[:, 1], (SA0, SA1))
-    classes = {}
-    for index, (line, model) in enumerate(faults):
-        line, model = int(line), int(model)
-        if line in universe.clock_cells:
-            shift_only = first[index] < 0
-        else:
-            shift_only = (not universe.testable('capture', line, model)
-                          and universe.testable('shift', line, model))
-        classes[index] = shift_only
 
     out(f'Fault coverage of wjr_fixture_core ({args.netlist})')
     out(f'  patterns          {context.patterns} from {args.loads}')
@@ -903,7 +1015,6 @@ def report(args, universe, faults, first, checks, elapsed):
     out(f'  scan cells        {fixture.total} ({" + ".join(str(n) for n in fixture.domain_cells)})')
     out(f'  lines             {universe.lines} ({len(universe.data_lines)} data, '
         f'{len(universe.clock_lines)} clock, {len(universe.unused_lines)} unconnected)')
-    out(f'  gates             {len(machine.full_ops)} simulation ops')
     out(f'  run time          {elapsed:.0f} s with {args.jobs} processes')
     checked, detected, _ = checks['simulated']
     out(f'  self-check        {checked} simulated faults, cone-limited equals full-netlist '
@@ -911,69 +1022,74 @@ def report(args, universe, faults, first, checks, elapsed):
     checked, _, _ = checks['skipped']
     out(f'                    {checked} structurally skipped faults, none detected by '
         f'full-netlist simulation on the first block')
-    out('  MISR aliasing (2^-64) is neglected: a fault counts as detected when any cell '
-        'differs after the capture program.')
+    out('  A fault counts as detected when any cell differs from the good machine after the')
+    out('  capture program. Every cell is unloaded into the MISR, whose aliasing (2^-64) is')
+    out('  neglected.')
     out('')
 
     results = {}
-    for label, selected, target in (('stuck-at', stuck, 95.0), ('transition', ~stuck, 80.0)):
+    for label, selected in (('stuck-at', stuck), ('transition', ~stuck)):
+        target = TARGETS[label]
         total = int(selected.sum())
         detected = int((selected & (first >= 0)).sum())
-        shift = int(sum(1 for i in np.flatnonzero(selected & (first < 0)) if classes[i]))
-        untestable = 0
-        for i in np.flatnonzero(selected & (first < 0)):
-            line, model = int(faults[i, 0]), int(faults[i, 1])
-            if line in universe.clock_cells or classes[i]:
-                continue
-            if not universe.testable('capture', line, model) and \
-                    not universe.testable('shift', line, model):
-                untestable += 1
+        count = {name: int((selected & (classes == name)).sum())
+                 for name in (SHIFT, SHIFT_UNSHOWN, UNTESTABLE, CROSS, UNDETECTED)}
         plain = percent(detected, total)
-        credited = percent(detected + shift, total)
-        results[label] = (plain, credited, target)
-        out(f'{label} faults        {total}')
-        out(f'  detected by capture         {detected:8d}  {plain:6.2f} %')
-        out(f'  shift-path class            {shift:8d}')
-        out(f'  detected with shift credit  {detected + shift:8d}  {credited:6.2f} %')
-        out(f'  structurally untestable     {untestable:8d}  (constant or unobserved in both modes)')
-        out(f'  target                      {target:8.2f} %  '
-            f'{"met" if plain >= target else "missed"} without credit, '
-            f'{"met" if credited >= target else "missed"} with credit')
+        credited = percent(detected + count[SHIFT], total)
+        testable = total - count[UNTESTABLE] - count[CROSS]
+        over_testable = percent(detected + count[SHIFT], testable)
+        results[label] = (plain, credited, over_testable, target)
+        out(f'{label} faults                      {total:8d}')
+        out(f'  detected by the capture program      {detected:8d}')
+        out(f'  shift-path class, shown in shift     {count[SHIFT]:8d}')
+        out(f'  shift-path class, not shown          {count[SHIFT_UNSHOWN]:8d}')
+        out(f'  constant or blocked in both modes    {count[UNTESTABLE]:8d}')
+        if label == 'transition':
+            out(f'  no same-domain launch and capture    {count[CROSS]:8d}')
+        out(f'  undetected, structurally testable    {count[UNDETECTED]:8d}')
+        out(f'  coverage                             {plain:8.2f} %  '
+            f'target {target:.0f} % {"met" if plain >= target else "missed"}')
+        out(f'  coverage with shift credit           {credited:8.2f} %  '
+            f'target {target:.0f} % {"met" if credited >= target else "missed"}')
+        out(f'  with shift credit, testable faults   {over_testable:8.2f} %  '
+            f'target {target:.0f} % {"met" if over_testable >= target else "missed"}')
         curve = []
-        for block, (start, count) in enumerate(context.blocks):
-            if start + count in (256, 1024, 4096, 16384) or block == len(context.blocks) - 1:
+        for block, (start, size) in enumerate(context.blocks):
+            end = start + size
+            if end in (256, 1024, 4096, 16384) or block == len(context.blocks) - 1:
                 hit = int((selected & (first >= 0) & (first <= block)).sum())
-                curve.append(f'{start + count}: {percent(hit, total):.2f} %')
-        out('  by pattern count            ' + ', '.join(curve))
+                curve.append(f'{end}: {percent(hit, total):.2f}')
+        out('  coverage by pattern count (%)        ' + ', '.join(curve))
         out('')
 
     # Undetected faults grouped by the scan cells they reach
     clusters = {}
-    for index in np.flatnonzero((first < 0)):
-        if classes[index]:
-            continue
+    for index in np.flatnonzero(classes == UNDETECTED):
         line, model = int(faults[index, 0]), int(faults[index, 1])
-        cells = nearest_cells(universe, line) if line not in universe.clock_cells else set()
-        key = cell_ranges(fixture, cells) if cells else 'no scan cell (unobserved)'
+        cells = nearest_cells(universe, line)
+        key = cell_ranges(fixture, cells) if cells else 'no scan cell'
         clusters.setdefault(key, []).append(index)
-    out('Undetected faults outside the shift-path class, by the scan cells they reach')
-    for key, members in sorted(clusters.items(), key=lambda item: -len(item[1]))[:args.clusters]:
+    out('Undetected, structurally testable faults by the scan cells they reach')
+    for key, members in sorted(clusters.items(), key=lambda item: (-len(item[1]), item[0]))[
+            :args.clusters]:
         models = {}
         for index in members:
             name = MODEL_NAMES[int(faults[index, 1])]
             models[name] = models.get(name, 0) + 1
         summary = ', '.join(f'{count} {name}' for name, count in sorted(models.items()))
+        example = fault_name(universe, int(faults[members[0], 0]), int(faults[members[0], 1]))
         out(f'  {len(members):6d}  {key}  ({summary})')
-        out(f'          e.g. {fault_name(universe, int(faults[members[0], 0]), int(faults[members[0], 1]))}')
+        out(f'          e.g. {example}')
     out('')
 
     text = '\n'.join(lines)
     print(text)
     with open(args.report, 'w') as handle:
         handle.write(text + '\n')
-    for label, (plain, credited, target) in results.items():
-        print(f'RESULT {label} {plain:.2f} % without credit, {credited:.2f} % with shift credit, '
-              f'target {target:.0f} %')
+    for label, (plain, credited, over_testable, target) in results.items():
+        print(f'RESULT {label} {plain:.2f} %, {credited:.2f} % with shift credit, '
+              f'{over_testable:.2f} % of testable faults with shift credit '
+              f'(target {target:.0f} %)')
     print(f'PASS faultcov coverage: report in {args.report}')
 
 
