@@ -104,7 +104,7 @@ faultcov: $(FAULTCOV_NETLIST) $(FAULTCOV_FULL_DIR)/loads.hex
 	@$(FAULTCOV_PYTHON) $(FAULTCOV_SCRIPT) coverage --netlist $(FAULTCOV_NETLIST) \
 	  --layout $(FAULTCOV_FULL_DIR)/layout.txt --loads $(FAULTCOV_FULL_DIR)/loads.hex \
 	  --patterns $(FAULTCOV_PATTERNS) --program $(FAULTCOV_PROGRAM) --jobs $(FAULTCOV_JOBS) \
-	  --report $(FAULTCOV_REPORT) 2>&1 | tee $(FAULTCOV_BUILD)/coverage.log; \
+	  --report $(FAULTCOV_REPORT) --undetected $(FAULTCOV_BUILD)/undetected.txt 2>&1 | tee $(FAULTCOV_BUILD)/coverage.log; \
 	  status=$${PIPESTATUS[0]}; \
 	  if [ $$status -ne 0 ] || ! grep -q '^PASS faultcov coverage' $(FAULTCOV_BUILD)/coverage.log; \
 	  then echo "FAIL faultcov: coverage run"; exit 1; fi

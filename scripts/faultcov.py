@@ -1086,6 +1086,14 @@ def report(args, universe, faults, first, checks, elapsed):
     print(text)
     with open(args.report, 'w') as handle:
         handle.write(text + '\n')
+    if args.undetected:
+        with open(args.undetected, 'w') as handle:
+            for index in np.flatnonzero(first < 0):
+                line, model = int(faults[index, 0]), int(faults[index, 1])
+                cells = nearest_cells(universe, line) if line not in universe.clock_cells \
+                    else set(int(cell) for cell in universe.clock_cells[line])
+                handle.write(f'{classes[index]:13s} {fault_name(universe, line, model)} '
+                             f'{cell_ranges(fixture, cells) or "-"}\n')
     for label, (plain, credited, over_testable, target) in results.items():
         print(f'RESULT {label} {plain:.2f} %, {credited:.2f} % with shift credit, '
               f'{over_testable:.2f} % of testable faults with shift credit '
@@ -1143,6 +1151,7 @@ def main():
     coverage.add_argument('--check', type=int, default=300)
     coverage.add_argument('--seed', type=int, default=1)
     coverage.add_argument('--clusters', type=int, default=30)
+    coverage.add_argument('--undetected', help='list of every undetected fault and its class')
 
     args = parser.parse_args()
     if args.args:
