@@ -639,3 +639,200 @@ Open failures
 None. ``stream_reset_core`` reads ``ERROR`` two edges after the beats that
 it offers right after the core reset, as the specification states, and
 passes.
+
+Fault coverage
+==============
+
+The fault coverage of the LBIST path is measured on the fixture core (Fixture
+Core document) by ``make faultcov``, which runs outside CI. The stuck-at and
+launch-on-capture transition faults of the core's gate netlist are simulated
+with kyupy 0.0.5 under the patterns that the reference model produces for
+partition 0.
+
+Netlist
+-------
+
+Yosys reads the fixture file list with ``read_slang``, flattens the core and
+synthesizes it without the mapper. Every flop is then named after the bank
+bit that it drives (``u_bank<d>.cells_r[<b>]_reg``), abc maps the logic to
+two-input gates and a multiplexer, and the gates are mapped to the cells in
+the table below (``syn/fixture``). The netlist is written to
+``build/faultcov/fixture_gates.v`` and is never committed.
+
+======= ================ =========================================
+Cell    Pins             Function
+======= ================ =========================================
+BUF     A, Y             ``Y = A``
+INV     A, Y             ``Y = ~A``
+AND2    A, B, Y          ``Y = A & B``
+NAND2   A, B, Y          ``Y = ~(A & B)``
+OR2     A, B, Y          ``Y = A | B``
+NOR2    A, B, Y          ``Y = ~(A | B)``
+XOR2    A, B, Y          ``Y = A ^ B``
+XNOR2   A, B, Y          ``Y = ~(A ^ B)``
+MUX21   A, B, S, Y       ``Y = S ? B : A``
+DFF     D, CK, Q         ``Q`` takes ``D`` on the rising edge of ``CK``
+======= ================ =========================================
+
+``scripts/faultcov.py`` reads the netlist with a kyupy technology library of
+these cells. It stops with a ``FAIL`` line when a flop maps to no bank bit, a
+bank bit has no flop or two, the cell count of a domain differs from
+``wjr_fixture_pkg::DOMAIN_CELLS``, a flop is not clocked by ``i_clk`` of its
+own domain, or a gate reads a line that kyupy never computes. Nets that only
+alias a port bit end in forks without readers, and these are removed first,
+because kyupy never schedules a stem with an unread branch.
+
+Patterns and capture
+--------------------
+
+A Verilator harness (``dv/faultcov``) runs ``wjr_ref_lbist`` on partition 0
+with the chain lengths of the fixture core and writes the load of every cell
+for every pattern, so the patterns are the PRPG, phase shifter and seed
+schedule of the specification. The full measurement uses the seed table of
+``dv/tests/cases/fixture_lbist.args``, 16,384 patterns and no seed reload,
+because 16 entries reloaded every ``R`` patterns repeat after ``16R``
+patterns. Low-power fill, static masks and the mask table are off.
+
+The capture program of the full measurement is ``0:4,1:4,2:4,3:4``. Its
+slots run in order, and a pulse of domain ``d`` gives every cell of that
+domain its functional next state while the other domains hold. During the
+capture scan enable is 0, test mode is 1, ``i_rst_n`` is 1 and the
+functional inputs and ``i_scan_in`` are 0. A fault is detected by a pattern
+when any cell differs from the good machine after the whole program. Every
+cell is unloaded into the MISR, whose aliasing probability of 2^-64 is
+neglected.
+
+Fault models
+------------
+
+Faults are placed on every kyupy line, stems and fanout branches alike, with
+the fault models in the table below. The list is not collapsed.
+
+=========================== ===================================================
+Model                       Simulation
+=========================== ===================================================
+Stuck-at 0 and 1            On every line, in every pulse of the program. A
+                            stuck clock pin or clock net holds its flops on the
+                            pulses of their domain.
+Slow-to-rise, slow-to-fall  On every line except the clock network. The
+                            transition is launched by pulse ``i`` and captured
+                            by pulse ``i+1`` only where both are consecutive
+                            pulses of one slot. The line keeps its launch value
+                            in the capture frame in the patterns where it makes
+                            the transition, and the later pulses run fault-free
+                            on the faulty state. A fault is detected when any
+                            launch and capture pair detects it.
+=========================== ===================================================
+
+Fault classes
+-------------
+
+Every fault that the capture program does not detect falls in one of the
+classes below. The classes come from a three-valued analysis of the netlist
+in which flop outputs and ``i_scan_in`` are unknown and every other input
+takes its session value, with scan enable at 0 (capture) or at 1 (shift). A
+line is observable in a mode when some path leads from it to a flop input
+(in capture, of a domain in the program) or, in shift, to a flop input or
+``o_scan_out``, on which every gate can pass it for some value of its other
+inputs. A stuck-at fault is testable in a mode when its line is observable
+and is not constant at the stuck value, and a transition fault when its line
+is observable and not constant.
+
+=================================== ===========================================
+Class                               Rule
+=================================== ===========================================
+Shift-path class                    Not testable in capture and testable in
+                                    shift, or a clock fault that the capture
+                                    program misses. This holds the shift leg of
+                                    every scan multiplexer, scan enable stuck
+                                    at its capture value and the branches to
+                                    ``o_scan_out``.
+Constant or blocked in both modes   Testable in neither mode: the scan-enable
+                                    network for transitions, functional inputs
+                                    gated by test mode, and the functional
+                                    outputs, which LBIST does not observe.
+No same-domain launch and capture   Transition faults on lines that no domain
+                                    with two pulses or more both launches (one
+                                    of its flops reaches the line) and captures
+                                    (the line reaches one of its flop inputs).
+                                    These are the paths between domains.
+Undetected, structurally testable   Every other undetected fault.
+=================================== ===========================================
+
+A shift-path fault changes the bits that pass through the shift path, and the
+unload of every pattern carries pseudo-random response bits through it, so
+the shift exposes it. It is credited only when a fault simulation of two
+shift cycles from 256 random cell states and scan inputs shows a changed
+flop input or scan output. The shift runs at 240 MHz, so a credited
+transition fault of the shift path is tested at the shift clock and not at
+the 480 MHz functional clock. Faults that the analysis finds untestable in
+capture are not simulated, because no pulse can carry their effect to a
+cell.
+
+Simulation
+----------
+
+kyupy's two-valued ``LogicSim`` simulates the good machine with every pattern
+of a block in its own bit. Faults are simulated one at a time on all patterns
+of a block, with the fault injected through ``c_prop`` (``fault_line``,
+``fault_mask`` and ``fault_model``) and only the gates of the pulsing domain
+that the fault line or a differing flop reaches evaluated. A detected fault is
+dropped. The blocks grow from 256 to 2,048 patterns, and the faults are spread
+over several processes (``FAULTCOV_JOBS``, 4 by default). Before the run, 300
+sampled faults are simulated again on the first block by plain simulation of
+the whole netlist through every pulse and must give the same detection, and
+300 faults that the analysis skips must stay undetected in that simulation.
+
+Results
+-------
+
+The figures of ``make faultcov`` on the fixture core of 2,557 cells
+(41,633 lines) are given in the table below. The coverage counts every fault
+of the list in its denominator. The third figure leaves out the two
+structurally untestable classes.
+
+============================================== ======== =========== ===================
+Figure                                         Target   Measured    Make target
+============================================== ======== =========== ===================
+Stuck-at coverage, capture program only        95%      87.17%      ``make faultcov``
+Stuck-at coverage with shift credit            95%      99.21%      ``make faultcov``
+Stuck-at, shift credit, testable faults        95%      99.78%      ``make faultcov``
+Transition coverage, capture program only      80%      76.63%      ``make faultcov``
+Transition coverage with shift credit          80%      86.84%      ``make faultcov``
+Transition, shift credit, testable faults      80%      97.24%      ``make faultcov``
+============================================== ======== =========== ===================
+
+Both targets are met only with the shift-path class credited. Without the
+credit they are missed, the stuck-at target by 7.8 points and the transition
+target by 3.4 points. The fault counts of each class are listed in the table
+below.
+
+=================================== ========== ============
+Class                               Stuck-at   Transition
+=================================== ========== ============
+Faults                              83,266     78,144
+Detected by the capture program     72,586     59,883
+Shift-path class, credited          10,020     7,980
+Shift-path class, not shown         2          0
+Constant or blocked in both modes   480        6,276
+No same-domain launch and capture   0          2,076
+Undetected, structurally testable   178        1,929
+=================================== ========== ============
+
+The coverage grows little beyond the first thousand patterns (stuck-at 87.14%
+after 256 patterns, transition 73.15% after 256 and 75.69% after 1,024). The
+run takes about six minutes with three processes. The report
+(``build/faultcov/report.txt``) groups the undetected, structurally testable
+faults by the cells that they reach, and ``build/faultcov/undetected.txt``
+lists every undetected fault with its class.
+
+Files for the top-level test
+----------------------------
+
+``make faultcov-case`` builds the loads (``FAULTCOV_CASE_LOADS``) and the
+good-machine captures (``FAULTCOV_CASE_CAPTURES``) of the configuration in
+``dv/tests/cases/fixture_lbist.args`` under ``build/faultcov/lbist_case``,
+from the same netlist and capture model. Both files hold one line per
+pattern with the bit of every cell, bit 0 of domain 0 in the least
+significant position, as hexadecimal digits. The top-level fixture test
+depends on them, so this path runs in CI.
