@@ -16,6 +16,10 @@ FAULTCOV_SYN      := syn/fixture/wjr_fixture_gates.tcl syn/fixture/wjr_fixture_c
 FAULTCOV_MODEL    := rtl/pkg/wjr_lbist_pkg.sv rtl/pkg/wjr_lbist_tables_pkg.sv $(FAULTCOV_PKG) \
                      dv/model/wjr_ref_pkg.sv dv/faultcov/wjr_faultcov_loads.sv
 FAULTCOV_VFLAGS   := --binary -O2 -j 2 -Wno-fatal -Wno-lint -Wno-style
+FAULTCOV_CHECK    := $(FAULTCOV_BUILD)/rtl_check/wjr_faultcov_rtl_check
+FAULTCOV_CHECK_VFLAGS := --binary --timing --assert --timescale 1ns/1ps -j 2 -O2 \
+                         -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" \
+                         -Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD
 
 # Top-level LBIST test: loads and captures of its own configuration
 FAULTCOV_CASE_ARGS     := dv/tests/cases/fixture_lbist.args
@@ -33,7 +37,10 @@ FAULTCOV_JOBS     ?= 4
 FAULTCOV_FULL_DIR := $(FAULTCOV_BUILD)/full
 FAULTCOV_REPORT   := $(FAULTCOV_BUILD)/report.txt
 
-.PHONY: faultcov faultcov-case faultcov-netlist faultcov-always
+.PHONY: faultcov faultcov-case faultcov-netlist faultcov-always faultcov-rtl-check \
+        test-faultcov-rtl
+
+TEST_TARGETS += test-faultcov-rtl
 
 # ============================================================================
 # Netlist
@@ -89,6 +96,32 @@ $(FAULTCOV_CASE_CAPTURES): $(FAULTCOV_CASE_LOADS) $(FAULTCOV_NETLIST) $(FAULTCOV
 	@mv $@.tmp $@
 
 # ============================================================================
+# Captures against the RTL
+# ============================================================================
+# The fixture RTL is loaded and unloaded through its chains, runs the capture
+# program and must end in the state of every line of the captures file.
+$(FAULTCOV_CHECK): $(FAULTCOV_FILELIST) $(FAULTCOV_SOURCES) dv/faultcov/wjr_faultcov_rtl_check.sv
+	@mkdir -p $(dir $@)
+	@$(VERILATOR) $(FAULTCOV_CHECK_VFLAGS) --top-module wjr_faultcov_rtl_check -Mdir $(dir $@)obj \
+	  -o ../$(notdir $@) $(FAULTCOV_SOURCES) dv/faultcov/wjr_faultcov_rtl_check.sv \
+	  > $(dir $@)build.log 2>&1 \
+	  || { tail -n 40 $(dir $@)build.log; echo "FAIL faultcov: RTL check build"; exit 1; }
+
+# $(call faultcov_rtl_check,DIR,PATTERNS,PROGRAM,NAME)
+define faultcov_rtl_check
+	@$(FAULTCOV_CHECK) +PATTERNS=$(2) +PROGRAM=$(3) +LOADS=$(1)/loads.hex \
+	  +CAPTURES=$(1)/captures.hex > $(1)/rtl_check.log 2>&1; status=$$?; \
+	  grep -E '^(PASS|FAIL|ERROR)|%Error' $(1)/rtl_check.log | head -n 8; \
+	  if [ $$status -ne 0 ] || ! grep -q '^PASS wjr_faultcov_rtl_check' $(1)/rtl_check.log; then \
+	    echo "FAIL $(4): the RTL does not end in the captured state"; exit 1; fi
+endef
+
+test-faultcov-rtl: $(FAULTCOV_CHECK) $(FAULTCOV_CASE_LOADS) $(FAULTCOV_CASE_CAPTURES)
+	$(call faultcov_rtl_check,$(FAULTCOV_CASE_DIR),$(shell sed -n 's/^+PATTERNS=//p' \
+	  $(FAULTCOV_CASE_ARGS)),$(shell sed -n 's/^+PROGRAM=//p' $(FAULTCOV_CASE_ARGS)),$@)
+	@echo "PASS $@: the fixture RTL ends every pattern of the top-level case in the captured state"
+
+# ============================================================================
 # Full measurement
 # ============================================================================
 faultcov-always:
@@ -100,7 +133,21 @@ FAULTCOV_FULL_ARGS = +PATTERNS=$(FAULTCOV_PATTERNS) +RELOAD=$(FAULTCOV_RELOAD) \
 $(FAULTCOV_FULL_DIR)/loads.hex: $(FAULTCOV_HARNESS) $(FAULTCOV_CASE_ARGS) faultcov-always
 	$(call faultcov_loads,$(FAULTCOV_FULL_DIR),$(FAULTCOV_FULL_ARGS))
 
-faultcov: $(FAULTCOV_NETLIST) $(FAULTCOV_FULL_DIR)/loads.hex
+# The first patterns of the full set under its own program
+FAULTCOV_SAMPLE     := 256
+FAULTCOV_SAMPLE_DIR := $(FAULTCOV_BUILD)/sample
+
+faultcov-rtl-check: $(FAULTCOV_CHECK) $(FAULTCOV_FULL_DIR)/loads.hex $(FAULTCOV_NETLIST)
+	@mkdir -p $(FAULTCOV_SAMPLE_DIR)
+	@head -n $(FAULTCOV_SAMPLE) $(FAULTCOV_FULL_DIR)/loads.hex > $(FAULTCOV_SAMPLE_DIR)/loads.hex
+	@$(FAULTCOV_PYTHON) $(FAULTCOV_SCRIPT) capture --netlist $(FAULTCOV_NETLIST) \
+	  --layout $(FAULTCOV_FULL_DIR)/layout.txt --loads $(FAULTCOV_SAMPLE_DIR)/loads.hex \
+	  --program $(FAULTCOV_PROGRAM) --captures $(FAULTCOV_SAMPLE_DIR)/captures.hex \
+	  > $(FAULTCOV_SAMPLE_DIR)/capture.log 2>&1 \
+	  || { tail -n 20 $(FAULTCOV_SAMPLE_DIR)/capture.log; echo "FAIL faultcov: captures"; exit 1; }
+	$(call faultcov_rtl_check,$(FAULTCOV_SAMPLE_DIR),$(FAULTCOV_SAMPLE),$(FAULTCOV_PROGRAM),$@)
+
+faultcov: $(FAULTCOV_NETLIST) $(FAULTCOV_FULL_DIR)/loads.hex faultcov-rtl-check
 	@$(FAULTCOV_PYTHON) $(FAULTCOV_SCRIPT) coverage --netlist $(FAULTCOV_NETLIST) \
 	  --layout $(FAULTCOV_FULL_DIR)/layout.txt --loads $(FAULTCOV_FULL_DIR)/loads.hex \
 	  --patterns $(FAULTCOV_PATTERNS) --program $(FAULTCOV_PROGRAM) --jobs $(FAULTCOV_JOBS) \
