@@ -783,6 +783,13 @@ sampled faults are simulated again on the first block by plain simulation of
 the whole netlist through every pulse and must give the same detection, and
 300 faults that the analysis skips must stay undetected in that simulation.
 
+The good machine is checked against the RTL. The fixture RTL runs in
+Verilator, is loaded through its scan chains from the load file, runs the
+capture program and is unloaded through its chains, and every unloaded state
+must equal the line of the captures file that kyupy computed on the
+netlist. ``make faultcov`` runs this check on the first 256 patterns of the
+full set before the fault simulation.
+
 Results
 -------
 
@@ -835,4 +842,5 @@ good-machine captures (``FAULTCOV_CASE_CAPTURES``) of the configuration in
 from the same netlist and capture model. Both files hold one line per
 pattern with the bit of every cell, bit 0 of domain 0 in the least
 significant position, as hexadecimal digits. The top-level fixture test
-depends on them, so this path runs in CI.
+depends on them, so this path runs in CI. ``test-faultcov-rtl`` runs the RTL
+check above on every pattern of that configuration.
