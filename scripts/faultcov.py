@@ -13,7 +13,7 @@ import time
 import numpy as np
 
 import kyupy
-from kyupy import numba, sim as kyupy_sim, verilog
+from kyupy import numba, verilog
 from kyupy.logic_sim import LogicSim
 from kyupy.techlib import TechLib
 
@@ -35,7 +35,6 @@ DFF   input(D,CK)  output(Q) Q=DFF(D,CK)     ;
 """)
 
 NUM_DOMAINS = 4
-DOMAIN_CHAINS = 128
 FLOP_NAME = re.compile(r'^u_bank([0-9])\.cells_r\[([0-9]+)\]_reg$')
 TEST_PORTS = ('i_rst_n', 'i_test_mode', 'i_scan_en')
 
@@ -204,16 +203,12 @@ class Fixture:
 # ============================================================================
 # Load and capture files
 # ============================================================================
-def read_cells_file(path, total, first=0, count=None):
+def read_cells_file(path, total):
     """Rows of cell bits, one per pattern, bit 0 of domain 0 first."""
     digits = (total + 3) // 4
     rows = []
     with open(path) as handle:
         for number, line in enumerate(handle):
-            if number < first:
-                continue
-            if count is not None and len(rows) == count:
-                break
             text = line.strip()
             if len(text) != digits or not re.fullmatch(r'[0-9a-fA-F]+', text):
                 raise FlowError(f'{path}:{number + 1}: not a line of {digits} hex digits')
@@ -312,6 +307,8 @@ def command_capture(args):
     loads = read_cells_file(args.loads, fixture.total)
     if loads.shape[0] == 0:
         raise FlowError(f'{args.loads}: no patterns')
+    if args.patterns and loads.shape[0] != args.patterns:
+        raise FlowError(f'{args.loads} holds {loads.shape[0]} patterns, {args.patterns} expected')
     machine = Machine(fixture, program, loads.shape[0])
     final, _ = machine.run(pack_patterns(loads, machine.nbytes))
     write_cells_file(args.captures, unpack_patterns(final, loads.shape[0]), fixture.total)
@@ -1136,7 +1133,8 @@ def main():
     capture.add_argument('--loads', required=True)
     capture.add_argument('--captures', required=True)
     capture.add_argument('--program')
-    capture.add_argument('--args', help='plusargs file that gives +PROGRAM')
+    capture.add_argument('--args', help='plusargs file that gives +PROGRAM and +PATTERNS')
+    capture.add_argument('--patterns', type=int, default=0)
 
     coverage = commands.add_parser('coverage', help='stuck-at and transition fault coverage')
     coverage.add_argument('--netlist', required=True)
@@ -1158,7 +1156,7 @@ def main():
         values = read_args(args.args)
         if args.program is None:
             args.program = values.get('PROGRAM')
-        if args.command == 'coverage' and not args.patterns and 'PATTERNS' in values:
+        if not args.patterns and 'PATTERNS' in values:
             args.patterns = int(values['PATTERNS'])
     if args.program is None:
         parser.error('no capture program: give --program or --args')
