@@ -697,8 +697,12 @@ The capture program of the full measurement is ``0:4,1:4,2:4,3:4``. Its
 slots run in order, and a pulse of domain ``d`` gives every cell of that
 domain its functional next state while the other domains hold. During the
 capture scan enable is 0, test mode is 1, ``i_rst_n`` is 1 and the
-functional inputs and ``i_scan_in`` are 0. A fault is detected by a pattern
-when any cell differs from the good machine after the whole program. Every
+functional inputs are 0. ``i_scan_in`` carries the phase-shifter output of
+the ring, which holds through the window after any seed reload, so the
+harness also writes for every pattern the scan-in bits of the first advance
+of the next load (of the final pass after the last pattern). They matter only
+to faults that let a cell take its shift input during the capture. A fault
+is detected by a pattern when any cell differs from the good machine after the whole program. Every
 cell is unloaded into the MISR, whose aliasing probability of 2^-64 is
 neglected.
 
@@ -801,34 +805,34 @@ structurally untestable classes.
 ============================================== ======== =========== ===================
 Figure                                         Target   Measured    Make target
 ============================================== ======== =========== ===================
-Stuck-at coverage, capture program only        95%      87.17%      ``make faultcov``
-Stuck-at coverage with shift credit            95%      99.21%      ``make faultcov``
-Stuck-at, shift credit, testable faults        95%      99.78%      ``make faultcov``
+Stuck-at coverage, capture program only        95%      87.24%      ``make faultcov``
+Stuck-at coverage with shift credit            95%      99.27%      ``make faultcov``
+Stuck-at, shift credit, testable faults        95%      99.85%      ``make faultcov``
 Transition coverage, capture program only      80%      76.63%      ``make faultcov``
 Transition coverage with shift credit          80%      86.84%      ``make faultcov``
 Transition, shift credit, testable faults      80%      97.24%      ``make faultcov``
 ============================================== ======== =========== ===================
 
 Both targets are met only with the shift-path class credited. Without the
-credit they are missed, the stuck-at target by 7.8 points and the transition
-target by 3.4 points. The fault counts of each class are listed in the table
-below.
+credit they are missed, the stuck-at target by 7.76 points and the
+transition target by 3.37 points. The fault counts of each class are listed
+in the table below.
 
 =================================== ========== ============
 Class                               Stuck-at   Transition
 =================================== ========== ============
 Faults                              83,266     78,144
-Detected by the capture program     72,586     59,883
+Detected by the capture program     72,640     59,883
 Shift-path class, credited          10,020     7,980
 Shift-path class, not shown         2          0
 Constant or blocked in both modes   480        6,276
 No same-domain launch and capture   0          2,076
-Undetected, structurally testable   178        1,929
+Undetected, structurally testable   124        1,929
 =================================== ========== ============
 
-The coverage grows little beyond the first thousand patterns (stuck-at 87.14%
+The coverage grows little beyond the first thousand patterns (stuck-at 87.21%
 after 256 patterns, transition 73.15% after 256 and 75.69% after 1,024). The
-run takes about six minutes with three processes. The report
+run takes about five minutes with three processes. The report
 (``build/faultcov/report.txt``) groups the undetected, structurally testable
 faults by the cells that they reach, and ``build/faultcov/undetected.txt``
 lists every undetected fault with its class.

@@ -71,6 +71,7 @@ define faultcov_loads
 	@mkdir -p $(1)
 	@rm -f $(1)/loads.hex
 	@$(FAULTCOV_HARNESS) $(2) +LOADS=$(1)/loads.hex.tmp +LAYOUT=$(1)/layout.txt \
+	  +SCAN_IN=$(1)/scan_in.hex \
 	  > $(1)/loads.log 2>&1; status=$$?; \
 	  if [ $$status -ne 0 ] || ! grep -q '^PASS wjr_faultcov_loads' $(1)/loads.log; then \
 	    tail -n 20 $(1)/loads.log; echo "FAIL faultcov: loads in $(1)"; exit 1; fi
@@ -150,8 +151,10 @@ faultcov-rtl-check: $(FAULTCOV_CHECK) $(FAULTCOV_FULL_DIR)/loads.hex $(FAULTCOV_
 faultcov: $(FAULTCOV_NETLIST) $(FAULTCOV_FULL_DIR)/loads.hex faultcov-rtl-check
 	@$(FAULTCOV_PYTHON) $(FAULTCOV_SCRIPT) coverage --netlist $(FAULTCOV_NETLIST) \
 	  --layout $(FAULTCOV_FULL_DIR)/layout.txt --loads $(FAULTCOV_FULL_DIR)/loads.hex \
-	  --patterns $(FAULTCOV_PATTERNS) --program $(FAULTCOV_PROGRAM) --jobs $(FAULTCOV_JOBS) \
-	  --report $(FAULTCOV_REPORT) --undetected $(FAULTCOV_BUILD)/undetected.txt 2>&1 | tee $(FAULTCOV_BUILD)/coverage.log; \
+	  --scan-in $(FAULTCOV_FULL_DIR)/scan_in.hex --patterns $(FAULTCOV_PATTERNS) \
+	  --program $(FAULTCOV_PROGRAM) --jobs $(FAULTCOV_JOBS) \
+	  --report $(FAULTCOV_REPORT) --undetected $(FAULTCOV_BUILD)/undetected.txt 2>&1 \
+	  | tee $(FAULTCOV_BUILD)/coverage.log; \
 	  status=$${PIPESTATUS[0]}; \
 	  if [ $$status -ne 0 ] || ! grep -q '^PASS faultcov coverage' $(FAULTCOV_BUILD)/coverage.log; \
 	  then echo "FAIL faultcov: coverage run"; exit 1; fi

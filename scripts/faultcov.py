@@ -35,6 +35,7 @@ DFF   input(D,CK)  output(Q) Q=DFF(D,CK)     ;
 """)
 
 NUM_DOMAINS = 4
+SCAN_CHAINS = 512
 FLOP_NAME = re.compile(r'^u_bank([0-9])\.cells_r\[([0-9]+)\]_reg$')
 TEST_PORTS = ('i_rst_n', 'i_test_mode', 'i_scan_en')
 
@@ -184,6 +185,7 @@ class Fixture:
             if name not in self.inputs:
                 raise FlowError(f'the netlist has no input {name}')
         self.scan_out = [i for name, i in self.outputs.items() if name.startswith('o_scan_out[')]
+        self.scan_in = [self.inputs.get(f'i_scan_in[{chain}]') for chain in range(SCAN_CHAINS)]
 
     def cell_label(self, cell):
         domain = int(np.searchsorted(self.offsets, cell, side='right') - 1)
@@ -272,6 +274,8 @@ class Machine:
             for pulse in range(count):
                 self.pulses.append((domain, slot, pulse, pulse == count - 1))
         self.domain_cells = [np.flatnonzero(fixture.cell_domain == d) for d in range(NUM_DOMAINS)]
+        self.scan_in_loc = np.array([locs[self.sim.ppi_offset + i] if i is not None else -1
+                                     for i in fixture.scan_in], dtype=np.int64)
 
     def set_inputs(self, c, scan_en=0):
         for i, value in self.fixture.input_values(scan_en).items():
@@ -279,15 +283,19 @@ class Machine:
             if loc >= 0:
                 c[loc] = 255 if value else 0
 
-    def run(self, state, keep_frames=False):
+    def run(self, state, keep_frames=False, scan_in=None):
         """State words before the program to the state after it, with the
-        line values of every pulse when asked for."""
+        line values of every pulse when asked for. The scan inputs are zero
+        unless their words are given."""
         nbytes = state.shape[1]
         if nbytes not in self.work:
             self.work[nbytes] = np.zeros((self.sim.c_len, 1, nbytes), dtype=np.uint8)
         c = self.work[nbytes]
         self.sim.c = c
         self.set_inputs(c)
+        if scan_in is not None:
+            used = self.scan_in_loc >= 0
+            c[self.scan_in_loc[used], 0] = scan_in[used]
         state = state.copy()
         frames = []
         self.sim.ops = self.full_ops
@@ -570,9 +578,9 @@ class FaultSim:
         self.tag = 0
         self.frames = None
 
-    def load_block(self, state, valid):
+    def load_block(self, state, valid, scan_in):
         self.valid = valid
-        self.final, self.frames = self.machine.run(state, keep_frames=True)
+        self.final, self.frames = self.machine.run(state, keep_frames=True, scan_in=scan_in)
 
     def _cone(self, fault_op, starts, domain):
         self.tag += 1
@@ -823,9 +831,10 @@ def block_state(block):
     first, count = context.blocks[block]
     nbytes = (count + 7) // 8
     state = context.words[:, first // 8:first // 8 + nbytes].copy()
+    scan_in = context.scan_words[:, first // 8:first // 8 + nbytes].copy()
     bits = np.zeros(nbytes * 8, dtype=np.uint8)
     bits[:count] = 1
-    return state, np.packbits(bits, bitorder='little')
+    return state, np.packbits(bits, bitorder='little'), scan_in
 
 
 def simulate_chunk(chunk):
@@ -838,8 +847,7 @@ def simulate_chunk(chunk):
     for block in range(len(context.blocks)):
         if len(remaining) == 0:
             break
-        state, valid = block_state(block)
-        fault_sim.load_block(state, valid)
+        fault_sim.load_block(*block_state(block))
         still = []
         for position in remaining:
             line, model = faults[position]
@@ -856,9 +864,8 @@ def check_simulator(sample, seed):
     netlist, and of the structurally skipped faults, which must stay
     undetected."""
     context = CONTEXT
-    state, valid = block_state(0)
     fault_sim = FaultSim(context.universe)
-    fault_sim.load_block(state, valid)
+    fault_sim.load_block(*block_state(0))
     rng = np.random.default_rng(seed)
     results = {}
     for label, pool in (('simulated', np.flatnonzero(context.simulated)),
@@ -935,6 +942,14 @@ def command_coverage(args):
     context.loads = args.loads
     context.words = pack_patterns(rows, (patterns + 7) // 8)
     del rows
+    if args.scan_in:
+        scan_rows = read_cells_file(args.scan_in, SCAN_CHAINS)
+        if scan_rows.shape[0] != patterns:
+            raise FlowError(f'{args.scan_in} holds {scan_rows.shape[0]} lines, {patterns} expected')
+    else:
+        scan_rows = np.zeros((patterns, SCAN_CHAINS), dtype=np.uint8)
+    context.scan_words = pack_patterns(scan_rows, (patterns + 7) // 8)
+    context.scan_in_source = args.scan_in or 'zero'
     context.patterns = patterns
     context.blocks = block_schedule(patterns)
     context.faults = faults
@@ -1009,6 +1024,7 @@ def report(args, universe, faults, first, checks, elapsed):
     out(f'Fault coverage of wjr_fixture_core ({args.netlist})')
     out(f'  patterns          {context.patterns} from {args.loads}')
     out(f'  capture program   {args.program}')
+    out(f'  capture scan-in   {context.scan_in_source}')
     out(f'  scan cells        {fixture.total} ({" + ".join(str(n) for n in fixture.domain_cells)})')
     out(f'  lines             {universe.lines} ({len(universe.data_lines)} data, '
         f'{len(universe.clock_lines)} clock, {len(universe.unused_lines)} unconnected)')
@@ -1141,6 +1157,7 @@ def main():
     coverage.add_argument('--layout', required=True)
     coverage.add_argument('--loads', required=True)
     coverage.add_argument('--program')
+    coverage.add_argument('--scan-in', help='scan inputs during each capture, zero without it')
     coverage.add_argument('--args', help='plusargs file that gives +PROGRAM and +PATTERNS')
     coverage.add_argument('--patterns', type=int, default=0)
     coverage.add_argument('--report', required=True)

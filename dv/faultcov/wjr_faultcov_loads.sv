@@ -11,12 +11,16 @@ class wjr_faultcov_writer extends wjr_ref_pkg::wjr_ref_capture;
       wjr_fixture_pkg::DOMAIN_CELLS[1] + wjr_fixture_pkg::DOMAIN_CELLS[2] +
       wjr_fixture_pkg::DOMAIN_CELLS[3];
 
-  int          fd;
-  int unsigned lines;
+  wjr_ref_pkg::wjr_ref_lbist model;
+  int                        fd;
+  int                        scan_in_fd;
+  int unsigned               lines;
 
-  function new(int fd);
-    this.fd = fd;
-    lines   = 0;
+  function new(wjr_ref_pkg::wjr_ref_lbist model, int fd, int scan_in_fd);
+    this.model      = model;
+    this.fd         = fd;
+    this.scan_in_fd = scan_in_fd;
+    lines           = 0;
   endfunction
 
   virtual function void capture(
@@ -33,6 +37,17 @@ class wjr_faultcov_writer extends wjr_ref_pkg::wjr_ref_capture;
     end
     $fdisplay(fd, "%h", cells);
     lines++;
+
+    // The ring holds through the window after any reload at its first cycle,
+    // so the scan inputs of the capture are those of the next load's first
+    // advance. No reload precedes the final pass.
+    if (scan_in_fd != 0) begin
+      logic [  wjr_lbist_pkg::RING_WIDTH-1:0] ring;
+      logic [wjr_lbist_pkg::TOGGLE_WIDTH-1:0] toggle;
+      if (k + 1 < model.patterns) model.slices[p].start_state(ring, toggle);
+      else ring = model.slices[p].ring;
+      $fdisplay(scan_in_fd, "%h", wjr_ref_pkg::phase_shift(ring, wjr_lbist_pkg::NUM_CHAINS));
+    end
 
     // The response is not used, so the load is returned unchanged
     value = load;
@@ -99,6 +114,8 @@ module wjr_faultcov_loads;
     string                     program_text;
     string                     loads_name;
     string                     layout_name;
+    string                     scan_in_name;
+    int                        scan_in_fd;
     logic               [63:0] seeds        [NUM_SEEDS];
     int                        lens         [       ];
     int                        fd;
@@ -139,11 +156,17 @@ module wjr_faultcov_loads;
     $fdisplay(fd, "CHAIN_LEN %0d", model.chain_len[0]);
     $fclose(fd);
 
+    scan_in_fd = 0;
+    if ($value$plusargs("SCAN_IN=%s", scan_in_name)) begin
+      scan_in_fd = $fopen(scan_in_name, "w");
+      if (scan_in_fd == 0) $fatal(1, "wjr_faultcov_loads: cannot write %s", scan_in_name);
+    end
     fd = $fopen(loads_name, "w");
     if (fd == 0) $fatal(1, "wjr_faultcov_loads: cannot write %s", loads_name);
-    writer = new(fd);
+    writer = new(model, fd, scan_in_fd);
     model.run(writer);
     $fclose(fd);
+    if (scan_in_fd != 0) $fclose(scan_in_fd);
 
     if (writer.lines != patterns)
       $fatal(1, "wjr_faultcov_loads: %0d loads written for %0d patterns", writer.lines, patterns);
