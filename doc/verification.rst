@@ -702,9 +702,9 @@ the ring, which holds through the window after any seed reload, so the
 harness also writes for every pattern the scan-in bits of the first advance
 of the next load (of the final pass after the last pattern). They matter only
 to faults that let a cell take its shift input during the capture. A fault
-is detected by a pattern when any cell differs from the good machine after the whole program. Every
-cell is unloaded into the MISR, whose aliasing probability of 2^-64 is
-neglected.
+is detected by a pattern when any cell differs from the good machine after
+the whole program. Every cell is unloaded into the MISR, whose aliasing
+probability of 2^-64 is neglected.
 
 Fault models
 ------------
