@@ -1,0 +1,96 @@
+# ============================================================================
+# coverage.mk : Line and branch coverage of the shipped RTL
+# ============================================================================
+
+COVERAGE_DIR     ?= $(BUILD_DIR)/coverage
+COVERAGE_JOBS    ?= 4
+COVERAGE_GOAL    ?= 90
+COVERAGE_PYTHON  ?= python3
+COVERAGE_MERGE   ?= verilator_coverage
+COVERAGE_VLT     := dv/coverage/wjr_coverage.vlt
+COVERAGE_EXCLUDE := dv/coverage/exclusions.txt
+COVERAGE_SCRIPT  := dv/coverage/coverage_report.py
+COVERAGE_MERGED  := $(COVERAGE_DIR)/merged.dat
+COVERAGE_REPORT  := $(COVERAGE_DIR)/report.txt
+COVERAGE_LISTS   := rtl/wjr_lbist_cc.f rtl/wjr_lbist_cam.f
+
+# Block and branch points of the RTL, cover statements if any. The C++ is
+# built at low optimization, because the build takes far longer than a run.
+COVERAGE_VFLAGS  := --coverage-line --coverage-user $(COVERAGE_VLT) \
+                    -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
+
+# Every top-level test of both testbenches, one seed each
+COVERAGE_SEEDS   := TOP_SEEDS=1 TOP_STREAM_SEEDS=1 LBIST_SEEDS=1 CAM_SEEDS=1
+COVERAGE_TESTS    = $(TOP_STREAM_TARGETS) \
+                    $(filter test-lbist-%,$(TEST_TARGETS) $(TEST_KNOWN_ISSUES)) \
+                    $(CAM_PASSING) $(CAM_FAILING)
+
+.PHONY: coverage coverage-report
+
+# ============================================================================
+# Instrumented runs
+# ============================================================================
+# The runs are the targets of the test files, made again in a second make
+# whose build folder is the coverage folder. There the testbenches are built
+# with coverage and every run writes its own data file beside its log.
+ifdef COVERAGE_RUN
+
+define coverage_newline
+
+
+endef
+
+$(eval define coverage_sim_seed$(coverage_newline)$(value sim_seed)$(coverage_newline)endef)
+
+define sim_seed
+$(call coverage_sim_seed,$(1),$(2),$(3),$(4),$(5) +verilator+coverage+file+$(BUILD_DIR)/runs/$(1)_seed$(4).dat)
+endef
+
+$(COVERAGE_DIR)/%: TOP_VFLAGS += $(COVERAGE_VFLAGS)
+$(COVERAGE_DIR)/%: CAM_VFLAGS += $(COVERAGE_VFLAGS)
+
+endif
+
+# ============================================================================
+# Coverage
+# ============================================================================
+# A failed run fails the target, unless the target is a listed known issue,
+# and its data is left out of the merge either way.
+coverage:
+	@start=$$(date +%s); \
+	rm -rf $(COVERAGE_DIR)/runs; mkdir -p $(COVERAGE_DIR)/runs; \
+	nice -n 10 $(MAKE) --no-print-directory --output-sync=target -k -j$(COVERAGE_JOBS) \
+	  COVERAGE_RUN=1 BUILD_DIR=$(COVERAGE_DIR) COVERAGE_DIR=$(COVERAGE_DIR) $(COVERAGE_SEEDS) \
+	  $(COVERAGE_TESTS) 2>&1 | tee $(COVERAGE_DIR)/runs.log; \
+	runs_status=$${PIPESTATUS[0]}; \
+	$(MAKE) --no-print-directory coverage-report; report_status=$$?; \
+	echo "coverage wall time: $$(( $$(date +%s) - start )) s"; \
+	failed=""; known=""; \
+	for target in $$(sed -n 's/^FAIL \(test-[^ :]*\):.*/\1/p' $(COVERAGE_DIR)/runs.log); do \
+	  case " $(TEST_KNOWN_ISSUES) " in \
+	    *" $$target "*) known="$$known $$target";; \
+	    *) failed="$$failed $$target";; \
+	  esac; \
+	done; \
+	if [ -n "$$known" ]; then echo "KNOWN ISSUE: runs failed and left out:$$known"; fi; \
+	if [ $$runs_status -ne 0 ] && [ -z "$$failed$$known" ]; then \
+	  failed=" a build or rule, see $(COVERAGE_DIR)/runs.log"; \
+	fi; \
+	if [ -n "$$failed" ]; then echo "FAIL coverage: failed runs:$$failed"; exit 1; fi; \
+	if [ $$report_status -ne 0 ]; then exit 1; fi
+
+# Merge of the passing runs and the report against the goal
+coverage-report:
+	@data=""; for status in $(COVERAGE_DIR)/runs/*.status; do \
+	  test "$$(cat $$status)" = 0 || continue; \
+	  file=$${status%.status}.dat; \
+	  if [ ! -s $$file ]; then echo "FAIL coverage: no data file $$file"; exit 1; fi; \
+	  data="$$data $$file"; \
+	done; \
+	if [ -z "$$data" ]; then echo "FAIL coverage: no passing run"; exit 1; fi; \
+	echo "coverage: merging the data of $$(echo $$data | wc -w) passing runs"; \
+	$(COVERAGE_MERGE) --write $(COVERAGE_MERGED) $$data > $(COVERAGE_DIR)/merge.log 2>&1 \
+	  || { tail -n 20 $(COVERAGE_DIR)/merge.log; echo "FAIL coverage: merge"; exit 1; }; \
+	$(COVERAGE_PYTHON) $(COVERAGE_SCRIPT) --data $(COVERAGE_MERGED) \
+	  --exclude $(COVERAGE_EXCLUDE) --goal $(COVERAGE_GOAL) --report $(COVERAGE_REPORT) \
+	  $(COVERAGE_LISTS)
