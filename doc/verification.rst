@@ -848,3 +848,134 @@ pattern with the bit of every cell, bit 0 of domain 0 in the least
 significant position, as hexadecimal digits. The top-level fixture test
 depends on them, so this path runs in CI. ``test-faultcov-rtl`` runs the RTL
 check above on every pattern of that configuration.
+
+Code coverage
+=============
+
+``make coverage`` measures the line and branch coverage of the shipped RTL,
+which is every file of the two build lists except the fixture core. It builds
+the central-compute and the camera testbench once each with Verilator line
+coverage under ``build/coverage``, runs every top-level test of both builds
+once on seed 1, each as its own job with four side by side
+(``COVERAGE_JOBS``), and merges the data files of the passing runs with
+``verilator_coverage``. The runs are the stream, LBIST and camera targets of
+the sections above, with their own options and checks. The testbench, the
+reference model and the fixture core are compiled without coverage points.
+
+Measures
+--------
+
+Verilator's line coverage places two kinds of point. A block point is placed
+on every block of statements, every case item and every else-if arm. A
+branch point is placed on each arm of every if statement, including the empty
+arm of an if without an else, and on each arm of every conditional operator.
+The points of every instance of a module are merged, so a point counts as hit
+when any instance hit it. The two figures are defined in the table below.
+
+========== ===================================================================
+Figure     Definition
+========== ===================================================================
+Lines      Source lines spanned by a block or branch point. A line is covered
+           when every point that spans it was hit.
+Branches   Branch points hit at least once, over all branch points.
+========== ===================================================================
+
+A case item is a block point, so an item that is never selected lowers the
+line figure and not the branch figure. No expression, toggle or
+state-transition coverage is measured.
+
+The goal is 90% for each figure over the whole shipped RTL. The target fails
+when either figure is below the goal, when a run fails (unless its target is
+a known issue of ``make test``), or when an exclusion matches no point. The
+data of a failed run is left out of the merge. The report, with every file,
+every exclusion and the largest uncovered areas, is written to
+``build/coverage/report.txt``.
+
+Exclusions
+----------
+
+Exclusions are listed in ``dv/coverage/exclusions.txt``. Each entry gives the
+file, the lines, an anchor text that must stand on the first of them, and the
+reason. Code is never excluded because it is not hit. The list holds the
+entry below.
+
+=============================== ==============================================
+Code                            Reason
+=============================== ==============================================
+Every ``ifndef SYNTHESIS``      Assertions and the counters and flags that
+region (46 regions, 87 points)  only the assertions read. Synthesis never
+                                sees this code.
+=============================== ==============================================
+
+Cover points
+------------
+
+The test plan names no cover points. The testbenches are built with
+``--coverage-user``, so a cover statement in the RTL would be counted and
+listed in the report, but the RTL holds none and the target checks none.
+
+Measured results
+----------------
+
+The figures below were measured by ``make coverage``. Of its 47 runs, 38
+passed. The other nine failed on the scan-shift assertion of the fixture
+core, which the central-compute testbench places behind partition 0, and
+their data is not in the figures. Those runs are seed 1 of
+``stream_abort_shift``, ``stream_reset_core``, ``stream_reset_func``,
+``stream_proto`` codes 3, 4, 6 and 7, ``lbist_handshake`` and
+``lbist_fixture``.
+
+=============================== ================= =================
+Unit (folder)                   Lines             Branches
+=============================== ================= =================
+Clock controller (``clk``)      230/234 (98.3%)   66/68 (97.1%)
+Primitives (``common``)         97/97 (100%)      30/30 (100%)
+Registers, LBIST control and    768/804 (95.5%)   195/206 (94.7%)
+fail log (``ctrl``)
+Pin router (``pin``)            69/69 (100%)      10/10 (100%)
+Pattern sequencer (``seq``)     450/460 (97.8%)   94/102 (92.2%)
+Signature unit (``sig``)        228/234 (97.4%)   63/64 (98.4%)
+Partition slice (``slice``)     82/82 (100%)      20/20 (100%)
+Stream port (``stream``)        487/501 (97.2%)   150/152 (98.7%)
+TAP (``tap``)                   203/229 (88.6%)   70/80 (87.5%)
+Top level (``top``)             7/7 (100%)        0/0
+Total                           2621/2717 (96.5%) 698/732 (95.4%)
+=============================== ================= =================
+
+With the testbenches already built, the 47 runs, the merge and the report
+take 263 s of wall time on eight shared cores. The coverage build of the
+central-compute testbench takes about 25 minutes and that of the camera
+testbench about 6 minutes, side by side.
+
+Uncovered behaviour
+-------------------
+
+The code that no passing run reaches falls into the groups below, each with
+the test that would reach it.
+
+=========================================== ==================================
+Behaviour not reached                       Test that would reach it
+=========================================== ==================================
+Pause-DR, Pause-IR and both Exit2 states,   A camera test whose TAP host
+a DR scan of zero bits, and Select-IR-Scan  pauses inside DR and IR scans,
+to Test-Logic-Reset                         scans zero bits and resets by TMS
+                                            from Select-IR-Scan
+Abort while the start waits for the grant   ``lbist_abort`` and
+to fall, in the pin-map check, in the       ``stream_abort_shift`` with an
+release of the clocks and in the end        abort placed in each of these
+settle, and an abort pending at the start   states
+Grant timeout and a functional reset in a   ``lbist_handshake`` and
+session                                     ``stream_reset_func``, whose runs
+                                            failed
+Capture program that names one domain in    A register test that programs it
+two slots                                   and expects the start refused
+``tlast`` on the second header beat, and a  A ``stream_proto`` code for each
+beat offered when no session is open that
+is still waiting when one opens
+Snapshot overflow beyond 32 snapshots, and  An LBIST run with more than 32
+APB reads of the ring words of the          snapshots that reads every
+``SNAP_DATA`` window                        ``SNAP_DATA`` word
+Chains of one cell, and a stall at the      A stream session with ``L`` = 1,
+first advance after a capture window        and ``stream_egress_full`` with
+                                            the sink stopped at a window close
+=========================================== ==================================
