@@ -36,6 +36,7 @@ DFF   input(D,CK)  output(Q) Q=DFF(D,CK)     ;
 
 NUM_DOMAINS = 4
 SCAN_CHAINS = 512
+DOMAIN_CHAINS = 128
 FLOP_NAME = re.compile(r'^u_bank([0-9])\.cells_r\[([0-9]+)\]_reg$')
 TEST_PORTS = ('i_rst_n', 'i_test_mode', 'i_scan_en')
 
@@ -660,21 +661,56 @@ class FaultSim:
             detected |= np.bitwise_or.reduce((state ^ self.final) & self.valid, axis=0)
         return detected
 
-    def _run(self, line, model, transition, hold=None):
+    def detect_load(self, loads):
+        """Mask of the patterns whose capture exposes chains that load a
+        constant, given as (top cell, value) pairs."""
+        machine = self.machine
+        fixture = machine.fixture
+        diff = {}
+        for top, value in loads:
+            domain = fixture.cell_domain[top]
+            for cell in range(top, fixture.offsets[domain] - 1, -DOMAIN_CHAINS):
+                loaded = self.frames[0][machine.q_loc[cell], 0]
+                bits = (loaded ^ (255 if value else 0)) & self.valid
+                if bits.any():
+                    diff[cell] = bits
+        return self._run(-1, SA0, None, initial=diff)
+
+    def reference_load(self, loads):
+        """detect_load by plain simulation of the whole netlist."""
+        machine = self.machine
+        fixture = machine.fixture
+        sim = machine.sim
+        state = self.frames[0][machine.q_loc, 0].copy()
+        for top, value in loads:
+            domain = fixture.cell_domain[top]
+            for cell in range(top, fixture.offsets[domain] - 1, -DOMAIN_CHAINS):
+                state[cell] = 255 if value else 0
+        for frame_index, (domain, _, _, _) in enumerate(machine.pulses):
+            c = self.frames[frame_index].copy()
+            c[machine.q_loc, 0] = state
+            sim.c = c
+            sim.ops = machine.full_ops
+            sim.c_prop()
+            cells = machine.domain_cells[domain]
+            state[cells] = c[machine.d_loc[cells], 0]
+        return np.bitwise_or.reduce((state ^ self.final) & self.valid, axis=0)
+
+    def _run(self, line, model, transition, hold=None, initial=None):
         machine = self.machine
         universe = self.universe
         sim = machine.sim
         c_locs = sim.c_locs
-        fault_op = universe.op_of_line[line] if hold is None else -1
+        fault_op = universe.op_of_line[line] if hold is None and line >= 0 else -1
         fault_loc = c_locs[line]
         detected = np.zeros_like(self.valid)
-        diff = {}
+        diff = dict(initial) if initial else {}
         first = 0 if transition is None else transition[0]
         for frame_index in range(first, len(machine.pulses)):
             domain, _, _, last = machine.pulses[frame_index]
             frame = self.frames[frame_index]
             if transition is None:
-                active = hold is None
+                active = hold is None and line >= 0
                 mask = self.valid
                 fault_model = model
             else:
@@ -736,9 +772,14 @@ class FaultSim:
 
 
 class ShiftCheck:
-    """Two shift cycles from random cell states and scan inputs. A fault of
-    the shift-path class is credited only when it changes a flop input or a
-    scan output in them."""
+    """Two shift cycles from random cell states and scan inputs.
+
+    A fault that changes the input of a cell with a cell upstream of it, or a
+    scan output, corrupts the response bits that the unload carries past it.
+    A fault that changes only the input of the top cell of a chain, whose
+    shift source is i_scan_in, corrupts the load of that chain alone, and it
+    is credited only when the capture program detects that faulty load.
+    """
 
     def __init__(self, universe, seed, patterns=256):
         self.universe = universe
@@ -748,10 +789,14 @@ class ShiftCheck:
         rng = np.random.default_rng(seed)
         nbytes = patterns // 8
         self.valid = np.full(nbytes, 255, dtype=np.uint8)
-        scan_in = [sim.c_locs[sim.ppi_offset + i] for name, i in fixture.inputs.items()
-                   if name.startswith('i_scan_in[')]
+        scan_in = [sim.c_locs[sim.ppi_offset + i] for i in fixture.scan_in if i is not None]
         scan_out = [sim.c_locs[sim.ppo_offset + i] for i in fixture.scan_out]
-        self.observed = np.concatenate([machine.d_loc, np.array(scan_out, dtype=np.int64)])
+        bits = np.arange(fixture.total) - fixture.offsets[fixture.cell_domain]
+        widths = np.array(fixture.domain_cells)[fixture.cell_domain]
+        self.top = np.flatnonzero(bits + DOMAIN_CHAINS >= widths)
+        inner = np.flatnonzero(bits + DOMAIN_CHAINS < widths)
+        self.unload_observed = np.concatenate([machine.d_loc[inner],
+                                               np.array(scan_out, dtype=np.int64)])
         self.all_ops = np.ones(len(machine.full_ops), dtype=np.bool_)
         self.stamp = np.zeros(len(machine.full_ops), dtype=np.int32)
         self.scratch = np.zeros(len(machine.full_ops), dtype=np.int32)
@@ -771,6 +816,8 @@ class ShiftCheck:
             state = c[machine.d_loc, 0].copy()
 
     def shows(self, line, model):
+        """UNLOAD, or LOAD with the top cells and the values they load
+        (None for a transition fault), or None when nothing changes."""
         universe = self.universe
         machine = universe.machine
         sim = machine.sim
@@ -778,7 +825,9 @@ class ShiftCheck:
             # A held cell differs from its shifted value in about half the cycles
             cells = universe.clock_cells[line]
             frame = self.frames[0]
-            return bool((frame[machine.q_loc[cells], 0] ^ frame[machine.d_loc[cells], 0]).any())
+            if not (frame[machine.q_loc[cells], 0] ^ frame[machine.d_loc[cells], 0]).any():
+                return None, None
+            return (LOAD, None) if np.isin(cells, self.top).all() else (UNLOAD, None)
         loc = sim.c_locs[line]
         if model in (SA0, SA1):
             frame, mask, fault_model = self.frames[0], self.valid, model
@@ -787,20 +836,35 @@ class ShiftCheck:
             mask = (~before & after) if model == STR else (before & ~after)
             frame, fault_model = self.frames[1], SA0 if model == STR else SA1
             if not mask.any():
-                return False
+                return None, None
         self.tag += 1
         ops = cone_ops(universe.op_of_line[line], np.zeros(0, dtype=np.int32),
                        universe.readers_ptr, universe.readers_idx, universe.op_out,
                        self.all_ops, self.stamp, self.tag, self.scratch)
         out_locs = sim.c_locs[universe.op_out[ops]]
         saved = frame[out_locs].copy()
-        good = frame[self.observed].copy()
+        good_unload = frame[self.unload_observed].copy()
+        good_top = frame[machine.d_loc[self.top], 0].copy()
         sim.c = frame
         sim.ops = machine.full_ops[ops]
         sim.c_prop(fault_line=line, fault_mask=mask, fault_model=fault_model)
-        changed = bool((frame[self.observed] ^ good).any())
+        unload = bool((frame[self.unload_observed] ^ good_unload).any())
+        faulty_top = frame[machine.d_loc[self.top], 0].copy()
         frame[out_locs] = saved
-        return changed
+        if unload:
+            return UNLOAD, None
+        changed = np.flatnonzero((faulty_top ^ good_top).any(axis=1))
+        if len(changed) == 0:
+            return None, None
+        if model not in (SA0, SA1):
+            return LOAD, None
+        loads = []
+        for position in changed:
+            values = faulty_top[position]
+            if not (values == values[0]).all() or values[0] not in (0, 255):
+                return LOAD, None
+            loads.append((int(self.top[position]), int(values[0] & 1)))
+        return LOAD, loads
 
 
 # ============================================================================
@@ -988,9 +1052,39 @@ def percent(part, whole):
     return 100.0 * part / whole if whole else 0.0
 
 
+def simulate_loads(items, sample, seed):
+    """Indices of the items whose faulty chain loads the capture program
+    detects, after a block 0 check of a sample against plain simulation."""
+    context = CONTEXT
+    fault_sim = FaultSim(context.universe)
+    effects = sorted({tuple(loads) for _, loads in items})
+    fault_sim.load_block(*block_state(0))
+    rng = np.random.default_rng(seed)
+    for pick in rng.choice(len(effects), size=min(sample, len(effects)), replace=False):
+        loads = list(effects[pick])
+        if fault_sim.detect_load(loads).any() != fault_sim.reference_load(loads).any():
+            raise FlowError(f'faulty chain load {loads}: cone-limited and full simulation disagree')
+    detected = set()
+    remaining = list(effects)
+    for block in range(len(context.blocks)):
+        if not remaining:
+            break
+        if block:
+            fault_sim.load_block(*block_state(block))
+        still = []
+        for loads in remaining:
+            if fault_sim.detect_load(list(loads)).any():
+                detected.add(loads)
+            else:
+                still.append(loads)
+        remaining = still
+    return {index for index, loads in items if tuple(loads) in detected}, len(effects)
+
+
 # Classes of a fault that the capture program does not detect
-SHIFT, SHIFT_UNSHOWN, UNTESTABLE, CROSS, UNDETECTED = (
-    'shift', 'shift-unshown', 'untestable', 'cross', 'undetected')
+SHIFT, SHIFT_LOAD, SHIFT_UNSHOWN, UNTESTABLE, CROSS, UNDETECTED = (
+    'shift', 'shift-load', 'shift-unshown', 'untestable', 'cross', 'undetected')
+UNLOAD, LOAD = 'unload', 'load'
 TARGETS = {'stuck-at': 95.0, 'transition': 80.0}
 
 
@@ -1014,11 +1108,19 @@ def report(args, universe, faults, first, checks, elapsed):
     classes = np.array([fault_class(universe, int(line), int(model)) if first[i] < 0 else ''
                         for i, (line, model) in enumerate(faults)], dtype=object)
 
-    # The shift-path class is credited only where two shift cycles show the fault
+    # The shift-path class is credited only where two shift cycles show the
+    # fault on the unload path, or where the capture exposes its faulty load
     shift_check = ShiftCheck(universe, args.seed)
+    load_items = []
     for index in np.flatnonzero(classes == SHIFT):
-        if not shift_check.shows(int(faults[index, 0]), int(faults[index, 1])):
+        kind, loads = shift_check.shows(int(faults[index, 0]), int(faults[index, 1]))
+        if kind == LOAD and loads:
+            load_items.append((index, loads))
+        if kind != UNLOAD:
             classes[index] = SHIFT_UNSHOWN
+    credited, effects = simulate_loads(load_items, args.check, args.seed)
+    for index in credited:
+        classes[index] = SHIFT_LOAD
     stuck = np.isin(faults[:, 1], (SA0, SA1))
 
     out(f'Fault coverage of wjr_fixture_core ({args.netlist})')
@@ -1035,6 +1137,8 @@ def report(args, universe, faults, first, checks, elapsed):
     checked, _, _ = checks['skipped']
     out(f'                    {checked} structurally skipped faults, none detected by '
         f'full-netlist simulation on the first block')
+    out(f'                    {min(args.check, effects)} of {effects} faulty chain loads, '
+        f'cone-limited equals full-netlist simulation on the first block')
     out('  A fault counts as detected when any cell differs from the good machine after the')
     out('  capture program. Every cell is unloaded into the MISR, whose aliasing (2^-64) is')
     out('  neglected.')
@@ -1046,16 +1150,18 @@ def report(args, universe, faults, first, checks, elapsed):
         total = int(selected.sum())
         detected = int((selected & (first >= 0)).sum())
         count = {name: int((selected & (classes == name)).sum())
-                 for name in (SHIFT, SHIFT_UNSHOWN, UNTESTABLE, CROSS, UNDETECTED)}
+                 for name in (SHIFT, SHIFT_LOAD, SHIFT_UNSHOWN, UNTESTABLE, CROSS, UNDETECTED)}
         plain = percent(detected, total)
-        credited = percent(detected + count[SHIFT], total)
+        shift = count[SHIFT] + count[SHIFT_LOAD]
+        credited = percent(detected + shift, total)
         testable = total - count[UNTESTABLE] - count[CROSS]
-        over_testable = percent(detected + count[SHIFT], testable)
+        over_testable = percent(detected + shift, testable)
         results[label] = (plain, credited, over_testable, target)
         out(f'{label} faults                      {total:8d}')
         out(f'  detected by the capture program      {detected:8d}')
-        out(f'  shift-path class, shown in shift     {count[SHIFT]:8d}')
-        out(f'  shift-path class, not shown          {count[SHIFT_UNSHOWN]:8d}')
+        out(f'  shift-path class, unload path        {count[SHIFT]:8d}')
+        out(f'  shift-path class, load detected      {count[SHIFT_LOAD]:8d}')
+        out(f'  shift-path class, not credited       {count[SHIFT_UNSHOWN]:8d}')
         out(f'  constant or blocked in both modes    {count[UNTESTABLE]:8d}')
         if label == 'transition':
             out(f'  no same-domain launch and capture    {count[CROSS]:8d}')
