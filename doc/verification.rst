@@ -763,15 +763,21 @@ No same-domain launch and capture   Transition faults on lines that no domain
 Undetected, structurally testable   Every other undetected fault.
 =================================== ===========================================
 
-A shift-path fault changes the bits that pass through the shift path, and the
-unload of every pattern carries pseudo-random response bits through it, so
-the shift exposes it. It is credited only when a fault simulation of two
-shift cycles from 256 random cell states and scan inputs shows a changed
-flop input or scan output. The shift runs at 240 MHz, so a credited
-transition fault of the shift path is tested at the shift clock and not at
-the 480 MHz functional clock. Faults that the analysis finds untestable in
-capture are not simulated, because no pulse can carry their effect to a
-cell.
+A shift-path fault is credited in one of two ways, after a fault simulation
+of two shift cycles from 256 random cell states and scan inputs. When it
+changes the input of a cell that has another cell upstream in its chain, or a
+scan output, it corrupts the response bits that every unload carries past it,
+and it is credited. When it changes only the input of the top cell of a
+chain, whose shift source is ``i_scan_in``, it corrupts only the load of that
+chain. A stuck-at fault of this kind makes the whole chain load a constant,
+and it is credited only when the capture simulation of that faulty load
+detects it within the patterns of the run. A transition fault of this kind is
+not credited. The shift runs at 240 MHz, so a credited transition fault of
+the shift path is tested at the shift clock and not at the 480 MHz
+functional clock.
+
+Faults that the analysis finds untestable in capture are not simulated,
+because no pulse can carry their effect to a cell.
 
 Simulation
 ----------
@@ -786,6 +792,7 @@ over several processes (``FAULTCOV_JOBS``, 4 by default). Before the run, 300
 sampled faults are simulated again on the first block by plain simulation of
 the whole netlist through every pulse and must give the same detection, and
 300 faults that the analysis skips must stay undetected in that simulation.
+The simulation of 300 faulty chain loads is checked in the same way.
 
 The good machine is checked against the RTL. The fixture RTL runs in
 Verilator, is loaded through its scan chains from the load file, runs the
@@ -797,45 +804,55 @@ full set before the fault simulation.
 Results
 -------
 
-The figures of ``make faultcov`` on the fixture core of 2,557 cells
-(41,633 lines) are given in the table below. The coverage counts every fault
-of the list in its denominator. The third figure leaves out the two
-structurally untestable classes.
+The figures on the fixture core of 2,557 cells (41,633 lines) are given in
+the table below for the capture program of ``make faultcov`` (four pulses per
+domain) and for ``make faultcov FAULTCOV_PROGRAM=0:2,1:2,2:2,3:2`` (two
+pulses per domain, the capture program of the efficiency figure). The
+coverage counts every fault of the list in its denominator. The third figure
+of each model leaves out the two structurally untestable classes.
 
-============================================== ======== =========== ===================
-Figure                                         Target   Measured    Make target
-============================================== ======== =========== ===================
-Stuck-at coverage, capture program only        95%      87.24%      ``make faultcov``
-Stuck-at coverage with shift credit            95%      99.27%      ``make faultcov``
-Stuck-at, shift credit, testable faults        95%      99.85%      ``make faultcov``
-Transition coverage, capture program only      80%      76.63%      ``make faultcov``
-Transition coverage with shift credit          80%      86.84%      ``make faultcov``
-Transition, shift credit, testable faults      80%      97.24%      ``make faultcov``
-============================================== ======== =========== ===================
+========================================= ======== ============ ============
+Figure                                    Target   Four pulses  Two pulses
+========================================= ======== ============ ============
+Stuck-at coverage, capture program only   95%      87.24%       87.28%
+Stuck-at coverage with shift credit       95%      98.38%       98.74%
+Stuck-at, shift credit, testable faults   95%      98.95%       99.31%
+Transition coverage, capture program only 80%      76.63%       77.28%
+Transition coverage with shift credit     80%      85.39%       86.04%
+Transition, shift credit, testable faults 80%      95.61%       96.34%
+========================================= ======== ============ ============
 
 Both targets are met only with the shift-path class credited. Without the
-credit they are missed, the stuck-at target by 7.76 points and the
-transition target by 3.37 points. The fault counts of each class are listed
-in the table below.
+credit they are missed with either program, the stuck-at target by 7.76
+points and the transition target by 3.37 points with four pulses. The fault
+counts of each class with four pulses are listed in the table below.
 
-=================================== ========== ============
-Class                               Stuck-at   Transition
-=================================== ========== ============
-Faults                              83,266     78,144
-Detected by the capture program     72,640     59,883
-Shift-path class, credited          10,020     7,980
-Shift-path class, not shown         2          0
-Constant or blocked in both modes   480        6,276
-No same-domain launch and capture   0          2,076
-Undetected, structurally testable   124        1,929
-=================================== ========== ============
+===================================== ========== ============
+Class                                 Stuck-at   Transition
+===================================== ========== ============
+Faults                                83,266     78,144
+Detected by the capture program       72,640     59,883
+Shift-path class, unload path         8,411      6,846
+Shift-path class, faulty load caught  868        0
+Shift-path class, not credited        743        1,134
+Constant or blocked in both modes     480        6,276
+No same-domain launch and capture     0          2,076
+Undetected, structurally testable     124        1,929
+===================================== ========== ============
+
+Of the 743 stuck-at faults of the shift path that are not credited, 393 sit
+on the scan inputs of domain 2 chains. Four pulses of domain 2 carry every
+loaded value of its pipeline into later stages and then overwrite it, so a
+chain that loads a constant can leave no trace in the captured state. With two
+pulses per domain 477 faults are not credited, 127 of them in domain 2.
 
 The coverage grows little beyond the first thousand patterns (stuck-at 87.21%
-after 256 patterns, transition 73.15% after 256 and 75.69% after 1,024). The
-run takes about five minutes with three processes. The report
-(``build/faultcov/report.txt``) groups the undetected, structurally testable
-faults by the cells that they reach, and ``build/faultcov/undetected.txt``
-lists every undetected fault with its class.
+after 256 patterns, transition 73.15% after 256 and 75.69% after 1,024, with
+four pulses). The run takes about five minutes with three processes. The
+report (``build/faultcov/report.txt``) groups the undetected, structurally
+testable faults by the cells that they reach, and
+``build/faultcov/undetected.txt`` lists every undetected fault with its
+class.
 
 Files for the top-level test
 ----------------------------
