@@ -28,7 +28,8 @@ Module             Contents
                    test mode, functional reset report
 ``wjr_reset_ctrl`` Core, shift and functional reset synchronizers, shift reset
                    acknowledge, internal core reset
-``wjr_shift_div``  Divider by 2, 4 or 8 with stop and clean restart
+``wjr_shift_div``  Divider by 2, 4 or 8 with stop, clean restart and phase
+                   output
 ``wjr_occ``        One OCC: branch interlock, shift and functional branch
                    gates, one gate per partition
 ``wjr_pulse_gen``  Capture pulse train of one domain, inside its OCC
@@ -96,6 +97,15 @@ counter counts up to the half ratio (1, 2 or 4 core cycles), so every phase
 lasts at least one core cycle and ``clk_shift`` has a 50% duty cycle. A new
 ratio is taken at the end of a phase. It can only change between sessions,
 because ``SHIFT_CFG`` is locked while one runs.
+
+The divider holds two registers with the same next state. The clock register
+drives ``clk_shift`` and nothing else. The phase register (``o_phase``) holds
+the same level and is never used as a clock. Every core-domain use of the
+shift clock level reads the phase register: the rising-edge detector of
+``ST_SETTLE``, the shift-gate status and the enable of the shift reset copy.
+The next state is formed from the phase register alone, so the clock register
+has no data load, and the two registers are equal from the first core edge
+on, also from unknown start values.
 
 The divider has the behaviour below at reset, stop and restart.
 
@@ -194,9 +204,10 @@ exception to the rule that control state is reset.
 
 The shift-gate status ``shift_busy`` is a core register that models the shift
 gate latches. It is set by ``i_advance`` AND the session flop and held while
-``clk_shift`` is high, and it clears one core cycle after a low cycle without
-an enable. Because ``clk_shift`` is a core register, the model is exact up to
-that one cycle, and it is late only where that is safe.
+the divider's phase register is high, and it clears one core cycle after a
+low cycle without an enable. Because the phase register equals ``clk_shift``
+in every core cycle, the model is exact up to that one cycle, and it is late
+only where that is safe.
 
 The partition gate enables change only together with ``func_branch``, which
 moves at a functional clock edge while the shift branch is closed. Each
@@ -323,8 +334,9 @@ Shift reset           The internal core reset synchronized to ``clk_shift``.
 
 The internal core reset is released only while the core sees the shift reset
 asserted. The copy of the internal reset that feeds the shift synchronizer is
-moved only on core edges where ``clk_shift`` falls. ``clk_shift`` is itself a
-core register, so this copy never changes on the edge that samples it.
+moved only on core edges where ``clk_shift`` falls, which are the edges at
+which the phase register reads high. ``clk_shift`` is itself a core register,
+so this copy never changes on the edge that samples it.
 
 When the shift domain is already in reset as the pin is released, which is the
 case after every reset longer than a few cycles, ``o_core_rst_n`` rises 2 core
@@ -351,6 +363,14 @@ The notes below concern paths that need care in synthesis and timing.
   ``i_advance`` reach the shift gate latches in the same edge relation as a
   core-to-shift data path, and ``i_advance`` reaches ``shift_busy`` as a
   shift-to-core path of one core cycle.
+* The divider's clock register drives clock pins only, and the core-domain
+  logic reads the phase register instead. Both registers carry the ``keep``
+  attribute, because synthesis would otherwise merge them and put the
+  core-domain data loads on the root of the shift clock tree.
+* In the camera build the loss detector samples ``i_tester_clk`` at the pin,
+  ahead of the clock mux, as the data input of a two-flop synchronizer. This
+  is the one place where a clock is used as data. The tester clock is
+  asynchronous to the core clock, so the path is not timed.
 * The capture routing selects from ``CAPTURE_CFG`` ahead of each start
   synchronizer. The select is static during a session.
 * The interlock synchronizers and ``func_branch`` carry no reset. In a
@@ -431,7 +451,7 @@ listed below. Both variants also passed with seeds 1 to 6.
 ================================================== ===================================
 Measurement                                        Result
 ================================================== ===================================
-Capture start to done, 4 slots of 2 pulses         8 to 9 shift cycles, mean 8.55
+Capture start to done, 4 slots of 2 pulses         8 to 9 shift cycles, mean 8.64
 at 480 MHz, 240 MHz shift
 Capture start to done, random programs at          3 to 32 shift cycles
 480/200/50/480 MHz
@@ -472,6 +492,8 @@ Assertion                  Module              Property
 ``a_release_bound``        ``wjr_reset_ctrl``  Internal reset ends within 16 cycles of the pin
 ``a_toggle_in_reset``      ``wjr_shift_div``   Divider toggles through reset
 ``a_stop_low``             ``wjr_shift_div``   Low one edge after a stop
+``a_phase_copy``           ``wjr_shift_div``   Phase register equal to the clock register
+                                               after the first edge
 ========================== =================== ================================================
 
 Limitations

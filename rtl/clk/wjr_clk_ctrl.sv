@@ -67,6 +67,7 @@ module wjr_clk_ctrl
   logic                   shift_rst_n;
   logic                   clk_shift;
   logic                   div_clk;
+  logic                   div_phase;
   logic [NUM_DOMAINS-1:0] func_rst_n;
   logic [NUM_DOMAINS-1:0] func_rst_core_n;
 
@@ -74,7 +75,7 @@ module wjr_clk_ctrl
     .i_core_clk       (i_core_clk),
     .i_core_rst_n     (i_core_rst_n),
     .i_shift_clk      (clk_shift),
-    .i_shift_high     (div_clk),
+    .i_shift_high     (div_phase),
     .i_func_clk       (i_func_clk),
     .i_func_rst_n     (i_func_rst_n),
     .o_core_pin_rst_n (core_pin_rst_n),
@@ -105,7 +106,8 @@ module wjr_clk_ctrl
     .i_force_div2(~o_core_rst_n),
     .i_ratio     (i_shift_div),
     .i_stop      (stop_r),
-    .o_clk       (div_clk)
+    .o_clk       (div_clk),
+    .o_phase     (div_phase)
   );
 
   // Camera build: the raw pin reset returns the mux to the divider without a
@@ -279,7 +281,7 @@ module wjr_clk_ctrl
   assign all_ready = &(ready_core & ~late_r);
   assign all_func = ~|(ready_core & ~late_r);
   assign in_session = (state_r == ST_TAKE) || (state_r == ST_SETTLE) || (state_r == ST_SESSION);
-  assign div_rise = div_clk & ~div_prev_r;
+  assign div_rise = div_phase & ~div_prev_r;
   assign settle_tick = source_ok & (tester_on ? tester_rise : div_rise);
 
   // Stopped functional clock limits
@@ -373,7 +375,7 @@ module wjr_clk_ctrl
 
   // Edge detector of the divided clock
   always_ff @(posedge i_core_clk) begin
-    div_prev_r <= div_clk;
+    div_prev_r <= div_phase;
   end
 
   // Limit counter, restarted by every change of phase. The hand-over is
@@ -419,8 +421,9 @@ module wjr_clk_ctrl
   // Tells the functional side whether a shift gate latch may still hold an
   // enable. A latch passes its enable while clk_shift is low and holds it
   // through the high phase, so the status clears one cycle after a low core
-  // cycle with every enable off. The tester clock is seen through its
-  // sampling synchronizer instead.
+  // cycle with every enable off. The divided clock is seen through the
+  // divider's phase register, and the tester clock through its sampling
+  // synchronizer.
   // No reset is needed or wanted: it follows the latches it models, which a
   // reset does not clear either.
   logic                   shift_hold;
@@ -429,7 +432,7 @@ module wjr_clk_ctrl
 
   assign shift_open = i_advance & session_r;
   assign shift_en   = {NUM_DOMAINS{shift_open}} & ready_core & ~late_r;
-  assign shift_hold = tester_on ? tester_hold : div_clk;
+  assign shift_hold = tester_on ? tester_hold : div_phase;
 
   always_ff @(posedge i_core_clk) begin
     shift_busy_r <= shift_en | (shift_busy_r & {NUM_DOMAINS{shift_hold}});

@@ -45,7 +45,8 @@ module wjr_reset_ctrl
 
   // clk_shift is itself a core register, so the copy for the shift domain is
   // moved only on core edges where clk_shift falls. It then never changes on
-  // the clk_shift edge that samples it.
+  // the clk_shift edge that samples it. i_shift_high comes from the divider's
+  // phase register, not from the clock net.
   always_ff @(posedge i_core_clk) begin
     if (i_shift_high) begin
       shift_src_r <= core_rst_r;

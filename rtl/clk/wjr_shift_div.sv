@@ -10,7 +10,8 @@ module wjr_shift_div
   input  logic       i_force_div2,
   input  shift_div_e i_ratio,
   input  logic       i_stop,
-  output logic       o_clk
+  output logic       o_clk,
+  output logic       o_phase
 );
 
   localparam int unsigned PHASE_CNT_WIDTH = 2;
@@ -37,8 +38,11 @@ module wjr_shift_div
   // Divider
   // ==========================================================================
   logic       clk_r;
+  logic       phase_r;
+  logic       level_nxt;
   logic       rst_seen_r;
   phase_cnt_t phase_cnt_r;
+  phase_cnt_t phase_cnt_nxt;
   logic       restart;
 
   // A release of the reset starts a fresh low phase. This also gives the
@@ -51,23 +55,43 @@ module wjr_shift_div
   end
 
   // The reset branch keeps the clock toggling at ratio 2, because the shift
-  // domain takes its own reset from this clock.
-  always_ff @(posedge i_clk) begin
+  // domain takes its own reset from this clock. The next level is worked out
+  // from the phase register only, so the clock register drives nothing but
+  // the clock tree.
+  always_comb begin
+    level_nxt     = phase_r;
+    phase_cnt_nxt = phase_cnt_r + 1'b1;
     if (!i_rst_n) begin
-      clk_r       <= ~clk_r;
-      phase_cnt_r <= '0;
+      level_nxt     = ~phase_r;
+      phase_cnt_nxt = '0;
     end else if (restart || i_stop) begin
-      clk_r       <= 1'b0;
-      phase_cnt_r <= '0;
+      level_nxt     = 1'b0;
+      phase_cnt_nxt = '0;
     end else if (phase_cnt_r >= phase_last) begin
-      clk_r       <= ~clk_r;
-      phase_cnt_r <= '0;
-    end else begin
-      phase_cnt_r <= phase_cnt_r + 1'b1;
+      level_nxt     = ~phase_r;
+      phase_cnt_nxt = '0;
     end
   end
 
-  assign o_clk = clk_r;
+  always_ff @(posedge i_clk) begin
+    phase_cnt_r <= phase_cnt_nxt;
+  end
+
+  // Clock and phase registers. Both carry keep, because synthesis would
+  // otherwise merge the two and put the core-domain data loads back on the
+  // root of the shift clock tree.
+  (* keep *)
+  always_ff @(posedge i_clk) begin
+    clk_r <= level_nxt;
+  end
+
+  (* keep *)
+  always_ff @(posedge i_clk) begin
+    phase_r <= level_nxt;
+  end
+
+  assign o_clk   = clk_r;
+  assign o_phase = phase_r;
 
   // ==========================================================================
   // Assertions
@@ -75,11 +99,15 @@ module wjr_shift_div
 `ifndef SYNTHESIS
   // Keeps toggling through reset
   a_toggle_in_reset :
-  assert property (@(posedge i_clk) !i_rst_n |=> clk_r != $past(clk_r));
+  assert property (@(posedge i_clk) !i_rst_n |=> phase_r != $past(phase_r));
 
   // Low one edge after a stop and held low
   a_stop_low :
   assert property (@(posedge i_clk) i_rst_n && i_stop |=> !clk_r);
+
+  // The phase equals the clock from the first edge on
+  a_phase_copy :
+  assert property (@(posedge i_clk) 1'b1 |=> phase_r == clk_r);
 `endif
 
 endmodule
