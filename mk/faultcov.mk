@@ -66,7 +66,7 @@ $(FAULTCOV_HARNESS): $(FAULTCOV_MODEL)
 	  -o ../$(notdir $@) $(FAULTCOV_MODEL) > $(dir $@)build.log 2>&1 \
 	  || { tail -n 40 $(dir $@)build.log; echo "FAIL faultcov: harness build"; exit 1; }
 
-# $(call faultcov_loads,DIR,PLUSARGS): loads.hex and layout.txt in DIR
+# $(call faultcov_loads,DIR,PLUSARGS): loads.hex, scan_in.hex and layout.txt in DIR
 define faultcov_loads
 	@mkdir -p $(1)
 	@rm -f $(1)/loads.hex

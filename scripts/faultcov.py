@@ -719,7 +719,6 @@ class FaultSim:
                 fault_model = SA0 if model == STR else SA1
             if not active and not diff and hold is None:
                 break
-            cells = machine.domain_cells[domain]
             if active and not diff:
                 good = frame[fault_loc, 0] & mask
                 if (fault_model == SA0 and not good.any()) or \
