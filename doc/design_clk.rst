@@ -152,7 +152,7 @@ Limit                  Value   Action when reached
                                domains still on the shift side are marked late,
                                ``o_return_late`` pulses and the controller goes
                                on as if they had returned.
-``TESTER_CLOCK_LIMIT`` 12      No rising edge of the sampled tester clock:
+``TESTER_CLOCK_LIMIT`` 12      No rising edge of the tester clock seen:
                                ``o_tester_clk_lost`` pulses, the tester branch is
                                forced off and the select falls, until
                                ``i_tester_sel`` falls.
@@ -164,15 +164,30 @@ its clock runs again. The core counts it neither for the release nor for the
 next hand-over until its shift-ready bit reads low, so a session that starts
 while the clock is still stopped is reported late at its hand-over.
 
-The tester clock is sampled as data through a two-flop synchronizer in the
-core domain. Each phase of a 100 MHz tester clock lasts more than two core
-cycles, so every rising edge is seen, and the synchronized level also tells
-the shift-gate status when a tester-clock low phase has passed. A forced
-release clears the tester branch of the mux at once, so ``clk_shift`` and
-every shift-gate output fall without a tester edge, and the divider branch
-takes over on its own edges. In ``make test-clk`` the camera variant stops the
-tester clock high and low, alone and in the cycle of an abort, and the
-functional clocks came back within 47 core cycles of the abort edge.
+The tester clock is never sampled as data. A register clocked by
+``i_tester_clk`` toggles on each of its rising edges, and the core takes this
+register through a two-flop synchronizer. A 100 MHz tester period lasts more
+than four core cycles, so every rising edge shows as exactly one change of
+the synchronized value. The toggle register is reset through its own reset
+synchronizer on the tester clock from the core reset, so it is known after
+any core reset during which the tester clock runs. Its value carries no
+meaning, only its changes do.
+
+While the tester clock drives ``clk_shift``, the shift-gate status holds until
+a rising edge is seen that came after the last open cycle. A shift gate latch
+that has been closed by a rising edge with its enable low keeps the low
+enable until the enable rises again. The edge counts only when it is seen
+four or more core cycles after the last open cycle, because an edge reaches
+the status through the synchronizer up to three core cycles after it
+happened. A stopped tester clock therefore holds the status until the loss
+is detected and the forced release has moved ``clk_shift`` to the divider.
+
+A forced release clears the tester branch of the mux at once, so
+``clk_shift`` and every shift-gate output fall without a tester edge, and the
+divider branch takes over on its own edges. In ``make test-clk`` the camera
+variant stops the tester clock high and low, alone and in the cycle of an
+abort, and the functional clocks came back within 49 core cycles of the abort
+edge.
 
 OCC
 ===
@@ -323,6 +338,9 @@ Reset                 Effect in the clock controller
                       ``o_core_rst_n`` falls one cycle later.
 Shift reset           The internal core reset synchronized to ``clk_shift``.
                       Scan enable register and capture done detection reset.
+Tester-clock reset    The core reset synchronized to ``i_tester_clk`` (camera
+                      build). Clears the toggle register of the tester clock
+                      detector.
 ``i_func_rst_n[d]``   Synchronized in domain ``d``. The pulse generator
                       returns to idle. The interlock flops are not reset, so
                       the functional branch does not open during a session.
@@ -367,10 +385,9 @@ The notes below concern paths that need care in synthesis and timing.
   logic reads the phase register instead. Both registers carry the ``keep``
   attribute, because synthesis would otherwise merge them and put the
   core-domain data loads on the root of the shift clock tree.
-* In the camera build the loss detector samples ``i_tester_clk`` at the pin,
-  ahead of the clock mux, as the data input of a two-flop synchronizer. This
-  is the one place where a clock is used as data. The tester clock is
-  asynchronous to the core clock, so the path is not timed.
+* The synthesized logic of either build uses no clock as data. In the camera
+  build the tester clock reaches the core only through its toggle register, a
+  crossing from the asynchronous tester clock into a two-flop synchronizer.
 * The capture routing selects from ``CAPTURE_CFG`` ahead of each start
   synchronizer. The select is static during a session.
 * The interlock synchronizers and ``func_branch`` carry no reset. In a
@@ -460,7 +477,7 @@ Functional clocks back after a core reset,         at most 40 core cycles
 from the pin sampled low
 Functional clocks back after a release during      at most 44 core cycles
 shift
-Functional clocks back after an abort, camera      at most 47 core cycles
+Functional clocks back after an abort, camera      at most 49 core cycles
 variant with tester-clock stops
 Internal core reset after the pin is sampled high  at most 10 core cycles
 ================================================== ===================================

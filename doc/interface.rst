@@ -908,8 +908,8 @@ cause ``FUNC_CLOCK``. A stopped domain gets no pulse on any ``o_part_clk``.
 Stopped tester clock
 --------------------
 
-In tester mode the block samples ``i_tester_clk`` in the core domain from the
-clock hand-over until every OCC is back on its functional branch. When no
+In tester mode the block watches the rising edges of ``i_tester_clk`` from
+the clock hand-over until every OCC is back on its functional branch. When no
 rising edge of ``i_tester_clk`` is seen for ``TESTER_CLOCK_LIMIT`` = 12 core
 cycles (25 ns, two and a half periods of the 100 MHz tester clock), the
 tester clock counts as stopped. A running tester clock of 40 MHz or faster

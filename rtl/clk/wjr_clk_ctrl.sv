@@ -49,6 +49,8 @@ module wjr_clk_ctrl
   localparam int unsigned LIMIT_CNT_WIDTH = $clog2(FUNC_CLOCK_LIMIT);
   localparam int unsigned TESTER_CLOCK_LIMIT = 12;
   localparam int unsigned TESTER_CNT_WIDTH = $clog2(TESTER_CLOCK_LIMIT + 1);
+  localparam int unsigned OPEN_GUARD_CYCLES = 4;
+  localparam int unsigned GUARD_CNT_WIDTH = $clog2(OPEN_GUARD_CYCLES + 1);
 
   typedef enum logic [2:0] {
     ST_RELEASE,
@@ -117,8 +119,6 @@ module wjr_clk_ctrl
     logic                        div_active;
     logic                        tester_active;
     logic                        div_on;
-    logic                        tester_level;
-    logic                        tester_level_r;
     logic [TESTER_CNT_WIDTH-1:0] quiet_r;
 
     // Tester clock only from the take to the release or abort, so that the
@@ -167,8 +167,30 @@ module wjr_clk_ctrl
     // ------------------------------------------------------------------------
     // Tester clock detector
     // ------------------------------------------------------------------------
-    // The tester clock is sampled as data. Each of its phases is longer than
-    // a core cycle, so every rising edge is seen.
+    // The core sees the tester clock only through a register that toggles on
+    // each of its rising edges. A tester period spans more than two core
+    // cycles, so every edge shows as one change of the synchronized toggle.
+    logic tester_rst_n;
+    logic tester_toggle_r;
+    logic tester_count;
+    logic tester_count_r;
+
+    wjr_rst_sync #(
+      .STAGES(SYNC_STAGES)
+    ) u_tester_rst_sync (
+      .i_clk  (i_tester_clk),
+      .i_rst_n(core_pin_rst_n),
+      .o_rst_n(tester_rst_n)
+    );
+
+    always_ff @(posedge i_tester_clk) begin
+      if (!tester_rst_n) begin
+        tester_toggle_r <= 1'b0;
+      end else begin
+        tester_toggle_r <= ~tester_toggle_r;
+      end
+    end
+
     wjr_sync_bit #(
       .WIDTH      (1),
       .STAGES     (SYNC_STAGES),
@@ -176,35 +198,53 @@ module wjr_clk_ctrl
     ) u_tester_sync (
       .i_clk  (i_core_clk),
       .i_rst_n(core_pin_rst_n),
-      .i_d    (i_tester_clk),
-      .o_q    (tester_level)
+      .i_d    (tester_toggle_r),
+      .o_q    (tester_count)
     );
 
-    assign tester_rise = tester_level & ~tester_level_r;
-
-    // A shift gate latch on the tester clock has taken a low enable once a
-    // low tester level is seen that was sampled after the last open cycle
-    logic [1:0] since_open_r;
-
     always_ff @(posedge i_core_clk) begin
-      if (!core_pin_rst_n || shift_open) begin
-        since_open_r <= '0;
-      end else if (since_open_r != 2'd3) begin
-        since_open_r <= since_open_r + 1'b1;
+      if (!core_pin_rst_n) begin
+        tester_count_r <= 1'b0;
+      end else begin
+        tester_count_r <= tester_count;
       end
     end
 
-    assign tester_hold = tester_level | (since_open_r != 2'd3);
+    assign tester_rise = tester_count ^ tester_count_r;
+
+    // A shift gate latch on the tester clock holds a low enable once it has
+    // seen a rising edge after the enable fell. An edge seen with the guard
+    // count reached happened at least one core cycle after the last open
+    // cycle, allowing for the synchronizer.
+    logic [GUARD_CNT_WIDTH-1:0] since_open_r;
+    logic                       shift_closed_r;
+    logic                       closing_edge;
+
+    assign closing_edge = tester_rise & (since_open_r == GUARD_CNT_WIDTH'(OPEN_GUARD_CYCLES));
+
+    always_ff @(posedge i_core_clk) begin
+      if (!core_pin_rst_n || shift_open) begin
+        since_open_r   <= '0;
+        shift_closed_r <= 1'b0;
+      end else begin
+        if (since_open_r != GUARD_CNT_WIDTH'(OPEN_GUARD_CYCLES)) begin
+          since_open_r <= since_open_r + 1'b1;
+        end
+        if (closing_edge) begin
+          shift_closed_r <= 1'b1;
+        end
+      end
+    end
+
+    assign tester_hold = ~shift_closed_r & ~closing_edge;
 
     // Lost stays set for the rest of the selection
     always_ff @(posedge i_core_clk) begin
       if (!core_pin_rst_n || !i_tester_sel) begin
-        tester_level_r    <= 1'b0;
         quiet_r           <= '0;
         tester_lost_r     <= 1'b0;
         o_tester_clk_lost <= 1'b0;
       end else begin
-        tester_level_r    <= tester_level;
         o_tester_clk_lost <= 1'b0;
         if (tester_rise) begin
           quiet_r <= '0;
