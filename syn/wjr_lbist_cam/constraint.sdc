@@ -42,8 +42,9 @@ set_clock_groups -physically_exclusive \
   -group clk_shift_tester
 
 # The tester clock, TCK and the functional clocks have their own sources and
-# are asynchronous to the core clock and to one another. Their crossings all
-# pass synchronizers or dual-clock FIFOs.
+# are asynchronous to the core clock and to one another. Their crossings pass
+# synchronizers or dual-clock FIFOs, or carry configuration that is locked
+# while a session runs.
 set_clock_groups -asynchronous \
   -group {core_clk clk_div clk_shift_div} \
   -group {tester_clk clk_shift_tester} \
@@ -97,7 +98,8 @@ port_delays tck $tck_period {} [get_ports {o_tdo o_tdo_en}] -clock_fall
 # Tester pins on the tester clock
 port_delays tester_clk $tester_period [get_ports {i_tester_si*}] [get_ports {o_tester_so*}]
 
-# Scan ports move on the partition clocks, which are either shift clock gated
+# Scan ports move on the partition clocks, which are the gated shift clock of
+# either source
 port_delays clk_shift_div [expr {$shift_divide * $core_period}] \
   [get_ports {i_scan_out*}] \
   [get_ports {o_scan_in* o_scan_en*}]
@@ -114,5 +116,5 @@ port_delays clk_shift_tester $tester_period \
 # ============================================================================
 # Every reset is timed as data, before placement as well. The mapper has
 # already put buffer trees on the reset synchronizer outputs, so no reset
-# path is left out. The asynchronous clears of the TAP and
-# of the shift clock mux get their recovery and removal checks.
+# path is left out. The asynchronous clears of the TAP and of the shift clock
+# mux get their recovery and removal checks.

@@ -26,7 +26,8 @@ for {set d 0} {$d < $num_domains} {incr d} {
 }
 
 # Functional clocks have their own sources and are asynchronous to the core
-# clock and to one another. Their crossings all pass synchronizers.
+# clock and to one another. Their crossings pass synchronizers or carry
+# configuration that is locked while a session runs.
 set_clock_groups -asynchronous \
   -group {core_clk clk_shift} \
   -group func_clk0 \
