@@ -27,6 +27,11 @@ TOP_TESTS   := $(wildcard dv/tests/*.svh)
 TOP_RTL_F   := rtl/wjr_lbist_cc.f
 TOP_RTL_SRC := $(shell grep -hv '^\s*//' $(TOP_RTL_F) 2>/dev/null | grep '\.sv')
 
+# The fixture core sits behind partition 0 of the testbench. Its list repeats
+# the shared package, so only the files that the build lacks are added.
+TOP_FIXTURE_F   := rtl/wjr_fixture_core.f
+TOP_FIXTURE_SRC := $(filter-out $(TOP_RTL_SRC),$(shell grep -hv '^\s*//' $(TOP_FIXTURE_F) 2>/dev/null | grep '\.sv'))
+
 # The one simulation binary of the central-compute testbench. Every test of
 # every area runs on it, chosen with +TEST and +SEED.
 TOP_BIN := $(TOP_BUILD)/tb/Vwjr_lbist_cc_tb
@@ -49,12 +54,12 @@ $(eval $(call sim_test,test-top-selftest,$(TOP_SELFTEST_BIN),wjr_tb_selftest,1,)
 # ============================================================================
 # Top-level testbench
 # ============================================================================
-$(TOP_BIN): $(TOP_RTL_F) $(TOP_RTL_SRC) $(TOP_MODEL) $(TOP_TB_MODELS) dv/tb/wjr_lbist_cc_tb.sv \
-            $(TOP_TESTS)
+$(TOP_BIN): $(TOP_RTL_F) $(TOP_RTL_SRC) $(TOP_FIXTURE_F) $(TOP_FIXTURE_SRC) $(TOP_MODEL) \
+            $(TOP_TB_MODELS) dv/tb/wjr_lbist_cc_tb.sv $(TOP_TESTS)
 	@mkdir -p $(TOP_BUILD)/tb
 	$(VERILATOR) $(TOP_VFLAGS) --top-module wjr_lbist_cc_tb -Mdir $(TOP_BUILD)/tb \
-	  -o Vwjr_lbist_cc_tb -Idv/tests -Idv/model -f $(TOP_RTL_F) $(TOP_TB_MODELS) $(TOP_MODEL) \
-	  dv/tb/wjr_lbist_cc_tb.sv > $(TOP_BUILD)/tb/build.log 2>&1 \
+	  -o Vwjr_lbist_cc_tb -Idv/tests -Idv/model -f $(TOP_RTL_F) $(TOP_FIXTURE_SRC) \
+	  $(TOP_TB_MODELS) $(TOP_MODEL) dv/tb/wjr_lbist_cc_tb.sv > $(TOP_BUILD)/tb/build.log 2>&1 \
 	  || { tail -40 $(TOP_BUILD)/tb/build.log; exit 1; }
 
 # ============================================================================

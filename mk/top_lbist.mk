@@ -6,11 +6,12 @@ LBIST_SEEDS  ?= 1 2
 LBIST_DUMP   := $(BUILD_DIR)/runs/lbist
 LBIST_PYTHON ?= python3
 
-# $(call lbist_test,TARGET,TEST,RUNS): the simulation of every seed, then the
-# polynomial division of every signature that its runs dumped. Each run
-# named in RUNS must have left at least one dump for every seed.
+# $(call lbist_test,TARGET,TEST,RUNS[,PLUSARGS]): the simulation of every
+# seed, then the polynomial division of every signature that its runs
+# dumped. Each run named in RUNS must have left at least one dump for every
+# seed.
 define lbist_test
-$(eval $(call sim_test,$(1)-runs,$(TOP_BIN),$(2),$(LBIST_SEEDS),+DUMP=$(LBIST_DUMP)))
+$(eval $(call sim_test,$(1)-runs,$(TOP_BIN),$(2),$(LBIST_SEEDS),+DUMP=$(LBIST_DUMP) $(4)))
 .PHONY: $(1) $(1)-clean
 $(1)-clean:
 	@rm -f $(foreach run,$(3),$(LBIST_DUMP)_seed*_$(run)_p*.txt)
@@ -38,6 +39,18 @@ $(eval $(call sim_test,test-lbist-stream-log,$(TOP_BIN),lbist_stream_log,$(LBIST
 $(eval $(call sim_test,test-lbist-abort,$(TOP_BIN),lbist_abort,$(LBIST_SEEDS),))
 $(eval $(call sim_test,test-lbist-handshake,$(TOP_BIN),lbist_handshake,$(LBIST_SEEDS),))
 
+# ============================================================================
+# Fixture core
+# ============================================================================
+# One configuration serves this test and the fault-coverage rules, which
+# build the loads and the gate-level captures that the test reads.
+FIXTURE_LBIST_PLUSARGS := +FIXTURE $(shell cat $(FAULTCOV_CASE_ARGS)) \
+                          +LOADS=$(FAULTCOV_CASE_LOADS) +CAPTURES=$(FAULTCOV_CASE_CAPTURES)
+
+$(eval $(call lbist_test,test-lbist-fixture,lbist_fixture,fixture_good,$(FIXTURE_LBIST_PLUSARGS)))
+$(foreach seed,$(LBIST_SEEDS),test-lbist-fixture-runs/seed$(seed)): $(FAULTCOV_CASE_LOADS) \
+                                                                     $(FAULTCOV_CASE_CAPTURES)
+
 TEST_TARGETS      += test-lbist-single test-lbist-keyon test-lbist-defect test-lbist-restart \
                      test-lbist-checkpoints test-lbist-stream-log test-lbist-abort \
-                     test-lbist-handshake
+                     test-lbist-handshake test-lbist-fixture

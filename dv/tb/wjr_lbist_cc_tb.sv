@@ -154,6 +154,8 @@ module wjr_lbist_cc_tb;
   );
 
   logic [NUM_PARTITIONS-1:0][NUM_CHAINS-1:0] scan_out_unknown;
+  logic [NUM_PARTITIONS-1:0][NUM_CHAINS-1:0] model_scan_out;
+  logic [NUM_PARTITIONS-1:0][NUM_CHAINS-1:0] model_scan_out_unknown;
 
   wjr_tb_x_mon #(
     .NUM_PARTITIONS(NUM_PARTITIONS),
@@ -194,8 +196,8 @@ module wjr_lbist_cc_tb;
       .i_scan_en         (scan_en[p]),
       .i_test_mode       (test_mode[p]),
       .i_scan_in         (scan_in[p]),
-      .o_scan_out        (scan_out[p]),
-      .o_scan_out_unknown(scan_out_unknown[p])
+      .o_scan_out        (model_scan_out[p]),
+      .o_scan_out_unknown(model_scan_out_unknown[p])
     );
 
     bit window_open = 1'b0;
@@ -242,6 +244,157 @@ module wjr_lbist_cc_tb;
 
     always @(negedge test_mode[p]) window_open = 1'b0;
   end
+
+  // ==========================================================================
+  // Fixture core on partition 0
+  // ==========================================================================
+  // With +FIXTURE the fixture core takes the clocks of partition 0 and drives
+  // its scan-out instead of the partition model, with every unknown flag low,
+  // because all its cells are known after a load. Without it the core gets no
+  // clock edge, so its assertions cannot react to an abort of another test,
+  // where scan enable falls on a shift edge in zero-delay simulation.
+  localparam int unsigned FIXTURE_CHAINS_PER_DOMAIN = 128;
+  localparam int unsigned FIXTURE_DOMAIN_CELLS[NUM_DOMAINS] = '{
+      wjr_fixture_pkg::DOMAIN_CELLS[0],
+      wjr_fixture_pkg::DOMAIN_CELLS[1],
+      wjr_fixture_pkg::DOMAIN_CELLS[2],
+      wjr_fixture_pkg::DOMAIN_CELLS[3]
+  };
+  localparam int unsigned FIXTURE_CELLS = FIXTURE_DOMAIN_CELLS[0] + FIXTURE_DOMAIN_CELLS[1] +
+      FIXTURE_DOMAIN_CELLS[2] + FIXTURE_DOMAIN_CELLS[3];
+  localparam int unsigned FIXTURE_STUCK_CHOICES = 16;
+
+  bit                       fixture_on = 1'b0;
+  logic                     fixture_rst_n = 1'b0;
+  logic [  NUM_DOMAINS-1:0] fixture_clk;
+  logic [   NUM_CHAINS-1:0] fixture_scan_out;
+  logic [FIXTURE_CELLS-1:0] fixture_loaded             [$];
+  logic [FIXTURE_CELLS-1:0] fixture_captured           [$];
+  bit                       fixture_window_open = 1'b0;
+
+  initial fixture_on = $test$plusargs("FIXTURE");
+
+  assign fixture_clk = fixture_on ? part_clk[0] : '0;
+
+  wjr_fixture_core u_fixture (
+    .i_clk          (fixture_clk),
+    .i_rst_n        (fixture_rst_n),
+    .i_test_mode    (test_mode[0]),
+    .i_scan_en      (scan_en[0]),
+    .i_scan_in      (scan_in[0]),
+    .o_scan_out     (fixture_scan_out),
+    .i_req_valid    ('0),
+    .i_req_id       ('0),
+    .i_req_negate   ('0),
+    .i_req_load     ('0),
+    .i_req_tag      ('0),
+    .i_req_a        ('0),
+    .i_req_b        ('0),
+    .o_req_ready    (),
+    .o_res_valid    (),
+    .o_res_id       (),
+    .o_res_tag      (),
+    .o_res_value    (),
+    .o_res_saturated()
+  );
+
+  always_comb begin
+    scan_out         = model_scan_out;
+    scan_out_unknown = model_scan_out_unknown;
+    if (fixture_on) begin
+      scan_out[0]         = fixture_scan_out;
+      scan_out_unknown[0] = '0;
+    end
+  end
+
+  function automatic logic [FIXTURE_CELLS-1:0] fixture_state();
+    return {
+      u_fixture.u_bank3.cells_r,
+      u_fixture.u_bank2.cells_r,
+      u_fixture.u_bank1.cells_r,
+      u_fixture.u_bank0.cells_r
+    };
+  endfunction
+
+  // Bank state at the end of every load and after every capture
+  always @(negedge scan_en[0]) begin
+    if (fixture_on && test_mode[0]) begin
+      fixture_loaded.push_back(fixture_state());
+      fixture_window_open = 1'b1;
+    end
+  end
+
+  always @(posedge scan_en[0]) begin
+    if (fixture_on && fixture_window_open) fixture_captured.push_back(fixture_state());
+    fixture_window_open = 1'b0;
+  end
+
+  always @(negedge test_mode[0]) fixture_window_open = 1'b0;
+
+  function automatic void fixture_clear_records();
+    fixture_loaded.delete();
+    fixture_captured.delete();
+  endfunction
+
+  // Candidate cells for a stuck-at, spread over chains and cell positions.
+  // A force needs a constant bit select, so each candidate has its own
+  // statement.
+  function automatic int unsigned fixture_stuck_cell(int unsigned domain, int unsigned choice);
+    return (choice * 41 + domain * 7) % FIXTURE_DOMAIN_CELLS[domain];
+  endfunction
+
+  int unsigned fixture_stuck_domain = 0;
+  int unsigned fixture_stuck_choice = 0;
+  logic        fixture_stuck_level = 1'b0;
+  event        fixture_stuck_apply;
+  event        fixture_stuck_remove;
+
+  for (genvar n = 0; n < FIXTURE_STUCK_CHOICES; n++) begin : g_stuck
+    localparam int unsigned CELL0 = fixture_stuck_cell(0, n);
+    localparam int unsigned CELL1 = fixture_stuck_cell(1, n);
+    localparam int unsigned CELL2 = fixture_stuck_cell(2, n);
+    localparam int unsigned CELL3 = fixture_stuck_cell(3, n);
+
+    always @(fixture_stuck_apply) begin
+      if (fixture_stuck_choice == n) begin
+        case (fixture_stuck_domain)
+          0:       force u_fixture.u_bank0.cells_r[CELL0] = fixture_stuck_level;
+          1:       force u_fixture.u_bank1.cells_r[CELL1] = fixture_stuck_level;
+          2:       force u_fixture.u_bank2.cells_r[CELL2] = fixture_stuck_level;
+          default: force u_fixture.u_bank3.cells_r[CELL3] = fixture_stuck_level;
+        endcase
+      end
+    end
+
+    always @(fixture_stuck_remove) begin
+      if (fixture_stuck_choice == n) begin
+        case (fixture_stuck_domain)
+          0:       release u_fixture.u_bank0.cells_r[CELL0];
+          1:       release u_fixture.u_bank1.cells_r[CELL1];
+          2:       release u_fixture.u_bank2.cells_r[CELL2];
+          default: release u_fixture.u_bank3.cells_r[CELL3];
+        endcase
+      end
+    end
+  end
+
+  // The design's assertions are off while a cell is stuck, because the shift
+  // assertion of the bank reports the forced cell and $assertoff in this
+  // simulator ignores a scope.
+  task automatic fixture_stuck_set(int unsigned domain, int unsigned choice, logic level);
+    $assertoff(0);
+    fixture_stuck_domain = domain;
+    fixture_stuck_choice = choice;
+    fixture_stuck_level  = level;
+    ->fixture_stuck_apply;
+    #1;
+  endtask
+
+  task automatic fixture_stuck_clear();
+    ->fixture_stuck_remove;
+    #1;
+    $asserton(0);
+  endtask
 
   // ==========================================================================
   // Snooped accesses
@@ -298,16 +451,18 @@ module wjr_lbist_cc_tb;
   initial $assertoff(0);
 
   task automatic apply_reset(int unsigned cycles);
-    core_rst_n = 1'b0;
-    func_rst_n = '0;
+    core_rst_n    = 1'b0;
+    func_rst_n    = '0;
+    fixture_rst_n = 1'b0;
     repeat (cycles) @(posedge core_clk);
     $asserton(0);
     u_mon.enable = 1'b1;
     u_mon.clear_results();
     repeat (4) @(posedge core_clk);
     @(negedge core_clk);
-    core_rst_n = 1'b1;
-    func_rst_n = '1;
+    core_rst_n    = 1'b1;
+    func_rst_n    = '1;
+    fixture_rst_n = 1'b1;
   endtask
 
   // A register access without PREADY ends the test, because every later

@@ -499,6 +499,7 @@ endtask
 `include "wjr_test_lbist_abort.svh"
 `include "wjr_test_lbist_handshake.svh"
 `include "wjr_test_lbist_stream_log.svh"
+`include "wjr_test_lbist_fixture.svh"
 
 // Runs the named test and sets known, or leaves known low for a name that
 // belongs to another area
@@ -513,6 +514,7 @@ task automatic run_lbist_test(string name, output bit known);
     "lbist_abort":       test_lbist_abort();
     "lbist_handshake":   test_lbist_handshake();
     "lbist_stream_log":  test_lbist_stream_log();
+    "lbist_fixture":     test_lbist_fixture();
     default:        known = 1'b0;
   endcase
 endtask
