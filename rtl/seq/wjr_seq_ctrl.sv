@@ -108,14 +108,25 @@ module wjr_seq_ctrl
   logic [  PATTERN_WIDTH-1:0] last_index_r;
   logic [CHAIN_LEN_WIDTH-1:0] len_max;
 
+  // Longest active chain by a balanced tree, node n above 2n+1 and 2n+2
+  localparam int unsigned LEN_LEAVES = 1 << $clog2(NUM_PARTITIONS);
+
+  logic [CHAIN_LEN_WIDTH-1:0] len_node[2*LEN_LEAVES-1];
+
   always_comb begin
-    len_max = '0;
-    for (int unsigned p = 0; p < NUM_PARTITIONS; p++) begin
-      if (i_part_en[p] && (i_chain_len[p] > len_max)) begin
-        len_max = i_chain_len[p];
+    for (int unsigned leaf = 0; leaf < LEN_LEAVES; leaf++) begin
+      len_node[LEN_LEAVES-1+leaf] = '0;
+      if ((leaf < NUM_PARTITIONS) && i_part_en[leaf]) begin
+        len_node[LEN_LEAVES-1+leaf] = i_chain_len[leaf];
       end
     end
+    for (int node = int'(LEN_LEAVES) - 2; node >= 0; node--) begin
+      len_node[node] = (len_node[2*node+1] > len_node[2*node+2]) ? len_node[2*node+1]
+                                                                 : len_node[2*node+2];
+    end
   end
+
+  assign len_max = len_node[0];
 
   // Configuration is locked while a session runs, so these run free and are
   // settled long before the run request crosses into this domain
