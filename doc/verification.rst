@@ -996,3 +996,130 @@ Chains of one cell, and a stall at the      A stream session with ``L`` = 1,
 first advance after a capture window        and ``stream_egress_full`` with
                                             the sink stopped at a window close
 =========================================== ==================================
+
+Fixture core at the top level
+=============================
+
+The test ``lbist_fixture`` runs LBIST on the fixture core (see the Fixture
+Core datasheet) behind partition 0 of the central-compute testbench. It
+checks the LBIST path against a real scan design, whose captures come from
+the gate-level netlist of the fault-coverage flow instead of the capture
+function of the testbench package.
+
+Connection
+----------
+
+The testbench holds one ``wjr_fixture_core`` in every test. The connections
+are given in the table below.
+
+=============================== =================================================
+Fixture port                    Connection
+=============================== =================================================
+``i_clk``                       ``o_part_clk[0]`` with ``+FIXTURE``, low otherwise
+``i_scan_en``, ``i_test_mode``  ``o_scan_en[0]``, ``o_test_mode[0]``
+``i_scan_in``                   ``o_scan_in[0]``
+``i_rst_n``                     Low with the core reset of every ``apply_reset``,
+                                then held high
+Functional inputs               Tied to zero, outputs left open
+``o_scan_out``                  ``i_scan_out[0]`` with ``+FIXTURE``, with every
+                                unknown flag of partition 0 low
+=============================== =================================================
+
+Without ``+FIXTURE`` the scan-out of partition 0 and its unknown flags come
+from the partition model as before, and the fixture core gets no clock edge.
+An abort can change scan enable on a shift edge in zero-delay simulation,
+and the shift assertion of the scan bank would then fail in tests that do
+not use the core. Every test of the testbench runs on the same binary.
+
+Configuration
+-------------
+
+The configuration is written once, as plusargs, in
+``dv/tests/cases/fixture_lbist.args``. The fault-coverage rules read the same
+file to build the loads and captures, and ``test-lbist-fixture`` passes it to
+the simulation. Its values are listed below.
+
+============== ===================== ===========================================
+Plusarg        Value                 Meaning
+============== ===================== ===========================================
+``+PATTERNS``  48                    LBIST patterns
+``+SEEDS``     16 entries            Seed table, 64-bit hex, comma separated
+``+RELOAD``    16                    Reload interval (reloads at patterns 16, 32)
+``+PROGRAM``   ``1:2,3:3,0:2,2:2``   Capture program, ``domain:pulses`` in slot
+                                     order
+============== ===================== ===========================================
+
+Partition 0 is the only active partition. Its ``CHAIN_LEN[0]`` is the
+longest fixture chain, and the other chain lengths follow from the fixture's
+chain map. No static mask, mask-table entry, snapshot or checkpoint is used,
+and low-power fill is off. Each seed draws the functional clock periods (250
+to 480 MHz) and phases, the shift ratio (240 or 120 MHz), both settle counts
+and the safety-manager delays.
+
+Expected values
+---------------
+
+The fault-coverage rules write ``loads.hex``, the load of every bank cell for
+every pattern from the reference model, and ``captures.hex``, the bank state
+after the capture program of every pattern, simulated on the Yosys netlist of
+the fixture core. The test runs ``wjr_ref_lbist`` on partition 0 with a
+capture hook that compares the model's load of pattern ``k`` with line ``k``
+of ``loads.hex`` and returns line ``k`` of ``captures.hex``. The model's
+signature is programmed as ``GOLDEN[0]``.
+
+Checks
+------
+
+The test makes two LBIST runs under the safety-manager handshake, with the X
+monitor and the clock monitor on. Their checks are listed below.
+
+=========== ===================================================================
+Run         Checks
+=========== ===================================================================
+Good        Result PASS, ``o_sm_pass`` high, ``RESULT`` 0x0001, ``MISR[0]``
+            equal to the model's signature and to the polynomial division of
+            ``misr_div.py``, an empty fail log. The bank state at the end of
+            every load equals the line of ``loads.hex``, and the bank state
+            after every capture equals the line of ``captures.hex``, so the
+            RTL and the gate-level netlist capture alike. Every window gives
+            each domain its programmed pulses.
+Stuck       One bank cell (``cells_r`` bit) is forced to a level that differs
+            from its good capture in at least one pattern. The cell is one of
+            16 candidates per domain, spread over chains and cell positions,
+            and the seed chooses the domain, the candidate and the pattern
+            whose capture sets the level. The cell holds the level at every
+            fall of scan enable. Result FAIL, ``o_sm_pass`` low, ``RESULT``
+            0x0100, ``MISR[0]`` different from the good signature, and exactly
+            one golden fail record of partition 0 that holds the ``MISR[0]``
+            read.
+=========== ===================================================================
+
+Results
+-------
+
+``make test-lbist-fixture`` passes on seeds 1 and 2 with the results below.
+Both seeds read the same good signature, because the configuration file
+fixes the patterns, and each run of the binary takes about 7 s.
+
+====== ===================== ============================== =====================
+Seed   Good signature        Stuck cell and level           Good captures that
+                                                            differ from the level
+====== ===================== ============================== =====================
+1      0xF92235DAFB0E2B09    ``u_bank2.cells_r[465]``, 1    29 of 48
+2      0xF92235DAFB0E2B09    ``u_bank0.cells_r[205]``, 0    27 of 48
+====== ===================== ============================== =====================
+
+Limits
+------
+
+The signature of the stuck run is not predicted. A stuck cell also sets
+every cell between it and the scan-out end during the load, and the
+gate-level capture of that state is not computed, so the stuck run checks
+the failing result and the fail record but no signature. The design
+assertions are off during the stuck run, because Verilator applies
+``$assertoff`` to every assertion rather than to the fixture core alone, and
+the shift assertion of the scan bank reports the forced cell. The X monitor
+and the clock monitor stay on. Only partition 0 is active in both runs, so
+the check that the defective partition fails alone rests on ``RESULT``.
+Isolation between active partitions is covered by ``lbist_defect`` with the
+partition model.
