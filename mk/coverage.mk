@@ -13,11 +13,17 @@ COVERAGE_SCRIPT  := dv/coverage/coverage_report.py
 COVERAGE_MERGED  := $(COVERAGE_DIR)/merged.dat
 COVERAGE_REPORT  := $(COVERAGE_DIR)/report.txt
 COVERAGE_LISTS   := rtl/wjr_lbist_cc.f rtl/wjr_lbist_cam.f
+COVERAGE_POINTS  := $(sort $(wildcard dv/coverage/wjr_cov_*.sv))
 
-# Block and branch points of the RTL, cover statements if any. The C++ is
-# built at low optimization, because the build takes far longer than a run.
-COVERAGE_VFLAGS  := --coverage-line --coverage-user $(COVERAGE_VLT) \
+# Block and branch points of the RTL, and the cover points bound into it. The
+# C++ is built at low optimization, because the build takes far longer than
+# a run.
+COVERAGE_VFLAGS  := --coverage-line --coverage-user $(COVERAGE_VLT) $(COVERAGE_POINTS) \
                     -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
+
+# The testbench rules do not know the files above, so a binary older than
+# any of them is removed before the runs
+COVERAGE_BINS     = $(patsubst $(BUILD_DIR)/%,$(COVERAGE_DIR)/%,$(TOP_BIN) $(CAM_BINARY))
 
 # Every top-level test of both testbenches, one seed each
 COVERAGE_SEEDS   := TOP_SEEDS=1 TOP_STREAM_SEEDS=1 LBIST_SEEDS=1 CAM_SEEDS=1
@@ -59,6 +65,11 @@ endif
 coverage:
 	@start=$$(date +%s); \
 	rm -rf $(COVERAGE_DIR)/runs; mkdir -p $(COVERAGE_DIR)/runs; \
+	for bin in $(COVERAGE_BINS); do \
+	  for file in $(COVERAGE_VLT) $(COVERAGE_POINTS) mk/coverage.mk; do \
+	    if [ $$file -nt $$bin ]; then rm -f $$bin; fi; \
+	  done; \
+	done; \
 	nice -n 10 $(MAKE) --no-print-directory --output-sync=target -k -j$(COVERAGE_JOBS) \
 	  COVERAGE_RUN=1 BUILD_DIR=$(COVERAGE_DIR) COVERAGE_DIR=$(COVERAGE_DIR) $(COVERAGE_SEEDS) \
 	  $(COVERAGE_TESTS) 2>&1 | tee $(COVERAGE_DIR)/runs.log; \

@@ -7,7 +7,8 @@
 The points of every instance of a module are merged, so a point counts as hit
 when any instance hit it. Block points (blocks, case items, elsif arms) and
 branch points (both arms of every if and of every ?:) name the source lines
-they span, and a line is covered when every point spanning it was hit.
+they span, and a line is covered when every point spanning it was hit. Every
+cover point must be hit.
 """
 
 import argparse
@@ -261,9 +262,11 @@ def main():
         for entry in stale:
             print(f"FAIL coverage: exclusion {entry['where']} matches no point")
         return 1
+    unhit = [point for point in cover_points if point[3] == 0]
     summary = (f"lines {line_figure:.1f}%, branches {branch_figure:.1f}%, "
-               f"goal {args.goal:g}%, cover points {len(cover_points)}")
-    if line_figure < args.goal or branch_figure < args.goal:
+               f"goal {args.goal:g}%, cover points {len(cover_points) - len(unhit)} "
+               f"of {len(cover_points)} hit")
+    if line_figure < args.goal or branch_figure < args.goal or unhit:
         print(f"FAIL coverage: {summary}")
         return 1
     print(f"PASS coverage: {summary}")

@@ -5,9 +5,9 @@
 `verilator_config
 
 // Testbench and reference model
-coverage_off -file "dv/*"
-coverage_off -file "*/dv/*"
+coverage_off -file "*dv/tb/*"
+coverage_off -file "*dv/tests/*"
+coverage_off -file "*dv/model/*"
 
 // The fixture core is a test partition, not shipped RTL
-coverage_off -file "rtl/fixture/*"
-coverage_off -file "*/rtl/fixture/*"
+coverage_off -file "*rtl/fixture/*"
