@@ -1,0 +1,67 @@
+# ============================================================================
+# formal.mk : Abort bound proof and its assertion run
+# ============================================================================
+
+FORMAL_BUILD       := $(BUILD_DIR)/formal
+FORMAL_ABORT_TASKS ?= timing bound cover
+FORMAL_ABORT_SEEDS ?= 1 2 3 4
+FORMAL_ABORT_RESET_SEEDS ?= 5 6 7 8
+
+ABORT_RTL := rtl/pkg/wjr_lbist_pkg.sv \
+             $(shell grep -hv '^\s*//' rtl/common.f | grep '\.sv') \
+             $(shell grep -hv '^\s*//' rtl/clk.f | grep '\.sv')
+ABORT_TB  := formal/abort/wjr_abort_check.sv formal/abort/wjr_abort_formal.sv \
+             formal/abort/wjr_abort_tb.sv
+
+# The checker's observation flops start from their declared values, as in the
+# proof (PROCASSINIT), and the functional phases are random delays (ZERODLY)
+ABORT_VFLAGS := --binary --timing --assert --timescale 1ps/1ps -DWJR_NUM_PARTITIONS=2 \
+                --x-assign unique --x-initial unique -O2 -j 2 -CFLAGS -O1 \
+                -Wno-fatal -Wno-lint -Wno-style -Wno-PROCASSINIT -Wno-ZERODLY
+
+.PHONY: formal-abort formal-abort-proof formal-abort-sva formal-abort-sva-reset
+FORMAL_TARGETS     += formal-abort
+TEST_KNOWN_ISSUES  += formal-abort-sva-reset
+
+formal-abort: formal-abort-proof formal-abort-sva
+
+# ============================================================================
+# Proof
+# ============================================================================
+formal-abort-proof:
+	@mkdir -p $(FORMAL_BUILD)
+	cd formal/abort && TMPDIR=/tmp $(SBY) -f -j 2 --prefix ../../$(FORMAL_BUILD)/abort \
+	  abort.sby $(FORMAL_ABORT_TASKS)
+	@echo "PASS formal-abort-proof: $(FORMAL_ABORT_TASKS)"
+
+# ============================================================================
+# Concurrent assertions in Verilator
+# ============================================================================
+$(FORMAL_BUILD)/abort_sva/sim: $(ABORT_RTL) $(ABORT_TB) rtl/common.f rtl/clk.f mk/formal.mk
+	@mkdir -p $(@D)
+	$(VERILATOR) $(ABORT_VFLAGS) --top-module wjr_abort_tb -Mdir $(@D)/obj -o ../sim \
+	  $(ABORT_RTL) $(ABORT_TB) > $(@D)/build.log 2>&1 || { tail -n 40 $(@D)/build.log; exit 1; }
+
+# $(call abort_sva,TARGET,SEEDS,PLUSARGS)
+# Runs the binary once per seed. A run passes only with its PASS line, no
+# failed assertion and a clean exit.
+define abort_sva
+	@failed=""; for seed in $(2); do \
+	  log=$(FORMAL_BUILD)/abort_sva/$(1)_seed$$seed.log; \
+	  $< +verilator+seed+$$seed +verilator+rand+reset+2 $(3) > $$log 2>&1; code=$$?; \
+	  if grep -q '^PASS abort_sva:' $$log && ! grep -q '%Error' $$log && [ $$code -eq 0 ]; then \
+	    grep '^PASS abort_sva:' $$log | sed "s/^PASS abort_sva:/PASS abort_sva seed $$seed:/"; \
+	  else \
+	    grep -m 3 -E '^FAIL|%Error' $$log; failed="$$failed $$seed"; \
+	  fi; \
+	done; \
+	if [ -n "$$failed" ]; then echo "FAIL $(1): seeds$$failed"; exit 1; fi; \
+	echo "PASS $(1): seeds $(2)"
+endef
+
+formal-abort-sva: $(FORMAL_BUILD)/abort_sva/sim
+	$(call abort_sva,formal-abort-sva,$(FORMAL_ABORT_SEEDS),)
+
+# Functional resets inside sessions as well, a known issue
+formal-abort-sva-reset: $(FORMAL_BUILD)/abort_sva/sim
+	$(call abort_sva,formal-abort-sva-reset,$(FORMAL_ABORT_RESET_SEEDS),+FUNC_RESET_ANYTIME)
