@@ -1123,3 +1123,140 @@ and the clock monitor stay on. Only partition 0 is active in both runs, so
 the check that the defective partition fails alone rests on ``RESULT``.
 Isolation between active partitions is covered by ``lbist_defect`` with the
 partition model.
+
+Formal proofs
+=============
+
+``make formal`` runs two SymbiYosys proofs at small sizes. The dual-clock
+FIFO ordering proof (``formal-fifo-dc``) is described in the Wajir-LBIST
+Shared Primitives document. The abort bound proof (``formal-abort``) is
+described here. Every property of it is written twice, as a one-expression
+assertion for the proof and as a concurrent assertion that a Verilator run of
+the same harness checks with random clocks.
+
+Abort harness
+-------------
+
+The harness ``wjr_abort_formal`` holds ``wjr_clk_ctrl`` of the
+central-compute build (divider, no tester-clock mux) with two partitions
+(``WJR_NUM_PARTITIONS`` = 2) and all four functional domains, each on its own
+free clock. A proof step is half a core cycle, so the core clock toggles on
+every step. A functional phase lasts 1 to 10 steps. This covers every
+functional clock from 480 MHz down to 48 MHz against the 480 MHz core clock,
+at any phase and with a new length in every phase. Edge ``c`` is the core
+edge that samples ``i_abort`` while the controller is in the hand-over or in
+a session, and the checker ``wjr_abort_check`` counts core edges from it to
+the end of an 80-edge window.
+
+The harness drives the controller as listed below.
+
+================== ============================================================
+Input              Behaviour
+================== ============================================================
+Core reset         Held for the first 12 edges of every clock, then released
+                   for good, so that the unreset interlock flops have settled
+Functional resets  Free on every step
+Configuration      ``SHIFT_DIV`` of 2, 4 or 8, any partition enables and any
+                   valid capture program, changed only while the clocks are
+                   released and no take is pending
+Take and abort     ``i_abort`` free on every step. Once sampled, the take is
+                   withdrawn only in a session, after the release or together
+                   with an abort, and it does not rise again inside the window.
+Sequencer          Advances, scan enable and capture starts free on every
+                   ``clk_shift`` edge, except that no advance is issued from a
+                   capture start until the edge after its done is seen, and a
+                   start is issued only in a session
+================== ============================================================
+
+Properties
+----------
+
+The properties are listed below with the name of their concurrent form. A
+functional pulse passes when the OCC's functional branch register was set in
+the low phase before it, so a pulse of a capture train cut short by the abort
+never counts as a return.
+
+=================================================== ============================
+Property                                            Concurrent assertion
+=================================================== ============================
+``o_scan_en``, ``o_test_mode`` and ``o_clk_taken``  ``a_abort_outputs_low``
+low from edge ``c`` to the end of the window
+``clk_shift`` low from edge ``c + 2`` until         ``a_abort_divider``
+``o_clk_released``
+Shift gate of every OCC closed from edge ``c + 2``  ``a_abort_shift_closed``
+The last functional pulse before edge ``c + 64``    ``a_abort_bound``
+passed on every ``o_part_clk``
+Every functional pulse from edge ``c + 64`` to the  ``a_abort_stays_functional``
+end of the window passes
+Shift and functional gates of an OCC never enabled  ``a_gates_exclusive``
+together
+Every pulse of ``o_part_clk`` is one whole high     ``a_pulse_rise``,
+phase of the functional clock or of ``clk_shift``   ``a_pulse_fall``
+=================================================== ============================
+
+The bound is proved in two steps. Task ``timing`` proves on the checker alone
+that every domain has at least four functional rising edges after edge
+``c + 2`` and before edge ``c + 64``. Task ``bound`` assumes this and proves
+that from the fourth of these edges on every functional pulse passes, which
+gives the bound, together with the other properties of the return. After edge
+``c + 2`` the shift gate is closed, so the gates cannot overlap from then on.
+
+The environment leaves out three cases on purpose. A functional clock that
+stops, the tester-clock mux of the camera build and a core reset as the
+abort event are not part of the harness, and the abort bound is proved for
+running functional clocks only, as the specification states it. A take that
+is withdrawn during the hand-over and raised again within a few functional
+cycles is also left out, and is listed as a known issue.
+
+Results
+-------
+
+The tasks of ``formal-abort`` gave the results below. They run two at a time
+(``sby -j 2``), and the times come from one run of ``make formal`` on a
+shared host, which took 2 minutes 14 seconds with the FIFO proof and the
+assertion run. Task ``cover``
+shortens the power-up reset to 4 edges of every clock so that its traces stay
+short. Task ``pulse`` is not part of ``make formal``.
+
+========== ============================ ================================ ========
+Task       Engine                       Result                           Time
+========== ============================ ================================ ========
+``timing`` ``abc pdr``                  Proved, unbounded                27 s
+``bound``  ``abc pdr``                  Proved, unbounded                58 s
+``cover``  ``smtbmc yices``, depth 17   Checks enabled at step 13, an    46 s
+                                        abort at step 16, an abort while
+                                        a capture pulse is enabled at
+                                        step 16
+``pulse``  ``abc pdr``                  Undecided after 15 minutes       none
+========== ============================ ================================ ========
+
+Task ``pulse`` asserts the whole-pulse property from edge ``c + 2`` on. A
+pulse that began before the abort can only end with its own source if the
+gates were exclusive before the abort, which no task proves. The whole-pulse
+and exclusion properties therefore rest on the Verilator run below.
+
+Assertion run
+-------------
+
+``formal-abort-sva`` builds the harness with the testbench ``wjr_abort_tb``
+and runs it on seeds 1 to 4. Every clock edge falls on an 80 ps grid, the
+core clock has a period of 2,080 ps and each functional phase takes its own
+length between 1,040 and 10,400 ps, from a fast, a slow or a wide range
+chosen per domain and session. The sample clock samples between grid points.
+Each seed runs 240 sessions, which cycle through five endings: an abort in
+the hand-over, during shift, during a capture or at a random point, and a
+release. Functional resets are applied only while the clocks are released.
+A run fails unless it aborts at least once in each of the three phases.
+
+==================== =========== ============================= ==============
+Target               Seeds       Aborts (hand-over, shift,     Functional
+                                 capture)                      clocks back
+==================== =========== ============================= ==============
+``formal-abort-sva`` 1 to 4      188 to 192 (45 to 53, 59 to   41 core cycles
+                                 68, 67 to 77)                 at most
+==================== =========== ============================= ==============
+
+``formal-abort-sva-reset`` runs seeds 5 to 8 with ``+FUNC_RESET_ANYTIME``,
+which also resets functional domains inside sessions. The testbench then
+aborts the session one core cycle after ``o_func_reset``. Seed 6 fails, and
+the target runs in ``make test`` as a known issue.
