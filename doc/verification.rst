@@ -1143,7 +1143,8 @@ central-compute build (divider, no tester-clock mux) with two partitions
 free clock. A proof step is half a core cycle, so the core clock toggles on
 every step. A functional phase lasts 1 to 10 steps. This covers every
 functional clock from 480 MHz down to 48 MHz against the 480 MHz core clock,
-at any phase and with a new length in every phase. Edge ``c`` is the core
+with its edges on a grid of half a core cycle, at any phase on that grid and
+with a new length in every phase. Edge ``c`` is the core
 edge that samples ``i_abort`` while the controller is in the hand-over or in
 a session, and the checker ``wjr_abort_check`` counts core edges from it to
 the end of an 80-edge window.
