@@ -46,3 +46,43 @@ synth-$(1):
 endef
 
 $(foreach build,$(SYNTH_BUILDS),$(eval $(call synth_build,$(build))))
+
+# ============================================================================
+# Gate-level reset from unknown state
+# ============================================================================
+# Icarus runs each build's synthesized netlist with the platform's cell
+# models, starting every flop at X. Run make synth first for the netlists.
+IVERILOG     ?= iverilog
+VVP          ?= vvp
+GLS_SOURCES  := dv/gls/wjr_gls_reset_tb.sv dv/gls/fakeregfile_128x64.sv
+GLS_DEFINES_wjr_lbist_cc  :=
+GLS_DEFINES_wjr_lbist_cam := -D WJR_GLS_CAM
+
+.PHONY: gls-reset $(addprefix gls-reset-,$(SYNTH_BUILDS))
+
+gls-reset:
+	@$(MAKE) --no-print-directory -k $(addprefix gls-reset-,$(SYNTH_BUILDS)) \
+	  || { echo "FAIL gls-reset: see the builds above"; exit 1; }; \
+	echo "PASS gls-reset: $(words $(SYNTH_BUILDS)) builds"
+
+# $(call gls_build,TOP)
+define gls_build
+gls-reset-$(1):
+	@if [ -z "$$$$FLOW_HOME" ]; then echo "FAIL gls-reset $(1): FLOW_HOME is not set"; exit 1; fi
+	@work=$(CURDIR)/$(SYNTH_DIR)/$(1); netlist=$$$$work/results/asap7/$(1)/base/1_2_yosys.v; \
+	cells=$$$$FLOW_HOME/platforms/asap7/verilog/stdcell; \
+	test -s $$$$netlist || { echo "FAIL gls-reset $(1): no netlist, run make synth first"; exit 1; }; \
+	mkdir -p $$$$work/gls; \
+	$(IVERILOG) -g2012 $(GLS_DEFINES_$(1)) -s wjr_gls_reset_tb -o $$$$work/gls/sim \
+	  $(GLS_SOURCES) $$$$netlist $$$$cells/*RVT*.v $$$$cells/empty.v > $$$$work/gls/compile.log 2>&1 \
+	  || { tail -n 20 $$$$work/gls/compile.log; echo "FAIL gls-reset $(1): compile failed"; exit 1; }; \
+	$(VVP) -n $$$$work/gls/sim > $$$$work/gls/sim.log 2>&1; \
+	grep -E '^(ERROR|INFO|read)' $$$$work/gls/sim.log | head -n 20; \
+	if grep -q '^PASS gls-reset' $$$$work/gls/sim.log; then \
+	  echo "PASS gls-reset $(1)"; \
+	else \
+	  echo "FAIL gls-reset $(1): see $$$$work/gls/sim.log"; exit 1; \
+	fi
+endef
+
+$(foreach build,$(SYNTH_BUILDS),$(eval $(call gls_build,$(build))))
