@@ -927,42 +927,76 @@ region (46 regions, 87 points)  only the assertions read. Synthesis never
 Cover points
 ------------
 
-The test plan names no cover points. The testbenches are built with
-``--coverage-user``, so a cover statement in the RTL would be counted and
-listed in the report, but the RTL holds none and the target checks none.
+The cover points are listed in the table below, one for each corner case of
+the requirements that the RTL can observe. They are cover statements in
+modules of ``dv/coverage`` that are bound into the sequencer, the pulse
+generators and the session control in the coverage build only, and a point
+counts as hit when any instance hit it. A cover point that no passing run
+hits fails the target.
+
+========================== ===================================== ======================
+Cover point                Condition                             Test that aims at it
+========================== ===================================== ======================
+``c_last_shift_stall``     In stream mode the sequencer holds    ``stream_dry_last``
+                           the last advance of a load for want
+                           of stimulus or response space.
+``c_abort_in_double``      The take request of a domain falls    ``stream_abort_pulse``,
+                           between the two pulses of a double    ``lbist_abort``
+                           pulse.
+``c_reload_with_snapshot`` A seed reload falls on a pattern      ``lbist_restart``
+                           whose snapshot is due.
+``c_tap_reset_in_session`` The TAP is reset while a tester       ``cam_tap_reset``
+                           session runs.
+========================== ===================================== ======================
+
+The all-X chain group has no cover point, because unknown values exist only
+in the partition models of the testbench. ``stream_xmask`` and the X monitor
+cover it.
 
 Measured results
 ----------------
 
-The figures below were measured by ``make coverage``. Of its 47 runs, 38
-passed. The other nine failed on the scan-shift assertion of the fixture
-core, which the central-compute testbench places behind partition 0, and
-their data is not in the figures. Those runs are seed 1 of
-``stream_abort_shift``, ``stream_reset_core``, ``stream_reset_func``,
-``stream_proto`` codes 3, 4, 6 and 7, ``lbist_handshake`` and
-``lbist_fixture``.
+The figures below were measured by ``make coverage``, in which all 47 runs
+passed.
 
 =============================== ================= =================
 Unit (folder)                   Lines             Branches
 =============================== ================= =================
-Clock controller (``clk``)      230/234 (98.3%)   66/68 (97.1%)
+Clock controller (``clk``)      246/246 (100%)    75/76 (98.7%)
 Primitives (``common``)         97/97 (100%)      30/30 (100%)
-Registers, LBIST control and    768/804 (95.5%)   195/206 (94.7%)
+Registers, LBIST control and    773/804 (96.1%)   195/206 (94.7%)
 fail log (``ctrl``)
 Pin router (``pin``)            69/69 (100%)      10/10 (100%)
-Pattern sequencer (``seq``)     450/460 (97.8%)   94/102 (92.2%)
+Pattern sequencer (``seq``)     453/463 (97.8%)   96/104 (92.3%)
 Signature unit (``sig``)        228/234 (97.4%)   63/64 (98.4%)
 Partition slice (``slice``)     82/82 (100%)      20/20 (100%)
-Stream port (``stream``)        487/501 (97.2%)   150/152 (98.7%)
+Stream port (``stream``)        489/501 (97.6%)   151/152 (99.3%)
 TAP (``tap``)                   203/229 (88.6%)   70/80 (87.5%)
 Top level (``top``)             7/7 (100%)        0/0
-Total                           2621/2717 (96.5%) 698/732 (95.4%)
+Total                           2647/2732 (96.9%) 710/742 (95.7%)
 =============================== ================= =================
 
-With the testbenches already built, the 47 runs, the merge and the report
-take 263 s of wall time on eight shared cores. The coverage build of the
-central-compute testbench takes about 25 minutes and that of the camera
-testbench about 6 minutes, side by side.
+The cover points were hit as listed below. The target fails, because
+``c_abort_in_double`` is never hit.
+
+========================== ======== ==========================================
+Cover point                Hits     Note
+========================== ======== ==========================================
+``c_last_shift_stall``     210
+``c_abort_in_double``      0        The abort of ``stream_abort_pulse`` and
+                                    ``lbist_abort`` is written after the first
+                                    pulse. The take request passes a two-flop
+                                    synchronizer of the functional domain, so
+                                    it can reach the pulse generator only
+                                    after the second pulse.
+``c_reload_with_snapshot`` 18
+``c_tap_reset_in_session`` 1
+========================== ======== ==========================================
+
+The whole target took 1,911 s of wall time on eight shared cores, of which
+the coverage build of the central-compute testbench took 1,832 s. The camera
+testbench builds in about 5 minutes beside it. With both testbenches already
+built, the 47 runs, the merge and the report take about 4.5 minutes.
 
 Uncovered behaviour
 -------------------
@@ -981,14 +1015,16 @@ Abort while the start waits for the grant   ``lbist_abort`` and
 to fall, in the pin-map check, in the       ``stream_abort_shift`` with an
 release of the clocks and in the end        abort placed in each of these
 settle, and an abort pending at the start   states
-Grant timeout and a functional reset in a   ``lbist_handshake`` and
-session                                     ``stream_reset_func``, whose runs
-                                            failed
+A train of two pulses cut short by an       ``stream_abort_pulse`` with the
+abort                                       abort written at least two
+                                            functional cycles before the
+                                            second pulse
 Capture program that names one domain in    A register test that programs it
 two slots                                   and expects the start refused
-``tlast`` on the second header beat, and a  A ``stream_proto`` code for each
-beat offered when no session is open that
-is still waiting when one opens
+``tlast`` on the second header beat or      A ``stream_proto`` code for each
+inside a payload, and a beat offered when
+no session is open that is still waiting
+when one opens
 Snapshot overflow beyond 32 snapshots, and  An LBIST run with more than 32
 APB reads of the ring words of the          snapshots that reads every
 ``SNAP_DATA`` window                        ``SNAP_DATA`` word
