@@ -284,7 +284,38 @@ module wjr_abort_check #(
   end
 
 `ifndef WJR_ABORT_TIMING
-`ifndef WJR_ABORT_PULSE
+`ifdef WJR_ABORT_RETAKE
+  // --------------------------------------------------------------------------
+  // Exclusion at all times
+  // --------------------------------------------------------------------------
+  for (genvar d = 0; d < NUM_DOMAINS; d++) begin : g_exclusive_check
+    always_comb begin
+      if (check_en_r) begin
+        assert (!(i_shift_latched[d] && i_func_latched[d]));
+      end
+    end
+  end
+`elsif WJR_ABORT_PULSE
+  // --------------------------------------------------------------------------
+  // Pulses
+  // --------------------------------------------------------------------------
+  // Task bound proves the shift gate closed from edge c + 2. Before that
+  // edge, and before the abort, these are checked by simulation only.
+  for (genvar d = 0; d < NUM_DOMAINS; d++) begin : g_pulse_check
+    for (genvar p = 0; p < NUM_PARTITIONS; p++) begin : g_part
+      localparam int unsigned C = p * NUM_DOMAINS + d;
+
+      always_comb begin
+        if (check_en_r) begin
+          // Every partition clock pulse is one whole high phase of one source
+          assert (!(after_two && part_rise[C] && !(func_rise[d] || shift_rise)));
+          assert (!(after_two && part_fall[C]
+                    && !((func_fall[d] && with_func_r[C]) || (shift_fall && with_shift_r[C]))));
+        end
+      end
+    end
+  end
+`else
   // --------------------------------------------------------------------------
   // Return
   // --------------------------------------------------------------------------
@@ -320,26 +351,6 @@ module wjr_abort_check #(
           // does every one after it in the window
           assert (!(bound_edge && !back_r[C]));
           assert (!(past_bound && func_rise[d] && !passes[C]));
-        end
-      end
-    end
-  end
-`else
-  // --------------------------------------------------------------------------
-  // Pulses
-  // --------------------------------------------------------------------------
-  // Task bound proves the shift gate closed from edge c + 2. Before that
-  // edge, and before the abort, these are checked by simulation only.
-  for (genvar d = 0; d < NUM_DOMAINS; d++) begin : g_pulse_check
-    for (genvar p = 0; p < NUM_PARTITIONS; p++) begin : g_part
-      localparam int unsigned C = p * NUM_DOMAINS + d;
-
-      always_comb begin
-        if (check_en_r) begin
-          // Every partition clock pulse is one whole high phase of one source
-          assert (!(after_two && part_rise[C] && !(func_rise[d] || shift_rise)));
-          assert (!(after_two && part_fall[C]
-                    && !((func_fall[d] && with_func_r[C]) || (shift_fall && with_shift_r[C]))));
         end
       end
     end

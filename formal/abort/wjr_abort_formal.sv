@@ -115,13 +115,18 @@ module wjr_abort_formal
   // Session control model
   // ==========================================================================
   // Once sampled, the take is withdrawn only in a session, after the release
-  // or with an abort. It rises again only after the abort window has closed.
+  // or with an abort. It rises again only after the abort window has closed,
+  // except in the retake task, which lets it rise at once.
   logic take_held_r;
   logic take_may_fall;
   logic window;
 
   assign take_may_fall = o_clk_taken | o_clk_released | window | i_abort;
-  assign clk_take      = take_held_r ? (i_clk_take | ~take_may_fall) : (i_clk_take & ~window);
+`ifdef WJR_ABORT_RETAKE
+  assign clk_take = take_held_r ? (i_clk_take | ~take_may_fall) : i_clk_take;
+`else
+  assign clk_take = take_held_r ? (i_clk_take | ~take_may_fall) : (i_clk_take & ~window);
+`endif
 
   always_ff @(posedge i_core_clk) begin
     take_held_r <= clk_take;
