@@ -1243,7 +1243,8 @@ stops, the tester-clock mux of the camera build and a core reset as the
 abort event are not part of the harness, and the abort bound is proved for
 running functional clocks only, as the specification states it. A take that
 is withdrawn during the hand-over and raised again within a few functional
-cycles is also left out, and is listed as a known issue.
+cycles is also left out of task ``bound``, and task ``retake`` below shows
+why.
 
 Results
 -------
@@ -1253,7 +1254,7 @@ The tasks of ``formal-abort`` gave the results below. They run two at a time
 shared host, which took 2 minutes 14 seconds with the FIFO proof and the
 assertion run. Task ``cover``
 shortens the power-up reset to 4 edges of every clock so that its traces stay
-short. Task ``pulse`` is not part of ``make formal``.
+short. Tasks ``pulse`` and ``retake`` are not part of ``make formal``.
 
 ========== ============================ ================================ ========
 Task       Engine                       Result                           Time
@@ -1265,12 +1266,22 @@ Task       Engine                       Result                           Time
                                         a capture pulse is enabled at
                                         step 16
 ``pulse``  ``abc pdr``                  Undecided after 15 minutes       none
+``retake`` ``abc pdr``                  Fails, counterexample at step 64 15 min
 ========== ============================ ================================ ========
 
 Task ``pulse`` asserts the whole-pulse property from edge ``c + 2`` on. A
 pulse that began before the abort can only end with its own source if the
 gates were exclusive before the abort, which no task proves. The whole-pulse
 and exclusion properties therefore rest on the Verilator run below.
+
+Task ``retake`` lets the take rise again at once after an abort and asserts
+the gates exclusive at all times. It fails, and is a known issue. In its
+counterexample two takes are aborted in the hand-over within a few core
+cycles, and the third reaches ``ST_SESSION`` while domains 0 and 3 have just
+left their functional branch, so their shift and functional gates are
+enabled together. ``ST_ABORT`` accepts the return as soon as the core sees
+no OCC ready, while a slow OCC may still hold the withdrawn take in its
+synchronizer, and the next take then finds that OCC ready from the old one.
 
 Assertion run
 -------------
