@@ -380,7 +380,7 @@ module wjr_abort_check #(
 
   a_abort_outputs_low :
   assert property (@(posedge i_core_clk) abort_core |=>
-    (i_scan_en == '0 && i_test_mode == '0 && !i_clk_taken) [* BOUND]);
+    (i_scan_en == '0 && i_test_mode == '0 && !i_clk_taken) [* WINDOW_END]);
 
   a_abort_divider :
   assert property (@(posedge step_clk) disable iff (!check_en_r)
