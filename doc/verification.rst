@@ -1233,9 +1233,10 @@ phase of the functional clock or of ``clk_shift``   ``a_pulse_fall``
 
 The bound is proved in two steps. Task ``timing`` proves on the checker alone
 that every domain has at least four functional rising edges after edge
-``c + 2`` and before edge ``c + 64``. Task ``bound`` assumes this and proves
-that from the fourth of these edges on every functional pulse passes, which
-gives the bound, together with the other properties of the return. After edge
+``c + 2`` and before edge ``c + 64`` (``a_abort_edge_count``). Task ``bound``
+assumes this and proves that from the fourth of these edges on every
+functional pulse passes (``a_abort_return_edge``), which gives the bound,
+together with the other properties of the return. After edge
 ``c + 2`` the shift gate is closed, so the gates cannot overlap from then on.
 
 The environment leaves out three cases on purpose. A functional clock that
