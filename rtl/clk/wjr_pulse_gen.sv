@@ -48,12 +48,15 @@ module wjr_pulse_gen
   // saves one functional cycle in every slot of the capture window.
   assign start_go = i_armed & ~i_shift_busy & ~train_r & (start_sync ^ start_seen_r);
 
+  // The done toggle keeps its value through a functional reset, because a
+  // reset that cleared it would hand a false start to the next slot's domain.
+  // Every receiver copies the toggle while it is not armed, so its power-up
+  // value is never taken as an event.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       start_seen_r <= start_sync;
       train_r      <= 1'b0;
       remaining_r  <= '0;
-      done_r       <= 1'b0;
     end else if (!i_armed) begin
       start_seen_r <= start_sync;
       train_r      <= 1'b0;
