@@ -240,7 +240,8 @@ from a train register and a counter, so a slot of ``n`` pulses holds the gate
 enable for exactly ``n`` cycles. The done toggle flips on the edge of the last
 pulse. Outside a session the generator copies the synchronized start, so a
 stale toggle or a change of the program between sessions never starts a
-train. A train stops at a pulse boundary when the take is withdrawn, and its
+train. The functional reset leaves the done toggle as it is, because a
+cleared toggle would start the train of the next slot's domain. A train stops at a pulse boundary when the take is withdrawn, and its
 done then does not toggle.
 
 The routing is a static select from ``CAPTURE_CFG``. The domain of slot 0
@@ -522,6 +523,3 @@ Limitations
 * After an abort a capture train continues for up to two functional cycles
   until the withdrawn take reaches its domain, and it stops at a pulse
   boundary. The functional clock follows within two more cycles.
-* A functional reset of the domain of slot ``s`` during a capture resets its
-  done toggle, which can start the train of slot ``s+1`` once. The session is
-  being aborted for that reset, and the train gives whole pulses only.
