@@ -36,6 +36,7 @@ UNITS = {
     "sig": "test-sig",
     "tap": "test-cam-tap",
     "pin": "test-cam-pin",
+    "fixture": "test-fixture",
 }
 
 # Fixed operator list, tried in this order on each drawn line
