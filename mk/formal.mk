@@ -20,8 +20,8 @@ ABORT_VFLAGS := --binary --timing --assert --timescale 1ps/1ps -DWJR_NUM_PARTITI
                 -Wno-fatal -Wno-lint -Wno-style -Wno-PROCASSINIT -Wno-ZERODLY
 
 .PHONY: formal-abort formal-abort-proof formal-abort-sva formal-abort-sva-reset
-FORMAL_TARGETS     += formal-abort
-TEST_KNOWN_ISSUES  += formal-abort-sva-reset
+FORMAL_TARGETS += formal-abort
+TEST_TARGETS   += formal-abort-sva-reset
 
 formal-abort: formal-abort-proof formal-abort-sva
 
@@ -62,6 +62,6 @@ endef
 formal-abort-sva: $(FORMAL_BUILD)/abort_sva/sim
 	$(call abort_sva,formal-abort-sva,$(FORMAL_ABORT_SEEDS),)
 
-# Functional resets inside sessions as well, a known issue
+# Functional resets inside sessions as well
 formal-abort-sva-reset: $(FORMAL_BUILD)/abort_sva/sim
 	$(call abort_sva,formal-abort-sva-reset,$(FORMAL_ABORT_RESET_SEEDS),+FUNC_RESET_ANYTIME)
