@@ -1252,7 +1252,7 @@ Results
 
 The tasks of ``formal-abort`` gave the results below. They run two at a time
 (``sby -j 2``), and the times come from one run of ``make formal`` on a
-shared host, which took 2 minutes 14 seconds with the FIFO proof and the
+shared host, which took 2 minutes 10 seconds with the FIFO proof and the
 assertion run. Task ``cover``
 shortens the power-up reset to 4 edges of every clock so that its traces stay
 short. Tasks ``pulse`` and ``retake`` are not part of ``make formal``.
@@ -1260,7 +1260,7 @@ short. Tasks ``pulse`` and ``retake`` are not part of ``make formal``.
 ========== ============================ ================================ ========
 Task       Engine                       Result                           Time
 ========== ============================ ================================ ========
-``timing`` ``abc pdr``                  Proved, unbounded                27 s
+``timing`` ``abc pdr``                  Proved, unbounded                29 s
 ``bound``  ``abc pdr``                  Proved, unbounded                58 s
 ``cover``  ``smtbmc yices``, depth 17   Checks enabled at step 13, an    46 s
                                         abort at step 16, an abort while
@@ -1294,18 +1294,20 @@ length between 1,040 and 10,400 ps, from a fast, a slow or a wide range
 chosen per domain and session. The sample clock samples between grid points.
 Each seed runs 240 sessions, which cycle through five endings: an abort in
 the hand-over, during shift, during a capture or at a random point, and a
-release. Functional resets are applied only while the clocks are released.
-A run fails unless it aborts at least once in each of the three phases.
+release. A run fails unless it aborts at least once in each of the three
+phases. In ``formal-abort-sva`` functional resets are applied only while the
+clocks are released. ``formal-abort-sva-reset`` runs seeds 5 to 8 with
+``+FUNC_RESET_ANYTIME``, which also resets functional domains inside
+sessions, and the testbench then aborts the session one core cycle after
+``o_func_reset``. It runs in ``make test``. The two targets gave the results
+below.
 
-==================== =========== ============================= ==============
-Target               Seeds       Aborts (hand-over, shift,     Functional
-                                 capture)                      clocks back
-==================== =========== ============================= ==============
-``formal-abort-sva`` 1 to 4      188 to 192 (45 to 53, 59 to   41 core cycles
-                                 68, 67 to 77)                 at most
-==================== =========== ============================= ==============
-
-``formal-abort-sva-reset`` runs seeds 5 to 8 with ``+FUNC_RESET_ANYTIME``,
-which also resets functional domains inside sessions. The testbench then
-aborts the session one core cycle after ``o_func_reset``. Seed 6 fails, and
-the target runs in ``make test`` as a known issue.
+========================== ====== ============================ ==============
+Target                     Seeds  Aborts (hand-over, shift,    Functional
+                                  capture)                     clocks back
+========================== ====== ============================ ==============
+``formal-abort-sva``       1 to 4 188 to 192 (45 to 53, 59 to  41 core cycles
+                                  68, 67 to 77)                at most
+``formal-abort-sva-reset`` 5 to 8 203 to 209 (49 to 63, 63 to  41 core cycles
+                                  72, 64 to 70)                at most
+========================== ====== ============================ ==============
