@@ -33,7 +33,8 @@ CAM_BINARY  := $(CAM_BUILD)/tb/Vwjr_lbist_cam_tb
 # RTL to TEST_KNOWN_ISSUES, as the README lists them.
 CAM_PASSING := test-cam-cubes8 test-cam-cubes4 test-cam-cubes2 test-cam-regs test-cam-windows \
                test-cam-tap-reset test-cam-tester-clock test-cam-core-reset \
-               test-cam-capture-miss test-cam-pin-map test-cam-lbist test-cam-trst-powerup
+               test-cam-capture-miss test-cam-pin-map test-cam-lbist test-cam-trst-powerup \
+               test-cam-tap-states
 CAM_FAILING :=
 
 .PHONY: test-cam
@@ -96,5 +97,6 @@ $(eval $(call sim_test,test-cam-core-reset,$(CAM_BINARY),cam_core_reset,$(CAM_SE
 $(eval $(call sim_test,test-cam-capture-miss,$(CAM_BINARY),cam_capture_miss,$(CAM_SEEDS),$(CAM_RUN)))
 $(eval $(call sim_test,test-cam-pin-map,$(CAM_BINARY),cam_pin_map,$(CAM_SEEDS),$(CAM_RUN)))
 $(eval $(call sim_test,test-cam-lbist,$(CAM_BINARY),cam_lbist,$(CAM_SEEDS),))
+$(eval $(call sim_test,test-cam-tap-states,$(CAM_BINARY),cam_tap_states,$(CAM_SEEDS),))
 
 endif

@@ -746,6 +746,7 @@ module wjr_lbist_cam_tb;
   `include "wjr_test_cam_abort.svh"
   `include "wjr_test_cam_trst.svh"
   `include "wjr_test_cam_pins.svh"
+  `include "wjr_test_cam_tap_states.svh"
 
   initial begin
     string name;
@@ -770,6 +771,7 @@ module wjr_lbist_cam_tb;
       "cam_capture_miss":                       test_cam_capture_miss();
       "cam_trst_powerup":                       test_cam_trst_powerup();
       "cam_pin_map":                            test_cam_pin_map();
+      "cam_tap_states":                         test_cam_tap_states();
       default: begin
         $display("FAIL %s: unknown test", name);
         $finish;

@@ -195,37 +195,134 @@ module wjr_tb_tap_host #(
   endtask
 
   // ==========================================================================
+  // Pauses
+  // ==========================================================================
+  // With pause_percent above zero, every scan pauses before each shifted bit
+  // and after the last one with that chance, for 1 to pause_longest cycles in
+  // Pause-DR or Pause-IR. The draws come from pause_state, which the test
+  // seeds, so a seed always gives the same pauses.
+  int unsigned pause_percent = 0;
+  int unsigned pause_longest = 8;
+  logic [31:0] pause_state = 32'h1;
+  longint      pauses_dr = 0;
+  longint      pauses_ir = 0;
+  longint      empty_scans = 0;
+
+  function automatic void pause_seed(logic [31:0] value);
+    pause_state = (value == 0) ? 32'h1 : value;
+  endfunction
+
+  function automatic int unsigned pause_draw(int unsigned count);
+    pause_state ^= pause_state << 13;
+    pause_state ^= pause_state >> 17;
+    pause_state ^= pause_state << 5;
+    return pause_state % count;
+  endfunction
+
+  function automatic bit pause_here();
+    return pause_percent != 0 && pause_draw(100) < pause_percent;
+  endfunction
+
+  // From Exit1 through Pause and Exit2, leaving towards Shift or Update.
+  // TDO is disabled outside Shift and must read zero on every edge.
+  task automatic pause(input bit ir, input logic leave_tms);
+    int unsigned cycles = 1 + pause_draw(pause_longest);
+    logic        tdo;
+    if (state != (ir ? EXIT1_IR : EXIT1_DR)) begin
+      $display("ERROR TAP host: pause from %s", state.name());
+      errors++;
+    end
+    step(1'b0, 1'b0, tdo);
+    check_idle_tdo(tdo);
+    for (int unsigned n = 1; n < cycles; n++) begin
+      step(1'b0, 1'b0, tdo);
+      check_idle_tdo(tdo);
+    end
+    step(1'b1, 1'b0, tdo);
+    check_idle_tdo(tdo);
+    step(leave_tms, 1'b0, tdo);
+    check_idle_tdo(tdo);
+    if (ir) pauses_ir++;
+    else pauses_dr++;
+  endtask
+
+  function automatic void check_idle_tdo(logic tdo);
+    if (tdo !== 1'b0) begin
+      if (errors < 10) $display("ERROR TAP: TDO %b outside Shift at %0t", tdo, $time);
+      errors++;
+    end
+  endfunction
+
+  // ==========================================================================
   // Scans
   // ==========================================================================
   // Shifts length bits from Run-Test/Idle, bit 0 first, and returns to
   // Run-Test/Idle through Update. The captured bits come back in the same
-  // order.
-  task automatic shift_bits(input int unsigned length, input scan_t data_in,
-                            output scan_t data_out);
+  // order. A length of zero goes from Capture straight to Exit1 and Update,
+  // so nothing is shifted.
+  task automatic scan(input bit ir, input int unsigned length, input scan_t data_in,
+                      output scan_t data_out);
     logic tdo;
+    bit   paused;
+    bit   last;
     data_out = '0;
+    go_idle();
+    steps(1, 1'b1);
+    if (ir) steps(1, 1'b1);
+    steps(1, 1'b0);
+
+    // Capture to Shift, or to Exit1 for a pause or an empty scan
+    paused = pause_here();
+    if (length == 0 || paused) begin
+      steps(1, 1'b1);
+      if (paused) pause(ir, length == 0);
+    end else begin
+      steps(1, 1'b0);
+    end
+
+    // Shift, leaving for every pause and after the last bit
     for (int unsigned i = 0; i < length; i++) begin
-      step(i == length - 1, data_in[i], tdo);
+      last   = i == length - 1;
+      paused = pause_here();
+      step(last || paused, data_in[i], tdo);
       data_out[i] = tdo;
+      if (paused) pause(ir, last);
+    end
+
+    // Update to Run-Test/Idle
+    if (state == (ir ? EXIT1_IR : EXIT1_DR)) steps(1, 1'b1);
+    steps(1, 1'b0);
+    if (state != RUN_TEST_IDLE) begin
+      $display("ERROR TAP host: scan ended in %s", state.name());
+      errors++;
     end
   endtask
 
   task automatic scan_ir(input int unsigned length, input scan_t data_in, output scan_t data_out);
-    go_idle();
-    steps(2, 1'b1);
-    steps(2, 1'b0);
-    shift_bits(length, data_in, data_out);
-    steps(1, 1'b1);
-    steps(1, 1'b0);
+    scan(1'b1, length, data_in, data_out);
   endtask
 
   task automatic scan_dr(input int unsigned length, input scan_t data_in, output scan_t data_out);
+    scan(1'b0, length, data_in, data_out);
+  endtask
+
+  // Capture-DR, Exit1-DR and Update-DR with no shift cycle
+  task automatic scan_dr_empty();
+    scan_t unused;
+    scan(1'b0, 0, '0, unused);
+    empty_scans++;
+  endtask
+
+  // Five TMS ones from Select-IR-Scan, the first of which already reaches
+  // Test-Logic-Reset
+  task automatic reset_from_select_ir();
     go_idle();
-    steps(1, 1'b1);
-    steps(2, 1'b0);
-    shift_bits(length, data_in, data_out);
-    steps(1, 1'b1);
-    steps(1, 1'b0);
+    steps(2, 1'b1);
+    if (state != SELECT_IR) begin
+      $display("ERROR TAP host: expected Select-IR-Scan, in %s", state.name());
+      errors++;
+    end
+    reset_by_tms();
   endtask
 
 endmodule

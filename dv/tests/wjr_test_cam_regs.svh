@@ -150,7 +150,7 @@ task automatic test_cam_regs();
   pick_registers(rw_list, 16, picked);
   foreach (picked[i]) begin
     logic [31:0] word = generator.next();
-    // CTRL.MODE must not select tester mode old_value the locked-register step
+    // CTRL.MODE must not select tester mode before the locked-register step
     if (picked[i].address == REG_CTRL) word[1:0] = 2'd1;
     value.push_back(word);
     if (generator.percent(50)) tap_write(picked[i].address, word);
