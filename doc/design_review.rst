@@ -92,8 +92,11 @@ or run that covers it with its current status.
      - ``make test-clk`` (core resets in mid-session), ``make
        test-clk-prims`` (clock mux held in reset from time zero), ``make
        test-cam-core-reset`` (core reset with the tester clock stopped) and
-       ``make test-top-stream-reset-core``. Pass. The gate-level run from X
-       is not done, because there is no synthesis target yet.
+       ``make test-top-stream-reset-core``. Pass. ``make gls-reset`` runs
+       the synthesized netlists from X in Icarus and fails: the divider
+       toggles from an unknown phase through the reset, so the shift reset
+       and its acknowledge, and with them the internal core reset, stay
+       unknown.
    * - DR-7
      - high
      - An abort left FIFOs, unpackers and packers mid-packet, so the next
@@ -138,7 +141,9 @@ or run that covers it with its current status.
        budget left out.
      - The fail log sits behind the RAM wrapper as a 128 x 64 macro. The
        budget counts 25, 9 and 7 macros.
-     - ``make synth`` macro count. Not built yet.
+     - ``make synth`` reports 25 ``fakeregfile_128x64`` macros in
+       ``wjr_lbist_cc`` and 9 in ``wjr_lbist_cam``. Pass. The 7 of the
+       two-partition layout build are not measured by a make target.
    * - DR-12
      - high
      - The DMA sends P0 patterns 2 and 3, then P1 pattern 2, during load 1,

@@ -222,19 +222,20 @@ The use cases are covered as follows.
 ===== ====================================== ===========================================
 No.   Use case                               Covering test
 ===== ====================================== ===========================================
-1     Key-on LBIST, eight partitions,        ``lbist_single`` covers one partition, the
-      signature against model and galois,    model, galois and a stuck-at defect. Eight
-      defect in one partition, window        partitions in parallel and the checkpoint
-      named by the signature log             log are not covered yet.
+1     Key-on LBIST, eight partitions,        ``lbist_keyon`` (eight partitions),
+      signature against model and galois,    ``lbist_single`` and ``lbist_defect``
+      defect in one partition, window        (defect, window from the snapshot log),
+      named by the signature log             ``lbist_fixture`` (fixture core)
 2     Streaming with random backpressure,    ``stream_eight`` with eight partitions and
       every bit in order, every response     the 94% target per pattern, and the other
       once, efficiency at 60% valid          tests of the Stream mode section
 3     Tester session on the camera build     ``cam_cubes8``, ``cam_cubes4`` and
                                              ``cam_cubes2`` (Camera build section)
-4     Diagnosis: snapshots, fail log,        None yet
-      restart from a snapshot
-5     Abort and restore within 64 core       ``stream_abort_shift`` and
-      cycles, scan enable low, incomplete    ``stream_abort_pulse`` in stream mode
+4     Diagnosis: snapshots, fail log,        ``lbist_restart``, ``lbist_checkpoints``
+      restart from a snapshot                and ``lbist_stream_log``
+5     Abort and restore within 64 core       ``stream_abort_shift``,
+      cycles, scan enable low, incomplete    ``stream_abort_pulse``, ``lbist_abort``
+                                             and the abort proof (``make formal``)
 ===== ====================================== ===========================================
 
 Invariants
@@ -269,7 +270,7 @@ Corner case                              Covering test
 Backpressure on the last shift before    ``stream_dry_last``
 capture
 Abort during a double pulse              ``stream_abort_pulse``
-Seed reload coinciding with a snapshot   None yet
+Seed reload coinciding with a snapshot   ``lbist_restart``
 TAP reset mid-session                    ``cam_tap_reset``
 All-X chain group                        ``stream_xmask``
 ======================================== =========================================
