@@ -269,7 +269,10 @@ Corner case                              Covering test
 ======================================== =========================================
 Backpressure on the last shift before    ``stream_dry_last``
 capture
-Abort during a double pulse              ``stream_abort_pulse``
+Abort during a double pulse              ``make formal-abort-sva`` (unit level)
+                                         ``stream_abort_pulse`` cuts a four-pulse
+                                         train. No top-level test cuts a double
+                                         pulse.
 Seed reload coinciding with a snapshot   ``lbist_restart``
 TAP reset mid-session                    ``cam_tap_reset``
 All-X chain group                        ``stream_xmask``
@@ -426,7 +429,8 @@ DR-17, checkpoints of two partitions at one  ``lbist_checkpoints``
 step
 Seed reload coinciding with a snapshot       ``lbist_restart`` (restart from it), ``make
                                              test-model``
-Abort during a double pulse                  ``lbist_abort``
+Abort written in a double pulse              ``lbist_abort`` (takes effect after the
+                                             second pulse)
 Stuck-at defect located by the snapshot log  ``lbist_defect``
 Fail log in compression mode                 ``lbist_stream_log``
 Each functional reset alone in mid-run       ``lbist_handshake``

@@ -11,7 +11,12 @@ tester pins.
 
 The specification is `doc/interface.rst`. The microarchitecture of each unit
 is in `doc/design_*.rst`, the test plan in `doc/verification.rst` and the
-design-review findings in `doc/design_review.rst`.
+design-review findings in `doc/design_review.rst`. The fixture core
+(`rtl/wjr_fixture_core.f`, `doc/fixture_core.rst`) is a scan-ready test
+partition of 2,557 cells, a pipelined 16x16 multiply-accumulate unit with a
+request arbiter over the four functional domains, used for fault-coverage
+measurement and the top-level LBIST test of partition 0. It is in neither
+build.
 
 ## Block diagram
 
@@ -75,20 +80,26 @@ design-review findings in `doc/design_review.rst`.
 ## Build and test
 
 The tools are Verilator 5, slang, Yosys with `read_slang`, Icarus Verilog,
-SymbiYosys and Python 3 with `galois` 0.4.11 and `numpy`. `.ci/run` installs
-what is missing and then runs the test command:
+SymbiYosys and Python 3 with `galois` 0.4.11, `numpy` and `kyupy` 0.0.5 (with
+`numba` and `lark-parser`). The OpenROAD flow's ASAP7 platform and OpenSTA are
+needed for `make synth` and `make gls-reset` only. `.ci/run` installs what is
+missing and then runs the test command:
 
 ```
-make lint test elab mutants
+make lint test elab formal mutants
 ```
 
 | Target | What it runs |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on each build (`wjr_lbist_cc`, `wjr_lbist_cam`) and primitive |
-| `make test` | Unit and top-level tests of both builds, polynomial and model checks, encoding rates, each test and seed as its own job |
+| `make lint` | Verilator `-Wall` and slang on each build (`wjr_lbist_cc`, `wjr_lbist_cam`), the fixture core and the primitives |
+| `make test` | Unit and top-level tests of both builds, polynomial and model checks, encoding rates, the fixture core behind partition 0, each test and seed as its own job |
 | `make elab` | Yosys elaboration with latch, loop and driver checks |
+| `make formal` | SymbiYosys proofs of FIFO ordering and of the abort bound, and the abort-bound assertions in a random-clock Verilator run |
 | `make mutants` | The one-line RTL faults of `dv/mutants/mutants.csv` (deliberate test bugs, each applied to a copy) against their tests |
-| `make formal` | SymbiYosys proof of FIFO ordering (outside CI) |
+| `make synth` | Full-size synthesis of both builds onto ASAP7 with `fakeregfile_128x64` macros, and slow-corner timing with OpenSTA (outside CI) |
+| `make gls-reset` | The synthesized netlists in Icarus from an all-X start through reset (outside CI) |
+| `make faultcov` | Stuck-at and launch-on-capture transition coverage of the fixture core with kyupy after 16,384 LBIST patterns (outside CI) |
+| `make coverage` | Line and branch coverage and cover points over every top-level test (outside CI) |
 | `make encoding` | Encoding-rate table of the cube encoder |
 
 `make test` runs its targets side by side with `TEST_JOBS` jobs (the number of
@@ -110,25 +121,42 @@ Each figure was measured by the make target beside it.
 | LBIST pattern overhead, four domains of 2, 3, 1 and 4 pulses, L = 65 | reported | 83 shift cycles per pattern at worst (18 of overhead) | `make test-lbist-keyon` |
 | LBIST pattern of 200 cells, one partition | reported | 212 shift cycles | `make test-lbist-single` |
 | Low-power fill, scan-in toggle rate at weight 5 and 2 | reported | 15.1% and 31.8% | `make test-lbist-keyon` |
-| Functional clocks back after an abort (stream, software abort mid-shift and in a double pulse) | within 64 core cycles | 7 and 16.3 core cycles | `make test-top-stream-abort-shift`, `-abort-pulse` |
+| Functional clocks back after an abort (stream, software abort mid-shift, and cutting a four-pulse capture train of a 50 MHz domain) | within 64 core cycles | 7.0 and 35.7 core cycles | `make test-top-stream-abort-shift`, `-abort-pulse` |
 | Functional clocks back after a TAP reset | within 64 core cycles | 7.7 core cycles | `make test-cam-tap-reset` |
-| Functional clocks back after an abort, clock controller alone | within 64 core cycles | at most 47 core cycles, also with the tester clock stopped | `make test-clk` |
+| Functional clocks back after an abort, clock controller alone | within 64 core cycles | at most 39 core cycles, and 49 with the tester clock stopped | `make test-clk` |
 | Encoding rate, 1% care bits, 8 channels | at least 99% | 99.33% (298 of 300) | `make test-encoding` |
 | Encoding rate, 1.5% care bits, 8 channels | reported | 1.00% | `make test-encoding` |
 | Encoding rate, 1% and 1.5% care bits, 4 and 2 channels | reported | 0% (fewer channel variables than care bits) | `make test-encoding` |
-| Stuck-at coverage of the fixture core | at least 95% | not measured | none yet |
-| Transition coverage of the fixture core | at least 80% | not measured | none yet |
+| Stuck-at coverage of the fixture core after 16,384 LBIST patterns, capture program `0:4,1:4,2:4,3:4` | at least 95% | 98.38% with the shift-path class credited, 87.24% from the capture program alone | `make faultcov` |
+| Launch-on-capture transition coverage of the fixture core, same run | at least 80% | 85.39% with the shift-path class credited, 76.63% from the capture program alone | `make faultcov` |
+| Cells and `fakeregfile_128x64` macros, `wjr_lbist_cc` | reported (the design review budgets 25 macros) | 215,962 cells, 25 macros | `make synth` |
+| Cells and macros, `wjr_lbist_cam` | reported (9 macros budgeted) | 184,088 cells, 9 macros | `make synth` |
+| Worst setup slack before placement, ASAP7 slow corner, `wjr_lbist_cc` | no negative slack | core +680.7 ps, shift +849.1 ps, functional +1646.0 ps, no failing endpoint | `make synth` |
+| Worst setup slack before placement, ASAP7 slow corner, `wjr_lbist_cam` | no negative slack | core +619.8 ps, shift from the divider +799.1 ps, shift from the tester clock +7646.8 ps, tester +7896.9 ps, TCK +9674.0 ps, functional +1646.0 ps, no failing endpoint | `make synth` |
+| Line and branch coverage of the shipped RTL over every top-level test | at least 90% | 96.9% of lines, 95.7% of branches | `make coverage` |
+| Cover points of the corner cases | every point hit | 3 of 4 (`c_abort_in_double` not hit in the measured run) | `make coverage` |
 
 ## Known issues
 
 The list below names every feature not built yet, every missed or unmeasured
 target, every test that fails and every known weakness.
 
-- `.ci/run` takes about 30 minutes on eight cores (lint 42 s, test 984 s, elab 22 s, mutants 716 s), against the aim of ten minutes for lint, test and elab. Most of `make test` is the C++ compile of the central-compute testbench, whose test dispatch becomes one coroutine of about 10 MB.
-- The fixture core and the kyupy fault-coverage measurement are not built, so the stuck-at and transition coverage targets are not measured.
-- The coverage, formal (in CI), `make synth` and `make pnr` targets do not exist yet. `make formal` proves FIFO ordering to a bounded depth of 40 steps at a 2-entry size only, and the abort bound has no proof. The macro count of each build (DR-11) is therefore not reported.
-- No synthesis or static timing has been run, so the 480 MHz core and 240 MHz shift paths (pipelined pin-map check, snapshot read path, pin router, checkpoint compare) are argued from their structure, not measured.
-- The ASAP7 branches of the clock gate and RAM wrappers are not linted, and the `fakeregfile_128x64` enable polarities are assumed.
+- `.ci/run` took 30.5 minutes on eight cores in its last full run before the formal step and the fixture tests joined (lint 52 s, test 1013 s, elab 23 s, mutants 741 s), against the aim of half an hour. Most of `make test` is the C++ compile of the central-compute testbench, whose test dispatch becomes one coroutine of about 10 MB.
+- The fixture-core coverage targets are met only with the shift-path class credited. From the capture program alone stuck-at coverage is 87.24% (target 95%) and transition coverage 76.63% (target 80%) (`make faultcov`). The shift-path class holds the shift legs of the scan multiplexers and scan enable at its capture value, credited by a two-cycle shift fault simulation and by capture of the faulty chain loads, not by a simulation of the shift into the MISR. Its transition faults are tested at the 240 MHz shift clock, not at speed.
+- 2,076 transition faults of the fixture core lie on register-to-register paths between domains, which same-domain launch-on-capture cannot test. 6,276 transition and 480 stuck-at faults are untestable in both modes (scan-enable network, test-mode-gated functional inputs, unobserved functional outputs) and stay in the denominator. The fault list is not collapsed, has no clock-network transition faults, and MISR aliasing is neglected.
+- The fixture core has 2,557 cells rather than about 3,000, because each domain stays within its 768 cells once every crossing is registered. It has no synthesis or timing target of its own.
+- In `test-lbist-fixture` the signature of the stuck-cell run is not predicted, only its FAIL result and fail record, and the design assertions are off during that run because the fixture's shift assertion reports the forced cell.
+- `make pnr` does not exist. `make synth` times the netlists before placement with ideal clocks and no wire parasitics, so the margins will shrink after placement, and hold is reported for information only (worst against the minimum output delays of 5% of a period: TDO -908 ps, tester pins -408 ps, scan enable -81 ps). The port delays (20% of the period as maximum, 5% as minimum) are assumed, since no document states them. The two-partition reduced build synthesizes to about 87,000 cells, more than the 40,000 at which the requirements ask for layout at reduced size or unit by unit.
+- `wjr_lbist_cc` synthesizes to 215,962 cells against the architecture's estimate of about 50,000. The largest parts are the eight checkpoint walkers (about 38,000 generic cells, each muxing the whole 16-entry checkpoint table) and the register file (about 19,000).
+- `make gls-reset` fails on both builds. From an all-X start the divider toggles an unknown phase through the reset, so the shift-domain reset, its acknowledge and the internal core reset stay unknown, and `o_apb_pready` never becomes known. Silicon toggles from any value, but the design review asks for this check to pass.
+- The formal task `retake` (not in `make formal`) fails: a take raised again within a few core cycles of an abort in the hand-over can open a shift gate while that domain's functional gate is still enabled, because the abort state accepts the return once no OCC reports ready. The specification does not state that the clear step and restart always outlast the slowest OCC's round trip.
+- The formal task `pulse` (whole pulses from two edges after the abort) is undecided after 15 minutes of abc pdr, so whole pulses and gate exclusion in the first two edges are checked in simulation only. The abort proof covers running functional clocks of 48 MHz and faster on a half-core-cycle grid in the central-compute build, not the tester mux, a stopped functional clock or a core reset as the abort event. The FIFO ordering proof is bounded at 40 steps at a 2-entry size.
+- `make coverage` runs outside CI, because its build of the central-compute testbench takes about 30 minutes. It counts Verilator's block and branch points only, with no expression, toggle or state coverage, and code that no test can reach (default arms of fully decoded cases) is counted as uncovered.
+- `make coverage` fails on its cover points, because `c_abort_in_double` was not hit in the measured run. `stream_abort_pulse` has since been changed to cut a four-pulse train of a 50 MHz domain (3 of 4 pulses given on seeds 1 and 2), which that cover point should see, but `make coverage` has not been run again. No test cuts a double pulse between its two pulses, because an abort placed from the first pulse reaches the pulse generator only after the second. The random-clock abort run of `make formal` aborts inside trains of one to four pulses at unit level. The earlier scenario of `stream_abort_pulse` (an abort written after the first pulse of a double pulse) is no longer run.
+- The TAP reached 88.6% of lines and 87.5% of branches in the measured coverage run, before `test-cam-tap-states` added paused, empty and reset scans, and has not been measured again. The zero-bit scan checks of that test have not been tried against a planted fault.
+- At an abort or reset edge `o_scan_en` falls in the same step as a rising shift edge of the partition clocks. The fixture core's flops take the new scan enable, so the fixture is clocked only in its own test. In silicon this is a same-edge hold path from the core clock to the shift clock that sign-off must close.
+- The four-cycle guard on the tester-clock shift-gate status rests on analysis only, since `test-clk` also passes with a guard of two. A tester clock stopped low now holds that status until the loss is detected, which brings the return after an abort at the moment of the stop to an estimated 60 core cycles at 50 MHz (51 measured at worst by `make test-clk`).
+- The ASAP7 branches of the clock gate, clock mux and RAM wrappers are checked by `make synth` and `make gls-reset` only, not by `make lint`, and the `fakeregfile_128x64` enable polarities are assumed. The macro's simulation model (`dv/gls`) is the project's own.
 - The top-level testbenches keep the design assertions off for the first 20 core cycles of the power-up reset, because assertions in `wjr_fifo_dc`, `wjr_fail_collect` and `wjr_ckpt_walk` still fire on random power-up state at the first core edge.
 - A functional clock that stops in the middle of a session (after the hand-over, before the return) stalls the captures of its domain. The session then ends only by the run watchdog or a software abort, and hangs with `RUN_WATCHDOG` at 0.
 - After an abort, a sink that never takes the egress packet already offered keeps the clear step, and `STATUS.BUSY`, waiting. Only a core reset recovers, because AXI4-Stream does not allow the offered beat to be withdrawn.
@@ -144,7 +172,7 @@ target, every test that fails and every known weakness.
 - A restart's snapshot read waits while `SNAP_DATA` is read in every cycle, so back-to-back window reads delay a restart without a bound.
 - The fail collector holds one checkpoint slot per partition and relies on the 16-step spacing of checkpoints and on the log draining about one record per shift cycle. Only an assertion checks this.
 - The `test-sig` testbench reaches at most two pending compare groups, and conforming checkpoint tables never exercise the skip of entries whose pattern is already behind, so two deliberate faults in those paths (run by hand, outside the mutant table) survived it.
-- The partition model's capture function mixes chains only within one group of 16, and each chain lies in one domain, so cross-group and cross-domain capture paths are not exercised.
+- The partition model's capture function mixes chains only within one group of 16, and each chain lies in one domain. Cross-domain capture is exercised only by the fixture core on partition 0 (`test-lbist-fixture`).
 - The reference model and its Python checks were written together, so a misreading of the specification shared by both would not be caught.
 - The encoding rate of 99.33% at 1% care bits meets the 99% target by two cubes of 300.
 - The 16-cycle capture window has no margin: every synchronizer hand-over that loses a destination cycle costs 0.35 points of shift efficiency.
