@@ -11,6 +11,7 @@ run      applies each row to a copy of the tracked tree and runs its test.
 
 import argparse
 import csv
+import difflib
 import hashlib
 import os
 import re
@@ -22,7 +23,8 @@ from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent
-TABLE = ROOT / "dv" / "mutants" / "mutants.csv"
+TABLE_PATH = "dv/mutants/mutants.csv"
+TABLE = ROOT / TABLE_PATH
 FIELDS = ["id", "unit", "kind", "file", "line", "old", "new", "test", "waiver", "known_issue"]
 
 # Unit folders and the test that must catch a fault in them
@@ -188,13 +190,36 @@ def tracked_files():
     return [line for line in result.stdout.splitlines() if line]
 
 
+def recorded_version(row):
+    """Lines of the row's file as they stood when the row last changed."""
+    result = subprocess.run(
+        ["git", "log", "-1", "--format=%H", "-G", f"^{row['id']},", "--", TABLE_PATH],
+        cwd=ROOT, capture_output=True, text=True,
+    )
+    commit = result.stdout.strip()
+    if result.returncode != 0 or not commit:
+        return None
+    result = subprocess.run(
+        ["git", "show", f"{commit}:{row['file']}"], cwd=ROOT, capture_output=True, text=True
+    )
+    return result.stdout.splitlines() if result.returncode == 0 else None
+
+
 def locate(lines, row):
-    """Index of the mutated line: at its recorded number, or else the one
-    line of the file that still holds its exact text (edits above it move
-    it without changing the fault)."""
+    """Index of the mutated line: at its recorded number, or where the diff
+    from the file as recorded carries that line, or else the one line of the
+    file that still holds its exact text (edits above it move it without
+    changing the fault)."""
     index = int(row["line"]) - 1
     if index < len(lines) and lines[index].strip() == row["old"]:
         return index
+    recorded = recorded_version(row)
+    if recorded is not None and index < len(recorded) and recorded[index].strip() == row["old"]:
+        current = [text.rstrip("\n") for text in lines]
+        matcher = difflib.SequenceMatcher(None, recorded, current, autojunk=False)
+        for tag, old_start, old_end, new_start, _ in matcher.get_opcodes():
+            if tag == "equal" and old_start <= index < old_end:
+                return new_start + index - old_start
     matches = [n for n, text in enumerate(lines) if text.strip() == row["old"]]
     return matches[0] if len(matches) == 1 else None
 
