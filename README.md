@@ -141,7 +141,7 @@ Each figure was measured by the make target beside it.
 The list below names every feature not built yet, every missed or unmeasured
 target, every test that fails and every known weakness.
 
-- `.ci/run` took 45 minutes on eight cores (lint 51 s, test 1835 s, elab 22 s, formal 96 s, mutants about 600 s), against the aim of half an hour. Most of `make test` is the single-threaded C++ compile of the central-compute testbench, whose test dispatch becomes one coroutine of about 10 MB. Verilator refuses to keep the test tasks out of line (`no_inline_task`), because they use the testbench's module variables.
+- `.ci/run` took 45 minutes on eight cores (lint 51 s, test 1835 s, elab 22 s, formal 96 s, mutants about 670 s), against the aim of half an hour. Most of `make test` is the single-threaded C++ compile of the central-compute testbench, whose test dispatch becomes one coroutine of about 10 MB. Verilator refuses to keep the test tasks out of line (`no_inline_task`), because they use the testbench's module variables.
 - The fixture-core coverage targets are met only with the shift-path class credited. From the capture program alone stuck-at coverage is 87.24% (target 95%) and transition coverage 76.63% (target 80%) (`make faultcov`). The shift-path class holds the shift legs of the scan multiplexers and scan enable at its capture value, credited by a two-cycle shift fault simulation and by capture of the faulty chain loads, not by a simulation of the shift into the MISR. Its transition faults are tested at the 240 MHz shift clock, not at speed.
 - 2,076 transition faults of the fixture core lie on register-to-register paths between domains, which same-domain launch-on-capture cannot test. 6,276 transition and 480 stuck-at faults are untestable in both modes (scan-enable network, test-mode-gated functional inputs, unobserved functional outputs) and stay in the denominator. The fault list is not collapsed, has no clock-network transition faults, and MISR aliasing is neglected.
 - The fixture core has 2,557 cells rather than about 3,000, because each domain stays within its 768 cells once every crossing is registered. It has no synthesis or timing target of its own.
