@@ -858,6 +858,8 @@ Code  Cause             Event
 9     FUNC_CLOCK        A functional clock did not answer the clock
                         hand-over or the return within
                         ``FUNC_CLOCK_LIMIT`` core cycles
+10    CAPTURE_CLOCK     A capture pulse train did not complete within
+                        ``CAPTURE_CLOCK_LIMIT`` core cycles
 ===== ================= ==================================================
 
 On an abort, in this order and without waiting for the shift domain:
@@ -904,6 +906,19 @@ abort bound. A domain whose return missed the limit takes no part in a later
 hand-over until its OCC has been seen back on its functional branch, so a
 session started while that clock is still stopped ends at its hand-over with
 cause ``FUNC_CLOCK``. A stopped domain gets no pulse on any ``o_part_clk``.
+
+Stopped capture clock
+---------------------
+
+A functional clock that stops after the clock hand-over never hangs the
+session, whatever the value of ``RUN_WATCHDOG``. The capture program of every
+window has a limit of ``CAPTURE_CLOCK_LIMIT`` = 512 core cycles, counted in
+the core domain from the start of its first slot to the done of its last
+slot. A program that has not completed within the limit aborts the session
+with cause ``CAPTURE_CLOCK`` and sets ``ERROR.FUNC_CLOCK``. The abort then
+proceeds as for every other cause. The OCC of the stopped domain behaves as
+after a missed return (see `Stopped functional clock`_), and the functional
+clocks of the other domains are back within 64 core cycles of the abort edge.
 
 Stopped tester clock
 --------------------
@@ -1563,7 +1578,7 @@ Bits    Field            Set by
 12      START_REFUSED    Start while busy or in functional mode
 13      CONFIG           Start with an invalid configuration
 14      TESTER_CLOCK     Tester clock stopped during a tester session
-15      FUNC_CLOCK       Functional clock stopped during a hand-over
+15      FUNC_CLOCK       Functional clock stopped during a hand-over, capture or return
 ======= ================ ================================================
 
 For an ingress beat discarded outside a session, ``INGRESS_DROPPED`` counts

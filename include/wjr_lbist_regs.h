@@ -261,7 +261,8 @@ enum wjr_cause {
   WJR_CAUSE_FUNC_RESET    = 6,
   WJR_CAUSE_TAP_RESET     = 7,
   WJR_CAUSE_TESTER_CLOCK  = 8,
-  WJR_CAUSE_FUNC_CLOCK    = 9
+  WJR_CAUSE_FUNC_CLOCK    = 9,
+  WJR_CAUSE_CAPTURE_CLOCK = 10
 };
 
 enum wjr_fail_kind {

@@ -159,10 +159,11 @@ package wjr_lbist_regs_pkg;
     CAUSE_FUNC_RESET    = 4'd6,
     CAUSE_TAP_RESET     = 4'd7,
     CAUSE_TESTER_CLOCK  = 4'd8,
-    CAUSE_FUNC_CLOCK    = 4'd9
+    CAUSE_FUNC_CLOCK    = 4'd9,
+    CAUSE_CAPTURE_CLOCK = 4'd10
   } cause_e;
 
-  localparam int unsigned NUM_CAUSES = 9;
+  localparam int unsigned NUM_CAUSES = 10;
 
   // ERROR bits
   localparam int unsigned ERR_PROTOCOL = 0;
