@@ -387,14 +387,17 @@ Target                 Content
                        the first leaves before the second, the first is never lost
                        when the second leaves, and no word is read from an empty
                        FIFO. Task ``flush``: with flushes allowed, the marked words
-                       leave in order and at most once. Bounded to 40 solver steps.
+                       leave in order and at most once. Both proved unbounded with
+                       ``abc pdr``.
 ====================== ==================================================================
 
-The proof is bounded. A solver step is one sample of the two free clocks, so a
-clock cycle takes at least two steps. Within the 40 steps the cover task
-reaches a full FIFO (step 5), the second marked word read after the first
-(step 12), a completed clear (step 17) and the second marked word read after
-the pointers have wrapped (step 35). The ordering properties need a view of
+The ``order`` and ``flush`` tasks are proved for every reachable state with
+``abc pdr``, with no depth. A solver step is one sample of the two free
+clocks, so a clock cycle takes at least two steps. The cover task, bounded to
+40 steps, shows that the assumptions leave the interesting states reachable:
+a full FIFO (step 5), the second marked word read after the first (step 12),
+a completed clear (step 17) and the second marked word read after the
+pointers have wrapped (step 35). The ordering properties need a view of
 both domains and are written as immediate assertions in the formal harness. In
 simulation the scoreboard of ``test-fifo-dc`` checks the same properties for
 every word. The pointer properties are written twice in ``wjr_fifo_dc``, as

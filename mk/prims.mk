@@ -66,5 +66,5 @@ FORMAL_FIFO_DC_TASKS ?= order flush cover
 
 formal-fifo-dc:
 	@mkdir -p $(BUILD_DIR)/formal
-	cd formal/fifo_dc && TMPDIR=/tmp $(SBY) -f --prefix ../../$(BUILD_DIR)/formal/fifo_dc \
+	cd formal/fifo_dc && TMPDIR=/tmp $(SBY) -f -j 3 --prefix ../../$(BUILD_DIR)/formal/fifo_dc \
 	  fifo_dc.sby $(FORMAL_FIFO_DC_TASKS)

@@ -4,14 +4,16 @@ flush
 cover
 
 [options]
-order: mode bmc
-flush: mode bmc
+order: mode prove
+flush: mode prove
 cover: mode cover
-depth 40
+cover: depth 40
 multiclock on
 
 [engines]
-smtbmc bitwuzla
+order: abc pdr
+flush: abc pdr
+cover: smtbmc bitwuzla
 
 [script]
 order: read_slang -D FORMAL --top wjr_fifo_dc_formal -G ALLOW_FLUSH=0 wjr_sync_bit.sv wjr_ram_1r1w.sv wjr_fifo_dc.sv wjr_fifo_dc_formal.sv

@@ -150,7 +150,7 @@ target, every test that fails and every known weakness.
 - `wjr_lbist_cc` synthesizes to 215,962 cells against the architecture's estimate of about 50,000. The largest parts are the eight checkpoint walkers (about 38,000 generic cells, each muxing the whole 16-entry checkpoint table) and the register file (about 19,000).
 - `make gls-reset` fails on both builds. From an all-X start the divider toggles an unknown phase through the reset, so the shift-domain reset, its acknowledge and the internal core reset stay unknown, and `o_apb_pready` never becomes known. Silicon toggles from any value, but the design review asks for this check to pass.
 - The formal task `retake` (not in `make formal`) fails: a take raised again within a few core cycles of an abort in the hand-over can open a shift gate while that domain's functional gate is still enabled, because the abort state accepts the return once no OCC reports ready. The specification does not state that the clear step and restart always outlast the slowest OCC's round trip.
-- The formal task `pulse` (whole pulses from two edges after the abort) is undecided after 15 minutes of abc pdr, so whole pulses and gate exclusion in the first two edges are checked in simulation only. The abort proof covers running functional clocks of 48 MHz and faster on a half-core-cycle grid in the central-compute build, not the tester mux, a stopped functional clock or a core reset as the abort event. The FIFO ordering proof is bounded at 40 steps at a 2-entry size.
+- The formal task `pulse` (whole pulses from two edges after the abort) is undecided after 15 minutes of abc pdr, so whole pulses and gate exclusion in the first two edges are checked in simulation only. The abort proof covers running functional clocks of 48 MHz and faster on a half-core-cycle grid in the central-compute build, not the tester mux, a stopped functional clock or a core reset as the abort event.
 - `make coverage` runs outside CI, because its build of the central-compute testbench takes about 30 minutes. It counts Verilator's block and branch points only, with no expression, toggle or state coverage, and code that no test can reach (default arms of fully decoded cases) is counted as uncovered.
 - `make coverage` fails on its cover points, because `c_abort_in_double` was not hit in the measured run. `stream_abort_pulse` has since been changed to cut a four-pulse train of a 50 MHz domain (3 of 4 pulses given on seeds 1 and 2), which that cover point should see, but `make coverage` has not been run again. No test cuts a double pulse between its two pulses, because an abort placed from the first pulse reaches the pulse generator only after the second. The random-clock abort run of `make formal` aborts inside trains of one to four pulses at unit level. The earlier scenario of `stream_abort_pulse` (an abort written after the first pulse of a double pulse) is no longer run.
 - The TAP reached 88.6% of lines and 87.5% of branches in the measured coverage run, before `test-cam-tap-states` added paused, empty and reset scans, and has not been measured again. The zero-bit scan checks of that test have not been tried against a planted fault.
