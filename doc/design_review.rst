@@ -216,6 +216,24 @@ or run that covers it with its current status.
        partitions at one step with a defect in the second, and fills the
        log (72 records, ``FAIL_COUNT`` 64, ``FAIL_LOST`` 8). ``make
        test-sig`` covers several mismatches in one cycle. Pass.
+   * - DR-18
+     - high
+     - The fail collector held one checkpoint record per partition and relied
+       on the checkpoint spacing and on the log draining about one record per
+       shift cycle. Checkpoints of several partitions a few shift cycles
+       apart, or records in flight at an abort, were lost without a count.
+     - A mismatch whose partition still has a record waiting is dropped and
+       counted, and the count reaches ``FAIL_LOST`` with
+       ``ERROR.FAIL_OVERFLOW`` like a record beyond the log capacity. The
+       clear step drains the path and counts what it drains.
+       ``FAIL_COUNT + FAIL_LOST`` equals the mismatches since the start, as
+       the Interface Specification, section Fail log, states.
+     - ``make test-ctrl`` (fail record bursts: all eight partitions every
+       16 shift cycles with nothing lost, and bursts one to three shift
+       cycles apart with the sum checked; flush on abort) with assertions
+       of the record count in the collector and the log. A top-level test
+       with closely spaced checkpoints and the ``make test-sig`` cases of
+       the checkpoint walkers are not part of this change. Unit tests pass.
 
 Budgets
 =======

@@ -1391,12 +1391,44 @@ Signature      MISR just after step ``i``        MISR at the end of the run
 Mismatches of several partitions in one shift cycle are queued, and each one
 writes its own record. Records enter the log in the order of their compares,
 and records of one cycle in the order of their partitions. The golden records
-of a run come after all its checkpoint records. The log stores 64 records and
-counts the rest in ``FAIL_LOST``. ``FAIL_COUNT`` holds the number of records
-stored, and each stored record raises ``EVENT.FAIL``. The log is read through
-``FAIL_SELECT`` and the window at ``FAIL_DATA``. ``CMD.START`` clears the log,
-``FAIL_COUNT`` and ``FAIL_LOST``. A restart keeps them, so the records of a
-restarted run follow those of the runs before it.
+of a run come after all its checkpoint records. The log stores 64 records.
+``FAIL_COUNT`` holds the number of records stored, and each stored record
+raises ``EVENT.FAIL``. The log is read through ``FAIL_SELECT`` and the window
+at ``FAIL_DATA``. ``CMD.START`` clears the log, ``FAIL_COUNT`` and
+``FAIL_LOST``. A restart keeps them, so the records of a restarted run follow
+those of the runs before it.
+
+Every record that the fail-record path cannot keep is not stored, is counted
+in ``FAIL_LOST`` and sets ``ERROR.FAIL_OVERFLOW``, the same as a record beyond
+the log's 64-record capacity. Nothing is dropped silently. Once a session has
+ended, ``FAIL_COUNT + FAIL_LOST`` equals the number of mismatches, checkpoint
+and golden, since the last accepted ``CMD.START``. ``FAIL_LOST`` saturates at
+``0xFFFFFFFF``. A record is lost in the cases below and in no other.
+
+============================================ ===============================================
+Case                                         Record lost
+============================================ ===============================================
+The log already holds 64 records             Every further record
+A checkpoint mismatch of partition ``p``     The new record. The waiting record is kept and
+while the previous checkpoint record of      stored.
+``p`` still waits in the collector
+The clear step of an aborted session         Every record that is still on its way to the
+                                             log when the clear step begins
+============================================ ===============================================
+
+A record waits in the collector from the shift cycle of its compare until it
+moves on towards the core domain. The collector passes on at most one record
+per shift cycle, in the order of the log, while the record FIFO into the core
+domain has room, and the log takes one record every two core cycles. A
+checkpoint record of partition ``p`` therefore waits one shift cycle for each
+record queued ahead of it (earlier compares, and lower partitions of the same
+cycle), and longer while the FIFO is full. Checkpoints that keep the spacing
+of `Checkpoints`_ give a partition at most one record in 16 observation
+steps, and every partition's record has moved on before its next compare, so
+no record is lost this way. Checkpoints of several partitions spaced more
+closely can lose records. The golden compare comes once per run and never
+finds its partition's golden record waiting. After a normal end the session
+waits until every record has reached the log, so the clear step loses none.
 
 Registers
 =========

@@ -45,6 +45,9 @@ module wjr_fail_collect
   localparam int unsigned SLOT_WIDTH = $clog2(NUM_SLOTS);
   localparam int unsigned LEVEL_WIDTH = $clog2(RECORD_DEPTH) + 1;
   localparam int unsigned GROUP_PTR_WIDTH = $clog2(NUM_SLOTS);
+  localparam int unsigned DROP_WIDTH = $clog2(NUM_SLOTS + 1);
+  localparam int unsigned LOST_WIDTH = 8;
+  localparam logic [LOST_WIDTH-1:0] LOST_MAX = '1;
 
   // ==========================================================================
   // Clear request
@@ -68,20 +71,36 @@ module wjr_fail_collect
   // ==========================================================================
   // Slot p holds the checkpoint record of partition p and slot
   // NUM_PARTITIONS+p its golden record, so that golden records, which come
-  // last in a run, also leave after every checkpoint record. Checkpoints of
-  // one partition are 16 observation steps apart, so a slot is always free
-  // again before its next record.
+  // last in a run, also leave after every checkpoint record. A mismatch whose
+  // slot is still taken is dropped and counted, and the count leaves as a
+  // record of kind NONE that the log adds to its lost count.
   logic [     NUM_SLOTS-1:0]                    pending_r;
+  logic [     NUM_SLOTS-1:0]                    mismatch;
+  logic [     NUM_SLOTS-1:0]                    freed;
+  logic [     NUM_SLOTS-1:0]                    drop;
   logic [     NUM_SLOTS-1:0]                    arrive;
+  logic [    DROP_WIDTH-1:0]                    drop_count;
   logic [NUM_PARTITIONS-1:0][PATTERN_WIDTH-1:0] ckpt_pattern_r;
   logic [NUM_PARTITIONS-1:0][   STEP_WIDTH-1:0] ckpt_step_r;
   logic [NUM_PARTITIONS-1:0][   MISR_WIDTH-1:0] ckpt_signature_r;
   logic [ PATTERN_WIDTH-1:0]                    golden_pattern_r;
 
+  // Compares stop at the clear, which only drains what is queued
   always_comb begin
     for (int unsigned p = 0; p < NUM_PARTITIONS; p++) begin
-      arrive[p]                = ~clear & i_part_en[p] & i_ckpt_valid[p] & ~i_ckpt_match[p];
-      arrive[NUM_PARTITIONS+p] = ~clear & i_part_en[p] & i_compare_valid[p] & ~i_compare_match[p];
+      mismatch[p] = ~clear & i_part_en[p] & i_ckpt_valid[p] & ~i_ckpt_match[p];
+      mismatch[NUM_PARTITIONS+p] = ~clear & i_part_en[p] & i_compare_valid[p] & ~i_compare_match[p];
+    end
+  end
+
+  // A slot that hands its record to the output stage takes a new one at once
+  assign drop   = mismatch & pending_r & ~freed;
+  assign arrive = mismatch & ~drop;
+
+  always_comb begin
+    drop_count = '0;
+    for (int unsigned s = 0; s < NUM_SLOTS; s++) begin
+      drop_count = drop_count + DROP_WIDTH'(drop[s]);
     end
   end
 
@@ -152,20 +171,41 @@ module wjr_fail_collect
   end
 
   // ==========================================================================
+  // Lost records
+  // ==========================================================================
+  // Records go first, and the count leaves when no record waits. A run has
+  // at most 16 checkpoint and 8 golden compares, so the count never nears
+  // its limit.
+  logic      [LOST_WIDTH-1:0] lost_r;
+  logic      [  LOST_WIDTH:0] lost_sum;
+  logic                       lost_load;
+  fail_rec_t                  lost_rec;
+
+  always_comb begin
+    lost_rec         = '0;
+    lost_rec.kind    = FAIL_KIND_NONE;
+    lost_rec.pattern = PATTERN_WIDTH'(lost_r);
+  end
+
+  // ==========================================================================
   // Output stage into the FIFO
   // ==========================================================================
   logic      out_valid_r;
   fail_rec_t out_rec_r;
-  logic      wr_valid;
+  logic      out_free;
   logic      wr_ready;
   logic      wr_empty;
   logic      load;
 
-  assign wr_valid     = out_valid_r & ~clear;
-  assign load         = select_any & (~out_valid_r | wr_ready) & ~clear;
+  assign out_free     = ~out_valid_r | wr_ready;
+  assign load         = select_any & out_free;
+  assign lost_load    = ~select_any & (lost_r != '0) & out_free;
+  assign freed        = NUM_SLOTS'(load) << select;
+
+  assign lost_sum     = {1'b0, (lost_load ? '0 : lost_r)} + (LOST_WIDTH + 1)'(drop_count);
 
   // The current group refills in the cycle its last record leaves
-  assign current_left = current_r & ~(NUM_SLOTS'(load) << select);
+  assign current_left = current_r & ~freed;
   assign group_pop    = (current_left == '0) && !group_empty;
   assign group_bypass = (current_left == '0) && group_empty && (arrive != '0);
   assign group_push   = (arrive != '0) && !group_bypass;
@@ -177,14 +217,9 @@ module wjr_fail_collect
       group_wr_r  <= '0;
       group_rd_r  <= '0;
       out_valid_r <= 1'b0;
-    end else if (clear) begin
-      pending_r   <= '0;
-      current_r   <= '0;
-      group_wr_r  <= '0;
-      group_rd_r  <= '0;
-      out_valid_r <= 1'b0;
+      lost_r      <= '0;
     end else begin
-      pending_r <= (pending_r & ~(NUM_SLOTS'(load) << select)) | arrive;
+      pending_r <= (pending_r & ~freed) | arrive;
       if (group_pop) begin
         current_r  <= group_r[group_rd_r[GROUP_PTR_WIDTH-1:0]];
         group_rd_r <= group_rd_r + 1'b1;
@@ -196,11 +231,12 @@ module wjr_fail_collect
       if (group_push) begin
         group_wr_r <= group_wr_r + 1'b1;
       end
-      if (load) begin
+      if (load || lost_load) begin
         out_valid_r <= 1'b1;
       end else if (wr_ready) begin
         out_valid_r <= 1'b0;
       end
+      lost_r <= lost_sum[LOST_WIDTH] ? LOST_MAX : lost_sum[LOST_WIDTH-1:0];
     end
   end
 
@@ -213,6 +249,8 @@ module wjr_fail_collect
   always_ff @(posedge i_clk) begin
     if (load) begin
       out_rec_r <= select_rec;
+    end else if (lost_load) begin
+      out_rec_r <= lost_rec;
     end
   end
 
@@ -222,13 +260,15 @@ module wjr_fail_collect
 
   assign unused_levels = ^{wr_level_unused, rd_level_unused};
 
+  // The clear drains the FIFO into the log, which counts what it receives
+  // then as lost, so the FIFO itself is never flushed
   wjr_fifo_dc #(
     .WIDTH(FAIL_REC_WIDTH),
     .DEPTH(RECORD_DEPTH)
   ) u_fifo (
     .i_wr_clk  (i_clk),
     .i_wr_rst_n(i_rst_n),
-    .i_wr_valid(wr_valid),
+    .i_wr_valid(out_valid_r),
     .o_wr_ready(wr_ready),
     .i_wr_data (out_rec_r),
     .o_wr_level(wr_level_unused),
@@ -239,7 +279,7 @@ module wjr_fail_collect
     .i_rd_ready(i_rec_ready),
     .o_rd_data (o_rec_data),
     .o_rd_level(rd_level_unused),
-    .i_rd_flush(i_clear)
+    .i_rd_flush(1'b0)
   );
 
   // ==========================================================================
@@ -251,7 +291,7 @@ module wjr_fail_collect
   logic                      settled_r;
   logic                      empty;
 
-  assign empty = ~|pending_r & ~out_valid_r & wr_empty;
+  assign empty = ~|pending_r & ~out_valid_r & wr_empty & (lost_r == '0);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -302,14 +342,49 @@ module wjr_fail_collect
   // Assertions
   // ==========================================================================
 `ifndef SYNTHESIS
-  // A slot is free when its next record arrives
-  a_slot_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (arrive & pending_r & ~(NUM_SLOTS'(load) << select)) == '0);
+  // Mismatches since reset equal the records passed on, those still
+  // queued and those counted as lost
+  logic [          31:0] sva_mismatches;
+  logic [          31:0] sva_passed;
+  logic [          31:0] sva_held;
+  logic [DROP_WIDTH-1:0] mismatch_count;
+
+  always_comb begin
+    mismatch_count = '0;
+    for (int unsigned s = 0; s < NUM_SLOTS; s++) begin
+      mismatch_count = mismatch_count + DROP_WIDTH'(mismatch[s]);
+    end
+    sva_held = 32'(lost_r);
+    for (int unsigned s = 0; s < NUM_SLOTS; s++) begin
+      sva_held = sva_held + 32'(pending_r[s]);
+    end
+    if (out_valid_r) begin
+      sva_held = sva_held + ((out_rec_r.kind == FAIL_KIND_NONE) ? out_rec_r.pattern : 32'd1);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sva_mismatches <= '0;
+      sva_passed     <= '0;
+    end else begin
+      sva_mismatches <= sva_mismatches + 32'(mismatch_count);
+      if (out_valid_r && wr_ready) begin
+        sva_passed <= sva_passed + ((out_rec_r.kind == FAIL_KIND_NONE) ? out_rec_r.pattern : 32'd1);
+      end
+    end
+  end
+
+  a_records_conserved :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) sva_mismatches == sva_passed + sva_held);
+
+  // The lost count never saturates
+  a_drop_counted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !lost_sum[LOST_WIDTH]);
 
   // The group queue never overflows
   a_group_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || clear)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     group_push |-> (group_wr_r - group_rd_r) < (GROUP_PTR_WIDTH + 1)'(NUM_SLOTS));
 
   // Every record of the current group is still pending
@@ -318,7 +393,7 @@ module wjr_fail_collect
 
   // A loaded record is held until the FIFO takes it
   a_out_hold :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || clear)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     out_valid_r && !wr_ready |=> out_valid_r && $stable(
       out_rec_r
   ));
@@ -326,7 +401,7 @@ module wjr_fail_collect
   // The acknowledge is given only with nothing left on the shift side
   a_ack_empty :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) clear_ack_r |-> $past(
-      ~|pending_r && !out_valid_r
+      ~|pending_r && !out_valid_r && (lost_r == '0)
   ));
 `endif
 

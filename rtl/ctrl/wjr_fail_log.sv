@@ -35,22 +35,33 @@ module wjr_fail_log
   // ==========================================================================
   // A record takes two cycles, low word first, through the single write
   // port. The count moves on the second word, so the read window never
-  // shows a half-written record.
+  // shows a half-written record. A record of kind NONE carries the number of
+  // records the collector dropped, and a record that arrives with the log
+  // full or during the clear step is counted in the same way.
   logic [FAIL_COUNT_WIDTH-1:0] count_r;
   logic [                31:0] lost_r;
+  logic [                32:0] lost_sum;
+  logic [                31:0] lost_add;
   logic                        second_r;
   logic [ FAIL_WORD_WIDTH-1:0] high_word_r;
   logic                        full;
+  logic                        lost_count;
   logic                        pop;
+  logic                        store;
   logic                        wr_en;
   logic [ FAIL_ADDR_WIDTH-1:0] wr_addr;
   logic [ FAIL_WORD_WIDTH-1:0] wr_data;
 
   assign full        = count_r[FAIL_COUNT_WIDTH-1];
-  assign o_rec_ready = ~second_r & ~i_flush & ~i_log_clear;
+  assign lost_count  = (i_rec_data.kind == FAIL_KIND_NONE);
+  assign o_rec_ready = ~second_r & ~i_log_clear;
   assign pop         = i_rec_valid & o_rec_ready;
+  assign store       = pop & ~full & ~lost_count & ~i_flush;
 
-  assign wr_en       = (pop & ~full) | second_r;
+  assign lost_add    = (pop & ~store) ? (lost_count ? 32'(i_rec_data.pattern) : 32'd1) : 32'd0;
+  assign lost_sum    = {1'b0, lost_r} + {1'b0, lost_add};
+
+  assign wr_en       = store | second_r;
   assign wr_addr     = {count_r[FAIL_SEL_WIDTH-1:0], second_r};
   assign wr_data     = second_r ? high_word_r : i_rec_data[FAIL_WORD_WIDTH-1:0];
 
@@ -64,18 +75,16 @@ module wjr_fail_log
       lost_r   <= '0;
       second_r <= 1'b0;
     end else begin
-      second_r <= pop & ~full;
+      second_r <= store;
       if (second_r) begin
         count_r <= count_r + 1'b1;
       end
-      if (pop && full && (lost_r != LOST_MAX)) begin
-        lost_r <= lost_r + 1'b1;
-      end
+      lost_r <= lost_sum[32] ? LOST_MAX : lost_sum[31:0];
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (pop) begin
+    if (store) begin
       high_word_r <= i_rec_data[2*FAIL_WORD_WIDTH-1:FAIL_WORD_WIDTH];
     end
   end
@@ -101,13 +110,28 @@ module wjr_fail_log
   assign o_lost       = lost_r;
   // Events reach the register file with the count they belong to
   assign o_event_fail = second_r;
-  assign o_overflow   = pop & full;
+  assign o_overflow   = pop & ~store;
   assign o_idle       = ~i_rec_valid & ~second_r;
 
   // ==========================================================================
   // Assertions
   // ==========================================================================
 `ifndef SYNTHESIS
+  // Every record taken since the log clear is stored, being stored or lost
+  logic [31:0] sva_taken;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_log_clear) begin
+      sva_taken <= '0;
+    end else if (pop) begin
+      sva_taken <= sva_taken + (lost_count ? 32'(i_rec_data.pattern) : 32'd1);
+    end
+  end
+
+  a_records_accounted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_log_clear)
+    (lost_r != LOST_MAX) |-> sva_taken == 32'(count_r) + 32'(second_r) + lost_r);
+
   a_count_max :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     count_r <= FAIL_COUNT_WIDTH'(FAIL_LOG_RECORDS));
@@ -118,8 +142,7 @@ module wjr_fail_log
 
   // The second word always follows the first
   a_second_follows :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_log_clear)
-    pop && !full |=> second_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_log_clear) store |=> second_r);
 `endif
 
 endmodule

@@ -1584,8 +1584,127 @@ module wjr_ctrl_tb;
     clear_sticky();
   endtask
 
+  // Closely spaced checkpoint mismatches on all partitions. Records that the
+  // collector cannot keep are counted, so stored plus lost equals the
+  // mismatches driven, and the stored ones keep the order of their compares.
+  typedef struct {
+    int unsigned part;
+    int unsigned step;
+    logic [31:0] pattern;
+    logic [63:0] signature;
+  } burst_rec_t;
+
+  task automatic drive_bursts(input int unsigned bursts, input int unsigned gap_min,
+                              input int unsigned gap_max, input bit random_match,
+                              ref burst_rec_t driven[$]);
+    burst_rec_t r;
+    @(negedge shift_clk);
+    for (int b = 0; b < bursts; b++) begin
+      repeat (gap_min + $urandom % (gap_max - gap_min + 1)) @(negedge shift_clk);
+      for (int p = 0; p < NP; p++) begin
+        ckpt_pattern[p]   = 32'(2000 + b);
+        ckpt_step[p]      = 8'(b);
+        ckpt_signature[p] = random64();
+        ckpt_match[p]     = random_match ? ($urandom % 4 == 0) : 1'b0;
+        if (!ckpt_match[p]) begin
+          r.part      = p;
+          r.step      = b;
+          r.pattern   = ckpt_pattern[p];
+          r.signature = ckpt_signature[p];
+          driven.push_back(r);
+        end
+      end
+      ckpt_valid = '1;
+      @(negedge shift_clk);
+      ckpt_valid = '0;
+      ckpt_match = '0;
+    end
+  endtask
+
+  // Stored records must be the driven ones in order, skipping only lost ones
+  task automatic check_stored(input burst_rec_t driven[$], input int unsigned stored,
+                              input int unsigned first_kept);
+    logic [127:0] record;
+    int unsigned  next = 0;
+    for (int unsigned index = 0; index < stored; index++) begin
+      read_record(index, record);
+      if (record[5:4] == 2'd2) continue;
+      while (next < driven.size()
+             && record[63:0] != expected_record(driven[next].part, 1, driven[next].step,
+                                                 driven[next].pattern, '0)) begin
+        check(next >= first_kept, $sformatf("record of burst 0 partition %0d missing",
+                                            driven[next].part));
+        next++;
+      end
+      check(next < driven.size(), $sformatf("stored record %0d matches a driven mismatch in order",
+                                            index));
+      if (next < driven.size()) begin
+        check_eq(record[127:64], driven[next].signature, $sformatf("record %0d signature", index));
+        next++;
+      end
+    end
+  endtask
+
+  task automatic test_fail_burst();
+    burst_rec_t   driven [$];
+    logic  [31:0] count;
+    logic  [31:0] lost;
+    logic  [31:0] errors;
+    logic [NP-1:0] match;
+    int unsigned  golden_fails;
+    int unsigned  first_kept;
+    test_name = "fail record bursts";
+    clear_sticky();
+
+    // Bursts 16 shift cycles apart lose nothing
+    program_session(NP'('1), 60, 0, 0);
+    match        = NP'('1);
+    match[5]     = 1'b0;
+    golden_fails = 1;
+    seq_plan(1200, match);
+    start_session(MODE_LBIST);
+    wait_state(4, 5000);
+    drive_bursts(6, 15, 15, 1'b0, driven);
+    wait_idle(20000);
+    check_status(R_FAIL, 4'd0);
+    rd_check(ADDR_FAIL_COUNT, 32'(driven.size() + golden_fails), "spaced bursts all stored");
+    rd_check(ADDR_FAIL_LOST, 32'd0, "spaced bursts lose nothing");
+    check_errors(16'd0);
+    check_stored(driven, driven.size() + golden_fails, driven.size());
+
+    // Bursts one to three shift cycles apart, then with random matches
+    for (int round = 0; round < 4; round++) begin
+      driven.delete();
+      program_session(NP'('1), 60, 0, 0);
+      match        = NP'($urandom);
+      golden_fails = 0;
+      for (int p = 0; p < NP; p++) golden_fails += int'(!match[p]);
+      seq_plan(1200, match);
+      start_session(MODE_LBIST);
+      wait_state(4, 5000);
+      drive_bursts(4 + $urandom % 5, 0, 2, round != 0, driven);
+      wait_idle(20000);
+      check_status(golden_fails != 0 ? R_FAIL : R_PASS, 4'd0);
+      rd(ADDR_FAIL_COUNT, count);
+      rd(ADDR_FAIL_LOST, lost);
+      check_eq(count + lost, 32'(driven.size() + golden_fails),
+               "FAIL_COUNT plus FAIL_LOST equals the mismatches");
+      check(lost != 0, "closely spaced bursts drop records");
+      rd(ADDR_ERROR, errors);
+      check_eq(errors[ERR_FAIL_OVERFLOW], 1'b1, "ERROR.FAIL_OVERFLOW with records lost");
+      wr(ADDR_ERROR, 32'hFFFF);
+
+      // Every partition's first mismatch found its slot free
+      first_kept = 0;
+      while (first_kept < driven.size() && driven[first_kept].step == 0) first_kept++;
+      check_stored(driven, count, first_kept);
+    end
+    clear_sticky();
+  endtask
+
   // An abort with records queued on both sides: the clear waits for the
-  // flush, and the next session sees none of them
+  // flush, counts what it drains as lost, and the next session sees none
+  // of them
   task automatic test_clear_flush();
     logic [ 127:0] record;
     logic [NP-1:0] match;
@@ -1618,7 +1737,8 @@ module wjr_ctrl_tb;
     check(t_clear_fall > t_clear_rise + 8, "clear held for the flush");
     check_status(R_INCOMPLETE, 4'(CAUSE_SW_ABORT));
     rd_check(ADDR_FAIL_COUNT, 32'd0, "no record of the flushed session stored");
-    check_errors(16'(1 << ERR_SW_ABORT));
+    rd_check(ADDR_FAIL_LOST, 32'(2 * NP), "flushed records counted as lost");
+    check_errors(16'((1 << ERR_SW_ABORT) | (1 << ERR_FAIL_OVERFLOW)));
 
     // The next session stores only its own records
     match             = NP'('1);
@@ -2503,6 +2623,7 @@ module wjr_ctrl_tb;
     if (!CAMERA) test_stream();
     test_func_reset();
     test_fail_log();
+    test_fail_burst();
     test_clear_flush();
     test_core_reset();
     test_camera();
