@@ -37,6 +37,7 @@ module wjr_lbist_ctrl
   input  logic                                 i_func_reset,
   input  logic                                 i_take_late,
   input  logic                                 i_return_late,
+  input  logic                                 i_capture_late,
   output logic                                 o_tester_sel,
   // Sequencer
   output logic                                 o_run,
@@ -71,12 +72,10 @@ module wjr_lbist_ctrl
   input  logic    [  NUM_PARTITIONS-1:0][63:0] i_misr
 );
 
-  localparam int unsigned PRESCALE_WIDTH = 10;
   localparam int unsigned RELEASE_MIN = 3;
   localparam int unsigned RELEASE_CNT_WIDTH = $clog2(RELEASE_MIN + 1);
   localparam int unsigned PIN_CHECK_CYCLES = 3;
   localparam int unsigned CHECK_CNT_WIDTH = $clog2(PIN_CHECK_CYCLES + 1);
-  localparam logic [PRESCALE_WIDTH-1:0] PRESCALE_LAST_M1 = PRESCALE_WIDTH'(2 ** PRESCALE_WIDTH - 2);
 
   typedef enum logic [3:0] {
     S_IDLE      = 4'd0,
@@ -95,82 +94,21 @@ module wjr_lbist_ctrl
   // ==========================================================================
   // Start checks
   // ==========================================================================
-  // The configuration changes only by APB writes, and a start arrives at
-  // least one cycle after the last one, so the checks take one register
-  // stage.
-  logic                      config_bad_r;
-  logic                      gto_enabled_r;
-  logic                      gto_is_one_r;
-  logic                      wd_enabled_r;
-  logic                      wd_is_one_r;
-
-  logic [NUM_PARTITIONS-1:0] len_bad;
-  logic                      capture_bad;
-  logic                      restart_bad_r;
-
-  always_comb begin
-    for (int unsigned p = 0; p < NUM_PARTITIONS; p++) begin
-      len_bad[p] = i_cfg.part_en[p]
-                 & ((i_cfg.chain_len[p] == '0)
-                 | (i_cfg.chain_len[p] > CHAIN_LEN_WIDTH'(MAX_CHAIN_LEN)));
-    end
-  end
-
-  // Enabled slots must be 0 to n-1 and name different domains
-  always_comb begin
-    capture_bad = ~i_cfg.capture[0].enable;
-    for (int unsigned s = 1; s < NUM_CAPTURE_SLOTS; s++) begin
-      if (i_cfg.capture[s].enable && !i_cfg.capture[s-1].enable) begin
-        capture_bad = 1'b1;
-      end
-      for (int unsigned t = 0; t < s; t++) begin
-        if (i_cfg.capture[s].enable && i_cfg.capture[t].enable
-            && (i_cfg.capture[s].domain == i_cfg.capture[t].domain)) begin
-          capture_bad = 1'b1;
-        end
-      end
-    end
-  end
-
-  // Tester pin ranges take three stages and are read in the check state
+  logic config_bad;
+  logic restart_bad;
   logic pins_bad;
 
-  wjr_pin_check u_pin_check (
-    .i_clk      (i_clk),
-    .i_rst_n    (i_rst_n),
-    .i_part_en  (i_cfg.part_en),
-    .i_pin_base (i_cfg.pin_base),
-    .i_chan_mode(i_cfg.chan_mode),
-    .o_bad      (pins_bad)
+  wjr_start_check #(
+    .CAMERA(CAMERA)
+  ) u_start_check (
+    .i_clk        (i_clk),
+    .i_rst_n      (i_rst_n),
+    .i_cfg        (i_cfg),
+    .i_snap_count (i_snap_count),
+    .o_config_bad (config_bad),
+    .o_restart_bad(restart_bad),
+    .o_pins_bad   (pins_bad)
   );
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      config_bad_r  <= 1'b1;
-      restart_bad_r <= 1'b1;
-      gto_enabled_r <= 1'b0;
-      gto_is_one_r  <= 1'b0;
-      wd_enabled_r  <= 1'b0;
-      wd_is_one_r   <= 1'b0;
-    end else begin
-      config_bad_r  <= (i_cfg.part_en == '0)
-                     | (|len_bad)
-                     | capture_bad
-                     | (i_cfg.shift_div == shift_div_e'(2'd3))
-                     | (i_cfg.chan_mode == chan_mode_e'(2'd3))
-                     | ((i_cfg.mode == MODE_STREAM) & CAMERA)
-                     | ((i_cfg.mode == MODE_TESTER) & ~CAMERA)
-                     | ((i_cfg.mode == MODE_TESTER) & (i_cfg.window_min <= i_cfg.warmup))
-                     | (((i_cfg.mode == MODE_LBIST) | (i_cfg.mode == MODE_TESTER))
-                        & (i_cfg.pattern_count == '0));
-      restart_bad_r <= (i_cfg.mode != MODE_LBIST)
-                     | (SNAP_COUNT_WIDTH'(i_cfg.snap_select) >= i_snap_count);
-      gto_enabled_r <= (i_cfg.grant_timeout != '0);
-      gto_is_one_r <= (i_cfg.grant_timeout == 32'd1);
-      wd_enabled_r <= (i_cfg.run_watchdog != '0);
-      wd_is_one_r <= (i_cfg.run_watchdog == 32'd1);
-    end
-  end
 
   // ==========================================================================
   // Session state
@@ -242,18 +180,12 @@ module wjr_lbist_ctrl
   logic                                  misr_sample;
   logic    [   NUM_PARTITIONS-1:0][63:0] misr_r;
 
-  // Counters
+  // Timers
   logic                                  gto_load;
   logic                                  gto_step;
-  logic    [                 31:0]       gto_count_r;
-  logic                                  gto_last_r;
   logic                                  gto_expire;
   logic                                  wd_start;
-  logic                                  wd_active_r;
-  logic    [   PRESCALE_WIDTH-1:0]       wd_prescale_r;
-  logic                                  wd_prescale_top_r;
-  logic    [                 31:0]       wd_units_r;
-  logic                                  wd_units_last_r;
+  logic                                  wd_keep;
   logic                                  wd_expire;
 
   // ==========================================================================
@@ -264,7 +196,6 @@ module wjr_lbist_ctrl
   logic                                  tester;
   logic                                  live;
   logic                                  clocks_phase;
-  logic    [         NUM_CAUSES:1]       cause_hit;
   logic                                  abort_hit;
   cause_e                                abort_cause;
   logic    [       NUM_ERRORS-1:0]       cause_errors;
@@ -279,46 +210,30 @@ module wjr_lbist_ctrl
   assign live         = ~ended_r & (state_r != S_IDLE) & (state_r != S_EXIT);
   assign clocks_phase = (state_r == S_TAKE) | (state_r == S_RUN) | (state_r == S_RELEASE);
 
-  assign wd_expire    = wd_active_r & wd_enabled_r & wd_prescale_top_r & wd_units_last_r;
-  assign gto_expire   = gto_enabled_r & gto_last_r & ~i_sm_gnt;
-
-  always_comb begin
-    cause_hit                      = '0;
-    cause_hit[CAUSE_SW_ABORT]      = i_cmd_abort;
-    cause_hit[CAUSE_GRANT_REVOKED] = lbist & granted_r & ~i_sm_gnt;
-    cause_hit[CAUSE_PROTOCOL]      = stream & session_open_r & i_proto_error;
-    cause_hit[CAUSE_CAPTURE_MISS]  = tester & i_capture_miss;
-    cause_hit[CAUSE_RUN_TIMEOUT]   = wd_expire;
-    cause_hit[CAUSE_FUNC_RESET]    = clocks_phase & i_func_reset;
-    cause_hit[CAUSE_TAP_RESET]     = tester & i_tap_reset;
-    cause_hit[CAUSE_TESTER_CLOCK]  = tester & i_tester_clk_lost;
-    cause_hit[CAUSE_FUNC_CLOCK]    = clocks_phase & i_take_late;
-  end
-
-  assign abort_hit = live & (|cause_hit);
-
-  // Simultaneous causes: the lowest code is reported, every one sets its bit
-  always_comb begin
-    abort_cause = CAUSE_NONE;
-    for (int unsigned c = NUM_CAUSES; c >= 1; c--) begin
-      if (cause_hit[c]) begin
-        abort_cause = cause_e'(c);
-      end
-    end
-  end
-
-  always_comb begin
-    cause_errors                    = '0;
-    cause_errors[ERR_SW_ABORT]      = cause_hit[CAUSE_SW_ABORT];
-    cause_errors[ERR_GRANT_REVOKED] = cause_hit[CAUSE_GRANT_REVOKED];
-    cause_errors[ERR_PROTOCOL]      = cause_hit[CAUSE_PROTOCOL];
-    cause_errors[ERR_CAPTURE_MISS]  = cause_hit[CAUSE_CAPTURE_MISS];
-    cause_errors[ERR_RUN_TIMEOUT]   = cause_hit[CAUSE_RUN_TIMEOUT];
-    cause_errors[ERR_FUNC_RESET]    = cause_hit[CAUSE_FUNC_RESET];
-    cause_errors[ERR_TAP_RESET]     = cause_hit[CAUSE_TAP_RESET];
-    cause_errors[ERR_TESTER_CLOCK]  = cause_hit[CAUSE_TESTER_CLOCK];
-    cause_errors[ERR_FUNC_CLOCK]    = cause_hit[CAUSE_FUNC_CLOCK];
-  end
+  wjr_abort_cause u_abort_cause (
+    .i_clk            (i_clk),
+    .i_rst_n          (i_rst_n),
+    .i_live           (live),
+    .i_lbist          (lbist),
+    .i_stream         (stream),
+    .i_tester         (tester),
+    .i_clocks_phase   (clocks_phase),
+    .i_granted        (granted_r),
+    .i_session_open   (session_open_r),
+    .i_cmd_abort      (i_cmd_abort),
+    .i_sm_gnt         (i_sm_gnt),
+    .i_proto_error    (i_proto_error),
+    .i_capture_miss   (i_capture_miss),
+    .i_wd_expire      (wd_expire),
+    .i_func_reset     (i_func_reset),
+    .i_tap_reset      (i_tap_reset),
+    .i_tester_clk_lost(i_tester_clk_lost),
+    .i_take_late      (i_take_late),
+    .i_capture_late   (i_capture_late),
+    .o_abort_hit      (abort_hit),
+    .o_abort_cause    (abort_cause),
+    .o_cause_errors   (cause_errors)
+  );
 
   // START and ABORT written together abort
   assign start_cmd = (i_cmd_start | i_cmd_restart) & ~i_cmd_abort;
@@ -387,7 +302,7 @@ module wjr_lbist_ctrl
         if (start_cmd) begin
           if (i_cfg.mode == MODE_FUNCTIONAL) begin
             error_set_nxt[ERR_START_REFUSED] = 1'b1;
-          end else if (config_bad_r || (i_cmd_restart && restart_bad_r)) begin
+          end else if (config_bad || (i_cmd_restart && restart_bad)) begin
             error_set_nxt[ERR_CONFIG] = 1'b1;
           end else if (i_cfg.mode == MODE_TESTER) begin
             mode_nxt        = i_cfg.mode;
@@ -701,45 +616,22 @@ module wjr_lbist_ctrl
   // ==========================================================================
   // Grant timeout and run watchdog
   // ==========================================================================
-  // Both count down with a zero flag registered one step ahead, so no 32-bit
-  // decrement feeds a 32-bit compare in the same cycle.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      gto_count_r <= '0;
-      gto_last_r  <= 1'b0;
-    end else if (gto_load) begin
-      gto_count_r <= i_cfg.grant_timeout;
-      gto_last_r  <= gto_is_one_r;
-    end else if (gto_step) begin
-      gto_count_r <= gto_count_r - 1'b1;
-      gto_last_r  <= (gto_count_r == 32'd2);
-    end
-  end
+  assign wd_keep = (state_nxt == S_TAKE) | (state_nxt == S_RUN)
+                 | (state_nxt == S_RELEASE) | (state_nxt == S_SETTLE);
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      wd_active_r       <= 1'b0;
-      wd_prescale_r     <= '0;
-      wd_prescale_top_r <= 1'b0;
-      wd_units_r        <= '0;
-      wd_units_last_r   <= 1'b0;
-    end else if (wd_start) begin
-      wd_active_r       <= 1'b1;
-      wd_prescale_r     <= '0;
-      wd_prescale_top_r <= 1'b0;
-      wd_units_r        <= i_cfg.run_watchdog;
-      wd_units_last_r   <= wd_is_one_r;
-    end else if (wd_active_r) begin
-      wd_active_r       <= (state_nxt == S_TAKE) | (state_nxt == S_RUN)
-                         | (state_nxt == S_RELEASE) | (state_nxt == S_SETTLE);
-      wd_prescale_r <= wd_prescale_r + 1'b1;
-      wd_prescale_top_r <= (wd_prescale_r == PRESCALE_LAST_M1);
-      if (wd_prescale_top_r) begin
-        wd_units_r      <= wd_units_r - 1'b1;
-        wd_units_last_r <= (wd_units_r == 32'd2);
-      end
-    end
-  end
+  wjr_session_timers u_timers (
+    .i_clk          (i_clk),
+    .i_rst_n        (i_rst_n),
+    .i_grant_timeout(i_cfg.grant_timeout),
+    .i_run_watchdog (i_cfg.run_watchdog),
+    .i_sm_gnt       (i_sm_gnt),
+    .i_gto_load     (gto_load),
+    .i_gto_step     (gto_step),
+    .o_gto_expire   (gto_expire),
+    .i_wd_start     (wd_start),
+    .i_wd_keep      (wd_keep),
+    .o_wd_expire    (wd_expire)
+  );
 
   // ==========================================================================
   // Outputs

@@ -243,6 +243,7 @@ module wjr_ctrl_tb;
     .i_func_reset     (func_reset | func_reset_aligned),
     .i_take_late      (take_late),
     .i_return_late    (return_late),
+    .i_capture_late   (1'b0),
     .o_tester_sel     (tester_sel),
     .o_run            (run),
     .i_run_done       (run_done),
