@@ -1,5 +1,5 @@
 // ============================================================================
-// wjr_seq_ctrl.sv : Sequencer state machine, counters and windows
+// wjr_seq_ctrl.sv : Sequencer state machine and step decision
 // ============================================================================
 
 module wjr_seq_ctrl
@@ -99,218 +99,155 @@ module wjr_seq_ctrl
   // ==========================================================================
   // Static configuration, registered
   // ==========================================================================
-  logic                       lbist_r;
-  logic                       stream_r;
-  logic                       tester_r;
-  logic                       compress_r;
-  logic [CHAIN_LEN_WIDTH-1:0] len_r;
-  logic [CHAIN_LEN_WIDTH-1:0] last_adv_r;
-  logic [  PATTERN_WIDTH-1:0] last_index_r;
-  logic [CHAIN_LEN_WIDTH-1:0] len_max;
+  logic                       lbist;
+  logic                       stream;
+  logic                       tester;
+  logic                       compress;
+  logic [CHAIN_LEN_WIDTH-1:0] len;
+  logic [CHAIN_LEN_WIDTH-1:0] last_adv;
+  logic [  PATTERN_WIDTH-1:0] last_index;
 
-  // Longest active chain by a balanced tree, node n above 2n+1 and 2n+2
-  localparam int unsigned LEN_LEAVES = 1 << $clog2(NUM_PARTITIONS);
+  wjr_seq_cfg u_cfg (
+    .i_clk          (i_clk),
+    .i_rst_n        (i_rst_n),
+    .i_mode         (i_mode),
+    .i_part_en      (i_part_en),
+    .i_chain_len    (i_chain_len),
+    .i_pattern_count(i_pattern_count),
+    .o_lbist        (lbist),
+    .o_stream       (stream),
+    .o_tester       (tester),
+    .o_compress     (compress),
+    .o_len          (len),
+    .o_last_adv     (last_adv),
+    .o_last_index   (last_index)
+  );
 
-  logic [CHAIN_LEN_WIDTH-1:0] len_node[2*LEN_LEAVES-1];
-
-  always_comb begin
-    for (int unsigned leaf = 0; leaf < LEN_LEAVES; leaf++) begin
-      len_node[LEN_LEAVES-1+leaf] = '0;
-      if ((leaf < NUM_PARTITIONS) && i_part_en[leaf]) begin
-        len_node[LEN_LEAVES-1+leaf] = i_chain_len[leaf];
-      end
-    end
-    for (int node = int'(LEN_LEAVES) - 2; node >= 0; node--) begin
-      len_node[node] = (len_node[2*node+1] > len_node[2*node+2]) ? len_node[2*node+1]
-                                                                 : len_node[2*node+2];
-    end
-  end
-
-  assign len_max = len_node[0];
-
-  // Configuration is locked while a session runs, so these run free and are
-  // settled long before the run request crosses into this domain
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      lbist_r      <= 1'b0;
-      stream_r     <= 1'b0;
-      tester_r     <= 1'b0;
-      compress_r   <= 1'b0;
-      len_r        <= '0;
-      last_adv_r   <= '0;
-      last_index_r <= '0;
-    end else begin
-      lbist_r      <= (i_mode == MODE_LBIST);
-      stream_r     <= (i_mode == MODE_STREAM);
-      tester_r     <= (i_mode == MODE_TESTER);
-      compress_r   <= (i_mode == MODE_STREAM) || (i_mode == MODE_TESTER);
-      len_r        <= len_max;
-      last_adv_r   <= len_r - 1'b1;
-      last_index_r <= i_pattern_count - 1'b1;
-    end
-  end
-
-  assign o_compress   = compress_r;
-  assign o_load_len   = len_r;
-  assign o_table_mode = !stream_r;
+  assign o_compress   = compress;
+  assign o_load_len   = len;
+  assign o_table_mode = !stream;
 
   // ==========================================================================
   // State
   // ==========================================================================
-  seq_state_e                           state_r;
-  seq_state_e                           state_nxt;
-  logic                                 run_prev_r;
-  logic                                 start_wait_r;
-  logic                                 start_wait_nxt;
-  logic          [ CHAIN_LEN_WIDTH-1:0] cnt_r;
-  logic          [ CHAIN_LEN_WIDTH-1:0] cnt_nxt;
-  logic                                 prep_r;
-  logic                                 prep_nxt;
-  logic                                 final_r;
-  logic                                 final_nxt;
-  logic                                 observed_r;
-  logic                                 observed_nxt;
-  logic                                 last_load_r;
-  logic                                 last_load_nxt;
-  logic                                 is_last_r;
-  window_phase_e                        phase_r;
-  window_phase_e                        phase_nxt;
-  logic          [    SETTLE_WIDTH-1:0] se_cnt_r;
-  logic          [    SETTLE_WIDTH-1:0] se_cnt_nxt;
-  logic          [    WARMUP_WIDTH-1:0] warm_cnt_r;
-  logic          [    WARMUP_WIDTH-1:0] warm_cnt_nxt;
-  logic          [WINDOW_LEN_WIDTH-1:0] win_cnt_r;
-  logic          [WINDOW_LEN_WIDTH-1:0] win_cnt_nxt;
-  logic                                 measuring_r;
-  logic                                 measuring_nxt;
-  logic          [       END_WIDTH-1:0] end_cnt_r;
-  logic          [       END_WIDTH-1:0] end_cnt_nxt;
-  logic          [     CLEAR_WIDTH-1:0] clear_cnt_r;
-  logic          [     CLEAR_WIDTH-1:0] clear_cnt_nxt;
-
-  // Pattern counters
-  logic          [   PATTERN_WIDTH-1:0] pattern_index_r;
-  logic          [   PATTERN_WIDTH-1:0] pattern_index_nxt;
-  logic          [   PATTERN_WIDTH-1:0] unload_index_r;
-  logic          [   PATTERN_WIDTH-1:0] unload_index_nxt;
-  logic          [   PATTERN_WIDTH-1:0] reload_left_r;
-  logic          [   PATTERN_WIDTH-1:0] reload_left_nxt;
-  logic          [  SEED_PTR_WIDTH-1:0] seed_ptr_r;
-  logic          [  SEED_PTR_WIDTH-1:0] seed_ptr_nxt;
-  logic          [   PATTERN_WIDTH-1:0] snap_left_r;
-  logic          [   PATTERN_WIDTH-1:0] snap_left_nxt;
-  logic                                 snap_due_r;
-  logic                                 snap_due_nxt;
+  seq_state_e                        state_r;
+  seq_state_e                        state_nxt;
+  logic                              run_prev_r;
+  logic                              start_wait_r;
+  logic                              start_wait_nxt;
+  logic       [ CHAIN_LEN_WIDTH-1:0] cnt_r;
+  logic       [ CHAIN_LEN_WIDTH-1:0] cnt_nxt;
+  logic                              prep_r;
+  logic                              prep_nxt;
+  logic                              final_r;
+  logic                              final_nxt;
+  logic                              observed_r;
+  logic                              observed_nxt;
+  logic                              last_load_r;
+  logic                              last_load_nxt;
+  logic       [       END_WIDTH-1:0] end_cnt_r;
+  logic       [       END_WIDTH-1:0] end_cnt_nxt;
+  logic       [     CLEAR_WIDTH-1:0] clear_cnt_r;
+  logic       [     CLEAR_WIDTH-1:0] clear_cnt_nxt;
 
   // Registered outputs
-  logic                                 advance_r;
-  logic                                 advance_nxt;
-  logic                                 scan_en_r;
-  logic                                 scan_en_nxt;
-  logic                                 capture_start_r;
-  logic                                 capture_start_nxt;
-  logic                                 ring_clear_r;
-  logic                                 ring_clear_nxt;
-  logic                                 seed_load_r;
-  logic                                 seed_load_nxt;
-  logic                                 state_load_r;
-  logic                                 state_load_nxt;
-  logic                                 misr_clear_r;
-  logic                                 misr_clear_nxt;
-  logic                                 inject_r;
-  logic                                 inject_nxt;
-  logic                                 mask_all_r;
-  logic                                 mask_all_nxt;
-  logic                                 compare_r;
-  logic                                 compare_nxt;
-  logic                                 mask_pop_r;
-  logic                                 mask_pop_nxt;
-  logic                                 load_start_r;
-  logic                                 load_start_nxt;
-  logic                                 window_first_r;
-  logic                                 window_first_nxt;
-  logic                                 session_start_r;
-  logic                                 session_start_nxt;
-  logic                                 snap_start_r;
-  logic                                 snap_start_nxt;
-  logic                                 snap_tail_r;
-  logic                                 snap_tail_nxt;
-  logic                                 snap_misr_r;
-  logic                                 stream_clear_r;
-  logic                                 run_done_r;
-  logic                                 run_done_nxt;
-  logic                                 clear_ack_r;
-  logic                                 clear_ack_nxt;
-  logic                                 capture_miss_r;
-  logic                                 capture_miss_nxt;
-  logic          [  OBS_STEP_WIDTH-1:0] obs_step_r;
-  logic          [  OBS_STEP_WIDTH-1:0] obs_step_nxt;
+  logic                              advance_r;
+  logic                              advance_nxt;
+  logic                              scan_en_r;
+  logic                              scan_en_nxt;
+  logic                              ring_clear_r;
+  logic                              ring_clear_nxt;
+  logic                              seed_load_r;
+  logic                              seed_load_nxt;
+  logic                              state_load_r;
+  logic                              state_load_nxt;
+  logic                              misr_clear_r;
+  logic                              misr_clear_nxt;
+  logic                              inject_r;
+  logic                              inject_nxt;
+  logic                              mask_all_r;
+  logic                              mask_all_nxt;
+  logic                              compare_r;
+  logic                              compare_nxt;
+  logic                              mask_pop_r;
+  logic                              mask_pop_nxt;
+  logic                              load_start_r;
+  logic                              load_start_nxt;
+  logic                              window_first_r;
+  logic                              window_first_nxt;
+  logic                              session_start_r;
+  logic                              session_start_nxt;
+  logic                              snap_start_r;
+  logic                              snap_start_nxt;
+  logic                              snap_tail_r;
+  logic                              snap_tail_nxt;
+  logic                              snap_misr_r;
+  logic                              stream_clear_r;
+  logic                              run_done_r;
+  logic                              run_done_nxt;
+  logic                              clear_ack_r;
+  logic                              clear_ack_nxt;
+  logic                              capture_miss_r;
+  logic                              capture_miss_nxt;
+  logic       [  OBS_STEP_WIDTH-1:0] obs_step_r;
+  logic       [  OBS_STEP_WIDTH-1:0] obs_step_nxt;
 
-  // Statistics
-  logic          [WINDOW_LEN_WIDTH-1:0] window_len_r;
-  logic          [WINDOW_LEN_WIDTH-1:0] window_len_nxt;
-  logic          [WINDOW_LEN_WIDTH-1:0] window_max_r;
-  logic          [WINDOW_LEN_WIDTH-1:0] window_max_nxt;
-  logic          [      STAT_WIDTH-1:0] advance_count_r;
-  logic          [      STAT_WIDTH-1:0] session_cycles_r;
-  logic                                 stats_clear;
+  // Steps for the window, counters and statistics
+  logic                              start_step;
+  logic                              load_open;
+  logic                              first_advance;
+  logic                              window_open;
+  logic                              pattern_end;
+  logic                              clear_entry;
+  logic                              reload_due;
+  logic                              snap_due;
+  logic                              is_last;
 
   // ==========================================================================
   // Decision terms
   // ==========================================================================
-  logic                                 run_rise;
-  logic                                 run_go;
-  logic                                 restart_run;
-  logic                                 all_ready;
-  logic                                 next_ok_all;
-  logic                                 last_any;
-  logic                                 last_now;
-  logic                                 window_last;
-  logic                                 rise_ok;
-  logic                                 warm_need;
-  logic                                 warm_go;
-  logic                                 min_ok;
-  logic                                 step_ok;
-  logic                                 close_time;
-  logic                                 close_ok;
-  logic                                 need_next;
-  logic                                 is_last_adv;
-  logic                                 running;
-  logic          [  WINDOW_LEN_WIDTH:0] win_next;
-  logic          [WINDOW_LEN_WIDTH-1:0] win_length;
-  seq_step_t                            step;
-  logic                                 issue;
+  logic                              run_rise;
+  logic                              run_go;
+  logic                              restart_run;
+  logic                              all_ready;
+  logic                              next_ok_all;
+  logic                              last_any;
+  logic                              last_now;
+  logic                              window_last;
+  logic                              rise_ok;
+  logic                              warm_need;
+  logic                              warm_go;
+  logic                              step_ok;
+  logic                              close_time;
+  logic                              close_ok;
+  logic                              need_next;
+  logic                              is_last_adv;
+  logic                              running;
+  logic       [WINDOW_LEN_WIDTH-1:0] win_length;
+  logic                              scan_rise;
+  logic                              capture_toggle;
+  logic                              warm_step;
+  logic                              observe_end;
+  seq_step_t                         step;
+  logic                              issue;
 
   assign run_rise = i_run && !run_prev_r;
+  assign clear_entry = i_clear && (state_r != SEQ_CLEAR);
 
   // A tester session waits before s0 until the pin router has seen the
   // tester's start marker
-  assign run_go = tester_r ? (start_wait_r && i_tester_go) : run_rise;
-  assign restart_run = lbist_r && i_restart;
+  assign run_go = tester ? (start_wait_r && i_tester_go) : run_rise;
+  assign restart_run = lbist && i_restart;
   assign all_ready = &i_part_ready;
   assign next_ok_all = &(i_next_ok | ~i_part_en);
   assign last_any = |(i_last & i_full_len);
-  assign last_now = stream_r ? last_load_r : is_last_r;
+  assign last_now = stream ? last_load_r : is_last;
   assign window_last = !prep_r && last_now;
-  assign is_last_adv = (cnt_r == last_adv_r);
+  assign is_last_adv = (cnt_r == last_adv);
   assign running     = (state_r == SEQ_PREP) || (state_r == SEQ_LOAD)
                     || (state_r == SEQ_WINDOW) || (state_r == SEQ_END);
 
-  // Window cycle count after this cycle, and the length if it closes now
-  assign win_next = {1'b0, win_cnt_r} + 1'b1;
-  assign win_length = win_next[WINDOW_LEN_WIDTH] ? '1 : win_next[WINDOW_LEN_WIDTH-1:0];
-
-  // Window requirements, each met by the end of this cycle
-  assign rise_ok = (phase_r == PHASE_RISE) && (se_cnt_r >= i_settle_rise);
-  assign warm_need = compress_r && !window_last && (warm_cnt_r != i_warmup);
-  // Tester windows, and the tester session warm-up, take their warm-up in
-  // the last W cycles so that the tester program sees one fixed timeline
-  assign warm_go    = !tester_r
-                   || ((win_next + (WINDOW_LEN_WIDTH + 1)'(i_warmup))
-                       >= (WINDOW_LEN_WIDTH + 1)'(i_window_min));
-  assign min_ok = (prep_r && !tester_r) || (win_next >= (WINDOW_LEN_WIDTH + 1)'(i_window_min));
-  assign step_ok = prep_r || stream_r || !i_step_busy;
-  assign close_time = !warm_need && min_ok;
+  assign step_ok = prep_r || stream || !i_step_busy;
   assign close_ok = close_time && rise_ok && step_ok;
 
   // ==========================================================================
@@ -323,29 +260,15 @@ module wjr_seq_ctrl
     final_nxt         = final_r;
     observed_nxt      = observed_r;
     last_load_nxt     = last_load_r;
-    phase_nxt         = phase_r;
-    se_cnt_nxt        = se_cnt_r;
-    warm_cnt_nxt      = warm_cnt_r;
-    win_cnt_nxt       = win_length;
-    measuring_nxt     = measuring_r;
     end_cnt_nxt       = end_cnt_r;
     clear_cnt_nxt     = clear_cnt_r;
-    pattern_index_nxt = pattern_index_r;
-    unload_index_nxt  = unload_index_r;
-    reload_left_nxt   = reload_left_r;
-    seed_ptr_nxt      = seed_ptr_r;
-    snap_left_nxt     = snap_left_r;
-    snap_due_nxt      = snap_due_r;
     scan_en_nxt       = scan_en_r;
-    capture_start_nxt = capture_start_r;
     mask_all_nxt      = mask_all_r;
     obs_step_nxt      = obs_step_r;
     run_done_nxt      = run_done_r;
     clear_ack_nxt     = 1'b0;
     capture_miss_nxt  = capture_miss_r;
     start_wait_nxt    = 1'b0;
-    window_len_nxt    = window_len_r;
-    window_max_nxt    = window_max_r;
     advance_nxt       = 1'b0;
     ring_clear_nxt    = 1'b0;
     seed_load_nxt     = 1'b0;
@@ -358,7 +281,13 @@ module wjr_seq_ctrl
     window_first_nxt  = 1'b0;
     session_start_nxt = 1'b0;
     snap_tail_nxt     = 1'b0;
-    stats_clear       = 1'b0;
+    start_step        = 1'b0;
+    warm_step         = 1'b0;
+    observe_end       = 1'b0;
+    load_open         = 1'b0;
+    first_advance     = 1'b0;
+    window_open       = 1'b0;
+    pattern_end       = 1'b0;
     need_next         = 1'b0;
     step              = '0;
     step.kind         = STEP_NONE;
@@ -370,37 +299,24 @@ module wjr_seq_ctrl
       // ------------------------------------------------------------------
       SEQ_IDLE: begin
         scan_en_nxt    = 1'b0;
-        start_wait_nxt = tester_r && i_run && (run_rise || start_wait_r) && !run_go;
+        start_wait_nxt = tester && i_run && (run_rise || start_wait_r) && !run_go;
         if (run_go) begin
           state_nxt         = SEQ_PREP;
           prep_nxt          = 1'b1;
           final_nxt         = 1'b0;
           observed_nxt      = 1'b0;
           last_load_nxt     = 1'b0;
-          phase_nxt         = PHASE_RISE;
-          se_cnt_nxt        = '0;
-          warm_cnt_nxt      = '0;
-          win_cnt_nxt       = '0;
           cnt_nxt           = '0;
-          measuring_nxt     = 1'b0;
           scan_en_nxt       = 1'b1;
           mask_all_nxt      = 1'b1;
           run_done_nxt      = 1'b0;
           capture_miss_nxt  = 1'b0;
           session_start_nxt = 1'b1;
-          stats_clear       = 1'b1;
-          window_len_nxt    = '0;
-          window_max_nxt    = '0;
-          ring_clear_nxt    = compress_r;
-          seed_load_nxt     = lbist_r && !i_restart;
+          start_step        = 1'b1;
+          ring_clear_nxt    = compress;
+          seed_load_nxt     = lbist && !i_restart;
           state_load_nxt    = restart_run;
           misr_clear_nxt    = !restart_run;
-          seed_ptr_nxt      = restart_run ? i_restart_seed_ptr : '0;
-          reload_left_nxt   = restart_run ? i_restart_reload_left : i_reload_interval;
-          pattern_index_nxt = restart_run ? i_restart_pattern : '0;
-          unload_index_nxt  = pattern_index_nxt;
-          snap_left_nxt     = i_snapshot_interval;
-          snap_due_nxt      = restart_run && (i_snapshot_interval != '0);
         end
       end
 
@@ -408,32 +324,13 @@ module wjr_seq_ctrl
       // Session warm-up and capture window
       // ------------------------------------------------------------------
       SEQ_PREP, SEQ_WINDOW: begin
-        // Capture progress
-        unique case (phase_r)
-          PHASE_FALL: begin
-            if (se_cnt_r == i_settle_fall) begin
-              capture_start_nxt = !capture_start_r;
-              phase_nxt         = PHASE_CAPTURE;
-            end else begin
-              se_cnt_nxt = se_cnt_r + 1'b1;
-            end
-          end
-          PHASE_CAPTURE: begin
-            if (i_capture_done) begin
-              scan_en_nxt = 1'b1;
-              phase_nxt   = PHASE_RISE;
-              se_cnt_nxt  = '0;
-            end
-          end
-          default: begin
-            if (se_cnt_r != '1) begin
-              se_cnt_nxt = se_cnt_r + 1'b1;
-            end
-          end
-        endcase
+        // Capture done, scan enable rises
+        if (scan_rise) begin
+          scan_en_nxt = 1'b1;
+        end
 
         // Head mask of the response just observed
-        if (window_first_r && observed_r && stream_r) begin
+        if (window_first_r && observed_r && stream) begin
           mask_pop_nxt = 1'b1;
         end
 
@@ -442,7 +339,7 @@ module wjr_seq_ctrl
           step.kind       = STEP_ADVANCE;
           step.final_pass = window_last;
           step.observed   = observed_r || !prep_r;
-          need_next       = stream_r && !window_last && (last_adv_r == '0) && !last_any;
+          need_next       = stream && !window_last && (last_adv == '0) && !last_any;
           issue           = all_ready && (!need_next || next_ok_all);
 
           state_nxt       = SEQ_LOAD;
@@ -451,30 +348,19 @@ module wjr_seq_ctrl
           final_nxt       = window_last;
           observed_nxt    = observed_r || !prep_r;
           mask_all_nxt    = !(observed_r || !prep_r);
-          if (!prep_r) begin
-            unload_index_nxt = pattern_index_r;
-            if (!window_last) begin
-              pattern_index_nxt = pattern_index_r + 1'b1;
-            end
-          end
+          load_open       = !prep_r;
 
           if (issue) begin
             advance_nxt    = 1'b1;
             cnt_nxt        = CHAIN_LEN_WIDTH'(1);
-            inject_nxt     = compress_r && !window_last;
+            inject_nxt     = compress && !window_last;
             load_start_nxt = !window_last;
-            if ((last_adv_r == '0) && !window_last) begin
+            if ((last_adv == '0) && !window_last) begin
               last_load_nxt = last_any;
             end
-            if (measuring_r) begin
-              measuring_nxt  = 1'b0;
-              window_len_nxt = win_length;
-              if (win_length > window_max_r) begin
-                window_max_nxt = win_length;
-              end
-            end
+            first_advance = 1'b1;
           end
-        end else if (tester_r && close_time) begin
+        end else if (tester && close_time) begin
           // Tester windows have a fixed length
           state_nxt        = SEQ_HALT;
           capture_miss_nxt = 1'b1;
@@ -483,8 +369,8 @@ module wjr_seq_ctrl
           step.kind = STEP_WARMUP;
           issue     = all_ready;
           if (issue) begin
-            warm_cnt_nxt = warm_cnt_r + 1'b1;
-            inject_nxt   = 1'b1;
+            warm_step  = 1'b1;
+            inject_nxt = 1'b1;
           end
         end
       end
@@ -495,17 +381,17 @@ module wjr_seq_ctrl
       SEQ_LOAD: begin
         step.final_pass = final_r;
         step.observed   = observed_r;
-        if (cnt_r != len_r) begin
+        if (cnt_r != len) begin
           step.kind      = STEP_ADVANCE;
           step.index     = cnt_r;
           step.obs_valid = (cnt_r != '0);
           step.obs_index = cnt_r - 1'b1;
-          need_next      = stream_r && !final_r && is_last_adv && !last_any;
+          need_next      = stream && !final_r && is_last_adv && !last_any;
           issue          = all_ready && (!need_next || next_ok_all);
           if (issue) begin
             advance_nxt    = 1'b1;
             cnt_nxt        = cnt_r + 1'b1;
-            inject_nxt     = compress_r && !final_r;
+            inject_nxt     = compress && !final_r;
             load_start_nxt = (cnt_r == '0) && !final_r;
             if (step.obs_valid) begin
               obs_step_nxt = OBS_STEP_WIDTH'(step.obs_index);
@@ -513,57 +399,30 @@ module wjr_seq_ctrl
             if (is_last_adv && !final_r) begin
               last_load_nxt = last_any;
             end
-            if (measuring_r) begin
-              measuring_nxt  = 1'b0;
-              window_len_nxt = win_length;
-              if (win_length > window_max_r) begin
-                window_max_nxt = win_length;
-              end
-            end
+            first_advance = 1'b1;
           end
         end else begin
           // The last observation step waits for response room, never the window
           step.kind      = STEP_OBSERVE;
           step.obs_valid = 1'b1;
-          step.obs_index = last_adv_r;
+          step.obs_index = last_adv;
           issue          = all_ready;
           if (issue) begin
-            obs_step_nxt  = OBS_STEP_WIDTH'(last_adv_r);
+            obs_step_nxt  = OBS_STEP_WIDTH'(last_adv);
             scan_en_nxt   = 1'b0;
             cnt_nxt       = '0;
-            win_cnt_nxt   = '0;
-            se_cnt_nxt    = '0;
-            warm_cnt_nxt  = '0;
-            phase_nxt     = PHASE_FALL;
             end_cnt_nxt   = '0;
-            snap_tail_nxt = snap_due_r;
+            observe_end   = 1'b1;
+            snap_tail_nxt = snap_due;
             if (final_r) begin
               state_nxt = SEQ_END;
             end else begin
               state_nxt        = SEQ_WINDOW;
               window_first_nxt = 1'b1;
-              measuring_nxt    = 1'b1;
-              ring_clear_nxt   = compress_r;
-              if (!last_now && (i_reload_interval != '0)) begin
-                if (reload_left_r == PATTERN_WIDTH'(1)) begin
-                  seed_load_nxt   = lbist_r;
-                  seed_ptr_nxt    = seed_ptr_r + 1'b1;
-                  reload_left_nxt = i_reload_interval;
-                end else begin
-                  reload_left_nxt = reload_left_r - 1'b1;
-                end
-              end
-
-              // Snapshot due at the next pattern
-              snap_due_nxt = 1'b0;
-              if (!last_now && (i_snapshot_interval != '0)) begin
-                if (snap_left_r == PATTERN_WIDTH'(1)) begin
-                  snap_due_nxt  = 1'b1;
-                  snap_left_nxt = i_snapshot_interval;
-                end else begin
-                  snap_left_nxt = snap_left_r - 1'b1;
-                end
-              end
+              ring_clear_nxt   = compress;
+              window_open      = 1'b1;
+              pattern_end      = 1'b1;
+              seed_load_nxt    = lbist && reload_due;
             end
           end
         end
@@ -574,8 +433,8 @@ module wjr_seq_ctrl
       // ------------------------------------------------------------------
       SEQ_END: begin
         if (end_cnt_r == '0) begin
-          mask_pop_nxt = stream_r;
-          compare_nxt  = lbist_r;
+          mask_pop_nxt = stream;
+          compare_nxt  = lbist;
         end
         if (end_cnt_r == END_WIDTH'(COMPARE_WAIT)) begin
           state_nxt    = SEQ_DONE;
@@ -615,7 +474,7 @@ module wjr_seq_ctrl
     // ----------------------------------------------------------------------
     // Clear from any state, halt on a withdrawn run
     // ----------------------------------------------------------------------
-    if (i_clear && (state_r != SEQ_CLEAR)) begin
+    if (clear_entry) begin
       state_nxt        = SEQ_CLEAR;
       clear_cnt_nxt    = '0;
       cnt_nxt          = '0;
@@ -623,15 +482,7 @@ module wjr_seq_ctrl
       final_nxt        = 1'b0;
       observed_nxt     = 1'b0;
       last_load_nxt    = 1'b0;
-      phase_nxt        = PHASE_FALL;
-      se_cnt_nxt       = '0;
-      warm_cnt_nxt     = '0;
-      measuring_nxt    = 1'b0;
       end_cnt_nxt      = '0;
-      reload_left_nxt  = '0;
-      seed_ptr_nxt     = '0;
-      snap_left_nxt    = '0;
-      snap_due_nxt     = 1'b0;
       scan_en_nxt      = 1'b0;
       mask_all_nxt     = 1'b0;
       obs_step_nxt     = '0;
@@ -658,22 +509,12 @@ module wjr_seq_ctrl
       snap_tail_nxt     = 1'b0;
     end
 
-    snap_start_nxt = load_start_nxt && snap_due_r;
+    snap_start_nxt = load_start_nxt && snap_due;
   end
 
   // ==========================================================================
   // Registers
   // ==========================================================================
-  // The capture start toggle is reset only with the domain, because the
-  // pulse generators compare it with their own copy across a clear
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      capture_start_r <= 1'b0;
-    end else begin
-      capture_start_r <= capture_start_nxt;
-    end
-  end
-
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       state_r         <= SEQ_IDLE;
@@ -684,20 +525,8 @@ module wjr_seq_ctrl
       final_r         <= 1'b0;
       observed_r      <= 1'b0;
       last_load_r     <= 1'b0;
-      is_last_r       <= 1'b0;
-      phase_r         <= PHASE_FALL;
-      se_cnt_r        <= '0;
-      warm_cnt_r      <= '0;
-      win_cnt_r       <= '0;
-      measuring_r     <= 1'b0;
       end_cnt_r       <= '0;
       clear_cnt_r     <= '0;
-      pattern_index_r <= '0;
-      unload_index_r  <= '0;
-      reload_left_r   <= '0;
-      seed_ptr_r      <= '0;
-      snap_left_r     <= '0;
-      snap_due_r      <= 1'b0;
       advance_r       <= 1'b0;
       scan_en_r       <= 1'b0;
       ring_clear_r    <= 1'b0;
@@ -719,8 +548,6 @@ module wjr_seq_ctrl
       clear_ack_r     <= 1'b0;
       capture_miss_r  <= 1'b0;
       obs_step_r      <= '0;
-      window_len_r    <= '0;
-      window_max_r    <= '0;
     end else begin
       state_r         <= state_nxt;
       run_prev_r      <= i_run;
@@ -730,20 +557,8 @@ module wjr_seq_ctrl
       final_r         <= final_nxt;
       observed_r      <= observed_nxt;
       last_load_r     <= last_load_nxt;
-      is_last_r       <= (pattern_index_nxt == last_index_r);
-      phase_r         <= phase_nxt;
-      se_cnt_r        <= se_cnt_nxt;
-      warm_cnt_r      <= warm_cnt_nxt;
-      win_cnt_r       <= win_cnt_nxt;
-      measuring_r     <= measuring_nxt;
       end_cnt_r       <= end_cnt_nxt;
       clear_cnt_r     <= clear_cnt_nxt;
-      pattern_index_r <= pattern_index_nxt;
-      unload_index_r  <= unload_index_nxt;
-      reload_left_r   <= reload_left_nxt;
-      seed_ptr_r      <= seed_ptr_nxt;
-      snap_left_r     <= snap_left_nxt;
-      snap_due_r      <= snap_due_nxt;
       advance_r       <= advance_nxt;
       scan_en_r       <= scan_en_nxt;
       ring_clear_r    <= ring_clear_nxt;
@@ -765,24 +580,79 @@ module wjr_seq_ctrl
       clear_ack_r     <= clear_ack_nxt;
       capture_miss_r  <= capture_miss_nxt;
       obs_step_r      <= obs_step_nxt;
-      window_len_r    <= window_len_nxt;
-      window_max_r    <= window_max_nxt;
     end
   end
 
-  // Session statistics
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      advance_count_r  <= '0;
-      session_cycles_r <= '0;
-    end else if (stats_clear) begin
-      advance_count_r  <= '0;
-      session_cycles_r <= '0;
-    end else if (running) begin
-      advance_count_r  <= advance_count_r + STAT_WIDTH'(advance_r);
-      session_cycles_r <= session_cycles_r + 1'b1;
-    end
-  end
+  // ==========================================================================
+  // Window timing, pattern counters and statistics
+  // ==========================================================================
+  wjr_seq_window u_window (
+    .i_clk           (i_clk),
+    .i_rst_n         (i_rst_n),
+    .i_tester        (tester),
+    .i_compress      (compress),
+    .i_warmup        (i_warmup),
+    .i_settle_fall   (i_settle_fall),
+    .i_settle_rise   (i_settle_rise),
+    .i_window_min    (i_window_min),
+    .i_prep_open     (start_step),
+    .i_window_open   (observe_end),
+    .i_active        ((state_r == SEQ_PREP) || (state_r == SEQ_WINDOW)),
+    .i_prep          (prep_r),
+    .i_window_last   (window_last),
+    .i_warm_step     (warm_step),
+    .i_clear         (clear_entry),
+    .i_capture_done  (i_capture_done),
+    .o_capture_start (o_capture_start),
+    .o_capture_toggle(capture_toggle),
+    .o_scan_rise     (scan_rise),
+    .o_rise_ok       (rise_ok),
+    .o_warm_need     (warm_need),
+    .o_warm_go       (warm_go),
+    .o_close_time    (close_time),
+    .o_window_length (win_length)
+  );
+
+  wjr_seq_count u_count (
+    .i_clk                (i_clk),
+    .i_rst_n              (i_rst_n),
+    .i_last_index         (last_index),
+    .i_reload_interval    (i_reload_interval),
+    .i_snapshot_interval  (i_snapshot_interval),
+    .i_restart            (restart_run),
+    .i_restart_pattern    (i_restart_pattern),
+    .i_restart_seed_ptr   (i_restart_seed_ptr),
+    .i_restart_reload_left(i_restart_reload_left),
+    .i_start              (start_step),
+    .i_load_open          (load_open),
+    .i_load_final         (window_last),
+    .i_pattern_end        (pattern_end),
+    .i_last_pattern       (last_now),
+    .i_clear              (clear_entry),
+    .o_reload_due         (reload_due),
+    .o_is_last            (is_last),
+    .o_snap_due           (snap_due),
+    .o_pattern_index      (o_pattern_index),
+    .o_unload_index       (o_unload_index),
+    .o_reload_left        (o_reload_left),
+    .o_seed_ptr           (o_seed_ptr)
+  );
+
+  wjr_seq_stats u_stats (
+    .i_clk           (i_clk),
+    .i_rst_n         (i_rst_n),
+    .i_start         (start_step),
+    .i_clear         (clear_entry),
+    .i_running       (running),
+    .i_advance       (advance_r),
+    .i_window_open   (window_open),
+    .i_first_advance (first_advance),
+    .i_window_length (win_length),
+    .o_window_len    (o_window_len),
+    .o_window_max    (o_window_max),
+    .o_advance_count (o_advance_count),
+    .o_session_cycles(o_session_cycles)
+  );
 
   // ==========================================================================
   // Outputs
@@ -800,7 +670,6 @@ module wjr_seq_ctrl
   assign o_ring_clear     = ring_clear_r;
   assign o_seed_load      = seed_load_r;
   assign o_state_load     = state_load_r;
-  assign o_seed_ptr       = seed_ptr_r;
   assign o_inject         = inject_r;
   assign o_advance        = advance_r;
   assign o_misr_clear     = misr_clear_r;
@@ -810,16 +679,8 @@ module wjr_seq_ctrl
   assign o_snap_start     = snap_start_r;
   assign o_snap_misr      = snap_misr_r;
   assign o_scan_en        = scan_en_r;
-  assign o_capture_start  = capture_start_r;
-  assign o_pattern_index  = pattern_index_r;
-  assign o_unload_index   = unload_index_r;
   assign o_obs_step       = obs_step_r;
   assign o_load_start     = load_start_r;
-  assign o_reload_left    = reload_left_r;
-  assign o_window_len     = window_len_r;
-  assign o_window_max     = window_max_r;
-  assign o_advance_count  = advance_count_r;
-  assign o_session_cycles = session_cycles_r;
 
   // ==========================================================================
   // Assertions
@@ -846,9 +707,9 @@ module wjr_seq_ctrl
       end else if (inject_r && !advance_r) begin
         sva_warmups <= sva_warmups + 1'b1;
       end
-      if (capture_start_r != capture_start_nxt) begin
+      if (capture_toggle) begin
         sva_capture_open <= 1'b1;
-      end else if ((state_r == SEQ_WINDOW) && (phase_r == PHASE_CAPTURE) && i_capture_done) begin
+      end else if ((state_r == SEQ_WINDOW) && scan_rise) begin
         sva_capture_open <= 1'b0;
       end
     end
@@ -857,11 +718,11 @@ module wjr_seq_ctrl
   a_load_length :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (window_first_r || ((state_r == SEQ_END) && (end_cnt_r == '0)))
-    |-> sva_advances == {1'b0, len_r});
+    |-> sva_advances == {1'b0, len});
 
   a_window_warmup :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (((state_r == SEQ_WINDOW) || (state_r == SEQ_PREP)) && close_ok && compress_r && !window_last)
+    (((state_r == SEQ_WINDOW) || (state_r == SEQ_PREP)) && close_ok && compress && !window_last)
     |-> (sva_warmups + (WARMUP_WIDTH + 1)'(inject_r && !advance_r)) == {1'b0, i_warmup});
 
   a_advance_needs_ready :
@@ -881,12 +742,11 @@ module wjr_seq_ctrl
   assert property (@(posedge i_clk) disable iff (!i_rst_n) advance_r |-> scan_en_r);
 
   a_start_with_scan_en_low :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (capture_start_r != capture_start_nxt) |-> !scan_en_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) capture_toggle |-> !scan_en_r);
 
   a_start_wait_before_session :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    start_wait_r |-> tester_r && (state_r == SEQ_IDLE) && !scan_en_r);
+    start_wait_r |-> tester && (state_r == SEQ_IDLE) && !scan_en_r);
 
   a_ack_only_in_clear :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) clear_ack_r |-> (state_r == SEQ_CLEAR));

@@ -1095,7 +1095,7 @@ module wjr_seq_tb;
               egress_fill[p], stim_ok[p], resp_ok[p], next_ok[p]);
         end
         $display("  dut state %0d cnt %0d phase %0d warm %0d", u_dut.u_ctrl.state_r,
-                 u_dut.u_ctrl.cnt_r, u_dut.u_ctrl.phase_r, u_dut.u_ctrl.warm_cnt_r);
+                 u_dut.u_ctrl.cnt_r, u_dut.u_ctrl.u_window.phase_r, u_dut.u_ctrl.u_window.warm_cnt_r);
         errors++;
         break;
       end
