@@ -20,14 +20,19 @@ Module                 Domain     Function
                                   interrupt, read mux and window addresses
 ``wjr_reg_access``     core       APB4 slave and TAP register master,
                                   decode, access checks, window wait
-``wjr_pin_check``      core       Tester pin-map check in three stages
-``wjr_lbist_ctrl``     core       Start checks, session state machine,
-                                  safety-manager handshake, grant timeout,
-                                  run watchdog, abort causes, clear step,
-                                  result and status
-``wjr_fail_collect``   shift      Golden results, record slots, one record
-                                  per cycle into an 8-entry dual-clock FIFO
-                                  of 128-bit words, clear acknowledge
+``wjr_lbist_ctrl``     core       Session state machine, safety-manager
+                                  handshake, end and clear steps, result
+                                  and status
+``wjr_start_check``    core       Configuration checks of a start, one
+                                  register stage
+``wjr_pin_check``      core       Tester pin-map check in three stages,
+                                  inside ``wjr_start_check``
+``wjr_session_timers`` core       Grant timeout and run watchdog
+``wjr_abort_cause``    core       Abort causes, reported cause, error bits
+``wjr_fail_collect``   shift      Golden results, record slots, count of
+                                  dropped records, one record per cycle into
+                                  an 8-entry dual-clock FIFO of 128-bit
+                                  words, clear acknowledge
 ``wjr_fail_log``       core       Log of 64 records in a 128 x 64 RAM,
                                   ``FAIL_COUNT``, ``FAIL_LOST``, read port
 ====================== ========== ===========================================
@@ -180,9 +185,9 @@ Start Checks
 A start or restart is handled in the cycle of its ``CMD`` write. It is
 refused with ``ERROR.START_REFUSED`` while busy or with ``CTRL.MODE`` = 0.
 Otherwise it is refused with ``ERROR.CONFIG`` when any of the conditions
-below holds. The conditions are registered once from the configuration, which
-is enough because a ``CMD`` write is performed at least one cycle after any
-configuration write of either master.
+below holds. ``wjr_start_check`` registers the conditions once from the
+configuration, which is enough because a ``CMD`` write is performed at least
+one cycle after any configuration write of either master.
 
 * No partition is enabled.
 * An enabled partition has ``CHAIN_LEN`` of 0 or above ``MAX_CHAIN_LEN``.
@@ -246,14 +251,18 @@ With ``RUN_WATCHDOG`` = ``N`` nonzero, the watchdog starts when
 ``o_clk_take`` rises and runs until the clear step begins. If it has not been
 stopped, ``o_abort`` rises exactly ``N x 1024`` cycles after ``o_clk_take``
 rose (or only ``o_stream_abort`` when the clocks are already back). A 10-bit
-prescaler and a 32-bit down counter implement it, each with its end flag
-registered one step ahead, so no 32-bit decrement feeds a compare in the same
-cycle. The grant timeout counter works the same way.
+prescaler and a 32-bit down counter in ``wjr_session_timers`` implement it,
+each with its end flag registered one step ahead, so no 32-bit decrement
+feeds a compare in the same cycle. The grant timeout counter sits in the same
+module and works the same way. The state machine drives their load, step and
+start inputs and keeps the watchdog running while the next state is
+``TAKE``, ``RUN``, ``RELEASE`` or ``SETTLE``.
 
 An abort cause counts while the session is live, which is from the accepted
-start until the outcome is fixed and the controller reaches ``EXIT``. Causes
-that arrive in the same cycle all set their ``ERROR`` bits, and the lowest
-cause code is reported in ``STATUS.CAUSE``. Causes that arrive after the
+start until the outcome is fixed and the controller reaches ``EXIT``.
+``wjr_abort_cause`` forms the causes from the session phase that the state
+machine gives it. Causes that arrive in the same cycle all set their
+``ERROR`` bits, and the lowest cause code is reported in ``STATUS.CAUSE``. Causes that arrive after the
 outcome is fixed are ignored. ``ERROR.PROTOCOL`` and ``ERROR.STRAY_DATA`` are
 set by their inputs at any time. The action depends on the state, as listed
 below.
@@ -269,8 +278,10 @@ State at the abort                  Action
 ``CHECK``                           Accept with the outcome fixed, go to ``CLEAR``
 =================================== ===============================================================
 
-The clock controller reports a stopped functional clock with two pulses.
-``i_take_late`` during ``TAKE`` or ``RUN`` is abort cause ``FUNC_CLOCK``.
+The clock controller reports a stopped functional clock with three pulses.
+``i_take_late`` during ``TAKE``, ``RUN`` or ``RELEASE`` is abort cause
+``FUNC_CLOCK``, and ``i_capture_late`` in the same states is abort cause
+``CAPTURE_CLOCK``. Both set ``ERROR.FUNC_CLOCK``.
 ``i_return_late`` in ``RELEASE`` sets ``ERROR.FUNC_CLOCK`` and fixes the
 outcome as ``INCOMPL`` with cause ``FUNC_CLOCK`` unless a cause was already
 recorded or arrives in the same cycle. The release that follows it in the
@@ -289,7 +300,9 @@ A normal session ends in the order below.
    idle. In stream mode the egress is idle as well. The golden results are
    sampled here.
 4. ``o_clear`` and ``o_egress_clear`` rise and the session stops accepting
-   packets. The fail log flushes the record FIFO.
+   packets. The fail path drains into the log, which counts every record
+   that reaches it during the clear step as lost. After a normal end the
+   path is already empty.
 5. The sequencer and the fail path acknowledge, and the stream port reports
    egress and ingress idle. The MISR values are sampled for ``MISR[p]``
    and ``o_clear`` falls.
@@ -310,31 +323,51 @@ Fail Path
 Record collection
 -----------------
 
-``wjr_fail_collect`` belongs to the signature unit and is described in the
-Partition Slice Design, section Snapshot Store and Checkpoints. Session
-control uses only its settled flag, golden results and clear acknowledge.
+``wjr_fail_collect`` has one checkpoint slot and one golden slot per
+partition, and a queue of compare groups that keeps records in the order of
+the log. The Partition Slice Design, section Fail collector, describes the
+slots and the group queue. A mismatch is kept when its slot is free, or when
+the slot hands its record to the output register in the same cycle.
+Otherwise it is dropped and added to a count of lost records, which is never
+silent. The count leaves through the FIFO as a record of kind 0
+(``FAIL_KIND_NONE``) whose pattern field holds the number of dropped
+records. It is loaded into the output register in a cycle in which no slot
+record waits, so records keep their priority. A run has at most 16
+checkpoint and 8 golden compares, so the 8-bit count cannot saturate, and an
+assertion checks it. Because the count travels with the records, no second
+crossing is needed and the settled flag covers it.
 
-``o_settled`` is a single synchronized bit, high when no slot or output
-record is pending, the FIFO write side is empty, and, in LBIST mode, every
-active partition has its golden result. The golden result vectors are stable
-while it is high. On ``i_clear`` every slot and result is dropped, the log
-flushes the FIFO read side, and ``o_clear_ack`` rises once the write side
-sees the FIFO empty.
+``o_settled`` is a single synchronized bit, high when no slot, output record
+or lost count is pending, the FIFO write side is empty, and, in LBIST mode,
+every active partition has its golden result. The golden result vectors are
+stable while it is high. The clear stops new compares and drains the slots,
+the count and the FIFO, and ``o_clear_ack`` rises once the write side sees
+all of it empty. The FIFO read side is never flushed.
+
+The assertions of the collector check that the mismatches since reset equal
+the records passed to the FIFO (a count record for as many as it holds) plus
+the records still queued and the count still held, and that the count never
+saturates. The assertions of the log check that
+every record taken since the last log clear is stored, being written, or
+counted in ``FAIL_LOST``, and that each one not stored raises the overflow.
 
 Log
 ---
 
 ``wjr_fail_log`` writes a record in two cycles, the low word first, and
 counts it on the second word, so the read window never shows half a record.
-Records beyond 64 are counted in ``FAIL_LOST`` (saturating) and set
-``ERROR.FAIL_OVERFLOW``. Every stored record sets ``EVENT.FAIL``. An accepted
-start clears the count and ``FAIL_LOST``. The record format is given below.
+A record that arrives with 64 records stored or during the clear step is
+counted in ``FAIL_LOST``, and a count record adds its count. Each of these
+sets ``ERROR.FAIL_OVERFLOW``. ``FAIL_LOST`` is a 32-bit saturating counter
+with one adder in front of it. Every stored record sets ``EVENT.FAIL``. An
+accepted start clears the count and ``FAIL_LOST``. The record format is
+given below.
 
 ======= ======== =============================================================
 Word    Bits     Field
 ======= ======== =============================================================
 0       2:0      Partition
-0       5:4      Kind: 1 checkpoint, 2 golden
+0       5:4      Kind: 1 checkpoint, 2 golden (0 is a lost count, never stored)
 0       23:16    Observation step (golden: ``CHAIN_LEN[p] - 1``)
 0       63:32    Pattern index (golden: ``PATTERN_COUNT - 1``)
 1       63:0     Observed signature
@@ -377,9 +410,18 @@ stream session          Wait for end-of-set and egress, protocol error
 functional reset        Cause, and simultaneous causes
 fail log                64 records stored, the rest lost, same-cycle records
                         in partition order, clear by a start
+fail record bursts      All eight partitions mismatching every 16 shift
+                        cycles with nothing lost, then four sessions of
+                        bursts one to three shift cycles apart (the last
+                        three with random matches): ``FAIL_COUNT`` plus
+                        ``FAIL_LOST`` equals the mismatches driven,
+                        ``FAIL_LOST`` is nonzero with ``ERROR.FAIL_OVERFLOW``,
+                        stored records are the driven ones in compare order,
+                        and every partition's first record is stored
 flush on abort          Abort with records held on both sides of the FIFO,
-                        clear held until the flush ends, none of them seen
-                        by the next session
+                        clear held until the drain ends, every one of them
+                        counted in ``FAIL_LOST``, none seen by the next
+                        session
 core reset              Mid-session reset, accesses in the first cycle after
                         reset, a window access across a reset
 tester pins (camera)    Pin range and overlap checks, tester abort causes

@@ -22,14 +22,30 @@ The sequencer is split into the modules below.
 Module             Contents
 ================== ==========================================================
 ``wjr_seq``        Top level, one ``wjr_seq_part`` per partition
-``wjr_seq_ctrl``   State machine, load and window counters, pattern index,
-                   reload and snapshot counters, seed pointer, statistics
+``wjr_seq_ctrl``   State machine, step decision, load counter, end and clear
+                   steps, registered slice and channel controls
+``wjr_seq_cfg``    Mode flags, longest active chain ``L``, ``L - 1`` and
+                   ``PATTERN_COUNT - 1``, registered from the configuration
+``wjr_seq_window`` Window cycle count, scan-enable settle phases, warm-up
+                   count, capture start toggle, window requirements
+``wjr_seq_count``  Pattern and unload index, last-pattern flag, reload and
+                   snapshot counters, seed pointer
+``wjr_seq_stats``  Last and longest window length, advance and cycle counts
 ``wjr_seq_part``   Pad length, real-load and observation decode, readiness
                    and the registered per-partition controls
 ``wjr_seq_masks``  Mask-table walk and per-partition pattern masks
 ``wjr_seq_sync``   Core and shift crossings and the status copy
 ``wjr_seq_pkg``    States, step kinds, widths
 ================== ==========================================================
+
+``wjr_seq_ctrl`` holds the other four and drives them with single-cycle
+step signals from its next-state logic: session start, window open (the last
+observation step of a load), load open (the close of a window), pattern end,
+warm-up step, first advance after a window and clear. They return their
+counts and the window requirements, which the state machine combines with
+the readiness of the partitions. A clear takes precedence over a step of the
+same cycle in every counter it resets, and the pattern and unload index keep
+their values through a clear for the status registers.
 
 Configuration inputs are locked while a session runs, so they are used in the
 shift domain as quasi-static values without synchronizers. The derived values
