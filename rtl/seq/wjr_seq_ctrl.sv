@@ -99,13 +99,13 @@ module wjr_seq_ctrl
   // ==========================================================================
   // Static configuration, registered
   // ==========================================================================
-  logic                       lbist;
-  logic                       stream;
-  logic                       tester;
-  logic                       compress;
-  logic [CHAIN_LEN_WIDTH-1:0] len;
-  logic [CHAIN_LEN_WIDTH-1:0] last_adv;
-  logic [  PATTERN_WIDTH-1:0] last_index;
+  logic                       lbist_r;
+  logic                       stream_r;
+  logic                       tester_r;
+  logic                       compress_r;
+  logic [CHAIN_LEN_WIDTH-1:0] len_r;
+  logic [CHAIN_LEN_WIDTH-1:0] last_adv_r;
+  logic [  PATTERN_WIDTH-1:0] last_index_r;
 
   wjr_seq_cfg u_cfg (
     .i_clk          (i_clk),
@@ -114,18 +114,18 @@ module wjr_seq_ctrl
     .i_part_en      (i_part_en),
     .i_chain_len    (i_chain_len),
     .i_pattern_count(i_pattern_count),
-    .o_lbist        (lbist),
-    .o_stream       (stream),
-    .o_tester       (tester),
-    .o_compress     (compress),
-    .o_len          (len),
-    .o_last_adv     (last_adv),
-    .o_last_index   (last_index)
+    .o_lbist        (lbist_r),
+    .o_stream       (stream_r),
+    .o_tester       (tester_r),
+    .o_compress     (compress_r),
+    .o_len          (len_r),
+    .o_last_adv     (last_adv_r),
+    .o_last_index   (last_index_r)
   );
 
-  assign o_compress   = compress;
-  assign o_load_len   = len;
-  assign o_table_mode = !stream;
+  assign o_compress   = compress_r;
+  assign o_load_len   = len_r;
+  assign o_table_mode = !stream_r;
 
   // ==========================================================================
   // State
@@ -200,7 +200,7 @@ module wjr_seq_ctrl
   logic                              pattern_end;
   logic                              clear_entry;
   logic                              reload_due;
-  logic                              snap_due;
+  logic                              snap_due_r;
   logic                              is_last;
 
   // ==========================================================================
@@ -236,18 +236,18 @@ module wjr_seq_ctrl
 
   // A tester session waits before s0 until the pin router has seen the
   // tester's start marker
-  assign run_go = tester ? (start_wait_r && i_tester_go) : run_rise;
-  assign restart_run = lbist && i_restart;
+  assign run_go = tester_r ? (start_wait_r && i_tester_go) : run_rise;
+  assign restart_run = lbist_r && i_restart;
   assign all_ready = &i_part_ready;
   assign next_ok_all = &(i_next_ok | ~i_part_en);
   assign last_any = |(i_last & i_full_len);
-  assign last_now = stream ? last_load_r : is_last;
+  assign last_now = stream_r ? last_load_r : is_last;
   assign window_last = !prep_r && last_now;
-  assign is_last_adv = (cnt_r == last_adv);
+  assign is_last_adv = (cnt_r == last_adv_r);
   assign running     = (state_r == SEQ_PREP) || (state_r == SEQ_LOAD)
                     || (state_r == SEQ_WINDOW) || (state_r == SEQ_END);
 
-  assign step_ok = prep_r || stream || !i_step_busy;
+  assign step_ok = prep_r || stream_r || !i_step_busy;
   assign close_ok = close_time && rise_ok && step_ok;
 
   // ==========================================================================
@@ -299,7 +299,7 @@ module wjr_seq_ctrl
       // ------------------------------------------------------------------
       SEQ_IDLE: begin
         scan_en_nxt    = 1'b0;
-        start_wait_nxt = tester && i_run && (run_rise || start_wait_r) && !run_go;
+        start_wait_nxt = tester_r && i_run && (run_rise || start_wait_r) && !run_go;
         if (run_go) begin
           state_nxt         = SEQ_PREP;
           prep_nxt          = 1'b1;
@@ -313,8 +313,8 @@ module wjr_seq_ctrl
           capture_miss_nxt  = 1'b0;
           session_start_nxt = 1'b1;
           start_step        = 1'b1;
-          ring_clear_nxt    = compress;
-          seed_load_nxt     = lbist && !i_restart;
+          ring_clear_nxt    = compress_r;
+          seed_load_nxt     = lbist_r && !i_restart;
           state_load_nxt    = restart_run;
           misr_clear_nxt    = !restart_run;
         end
@@ -330,7 +330,7 @@ module wjr_seq_ctrl
         end
 
         // Head mask of the response just observed
-        if (window_first_r && observed_r && stream) begin
+        if (window_first_r && observed_r && stream_r) begin
           mask_pop_nxt = 1'b1;
         end
 
@@ -339,7 +339,7 @@ module wjr_seq_ctrl
           step.kind       = STEP_ADVANCE;
           step.final_pass = window_last;
           step.observed   = observed_r || !prep_r;
-          need_next       = stream && !window_last && (last_adv == '0) && !last_any;
+          need_next       = stream_r && !window_last && (last_adv_r == '0) && !last_any;
           issue           = all_ready && (!need_next || next_ok_all);
 
           state_nxt       = SEQ_LOAD;
@@ -353,14 +353,14 @@ module wjr_seq_ctrl
           if (issue) begin
             advance_nxt    = 1'b1;
             cnt_nxt        = CHAIN_LEN_WIDTH'(1);
-            inject_nxt     = compress && !window_last;
+            inject_nxt     = compress_r && !window_last;
             load_start_nxt = !window_last;
-            if ((last_adv == '0) && !window_last) begin
+            if ((last_adv_r == '0) && !window_last) begin
               last_load_nxt = last_any;
             end
             first_advance = 1'b1;
           end
-        end else if (tester && close_time) begin
+        end else if (tester_r && close_time) begin
           // Tester windows have a fixed length
           state_nxt        = SEQ_HALT;
           capture_miss_nxt = 1'b1;
@@ -381,17 +381,17 @@ module wjr_seq_ctrl
       SEQ_LOAD: begin
         step.final_pass = final_r;
         step.observed   = observed_r;
-        if (cnt_r != len) begin
+        if (cnt_r != len_r) begin
           step.kind      = STEP_ADVANCE;
           step.index     = cnt_r;
           step.obs_valid = (cnt_r != '0);
           step.obs_index = cnt_r - 1'b1;
-          need_next      = stream && !final_r && is_last_adv && !last_any;
+          need_next      = stream_r && !final_r && is_last_adv && !last_any;
           issue          = all_ready && (!need_next || next_ok_all);
           if (issue) begin
             advance_nxt    = 1'b1;
             cnt_nxt        = cnt_r + 1'b1;
-            inject_nxt     = compress && !final_r;
+            inject_nxt     = compress_r && !final_r;
             load_start_nxt = (cnt_r == '0) && !final_r;
             if (step.obs_valid) begin
               obs_step_nxt = OBS_STEP_WIDTH'(step.obs_index);
@@ -405,24 +405,24 @@ module wjr_seq_ctrl
           // The last observation step waits for response room, never the window
           step.kind      = STEP_OBSERVE;
           step.obs_valid = 1'b1;
-          step.obs_index = last_adv;
+          step.obs_index = last_adv_r;
           issue          = all_ready;
           if (issue) begin
-            obs_step_nxt  = OBS_STEP_WIDTH'(last_adv);
+            obs_step_nxt  = OBS_STEP_WIDTH'(last_adv_r);
             scan_en_nxt   = 1'b0;
             cnt_nxt       = '0;
             end_cnt_nxt   = '0;
             observe_end   = 1'b1;
-            snap_tail_nxt = snap_due;
+            snap_tail_nxt = snap_due_r;
             if (final_r) begin
               state_nxt = SEQ_END;
             end else begin
               state_nxt        = SEQ_WINDOW;
               window_first_nxt = 1'b1;
-              ring_clear_nxt   = compress;
+              ring_clear_nxt   = compress_r;
               window_open      = 1'b1;
               pattern_end      = 1'b1;
-              seed_load_nxt    = lbist && reload_due;
+              seed_load_nxt    = lbist_r && reload_due;
             end
           end
         end
@@ -433,8 +433,8 @@ module wjr_seq_ctrl
       // ------------------------------------------------------------------
       SEQ_END: begin
         if (end_cnt_r == '0) begin
-          mask_pop_nxt = stream;
-          compare_nxt  = lbist;
+          mask_pop_nxt = stream_r;
+          compare_nxt  = lbist_r;
         end
         if (end_cnt_r == END_WIDTH'(COMPARE_WAIT)) begin
           state_nxt    = SEQ_DONE;
@@ -509,7 +509,7 @@ module wjr_seq_ctrl
       snap_tail_nxt     = 1'b0;
     end
 
-    snap_start_nxt = load_start_nxt && snap_due;
+    snap_start_nxt = load_start_nxt && snap_due_r;
   end
 
   // ==========================================================================
@@ -589,8 +589,8 @@ module wjr_seq_ctrl
   wjr_seq_window u_window (
     .i_clk           (i_clk),
     .i_rst_n         (i_rst_n),
-    .i_tester        (tester),
-    .i_compress      (compress),
+    .i_tester        (tester_r),
+    .i_compress      (compress_r),
     .i_warmup        (i_warmup),
     .i_settle_fall   (i_settle_fall),
     .i_settle_rise   (i_settle_rise),
@@ -616,7 +616,7 @@ module wjr_seq_ctrl
   wjr_seq_count u_count (
     .i_clk                (i_clk),
     .i_rst_n              (i_rst_n),
-    .i_last_index         (last_index),
+    .i_last_index         (last_index_r),
     .i_reload_interval    (i_reload_interval),
     .i_snapshot_interval  (i_snapshot_interval),
     .i_restart            (restart_run),
@@ -631,7 +631,7 @@ module wjr_seq_ctrl
     .i_clear              (clear_entry),
     .o_reload_due         (reload_due),
     .o_is_last            (is_last),
-    .o_snap_due           (snap_due),
+    .o_snap_due           (snap_due_r),
     .o_pattern_index      (o_pattern_index),
     .o_unload_index       (o_unload_index),
     .o_reload_left        (o_reload_left),
@@ -718,11 +718,11 @@ module wjr_seq_ctrl
   a_load_length :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (window_first_r || ((state_r == SEQ_END) && (end_cnt_r == '0)))
-    |-> sva_advances == {1'b0, len});
+    |-> sva_advances == {1'b0, len_r});
 
   a_window_warmup :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (((state_r == SEQ_WINDOW) || (state_r == SEQ_PREP)) && close_ok && compress && !window_last)
+    (((state_r == SEQ_WINDOW) || (state_r == SEQ_PREP)) && close_ok && compress_r && !window_last)
     |-> (sva_warmups + (WARMUP_WIDTH + 1)'(inject_r && !advance_r)) == {1'b0, i_warmup});
 
   a_advance_needs_ready :
@@ -746,7 +746,7 @@ module wjr_seq_ctrl
 
   a_start_wait_before_session :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    start_wait_r |-> tester && (state_r == SEQ_IDLE) && !scan_en_r);
+    start_wait_r |-> tester_r && (state_r == SEQ_IDLE) && !scan_en_r);
 
   a_ack_only_in_clear :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) clear_ack_r |-> (state_r == SEQ_CLEAR));
