@@ -1409,8 +1409,8 @@ and golden, since the last accepted ``CMD.START``. ``FAIL_LOST`` saturates at
 Case                                         Record lost
 ============================================ ===============================================
 The log already holds 64 records             Every further record
-A checkpoint mismatch of partition ``p``     The new record. The waiting record is kept and
-while the previous checkpoint record of      stored.
+A checkpoint mismatch of partition ``p``     The new record. The waiting record is kept.
+while the previous checkpoint record of
 ``p`` still waits in the collector
 The clear step of an aborted session         Every record that is still on its way to the
                                              log when the clear step begins
