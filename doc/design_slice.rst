@@ -406,9 +406,9 @@ records keep the order of their compares. Checkpoint slots come before golden
 slots, and the golden compare comes after the last checkpoint compare, so
 the golden records of a run follow all its checkpoint records. A golden
 record takes ``PATTERN_COUNT - 1``, ``L_p - 1`` and the held MISR when it
-leaves its slot. Checkpoints of one partition are 16 observation steps apart,
-so its slot is free again before its next record, and an assertion checks
-it. Every group holds at least one pending slot, so the queue cannot
+leaves its slot. A checkpoint mismatch of a partition whose slot is still
+taken is dropped and counted as lost, as the Session Control design states
+for the fail path. Every group holds at least one pending slot, so the queue cannot
 overflow, which another assertion checks.
 
 Signature unit ports

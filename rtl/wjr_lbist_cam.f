@@ -31,12 +31,19 @@ rtl/clk/wjr_occ.sv
 rtl/clk/wjr_clk_ctrl.sv
 rtl/seq/wjr_seq_part.sv
 rtl/seq/wjr_seq_masks.sv
+rtl/seq/wjr_seq_cfg.sv
+rtl/seq/wjr_seq_count.sv
+rtl/seq/wjr_seq_stats.sv
+rtl/seq/wjr_seq_window.sv
 rtl/seq/wjr_seq_ctrl.sv
 rtl/seq/wjr_seq_sync.sv
 rtl/seq/wjr_seq.sv
 rtl/ctrl/wjr_reg_access.sv
 rtl/ctrl/wjr_regfile.sv
 rtl/ctrl/wjr_pin_check.sv
+rtl/ctrl/wjr_start_check.sv
+rtl/ctrl/wjr_session_timers.sv
+rtl/ctrl/wjr_abort_cause.sv
 rtl/ctrl/wjr_lbist_ctrl.sv
 rtl/ctrl/wjr_fail_collect.sv
 rtl/ctrl/wjr_fail_log.sv

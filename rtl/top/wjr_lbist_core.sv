@@ -351,6 +351,7 @@ module wjr_lbist_core
     .i_func_reset     (func_reset),
     .i_take_late      (take_late),
     .i_return_late    (return_late),
+    .i_capture_late   (1'b0),
     .o_tester_sel     (tester_sel),
     .o_run            (seq_run),
     .i_run_done       (seq_run_done),
