@@ -4,91 +4,74 @@
 
 module wjr_ckpt_walk
   import wjr_lbist_pkg::*;
-  import wjr_lbist_regs_pkg::ckpt_entry_t;
   import wjr_lbist_regs_pkg::STEP_WIDTH;
   import wjr_sig_pkg::CKPT_PTR_WIDTH;
-#(
-  parameter int unsigned PARTITION_INDEX = 0
-) (
-  input  logic                              i_clk,
-  input  logic                              i_rst_n,
-  // Static configuration
-  input  logic        [CHAIN_LEN_WIDTH-1:0] i_chain_len,
-  input  ckpt_entry_t [NUM_CHECKPOINTS-1:0] i_table,
+(
+  input  logic                       i_clk,
+  input  logic                       i_rst_n,
+  // Table views, one bit per entry
+  input  logic [NUM_CHECKPOINTS-1:0] i_own,
+  input  logic [NUM_CHECKPOINTS-1:0] i_here,
+  input  logic [NUM_CHECKPOINTS-1:0] i_behind,
   // Session start and clear
-  input  logic                              i_start,
-  input  logic                              i_restart,
-  input  logic        [ CKPT_PTR_WIDTH-1:0] i_restart_ptr,
-  input  logic                              i_restart_used,
-  input  logic                              i_clear,
+  input  logic                       i_start,
+  input  logic                       i_restart,
+  input  logic [ CKPT_PTR_WIDTH-1:0] i_restart_ptr,
+  input  logic                       i_restart_used,
+  input  logic                       i_clear,
+  // Expected signature fetch
+  output logic [ CKPT_PTR_WIDTH-1:0] o_fetch_ptr,
+  input  logic                       i_fetch_en,
+  input  logic [     MISR_WIDTH-1:0] i_fetch_expected,
   // Observation
-  input  logic                              i_absorb,
-  input  logic        [SHIFT_CNT_WIDTH-1:0] i_obs_step,
-  input  logic        [  PATTERN_WIDTH-1:0] i_unload_index,
-  input  logic        [     MISR_WIDTH-1:0] i_misr,
+  input  logic                       i_absorb,
+  input  logic [SHIFT_CNT_WIDTH-1:0] i_obs_step,
+  input  logic [  PATTERN_WIDTH-1:0] i_unload_index,
+  input  logic [     MISR_WIDTH-1:0] i_misr,
   // Pointer for the snapshot
-  output logic        [ CKPT_PTR_WIDTH-1:0] o_ptr,
-  output logic                              o_used,
+  output logic [ CKPT_PTR_WIDTH-1:0] o_ptr,
+  output logic                       o_used,
   // Compare result
-  output logic                              o_valid,
-  output logic                              o_match,
-  output logic        [  PATTERN_WIDTH-1:0] o_pattern,
-  output logic        [     STEP_WIDTH-1:0] o_step,
-  output logic        [     MISR_WIDTH-1:0] o_signature
+  output logic                       o_valid,
+  output logic                       o_match,
+  output logic [  PATTERN_WIDTH-1:0] o_pattern,
+  output logic [     STEP_WIDTH-1:0] o_step,
+  output logic [     MISR_WIDTH-1:0] o_signature
 );
 
   // ==========================================================================
-  // Entries of this partition
-  // ==========================================================================
-  // The first invalid entry ends the table. An entry whose step is at or
-  // above the chain length can never be observed, so it is left out here
-  // and never holds the pointer.
-  logic [NUM_CHECKPOINTS-1:0] own_r;
-  logic [NUM_CHECKPOINTS-1:0] in_table;
-
-  always_comb begin
-    for (int unsigned e = 0; e < NUM_CHECKPOINTS; e++) begin
-      in_table[e] = 1'b1;
-      for (int unsigned earlier = 0; earlier <= e; earlier++) begin
-        in_table[e] = in_table[e] && i_table[earlier].valid;
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      own_r <= '0;
-    end else begin
-      for (int unsigned e = 0; e < NUM_CHECKPOINTS; e++) begin
-        own_r[e] <= in_table[e]
-                  && (i_table[e].part == 3'(PARTITION_INDEX))
-                  && (CHAIN_LEN_WIDTH'(i_table[e].step) < i_chain_len);
-      end
-    end
-  end
-
-  // ==========================================================================
-  // Next own entry
+  // Own entries after the pointer
   // ==========================================================================
   logic [CKPT_PTR_WIDTH-1:0] ptr_r;
   logic                      used_r;
+  logic                      running_r;
   logic [CKPT_PTR_WIDTH-1:0] first;
   logic                      first_none;
   logic [CKPT_PTR_WIDTH-1:0] next;
   logic                      next_none;
+  logic [CKPT_PTR_WIDTH-1:0] land;
+  logic                      land_none;
 
+  // The landing entry is the one the pointer reaches once the entries that
+  // are already behind have been skipped
   always_comb begin
     first      = '0;
     first_none = 1'b1;
     next       = '0;
     next_none  = 1'b1;
+    land       = '0;
+    land_none  = 1'b1;
     for (int e = NUM_CHECKPOINTS - 1; e >= 0; e--) begin
-      if (own_r[e]) begin
+      if (i_own[e]) begin
         first      = CKPT_PTR_WIDTH'(e);
         first_none = 1'b0;
         if (e > int'(ptr_r)) begin
           next      = CKPT_PTR_WIDTH'(e);
           next_none = 1'b0;
+        end
+        if ((e >= int'(ptr_r)) && !i_behind[e]) begin
+          land      = CKPT_PTR_WIDTH'(e);
+          land_none = 1'b0;
         end
       end
     end
@@ -97,11 +80,8 @@ module wjr_ckpt_walk
   // ==========================================================================
   // Walk
   // ==========================================================================
-  logic [PATTERN_WIDTH-1:0] entry_pattern;
-  logic [   STEP_WIDTH-1:0] entry_step;
-  logic                     running_r;
-  logic                     hit;
-  logic                     behind;
+  logic hit;
+  logic behind;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -113,15 +93,11 @@ module wjr_ckpt_walk
     end
   end
 
-  assign entry_pattern = i_table[ptr_r].pattern;
-  assign entry_step = i_table[ptr_r].step;
-  assign hit    = running_r && !used_r && own_r[ptr_r] && i_absorb
-               && (entry_pattern == i_unload_index)
-               && (SHIFT_CNT_WIDTH'(entry_step) == i_obs_step);
+  assign hit    = running_r && !used_r && i_own[ptr_r] && i_absorb && i_here[ptr_r];
 
   // A restored pointer may sit on an entry of an edited table, and an
   // entry for a pattern already unloaded is passed over without a compare
-  assign behind = !used_r && (!own_r[ptr_r] || (entry_pattern < i_unload_index));
+  assign behind = !used_r && (!i_own[ptr_r] || i_behind[ptr_r]);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -145,16 +121,61 @@ module wjr_ckpt_walk
   assign o_used = used_r;
 
   // ==========================================================================
+  // Expected signature
+  // ==========================================================================
+  // Between sessions the walk fetches the entry it will start on, and during
+  // a session its landing entry. The shared port comes round every
+  // NUM_PARTITIONS cycles and rewrites the register on every turn.
+  logic [CKPT_PTR_WIDTH-1:0] fetched_ptr_r;
+  logic                      fetched_valid_r;
+  logic [    MISR_WIDTH-1:0] expected_r;
+  logic                      fetch_valid;
+  logic                      ready;
+
+  always_comb begin
+    if (running_r) begin
+      o_fetch_ptr = land;
+      fetch_valid = !used_r && !land_none;
+    end else if (i_restart) begin
+      o_fetch_ptr = i_restart_ptr;
+      fetch_valid = !i_restart_used;
+    end else begin
+      o_fetch_ptr = first;
+      fetch_valid = !first_none;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fetched_valid_r <= 1'b0;
+      fetched_ptr_r   <= '0;
+    end else if (i_fetch_en) begin
+      fetched_valid_r <= fetch_valid;
+      fetched_ptr_r   <= o_fetch_ptr;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_fetch_en) begin
+      expected_r <= i_fetch_expected;
+    end
+  end
+
+  assign ready = fetched_valid_r && (fetched_ptr_r == ptr_r);
+
+  // ==========================================================================
   // Compare after the step
   // ==========================================================================
-  // The MISR shows the absorbed step one cycle after the hit, so the entry
-  // index is kept for that cycle and the table read again.
-  logic                      hit_r;
-  logic [CKPT_PTR_WIDTH-1:0] hit_entry_r;
-  logic                      valid_r;
-  logic                      match_r;
-  logic [CKPT_PTR_WIDTH-1:0] out_entry_r;
-  logic [    MISR_WIDTH-1:0] signature_r;
+  // The MISR shows the absorbed step one cycle after the hit. A hit entry is
+  // not behind, so it is the landing entry and its fetch still holds then.
+  logic                     hit_r;
+  logic                     valid_r;
+  logic                     match_r;
+  logic [PATTERN_WIDTH-1:0] hit_pattern_r;
+  logic [   STEP_WIDTH-1:0] hit_step_r;
+  logic [PATTERN_WIDTH-1:0] pattern_r;
+  logic [   STEP_WIDTH-1:0] step_r;
+  logic [   MISR_WIDTH-1:0] signature_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -169,21 +190,24 @@ module wjr_ckpt_walk
     end
   end
 
+  // The hit entry's pattern and step are the unload index and step of the hit
   always_ff @(posedge i_clk) begin
     if (hit) begin
-      hit_entry_r <= ptr_r;
+      hit_pattern_r <= i_unload_index;
+      hit_step_r    <= STEP_WIDTH'(i_obs_step);
     end
     if (hit_r) begin
-      out_entry_r <= hit_entry_r;
-      match_r     <= (i_misr == i_table[hit_entry_r].expected);
+      pattern_r   <= hit_pattern_r;
+      step_r      <= hit_step_r;
+      match_r     <= (i_misr == expected_r);
       signature_r <= i_misr;
     end
   end
 
   assign o_valid     = valid_r;
   assign o_match     = match_r;
-  assign o_pattern   = i_table[out_entry_r].pattern;
-  assign o_step      = i_table[out_entry_r].step;
+  assign o_pattern   = pattern_r;
+  assign o_step      = step_r;
   assign o_signature = signature_r;
 
   // ==========================================================================
@@ -194,10 +218,18 @@ module wjr_ckpt_walk
   a_ptr_on_own :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !used_r && $past(
       running_r && !i_start && (hit || behind)
-  ) |-> own_r[ptr_r]);
+  ) |-> i_own[ptr_r]);
 
   a_used_ptr_zero :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) used_r |-> (ptr_r == '0));
+
+  // The expected signature of a hit entry was fetched in time
+  a_fetched_in_time :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) hit |-> ready);
+
+  // A hit entry is the landing entry
+  a_hit_lands :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) hit |-> !land_none && (land == ptr_r));
 `endif
 
 endmodule

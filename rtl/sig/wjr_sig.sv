@@ -84,6 +84,85 @@ module wjr_sig
   );
 
   // ==========================================================================
+  // Checkpoint table views
+  // ==========================================================================
+  // The walks see the table only through one bit per entry and the shared
+  // fetch port below, so no walk multiplexes the table by its pointer. The
+  // first invalid entry ends the table, and an entry whose step is at or
+  // above the chain length can never be observed, so it belongs to no walk.
+  localparam int unsigned TURN_WIDTH = (NUM_PARTITIONS > 1) ? $clog2(NUM_PARTITIONS) : 1;
+
+  logic [NUM_CHECKPOINTS-1:0]                      in_table;
+  logic [NUM_CHECKPOINTS-1:0]                      observable;
+  logic [NUM_CHECKPOINTS-1:0]                      observable_r;
+  logic [ NUM_PARTITIONS-1:0][NUM_CHECKPOINTS-1:0] own;
+  logic [NUM_CHECKPOINTS-1:0]                      here;
+  logic [NUM_CHECKPOINTS-1:0]                      behind;
+
+  always_comb begin
+    for (int unsigned e = 0; e < NUM_CHECKPOINTS; e++) begin
+      logic [CHAIN_LEN_WIDTH-1:0] entry_len;
+      in_table[e] = 1'b1;
+      for (int unsigned earlier = 0; earlier <= e; earlier++) begin
+        in_table[e] = in_table[e] && i_checkpoint[earlier].valid;
+      end
+      entry_len = '0;
+      for (int unsigned p = 0; p < NUM_PARTITIONS; p++) begin
+        if (i_checkpoint[e].part == 3'(p)) begin
+          entry_len = i_chain_len[p];
+        end
+      end
+      observable[e] = in_table[e] && (CHAIN_LEN_WIDTH'(i_checkpoint[e].step) < entry_len);
+      here[e]       = (i_checkpoint[e].pattern == i_unload_index)
+                   && (SHIFT_CNT_WIDTH'(i_checkpoint[e].step) == i_obs_step);
+      behind[e] = i_checkpoint[e].pattern < i_unload_index;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      observable_r <= '0;
+    end else begin
+      observable_r <= observable;
+    end
+  end
+
+  always_comb begin
+    for (int unsigned p = 0; p < NUM_PARTITIONS; p++) begin
+      for (int unsigned e = 0; e < NUM_CHECKPOINTS; e++) begin
+        own[p][e] = observable_r[e] && (i_checkpoint[e].part == 3'(p));
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Expected signature fetch
+  // ==========================================================================
+  // One read of the table per cycle, given to the walks in turn
+  logic [    TURN_WIDTH-1:0]                     turn_r;
+  logic [NUM_PARTITIONS-1:0][CKPT_PTR_WIDTH-1:0] fetch_ptr;
+  logic [NUM_PARTITIONS-1:0]                     fetch_en;
+  logic [    MISR_WIDTH-1:0]                     fetch_expected;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      turn_r <= '0;
+    end else if (turn_r == TURN_WIDTH'(NUM_PARTITIONS - 1)) begin
+      turn_r <= '0;
+    end else begin
+      turn_r <= turn_r + 1'b1;
+    end
+  end
+
+  always_comb begin
+    for (int unsigned p = 0; p < NUM_PARTITIONS; p++) begin
+      fetch_en[p] = (turn_r == TURN_WIDTH'(p));
+    end
+  end
+
+  assign fetch_expected = i_checkpoint[fetch_ptr[turn_r]].expected;
+
+  // ==========================================================================
   // Checkpoint walks
   // ==========================================================================
   snap_global_t                                          restart_global;
@@ -91,29 +170,31 @@ module wjr_sig
   logic         [NUM_PARTITIONS-1:0]                     ckpt_used;
 
   for (genvar p = 0; p < NUM_PARTITIONS; p++) begin : g_walk
-    wjr_ckpt_walk #(
-      .PARTITION_INDEX(p)
-    ) u_walk (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_chain_len   (i_chain_len[p]),
-      .i_table       (i_checkpoint),
-      .i_start       (start),
-      .i_restart     (i_restart),
-      .i_restart_ptr (restart_global.ckpt_ptr[p]),
-      .i_restart_used(restart_global.ckpt_used[p]),
-      .i_clear       (clear),
-      .i_absorb      (i_misr_absorb[p]),
-      .i_obs_step    (i_obs_step),
-      .i_unload_index(i_unload_index),
-      .i_misr        (i_misr[p]),
-      .o_ptr         (ckpt_ptr[p]),
-      .o_used        (ckpt_used[p]),
-      .o_valid       (o_ckpt_valid[p]),
-      .o_match       (o_ckpt_match[p]),
-      .o_pattern     (o_ckpt_pattern[p]),
-      .o_step        (o_ckpt_step[p]),
-      .o_signature   (o_ckpt_signature[p])
+    wjr_ckpt_walk u_walk (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_own           (own[p]),
+      .i_here          (here),
+      .i_behind        (behind),
+      .i_start         (start),
+      .i_restart       (i_restart),
+      .i_restart_ptr   (restart_global.ckpt_ptr[p]),
+      .i_restart_used  (restart_global.ckpt_used[p]),
+      .i_clear         (clear),
+      .o_fetch_ptr     (fetch_ptr[p]),
+      .i_fetch_en      (fetch_en[p]),
+      .i_fetch_expected(fetch_expected),
+      .i_absorb        (i_misr_absorb[p]),
+      .i_obs_step      (i_obs_step),
+      .i_unload_index  (i_unload_index),
+      .i_misr          (i_misr[p]),
+      .o_ptr           (ckpt_ptr[p]),
+      .o_used          (ckpt_used[p]),
+      .o_valid         (o_ckpt_valid[p]),
+      .o_match         (o_ckpt_match[p]),
+      .o_pattern       (o_ckpt_pattern[p]),
+      .o_step          (o_ckpt_step[p]),
+      .o_signature     (o_ckpt_signature[p])
     );
   end
 
