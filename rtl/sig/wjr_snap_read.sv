@@ -143,18 +143,44 @@ module wjr_snap_read
   // ==========================================================================
   // Restart load
   // ==========================================================================
-  // Reads the three RAM words of the selected slot in cycles left free by
-  // the register file, which always has the read port first.
+  // Reads the three RAM words of the selected slot in cycles in which the
+  // register file leaves the read port free or repeats the read of the cycle
+  // before. A repeated read is answered from the word held from that read,
+  // so the register file sees the same data in the same cycle. Every window
+  // transfer repeats its address in its access cycles, so back-to-back
+  // transfers still leave the loader two cycles out of three.
   localparam logic [WORD_SEL_WIDTH-1:0] LAST_WORD = WORD_MISR;
 
-  logic                      restart_prev_r;
-  logic                      loading_r;
-  logic [WORD_SEL_WIDTH-1:0] load_word_r;
-  logic                      issue;
-  logic                      capture_r;
-  logic [WORD_SEL_WIDTH-1:0] capture_word_r;
+  logic                         restart_prev_r;
+  logic                         loading_r;
+  logic [   WORD_SEL_WIDTH-1:0] load_word_r;
+  logic                         issue;
+  logic                         capture_r;
+  logic [   WORD_SEL_WIDTH-1:0] capture_word_r;
+  logic                         last_rd_r;
+  logic [WINDOW_ADDR_WIDTH-1:0] last_addr_r;
+  logic [       SLOT_WIDTH-1:0] last_select_r;
+  logic                         repeat_read;
+  logic                         replay_r;
 
-  assign issue = loading_r && !i_rd_en;
+  assign repeat_read = i_rd_en && last_rd_r && (i_rd_addr == last_addr_r)
+                    && (i_snap_select == last_select_r);
+  assign issue = loading_r && (!i_rd_en || repeat_read);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      last_rd_r <= 1'b0;
+      replay_r  <= 1'b0;
+    end else begin
+      last_rd_r <= i_rd_en;
+      replay_r  <= issue && i_rd_en;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    last_addr_r   <= i_rd_addr;
+    last_select_r <= i_snap_select;
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -225,10 +251,10 @@ module wjr_snap_read
     o_part_rd_en     = i_rd_en || issue;
     o_global_rd_en   = i_rd_en || issue;
     o_global_rd_addr = i_snap_select;
-    if (i_rd_en) begin
-      o_part_rd_addr = {i_snap_select, part_ram_word(rd_sel.part_word)};
-    end else begin
+    if (issue) begin
       o_part_rd_addr = {i_snap_select, load_word_r};
+    end else begin
+      o_part_rd_addr = {i_snap_select, part_ram_word(rd_sel.part_word)};
     end
   end
 
@@ -259,18 +285,28 @@ module wjr_snap_read
   end
 
   // Slots not stored and partitions that were not active read zero
+  logic [APB_DATA_WIDTH-1:0] window_word;
+  logic [APB_DATA_WIDTH-1:0] held_word_r;
+
   always_comb begin
-    o_rd_data = '0;
+    window_word = '0;
     if (stored_r && sel_r.global_hit) begin
-      o_rd_data = global_word;
+      window_word = global_word;
     end else if (stored_r && sel_r.part_hit && i_global_rd_data.active[sel_r.part]) begin
       unique case (sel_r.part_word)
-        3'd0, 3'd2, 3'd3: o_rd_data = part_word[APB_DATA_WIDTH-1:0];
-        3'd1, 3'd4:       o_rd_data = part_word[PART_RAM_WIDTH-1:APB_DATA_WIDTH];
-        default:          o_rd_data = '0;
+        3'd0, 3'd2, 3'd3: window_word = part_word[APB_DATA_WIDTH-1:0];
+        3'd1, 3'd4:       window_word = part_word[PART_RAM_WIDTH-1:APB_DATA_WIDTH];
+        default:          window_word = '0;
       endcase
     end
   end
+
+  // A read that the loader took over repeats the word of the cycle before
+  always_ff @(posedge i_clk) begin
+    held_word_r <= o_rd_data;
+  end
+
+  assign o_rd_data = replay_r ? held_word_r : window_word;
 
   // ==========================================================================
   // Assertions
@@ -285,6 +321,28 @@ module wjr_snap_read
   // The restart state is static while the run uses it
   a_restart_static :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_run |-> !capture_r);
+
+  // The load completes within eight cycles of the rise of i_restart, also
+  // under back-to-back window transfers with one TAP read among them
+  localparam int unsigned LOAD_BOUND = 8;
+
+  logic [3:0] load_age_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !i_restart) begin
+      load_age_r <= '0;
+    end else if (!loaded_r && (load_age_r != '1)) begin
+      load_age_r <= load_age_r + 1'b1;
+    end
+  end
+
+  a_load_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_restart && !loaded_r |-> load_age_r < 4'(LOAD_BOUND));
+
+  // A replayed read repeats the address of the read before it
+  a_replay_repeat :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) issue && i_rd_en |-> repeat_read);
 
   a_loaded_holds :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) loaded_r && i_restart |=> loaded_r);
