@@ -14,6 +14,8 @@ module wjr_sig_tb;
   localparam int MAX_LEN = 40;
   localparam int CYCLE_LIMIT = 4_000_000;
   localparam int READY_WAIT = 200;
+  // Cycles with i_restart high and the snapshot not yet loaded
+  localparam int RESTART_WAIT_MAX = 8;
 
   // ==========================================================================
   // Clocks and resets
@@ -225,25 +227,30 @@ module wjr_sig_tb;
     logic        match;
   } compare_t;
 
-  snap_t            store                 [SLOTS];
-  int               model_count;
-  bit               model_overflow;
-  int               dropped_expected;
-  int               dropped_seen;
-  snap_t            open_snap;
-  bit               open_valid;
+  snap_t    store                 [SLOTS];
+  int       model_count;
+  bit       model_overflow;
+  int       dropped_expected;
+  int       dropped_seen;
+  snap_t    open_snap;
+  bit       open_valid;
 
   // Eligible entries of each partition in table order, and the walk position
-  int               own_list              [    P] [$];
-  logic     [P-1:0] loose;
-  int               walk_pos              [    P];
-  record_t          expected_records      [    $];
-  record_t          seen_records          [    $];
-  compare_t         expected_compares     [    P] [$];
-  int               errors;
-  int               compares_seen;
-  int               mismatch_cycles_multi;
-  int               queued_groups;
+  int       own_list              [    P] [$];
+  int       walk_pos              [    P];
+  record_t  expected_records      [    $];
+  record_t  seen_records          [    $];
+  compare_t expected_compares     [    P] [$];
+  int       errors;
+  int       compares_seen;
+  int       mismatch_cycles_multi;
+  int       queued_groups;
+  int       max_queue;
+  int       behind_skips;
+  int       skip_samples;
+  int       restart_waits         [    $];
+  int       replayed_reads;
+  int       checked_burst_reads;
 
   function automatic void fail(input string message);
     errors++;
@@ -286,19 +293,22 @@ module wjr_sig_tb;
     end
   endfunction
 
-  // One absorbed observation step of partition p
-  function automatic void model_absorb(input int p, input int u, input int i);
+  // One shift cycle of the walk of partition p: an entry whose pattern is
+  // behind the unload is skipped, one per cycle, else an absorbed step that
+  // matches the entry is compared
+  function automatic void model_step(input int p, input int u, input bit absorbed, input int i);
     int              e;
     logic     [63:0] observed;
     compare_t        compare;
     record_t         record;
-    while ((walk_pos[p] < own_list[p].size())
-           && (int'(table_cfg[own_list[p][walk_pos[p]]].pattern) < u)) begin
-      walk_pos[p]++;
-    end
     if (walk_pos[p] >= own_list[p].size()) return;
     e = own_list[p][walk_pos[p]];
-    if ((int'(table_cfg[e].pattern) == u) && (int'(table_cfg[e].step) == i)) begin
+    if (int'(table_cfg[e].pattern) < u) begin
+      walk_pos[p]++;
+      behind_skips++;
+      return;
+    end
+    if (absorbed && (int'(table_cfg[e].pattern) == u) && (int'(table_cfg[e].step) == i)) begin
       observed          = misr_after(p, u, i);
       compare.pattern   = 32'(u);
       compare.step      = i;
@@ -328,6 +338,9 @@ module wjr_sig_tb;
       // A group that waits behind another in the fail collector
       if (u_fail_collect.group_push) begin
         queued_groups++;
+      end
+      if (int'(u_fail_collect.group_wr_r - u_fail_collect.group_rd_r) > max_queue) begin
+        max_queue = int'(u_fail_collect.group_wr_r - u_fail_collect.group_rd_r);
       end
       for (int p = 0; p < P; p++) begin
         if (ckpt_valid[p]) begin
@@ -561,7 +574,6 @@ module wjr_sig_tb;
         misr_next[p] = restart_misr[p];
       end else if (absorb_now[p]) begin
         misr_next[p] = misr_after(p, c.unload, c.step);
-        model_absorb(p, c.unload, c.step);
       end
     end
 
@@ -596,13 +608,33 @@ module wjr_sig_tb;
       store[model_count] = open_snap;
       model_count++;
       open_valid = 1'b0;
+      // A pointer sampled in the middle of a run of skips
+      for (int p = 0; p < P; p++) begin
+        if (part_en[p] && (walk_pos[p] < own_list[p].size())
+            && (int'(table_cfg[own_list[p][walk_pos[p]]].pattern) < c.unload)) begin
+          skip_samples++;
+        end
+      end
+    end
+
+    // The walks move after the snapshot has sampled their pointers, and not
+    // in the start cycle
+    if (!c.start_fresh && !c.start_restart) begin
+      for (int p = 0; p < P; p++) begin
+        model_step(p, c.unload, absorb_now[p], c.step);
+      end
     end
   endtask
 
+  // After the last planned cycle the MISR takes its last absorbed step and
+  // the absorbs stop, as when a session is cut in the middle of a load
   task automatic drive_plan();
     while (plan.size() != 0) begin
       shift_cycle(plan.pop_front());
     end
+    absorb <= '0;
+    misr   <= misr_next;
+    @(posedge clk_s);
   endtask
 
   // ==========================================================================
@@ -686,22 +718,96 @@ module wjr_sig_tb;
       for (int word = 0; word < WINDOW_WORDS; word++) begin
         window_read(word, data);
         want = expected_word(slot, word);
-        for (int p = 0; p < P; p++) begin
-          if (loose[p] && (word == 1)) begin
-            data[16+p] = 1'b0;
-            want[16+p] = 1'b0;
-          end
-          if (loose[p] && (word == 3)) begin
-            data[4*p+:4] = '0;
-            want[4*p+:4] = '0;
-          end
-        end
         if (data !== want) begin
           fail($sformatf("%s: slot %0d word %0d reads %h, want %h", label, slot, word, data, want));
         end
       end
     end
     window_idle();
+  endtask
+
+  // Checks every read of a burst, one cycle after it, and counts the cycles
+  // of a restart that wait for the snapshot
+  bit                           burst_check;
+  bit                           last_rd_en;
+  logic [WINDOW_ADDR_WIDTH-1:0] last_rd_addr;
+  int                           load_wait;
+
+  always @(posedge clk_c) begin
+    if (rst_c_n && burst_check && last_rd_en) begin
+      checked_burst_reads++;
+      if (rd_data !== expected_word(int'(snap_select), int'(last_rd_addr))) begin
+        fail($sformatf(
+             "slot %0d word %0d read during the restart load: %h, want %h",
+             snap_select,
+             last_rd_addr,
+             rd_data,
+             expected_word(
+                 int'(snap_select), int'(last_rd_addr)
+             )
+             ));
+      end
+    end
+    if (rst_c_n && u_sig.u_read.issue && rd_en) begin
+      replayed_reads++;
+    end
+    if (rst_c_n && restart && !restart_ready) begin
+      load_wait++;
+    end
+    last_rd_en   = rd_en;
+    last_rd_addr = rd_addr;
+  end
+
+  // Back-to-back window transfers of three cycles each, with one TAP read
+  // that takes the setup cycle of a transfer, as the register file issues
+  // them. The restart rises with the last cycle of a transfer, or at a
+  // random point of it.
+  task automatic restart_under_reads(input bit worst_phase, input bit with_tap);
+    int rise_transfer;
+    int rise_cycle;
+    int tap_transfer;
+    int after_ready;
+    load_wait     = 0;
+    rise_transfer = $urandom_range(1, 3);
+    rise_cycle    = worst_phase ? 2 : $urandom_range(0, 2);
+    tap_transfer  = with_tap ? rise_transfer + (worst_phase ? 1 : $urandom_range(0, 2)) : -1;
+    after_ready   = 0;
+    burst_check   = 1'b1;
+    for (int transfer = 0; after_ready < 2; transfer++) begin
+      int word;
+      int cycles;
+      word   = $urandom_range(0, WINDOW_WORDS - 1);
+      cycles = 3;
+      if (transfer == tap_transfer) begin
+        // The TAP read takes the setup cycle, and the access takes one more
+        rd_en   <= 1'b1;
+        rd_addr <= WINDOW_ADDR_WIDTH'($urandom_range(0, WINDOW_WORDS - 1));
+        @(posedge clk_c);
+      end
+      for (int n = 0; n < cycles; n++) begin
+        rd_en   <= 1'b1;
+        rd_addr <= WINDOW_ADDR_WIDTH'(word);
+        if ((transfer == rise_transfer) && (n == rise_cycle)) restart <= 1'b1;
+        @(posedge clk_c);
+      end
+      if (restart && restart_ready) after_ready++;
+      if (transfer > 40) begin
+        fail("restart ready never rose under window reads");
+        break;
+      end
+    end
+    rd_en <= 1'b0;
+    @(posedge clk_c);
+    @(posedge clk_c);
+    burst_check = 1'b0;
+    restart_waits.push_back(load_wait);
+    if (load_wait > RESTART_WAIT_MAX) begin
+      fail($sformatf(
+           "restart load waited %0d cycles under window reads, bound %0d",
+           load_wait,
+           RESTART_WAIT_MAX
+           ));
+    end
   endtask
 
   task automatic check_restart_values(input int slot);
@@ -738,12 +844,12 @@ module wjr_sig_tb;
   // Sessions
   // ==========================================================================
   int pattern_total;
+  int restart_rounds;
 
   task automatic new_config(input int patterns, input bit dense_table);
     int last_pos  [P];
     int table_end;
     int busy      [2];
-    loose = '0;
     table_end = ($urandom_range(0, 2) == 0) ? $urandom_range(4, NUM_CHECKPOINTS - 1) :
         NUM_CHECKPOINTS;
     part_en = '0;
@@ -811,12 +917,10 @@ module wjr_sig_tb;
       end
       pos = u * int'(chain_len[p]) + i;
       if ((last_pos[p] >= 2 * int'(chain_len[p])) && ($urandom_range(0, 2) == 0)) begin
-        // Out of order: a pattern already passed, which the walk skips. The
-        // stored pointer of this partition then depends on when it skips.
-        loose[p] = 1'b1;
-        u        = last_pos[p] / int'(chain_len[p]) - 1;
-        i        = $urandom_range(0, int'(chain_len[p]) - 1);
-        pos      = -1;
+        // Out of order: a pattern already passed, which the walk skips
+        u   = last_pos[p] / int'(chain_len[p]) - 1;
+        i   = $urandom_range(0, int'(chain_len[p]) - 1);
+        pos = -1;
       end else if (pos < last_pos[p] + 16) begin
         // Too close to the last checkpoint: moved past the chain end, where
         // it is never observed
@@ -837,6 +941,93 @@ module wjr_sig_tb;
     build_lists();
   endtask
 
+  // Every partition mismatches in two waves. In each wave the first half
+  // compares on one step and the others one step apart after it, so the
+  // fail collector queues more than two groups behind the first.
+  task automatic new_config_burst(input int patterns);
+    int u;
+    int group;
+    int base  [2];
+    group   = P / 2;
+    part_en = '1;
+    for (int p = 0; p < P; p++) begin
+      chain_len[p] = CHAIN_LEN_WIDTH'($urandom_range(20, MAX_LEN));
+    end
+    u       = $urandom_range(2, patterns - 3);
+    base[0] = $urandom_range(0, 8);
+    base[1] = $urandom_range(0, 8);
+    for (int e = 0; e < NUM_CHECKPOINTS; e++) begin
+      int p;
+      int wave;
+      int i;
+      p                     = e % P;
+      wave                  = e / P;
+      i                     = base[wave%2] + ((p >= group) ? p - group + 1 : 0);
+      table_cfg[e].valid    = (e < 2 * P);
+      table_cfg[e].part     = 3'(p);
+      table_cfg[e].pattern  = 32'(u + 2 * wave);
+      table_cfg[e].step     = 8'(i);
+      table_cfg[e].expected = misr_after(p, u + 2 * wave, i) ^ 64'(1 << $urandom_range(0, 63));
+    end
+    for (int p = 0; p < P; p++) golden_sig[p] = {$urandom, $urandom};
+    build_lists();
+  endtask
+
+  // One partition compares near the end of its unload and then finds runs
+  // of entries whose patterns are already behind, each run followed by an
+  // entry 16 to 19 steps after the compare before it. On the longest chain
+  // the snapshot samples its pointer inside a run. On a chain 10 cells
+  // shorter than the longest the run goes on in cycles without an absorb.
+  int behind_calls;
+
+  task automatic new_config_behind(input int patterns);
+    int q;
+    int u;
+    int s;
+    int e;
+    int len;
+    int position;
+    part_en    = P'($urandom);
+    q          = $urandom_range(0, P - 1);
+    part_en[q] = 1'b1;
+    for (int p = 0; p < P; p++) chain_len[p] = CHAIN_LEN_WIDTH'($urandom_range(1, MAX_LEN));
+    len          = (behind_calls % 2 == 0) ? MAX_LEN : MAX_LEN - 10;
+    chain_len[q] = CHAIN_LEN_WIDTH'(len);
+    if (len < MAX_LEN) begin
+      int longest;
+      longest            = (q + 1) % P;
+      part_en[longest]   = 1'b1;
+      chain_len[longest] = CHAIN_LEN_WIDTH'(MAX_LEN);
+    end
+    behind_calls++;
+    u = $urandom_range(3, patterns - 8);
+    s = len - 1 - $urandom_range(0, 4);
+    e = 0;
+    while (e < NUM_CHECKPOINTS) begin
+      int runs;
+      table_cfg[e].valid    = 1'b1;
+      table_cfg[e].part     = 3'(q);
+      table_cfg[e].pattern  = 32'(u);
+      table_cfg[e].step     = 8'(s);
+      table_cfg[e].expected = misr_after(q, u, s) ^ 64'($urandom_range(0, 1));
+      e++;
+      runs = $urandom_range(4, 8);
+      for (int n = 0; (n < runs) && (e < NUM_CHECKPOINTS - 1); n++) begin
+        table_cfg[e].valid    = 1'b1;
+        table_cfg[e].part     = 3'(q);
+        table_cfg[e].pattern  = 32'($urandom_range(0, u - 1));
+        table_cfg[e].step     = 8'($urandom_range(0, len - 1));
+        table_cfg[e].expected = {$urandom, $urandom};
+        e++;
+      end
+      position = u * len + s + 16 + $urandom_range(0, 3);
+      u        = position / len;
+      s        = position % len;
+    end
+    for (int p = 0; p < P; p++) golden_sig[p] = {$urandom, $urandom};
+    build_lists();
+  endtask
+
   // Core side of a session: restart load, run, end and clear
   task automatic session(input int first, input int patterns, input int interval,
                          input bit restarted, input int stop_at, input bit stalls,
@@ -846,16 +1037,10 @@ module wjr_sig_tb;
     pattern_count = 32'(patterns);
     pattern_total += patterns - first;
     complete = stop_at > patterns;
-    restart <= restarted;
-    @(posedge clk_c);
     if (restarted) begin
-      // Window reads hold the read port, so the load waits for them
-      for (int n = 0; n < 6; n++) begin
-        logic [31:0] unused_data;
-        window_read($urandom_range(0, 63), unused_data);
-        if (restart_ready) fail("restart ready while window reads hold the read port");
-      end
-      window_idle();
+      // The restart load meets SNAP_DATA reads in every cycle
+      restart_under_reads(restart_rounds == 0, restart_rounds % 2 == 0);
+      restart_rounds++;
       wait_cycles = 0;
       while (!restart_ready && (wait_cycles < READY_WAIT)) begin
         @(posedge clk_c);
@@ -863,8 +1048,10 @@ module wjr_sig_tb;
       end
       if (!restart_ready) fail("restart ready never rose");
       check_restart_values(int'(snap_select));
-    end else if (!restart_ready) begin
-      fail("restart ready low without a restart");
+    end else begin
+      restart <= 1'b0;
+      @(posedge clk_c);
+      if (!restart_ready) fail("restart ready low without a restart");
     end
     run <= 1'b1;
     repeat (3) @(posedge clk_c);
@@ -980,8 +1167,7 @@ module wjr_sig_tb;
       stored_before = (int'(snap_count) > int'(snap_select));
       window_read(word, data);
       window_idle();
-      if (stored_before && (model_count > int'(snap_select))
-          && !((loose != '0) && ((word == 1) || (word == 3)))) begin
+      if (stored_before && (model_count > int'(snap_select))) begin
         want = expected_word(int'(snap_select), word);
         session_reads++;
         if (data !== want) begin
@@ -1025,8 +1211,12 @@ module wjr_sig_tb;
         end
       end
       for (int p = 0; p < P; p++) begin
-        if (!loose[p] && ((want.ptr[p] != store[slot].ptr[p])
-            || (want.used[p] != store[slot].used[p]))) begin
+        // A pointer sampled on a skipped entry has moved on when a restart
+        // takes its snapshot again
+        if (!want.used[p] && (int'(table_cfg[want.ptr[p]].pattern) + 1 < int'(want.pattern))) begin
+          continue;
+        end
+        if (((want.ptr[p] != store[slot].ptr[p]) || (want.used[p] != store[slot].used[p]))) begin
           fail($sformatf(
                "restart slot %0d pointer of partition %0d differs from original slot %0d",
                slot,
@@ -1079,6 +1269,8 @@ module wjr_sig_tb;
     STEP_ORIGINAL,
     STEP_RESTART,
     STEP_CUT,
+    STEP_BURST,
+    STEP_BEHIND,
     STEP_RESET,
     STEP_AFTER_RESET
   } step_e;
@@ -1098,6 +1290,7 @@ module wjr_sig_tb;
     int           restart_origin;
     logic  [31:0] data;
     step_e        steps          [    $];
+    string        waits_text;
 
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     void'($urandom(seed));
@@ -1109,6 +1302,14 @@ module wjr_sig_tb;
     compares_seen         = 0;
     session_reads         = 0;
     queued_groups         = 0;
+    max_queue             = 0;
+    behind_skips          = 0;
+    skip_samples          = 0;
+    replayed_reads        = 0;
+    checked_burst_reads   = 0;
+    restart_rounds        = 0;
+    behind_calls          = 0;
+    burst_check           = 1'b0;
     slow_sink             = 1'b0;
     rec_ready             = 1'b1;
     snap_select           = '0;
@@ -1127,6 +1328,8 @@ module wjr_sig_tb;
       steps.push_back(STEP_ORIGINAL);
       steps.push_back(STEP_RESTART);
       steps.push_back(STEP_CUT);
+      steps.push_back(STEP_BURST);
+      steps.push_back(STEP_BEHIND);
     end
     steps.push_back(STEP_RESET);
     steps.push_back(STEP_AFTER_RESET);
@@ -1173,6 +1376,19 @@ module wjr_sig_tb;
           stop_at = 2 * interval;
           label   = "cut short";
         end
+        STEP_BURST: begin
+          patterns = $urandom_range(20, 30);
+          interval = 3;
+          new_config_burst(patterns);
+          label = "checkpoint burst";
+        end
+        STEP_BEHIND: begin
+          // Every pattern, so that snapshots sample pointers in runs of skips
+          patterns = 30;
+          interval = 1;
+          new_config_behind(patterns);
+          label = "entries behind";
+        end
         STEP_RESET: begin
           patterns = 30;
           interval = 1;
@@ -1202,10 +1418,21 @@ module wjr_sig_tb;
     if (compares_seen == 0) fail("no checkpoint compared");
     if (session_reads == 0) fail("no window read of a stored slot during a session");
     if (queued_groups == 0) fail("no fail record group waited behind another");
+    if (max_queue <= 2) fail("the fail collector never queued more than two groups");
+    if (behind_skips == 0) fail("no entry skipped as behind");
+    if (skip_samples == 0) fail("no snapshot sampled a pointer in a run of skips");
+    if (replayed_reads == 0) fail("no window read met the restart load");
+    if (checked_burst_reads == 0) fail("no window read checked during a restart load");
+    if (restart_waits.max() [0] < RESTART_WAIT_MAX) begin
+      fail("no restart load met the worst alignment of window reads");
+    end
+    foreach (restart_waits[n]) waits_text = {waits_text, $sformatf(" %0d", restart_waits[n])};
     if (errors == 0) begin
       $display(
-          "PASS wjr_sig_tb: %0d patterns, %0d compares, %0d multi-mismatch cycles, %0d queued groups, %0d reads in sessions, seed %0d",
-          pattern_total, compares_seen, mismatch_cycles_multi, queued_groups, session_reads, seed);
+          "PASS wjr_sig_tb: %0d patterns, %0d compares, %0d multi-mismatch cycles, %0d queued groups (at most %0d at once), %0d behind skips, %0d pointers sampled in a skip run, %0d reads in sessions, restart waits%s cycles under %0d window reads (%0d met the load), seed %0d",
+          pattern_total, compares_seen, mismatch_cycles_multi, queued_groups, max_queue,
+          behind_skips, skip_samples, session_reads, waits_text, checked_burst_reads,
+          replayed_reads, seed);
     end else begin
       $display("FAIL wjr_sig_tb: %0d errors, seed %0d", errors, seed);
     end
