@@ -742,10 +742,12 @@ Reserved word (+20)        Zero
 ========================== ======================================================
 
 A restart (``CMD.RESTART``) first reads slot ``SNAP_SELECT`` into holding
-registers. The read takes six core cycles from the accepted command, or
-longer while ``SNAP_DATA`` is being read in every cycle, and the first
-pattern waits for it. The restart then empties the store. The run loads every active partition's ring, toggle-control LFSR
-and MISR, the sequencer's pattern index, seed-table pointer, patterns left to
+registers, and the first pattern waits for it. The read takes six core
+cycles from the accepted command, and at most nine while ``SNAP_DATA`` is
+read in every cycle over APB, also with a TAP access among those reads. A
+``SNAP_DATA`` read that meets the restart read is not delayed and returns
+the word it would return without it. The restart then empties the store.
+The run loads every active partition's ring, toggle-control LFSR and MISR, the sequencer's pattern index, seed-table pointer, patterns left to
 the next reload and mask-table pointer, and every partition's checkpoint
 pointer and used-up flag from that snapshot. It starts at pattern ``k``
 without a seed reload at ``k``, does not compact the unload of its first load,
@@ -790,8 +792,11 @@ Software must store the entries of one partition in the order of their
 pattern and step, and two checkpoints of one partition must be at least 16
 observation steps of that partition apart, counted across patterns with
 ``L_p`` steps per pattern. An entry that breaks these rules may be skipped
-without a compare. Checkpoints of different partitions may name the same
-pattern and step, and every one of them is compared in that step.
+without a compare. A snapshot may then store a pointer that rests on an
+entry that is being skipped, and the snapshot that a restart takes again at
+``k`` may then hold a later pointer. Checkpoints of
+different partitions may name the same pattern and step, and every one of
+them is compared in that step.
 
 A restart at ``k`` never compares a checkpoint of a pattern below ``k``,
 because the response of pattern ``k-1`` is unloaded by its first load, which
