@@ -126,11 +126,8 @@ module wjr_ckpt_walk
   // Between sessions the walk fetches the entry it will start on, and during
   // a session its landing entry. The shared port comes round every
   // NUM_PARTITIONS cycles and rewrites the register on every turn.
-  logic [CKPT_PTR_WIDTH-1:0] fetched_ptr_r;
-  logic                      fetched_valid_r;
-  logic [    MISR_WIDTH-1:0] expected_r;
-  logic                      fetch_valid;
-  logic                      ready;
+  logic [MISR_WIDTH-1:0] expected_r;
+  logic                  fetch_valid;
 
   always_comb begin
     if (running_r) begin
@@ -146,22 +143,10 @@ module wjr_ckpt_walk
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      fetched_valid_r <= 1'b0;
-      fetched_ptr_r   <= '0;
-    end else if (i_fetch_en) begin
-      fetched_valid_r <= fetch_valid;
-      fetched_ptr_r   <= o_fetch_ptr;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
     if (i_fetch_en) begin
       expected_r <= i_fetch_expected;
     end
   end
-
-  assign ready = fetched_valid_r && (fetched_ptr_r == ptr_r);
 
   // ==========================================================================
   // Compare after the step
@@ -224,6 +209,22 @@ module wjr_ckpt_walk
   assert property (@(posedge i_clk) disable iff (!i_rst_n) used_r |-> (ptr_r == '0));
 
   // The expected signature of a hit entry was fetched in time
+  logic [CKPT_PTR_WIDTH-1:0] fetched_ptr_r;
+  logic                      fetched_valid_r;
+  logic                      ready;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fetched_valid_r <= 1'b0;
+      fetched_ptr_r   <= '0;
+    end else if (i_fetch_en) begin
+      fetched_valid_r <= fetch_valid;
+      fetched_ptr_r   <= o_fetch_ptr;
+    end
+  end
+
+  assign ready = fetched_valid_r && (fetched_ptr_r == ptr_r);
+
   a_fetched_in_time :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) hit |-> ready);
 
