@@ -325,7 +325,7 @@ Record collection
 
 ``wjr_fail_collect`` has one checkpoint slot and one golden slot per
 partition, and a queue of compare groups that keeps records in the order of
-the log. The Partition Slice Design, section Fail collector, describes the
+the log. The Signature Unit Design, section Fail Collector, describes the
 slots and the group queue. A mismatch is kept when its slot is free, or when
 the slot hands its record to the output register in the same cycle.
 Otherwise it is dropped and added to a count of lost records, which is never

@@ -159,10 +159,11 @@ records keep the order of their compares. Checkpoint slots come before golden
 slots, and the golden compare comes after the last checkpoint compare, so
 the golden records of a run follow all its checkpoint records. A golden
 record takes ``PATTERN_COUNT - 1``, ``L_p - 1`` and the held MISR when it
-leaves its slot. Checkpoints of one partition are 16 observation steps apart,
-so its slot is free again before its next record, and an assertion checks
-it. Every group holds at least one pending slot, so the queue cannot
-overflow, which another assertion checks.
+leaves its slot. A checkpoint mismatch of a partition whose slot is still taken
+is dropped and counted as lost, as the Session Control Design states for the
+fail path. Checkpoints that keep the spacing of the Interface Specification,
+section Checkpoints, never find the slot taken. Every group holds at least one
+pending slot, so the group queue cannot overflow, which an assertion checks.
 
 Ports
 =====

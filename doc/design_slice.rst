@@ -316,148 +316,6 @@ Port            Dir Width Description
 ``o_signature`` out 64    Signature at the strobe, held likewise
 =============== === ===== ==========================================
 
-Snapshot Store and Checkpoints
-==============================
-
-The signature unit ``wjr_sig`` keeps the snapshots and compares the
-checkpoints of every partition. Its shift-domain side samples the slices and
-the sequencer, and its core-domain side serves the ``SNAP_DATA`` window and
-loads a snapshot for a restart. The fail collector ``wjr_fail_collect`` takes
-the checkpoint and golden mismatches into the core domain. The modules are
-listed in the table below.
-
-==================== ========= ============================================================
-Module               Domain    Function
-==================== ========= ============================================================
-``wjr_sig``          both      Unit top, snapshot RAMs, clear and event synchronizers
-``wjr_snap_write``   shift     Snapshot sampling, slot pointer, RAM writes
-``wjr_snap_read``    core      Count and overflow, ``SNAP_DATA`` window, restart load
-``wjr_ckpt_walk``    shift     Checkpoint pointer and compare of one partition
-``wjr_fail_collect`` both      Fail record slots and the dual-clock record FIFO
-``wjr_sig_pkg``      (package) Slot count, RAM layout, global part type
-==================== ========= ============================================================
-
-Snapshot writes
----------------
-
-Each partition has a 128 x 64 RAM (a macro in the ASAP7 build), written on
-``clk_shift`` and read on the core clock. Slot ``n`` uses words ``4n`` to
-``4n+3``: ring, toggle-control state, MISR and one unused word. The global
-parts of all 32 slots sit in one 32 x 121 RAM wrapper instance, which is
-built from flops because it is under 4,096 bits.
-
-``wjr_snap_write`` takes a snapshot in three writes, so that the shift never
-waits. In the cycle of ``i_snap_start`` the ring word is written straight
-from the slice, and the toggle-control state and the global fields are
-registered. The toggle word is written in the next cycle. In the cycle of
-``i_snap_misr`` the MISR word of every active partition and the global word,
-with the checkpoint pointers of that cycle, are written together, and the
-stored toggle is flipped. The sequencer spaces the events so that no two
-writes meet, and an assertion checks it. A full store drops the snapshot and
-flips the dropped toggle instead. ``i_clear`` (synchronized) and the session
-start abandon an open snapshot, which is then never counted.
-
-Count and read window
----------------------
-
-``wjr_snap_read`` counts the stored toggles into ``SNAP_STATUS.COUNT`` and
-sets ``OVERFLOW`` on a dropped toggle, which it also passes on as the one-cycle
-``o_snap_overflow``. Both are cleared at the rise of ``i_run``. Snapshots are
-at least one pattern apart, so the toggles never change faster than their
-synchronizers. A window read decodes the word address in the cycle of
-``i_snap_rd_en``, reads all RAMs at slot ``SNAP_SELECT``, and selects the
-32-bit word in the next cycle. A slot at or above the count, and a partition
-that is not active in the global part of the slot, read zero.
-
-Restart load
-------------
-
-When ``i_restart`` rises, the loader reads the ring, toggle and MISR words and
-the global part of slot ``SNAP_SELECT`` into holding registers, in cycles in
-which the register file does not read the window. The words of a partition
-that was not active in the snapshot are loaded as zero. ``o_restart_ready``
-is high once all three words are captured, and session control holds the run
-until then. The holding registers stay static for the whole session, so they reach
-the slices, the sequencer and the checkpoint walks in the shift domain as
-static values, like the locked configuration.
-
-Checkpoint walk
----------------
-
-Each ``wjr_ckpt_walk`` registers from the static table the set of entries
-that belong to its partition: entries before the first invalid one, with its
-partition and a step below ``L_p``. Its pointer always rests on the next such
-entry, found by a priority encoder over that 16-bit set, so the value that a
-snapshot stores does not depend on how far a walk has progressed. A hit
-needs an absorb of the partition with the entry's pattern on
-``i_unload_index`` and its step on ``i_obs_step``. The pointer moves in the
-hit cycle, and the compare runs one cycle later against the MISR, which then
-holds the absorbed step. An entry for a pattern below ``i_unload_index`` is
-passed without a compare.
-
-Fail collector
---------------
-
-``wjr_fail_collect`` has one checkpoint slot and one golden slot per
-partition. The slots filled in one cycle form a group, and a small queue of
-16 groups keeps them in arrival order. The records of the group at the head
-move to the output register lowest slot first, one per shift cycle, so
-records keep the order of their compares. Checkpoint slots come before golden
-slots, and the golden compare comes after the last checkpoint compare, so
-the golden records of a run follow all its checkpoint records. A golden
-record takes ``PATTERN_COUNT - 1``, ``L_p - 1`` and the held MISR when it
-leaves its slot. A checkpoint mismatch of a partition whose slot is still
-taken is dropped and counted as lost, as the Session Control design states
-for the fail path. Every group holds at least one pending slot, so the queue cannot
-overflow, which another assertion checks.
-
-Signature unit ports
---------------------
-
-``wjr_sig`` has the ports below. ``P`` is ``NUM_PARTITIONS``.
-
-========================== === ========= ====== ===============================================
-Port                       Dir Width     Domain Description
-========================== === ========= ====== ===============================================
-``i_clk``, ``i_rst_n``     in  1         shift  ``clk_shift`` and its reset
-``i_core_clk``             in  1         core   Core clock
-``i_core_rst_n``           in  1         core   Core reset
-``i_part_en``              in  P         static ``PART_ENABLE``
-``i_chain_len``            in  P x 9     static ``CHAIN_LEN``
-``i_snap_select``          in  5         static ``SNAP_SELECT``
-``i_checkpoint``           in  16 entry  static Checkpoint table
-``i_run``                  in  1         core   Run request seen by the sequencer
-``i_restart``              in  1         core   The session is a restart
-``i_clear``                in  1         core   Clear step
-``o_restart_ready``        out 1         core   Restart snapshot loaded, or no restart
-``o_snap_count``           out 6         core   Snapshots stored
-``i_misr_clear``           in  1         shift  Session start (new run)
-``i_state_load``           in  1         shift  Session start (restart)
-``i_snap_start``           in  1         shift  First advance of a snapshot load
-``i_snap_misr``            in  1         shift  MISR sample point of that snapshot
-``i_pattern_index``        in  32        shift  Pattern being loaded
-``i_seed_ptr``             in  4         shift  Seed-table pointer
-``i_reload_left``          in  32        shift  Patterns left to the next reload
-``i_mask_ptr``             in  5         shift  Mask-table pointer
-``i_unload_index``         in  32        shift  Pattern whose response is unloaded
-``i_obs_step``             in  8         shift  Observation step of the absorb
-``i_misr_absorb``          in  P         shift  Absorb of each MISR
-``i_ring_state``           in  P x 64    shift  Ring state of each slice
-``i_toggle_state``         in  P x 16    shift  Toggle-control state of each slice
-``i_misr``                 in  P x 64    shift  MISR of each slice
-``o_restart_*``            out           core   Loaded snapshot for sequencer and slices
-``o_ckpt_valid``           out P         shift  Checkpoint compared
-``o_ckpt_match``           out P         shift  Checkpoint matched
-``o_ckpt_pattern``         out P x 32    shift  Pattern of the compared entry
-``o_ckpt_step``            out P x 8     shift  Step of the compared entry
-``o_ckpt_signature``       out P x 64    shift  MISR after the step
-``i_snap_rd_en``           in  1         core   Window read
-``i_snap_rd_addr``         in  6         core   Window word address
-``o_snap_rd_data``         out 32        core   Word, one cycle after the read
-``o_snap_status``          out 32        core   ``SNAP_STATUS``
-``o_snap_overflow``        out 1         core   Snapshot dropped
-========================== === ========= ====== ===============================================
-
 Verification
 ============
 
@@ -476,22 +334,3 @@ step, the phase-shifter rows, and the hold decision and rate of the
 low-power fill. The ring step itself is only checked for linearity here,
 because the reference check of the decompressor against the constant tables
 belongs to the decompressor unit test.
-
-``make test-sig`` lints ``wjr_sig`` at 8 and 2 partitions and runs
-``wjr_sig_tb`` with two seeds. The testbench stands in for the sequencer and
-the slices, with random ring and toggle states in every cycle and a MISR
-stand-in that depends only on the step it absorbed, and drives the core side
-with the register-file read timing. A model written from the Snapshots and
-Checkpoints sections of the Interface Specification predicts every snapshot
-word, every checkpoint compare and every fail record. Each round runs a
-session with more snapshots than slots, a session with stalls between
-advances, a restart from one of its snapshots while window reads hold the
-read port, and a session cut inside a snapshot load. It reads the selected
-slot at random times during each session and every word of every slot after
-it, checks the restart values and that the
-restarted snapshots repeat the MISR words and checkpoint pointers of the
-original run, and checks that the fail records of each partition arrive in
-order with the golden records last. Checkpoint tables put two active
-partitions on one step, both mismatching, so several records are queued in
-one cycle. A reset in the middle of a session is followed by a window read in
-the first access after the reset.

@@ -169,9 +169,6 @@ target, every test that fails and every known weakness.
 - Verilator is two-state, so TRST must fall after time zero in a simulation. The four-state power-up of the TAP runs in Icarus at unit level only.
 - A register access in flight when the TAP is reset is performed once or not at all, as the specification allows, so the tests can check only that it is not performed twice.
 - The scan-out pins have no deskew; the specification gives deskew for the scan-in pins only.
-- A restart's snapshot read waits while `SNAP_DATA` is read in every cycle, so back-to-back window reads delay a restart without a bound.
-- The fail collector holds one checkpoint slot per partition and relies on the 16-step spacing of checkpoints and on the log draining about one record per shift cycle. Only an assertion checks this.
-- The `test-sig` testbench reaches at most two pending compare groups, and conforming checkpoint tables never exercise the skip of entries whose pattern is already behind, so two deliberate faults in those paths (run by hand, outside the mutant table) survived it.
 - The partition model's capture function mixes chains only within one group of 16, and each chain lies in one domain. Cross-domain capture is exercised only by the fixture core on partition 0 (`test-lbist-fixture`).
 - The reference model and its Python checks were written together, so a misreading of the specification shared by both would not be caught.
 - The encoding rate of 99.33% at 1% care bits meets the 99% target by two cubes of 300.
