@@ -91,19 +91,28 @@ test-misr: $(MISR_BUILD)/Vwjr_misr_tb
 # Cube encoding
 # ============================================================================
 # The solver against the dense galois solve, then the rates. The rate figures
-# are reported against the target and never fail the run.
+# are reported against the target and never fail the run. The test run draws
+# 300 cubes per figure, the encoding table 2,000 (about 100 s).
+ENCODING_TEST_CUBES ?= 300
+ENCODING_CUBES      ?= 2000
+
+# $(call encode_rates,CUBES,REPORT)
+define encode_rates
+	@mkdir -p $(MODEL_BUILD)
+	$(MODEL_PYTHON) dv/py/encode.py rates --cubes $(1) > $(2) 2>&1; status=$$?; \
+	  cat $(2); \
+	  [ $$status -eq 0 ] && grep -q '^PASS encode rates' $(2) \
+	  || { echo "FAIL encoding: the rate run did not complete"; exit 1; }
+endef
+
 test-encoding:
 	@mkdir -p $(MODEL_BUILD)
 	$(MODEL_PYTHON) dv/py/encode.py check > $(MODEL_BUILD)/encode_check.log 2>&1; \
 	  $(call model_pass,$(MODEL_BUILD)/encode_check.log,encode check)
-	$(MAKE) --no-print-directory encoding
+	$(call encode_rates,$(ENCODING_TEST_CUBES),$(MODEL_BUILD)/encoding_test.txt)
 
 encoding:
-	@mkdir -p $(MODEL_BUILD)
-	$(MODEL_PYTHON) dv/py/encode.py rates > $(MODEL_BUILD)/encoding.txt 2>&1; status=$$?; \
-	  cat $(MODEL_BUILD)/encoding.txt; \
-	  [ $$status -eq 0 ] && grep -q '^PASS encode rates' $(MODEL_BUILD)/encoding.txt \
-	  || { echo "FAIL encoding: the rate run did not complete"; exit 1; }
+	$(call encode_rates,$(ENCODING_CUBES),$(MODEL_BUILD)/encoding.txt)
 
 model-patterns:
 	@mkdir -p $(MODEL_BUILD)
