@@ -9,6 +9,7 @@ FAULTCOV_PKG      ?= rtl/fixture/wjr_fixture_pkg.sv
 FAULTCOV_NETLIST  := $(FAULTCOV_BUILD)/fixture_gates.v
 FAULTCOV_HARNESS  := $(FAULTCOV_BUILD)/harness/wjr_faultcov_loads
 FAULTCOV_SCRIPT   := scripts/faultcov.py
+FAULTCOV_SCRIPTS  := $(FAULTCOV_SCRIPT) scripts/faultcov_netlist.py scripts/faultcov_sim.py
 
 FAULTCOV_SOURCES  := $(shell grep -hv '^\s*//' $(FAULTCOV_FILELIST) 2>/dev/null | grep '\.sv')
 FAULTCOV_SYN      := syn/fixture/wjr_fixture_gates.tcl syn/fixture/wjr_fixture_cells.v \
@@ -29,11 +30,13 @@ FAULTCOV_CASE_CAPTURES := $(FAULTCOV_CASE_DIR)/captures.hex
 
 # Full measurement. The seed table is the one of the top-level test, and the
 # seeds are never reloaded, because 16 entries reloaded every R patterns
-# repeat the whole set after 16 x R patterns.
+# repeat the whole set after 16 x R patterns. No chain group is masked in the
+# LBIST run, so the MISR observes every cell.
 FAULTCOV_PATTERNS ?= 16384
 FAULTCOV_RELOAD   ?= 0
 FAULTCOV_PROGRAM  ?= 0:4,1:4,2:4,3:4
 FAULTCOV_JOBS     ?= 4
+FAULTCOV_MASKED   ?= 0
 FAULTCOV_FULL_DIR := $(FAULTCOV_BUILD)/full
 FAULTCOV_REPORT   := $(FAULTCOV_BUILD)/report.txt
 
@@ -86,7 +89,7 @@ faultcov-case: $(FAULTCOV_CASE_LOADS) $(FAULTCOV_CASE_CAPTURES)
 $(FAULTCOV_CASE_LOADS): $(FAULTCOV_HARNESS) $(FAULTCOV_CASE_ARGS)
 	$(call faultcov_loads,$(FAULTCOV_CASE_DIR),$(shell cat $(FAULTCOV_CASE_ARGS)))
 
-$(FAULTCOV_CASE_CAPTURES): $(FAULTCOV_CASE_LOADS) $(FAULTCOV_NETLIST) $(FAULTCOV_SCRIPT)
+$(FAULTCOV_CASE_CAPTURES): $(FAULTCOV_CASE_LOADS) $(FAULTCOV_NETLIST) $(FAULTCOV_SCRIPTS)
 	@rm -f $@
 	@$(FAULTCOV_PYTHON) $(FAULTCOV_SCRIPT) capture --netlist $(FAULTCOV_NETLIST) \
 	  --layout $(FAULTCOV_CASE_DIR)/layout.txt --loads $(FAULTCOV_CASE_LOADS) \
@@ -152,7 +155,7 @@ faultcov: $(FAULTCOV_NETLIST) $(FAULTCOV_FULL_DIR)/loads.hex faultcov-rtl-check
 	@$(FAULTCOV_PYTHON) $(FAULTCOV_SCRIPT) coverage --netlist $(FAULTCOV_NETLIST) \
 	  --layout $(FAULTCOV_FULL_DIR)/layout.txt --loads $(FAULTCOV_FULL_DIR)/loads.hex \
 	  --scan-in $(FAULTCOV_FULL_DIR)/scan_in.hex --patterns $(FAULTCOV_PATTERNS) \
-	  --program $(FAULTCOV_PROGRAM) --jobs $(FAULTCOV_JOBS) \
+	  --program $(FAULTCOV_PROGRAM) --masked-groups $(FAULTCOV_MASKED) --jobs $(FAULTCOV_JOBS) \
 	  --report $(FAULTCOV_REPORT) --undetected $(FAULTCOV_BUILD)/undetected.txt 2>&1 \
 	  | tee $(FAULTCOV_BUILD)/coverage.log; \
 	  status=$${PIPESTATUS[0]}; \
