@@ -51,7 +51,7 @@ Port                  Dir   Width    Description
 ===================== ===== ======== ======================================================
 ``i_clk``             in    4        Clock of each domain (``o_part_clk[p]``)
 ``i_rst_n``           in    1        Reset, synchronous, active low, sampled per domain
-``i_test_mode``       in    1        Test mode, blocks the functional inputs
+``i_test_mode``       in    1        Test mode, isolates the core behind its wrapper cells
 ``i_scan_en``         in    1        Scan enable
 ``i_scan_in``         in    512      Scan-in bit of each chain
 ``o_scan_out``        out   512      Scan-out bit of each chain (cell 0)
@@ -158,16 +158,19 @@ Domains
 Every flop of the core is a scan cell. The state of domain ``d`` is one
 packed structure of ``wjr_fixture_pkg`` held in the register ``cells_r`` of
 the scan bank ``u_bank<d>``. ``wjr_fixture_pkg::DOMAIN_CELLS`` gives the
-width of each bank, as listed in the table below. The four domains hold 2,557
-cells.
+width of each bank, as listed in the table below. The four domains hold 2,801
+cells, of which 196 are wrapper cells and 48 are test points.
 
 ====== ======= ==============================================================
 Domain Cells   Contents
 ====== ======= ==============================================================
-0      750     Input stages, queues, ``o_req_ready``
-1      521     Slots, round-robin pointer, grant and operand registers
+0      884     Input wrapper, input stages, queues, ``o_req_ready`` and its
+               output wrapper, test points
+1      529     Slots, round-robin pointer, grant and operand registers, test
+               points
 2      664     Multiplier input, partial products, compressor rows, products
-3      622     Adder input, sums, accumulators and result registers
+3      724     Adder input, sums, accumulators, result registers and their
+               output wrapper
 ====== ======= ==============================================================
 
 The first field of a structure is placed in the most significant bits. The
@@ -177,21 +180,29 @@ fields occupy the bits in the table below, with element ``i`` of a field of
 ====== =========== ======= ====================================================
 Domain Bits        Element Field
 ====== =========== ======= ====================================================
-0      749 to 664  43      Input stage of port ``p``
-0      663 to 8    82      Queue of requester ``r``
-0      7 to 0      1       ``o_req_ready[r]``
-1      520 to 193  41      Slot of requester ``r``
-1      192 to 190  3       Round-robin pointer
-1      189 to 102  44      Grant register of lane ``l``
-1      101 to 0    51      Operand register of lane ``l``
+0      883 to 798  43      Input wrapper of port ``p``
+0      797 to 712  43      Input stage of port ``p``
+0      711 to 56   82      Queue of requester ``r``
+0      55 to 48    1       ``o_req_ready[r]``
+0      47 to 40    1       Output wrapper of ``o_req_ready[r]``
+0      39 to 24    2       Count observation point of requester ``r``
+0      23 to 16    1       Input-hit observation point of requester ``r``
+0      15 to 8     1       Refill observation point of requester ``r``
+0      7 to 0      1       Pop control point of requester ``r``
+1      528 to 201  41      Slot of requester ``r``
+1      200 to 198  3       Round-robin pointer
+1      197 to 110  44      Grant register of lane ``l``
+1      109 to 8    51      Operand register of lane ``l``
+1      7 to 0      1       Refill control point of requester ``r``
 2      663 to 562  51      Multiplier input of lane ``l``
 2      561 to 236  163     Partial products of lane ``l``
 2      235 to 86   75      Compressor rows of lane ``l``
 2      85 to 0     43      Product of lane ``l``
-3      621 to 536  43      Adder input of lane ``l``
-3      535 to 430  53      Sum of lane ``l``
-3      429 to 102  41      Accumulator of requester ``r``
-3      101 to 0    51      Result register of lane ``l``
+3      723 to 638  43      Adder input of lane ``l``
+3      637 to 532  53      Sum of lane ``l``
+3      531 to 204  41      Accumulator of requester ``r``
+3      203 to 102  51      Result register of lane ``l``
+3      101 to 0    51      Output wrapper of the result of lane ``l``
 ====== =========== ======= ====================================================
 
 Chains
@@ -201,16 +212,16 @@ Domain ``d`` owns chains ``128d`` to ``128d + 127``. Bit ``b`` of domain
 ``d`` is cell ``floor(b / 128)`` of chain ``128d + (b mod 128)``, and cell 0 is
 the cell nearest the scan-out end. Chain ``128d + m`` therefore has
 ``ceil((DOMAIN_CELLS[d] - m) / 128)`` cells. The chain lengths are given in the
-table below, and the longest chain of the partition has 6 cells.
+table below, and the longest chain of the partition has 7 cells.
 
 ====== ======================== ========================
 Domain Chains of the longer     Chains of the shorter
        length                   length
 ====== ======================== ========================
-0      0 to 109, 6 cells        110 to 127, 5 cells
-1      128 to 136, 5 cells      137 to 255, 4 cells
+0      0 to 115, 7 cells        116 to 127, 6 cells
+1      128 to 144, 5 cells      145 to 255, 4 cells
 2      256 to 279, 6 cells      280 to 383, 5 cells
-3      384 to 493, 5 cells      494 to 511, 4 cells
+3      384 to 467, 6 cells      468 to 511, 5 cells
 ====== ======================== ========================
 
 Shift and capture
@@ -225,10 +236,10 @@ Domain ``d`` acts on every rising edge of ``i_clk[d]`` as follows.
   state is a function of the current bits of all four domains and of the
   functional inputs. With ``i_rst_n`` low the control fields take their reset
   values instead.
-* With ``i_test_mode`` high, the functional inputs are blocked ahead of the
-  input stages, and on a capture pulse of domain 0 the input stage of port 0
-  takes the contents of the input stage of port 1 and the reverse. The next
-  state then depends on the bits of the four domains alone.
+* With ``i_test_mode`` high, the input stages take the input wrapper cells
+  instead of the request ports, and the test points are enabled (see
+  `Wrapper`_ and `Test points`_). The next state of every cell other than an
+  input wrapper cell then depends on the bits of the four domains alone.
 
 ``o_scan_out[128d + m]`` is bit ``m`` of domain ``d``. A clock edge of one
 domain changes only that domain, and the bits of the other domains hold. A
@@ -237,6 +248,29 @@ by applying the next-state function of one domain per pulse.
 
 In a test session the functional inputs are held at zero and ``i_rst_n`` is
 held high. The functional outputs are left open.
+
+Wrapper
+-------
+
+The core is wrapped as an LBIST partition. Every functional input feeds one
+input wrapper cell and every functional output is captured by one output
+wrapper cell, as listed in the table below.
+
+==================== ====== ===== ===========================================================
+Wrapper cells        Domain Cells Next state
+==================== ====== ===== ===========================================================
+Input, port ``p``    0      43    The request port of ``p``, XOR the input wrapper of the
+                                  other port in test mode
+``o_req_ready``      0      8     ``o_req_ready``
+Result, lane ``l``   3      51    The result register of lane ``l`` (``o_res_*``)
+==================== ====== ===== ===========================================================
+
+In functional operation the input stages take the request ports and the
+wrapper cells have no effect. In test mode the input stage of port ``p``
+takes the input wrapper of ``p``. Because the two ports' input wrapper cells
+exchange their contents on every capture, a second pulse of domain 0 writes
+other data into the input stages than the first, and the port pins stay
+observed through the XOR.
 
 At-speed structure
 ------------------
@@ -253,16 +287,81 @@ one domain:
   The accumulator written on one pulse is then in general not the one written
   on the next, so the hold path of every accumulator sees launched
   transitions.
-* The input stages exchange their contents in test mode rather than taking
-  zero, so a request is still written into a queue on the second pulse of the
-  domain 0 slot, with other data than on the first.
+* The input stages take the input wrapper cells, which exchange their
+  contents on every capture, so a request is still written into a queue on
+  the second pulse of the domain 0 slot, with other data than on the first.
 * The multiplier negates a product by flipping the signs of the Booth digits
   of ``b`` rather than by negating ``a``, because the carry chain of a
   negation is hard to test with random patterns.
 
 The queue handshake between domains 0 and 1 (the slot refill from the queue
 head, and the pop that the slot returns) is the only logic that spans two
-domains. The exchange of the input stages is the only test point.
+domains. The test points below are placed where it and the ready compare
+would otherwise hide faults from the capture program.
+
+Test points
+-----------
+
+The test points were chosen from the undetected faults that ``make faultcov``
+lists by the scan cells they reach. Each is a scan cell in the domain of the
+logic it serves, active only with ``i_test_mode`` high, and holds its value
+in functional operation. They are listed in the table below.
+
+===================== ====== ===== ==================================================================
+Test point            Domain Cells Fault group served
+===================== ====== ===== ==================================================================
+Count observation     0      16    Queue push, pop and entry-select logic, whose changes the
+                                   ready compare (``count + hit < 2``) hides. Captures the next
+                                   count of each queue.
+Input-hit observation 0      8     The requester decode of the input stage ahead of the ready
+                                   compare. Captures the hit of each requester.
+Refill observation    0      8     The slot refill multiplexers, whose queue-head legs only
+                                   domain 1 captures. Captures the parity of each next slot in
+                                   domain 0, so the head legs are launched and captured by one
+                                   domain.
+Pop control           0      8     The pop logic, whose take input from domain 1 holds through
+                                   the pulses of domain 0. Toggles on every capture and inverts
+                                   the take as domain 0 sees it.
+Refill control        1      8     The take network of the slots, whose refill data from the
+                                   queue head holds through the pulses of domain 1, so a second
+                                   refill wrote the same data. Toggles on every capture and
+                                   inverts the refill data.
+===================== ====== ===== ==================================================================
+
+The control points change the operation only in test mode, where a queue can
+pop without a refill and the reverse. The assertions of the core are off
+until the first reset after a test session, as for any scan load.
+
+Fault coverage
+--------------
+
+``make faultcov`` measures the core after 16,384 LBIST patterns with the
+capture program ``0:4,1:4,2:4,3:4``. Its results are given in the table
+below. A fault counts as detected only where kyupy's simulation of the
+captures leaves a scan cell of an unmasked chain group different from the
+good machine. Untestable faults stay in the denominator. The highest
+reachable figure counts every structurally testable fault as detected.
+
+========================================= ========== ===========
+Figure                                    Stuck-at   Transition
+========================================= ========== ===========
+Faults                                    88,766     83,156
+Detected by the captures                  76,947     65,937
+Coverage from the captures                86.69%     79.29%
+Target                                    95%        80%
+Highest reachable from the captures       86.94%     79.70%
+With the shift-path credit (own rule)     96.69%     87.60%
+========================================= ========== ===========
+
+Neither target is reached from the captures alone, and neither can be with
+this fault list. The shift legs of the 2,801 scan multiplexers and the
+scan-enable network are tested only by the shift (8,885 stuck-at and 6,904
+transition faults on the unload path, 1,641 and 1,130 that change only a
+chain load), and 6,174 transition faults of the scan-enable network and
+1,152 on the wires between domains have no launch and capture in one domain.
+The wrapper and test points raised the transition figure from 76.63% and
+lowered the stuck-at figure from 87.24%, because their 244 cells add more
+scan-path faults than capture-testable ones.
 
 Assertions
 ----------
@@ -288,8 +387,11 @@ pipeline, the arbitration and the accumulator rules of this document.
 * Every scan-out bit during 40 further shifts, against the bit that entered
   its chain one chain length earlier.
 * A capture pulse of each domain alone in test mode, which must leave the
-  other three domains unchanged and, in domain 0, exchange the two input
-  stages while the request ports carry ones.
+  other three domains unchanged. In domain 0 the input stages must take the
+  input wrapper cells, each input wrapper cell its port XOR the other port's
+  wrapper cell, and the ``o_req_ready`` wrapper cells the ready bits, while
+  the request ports carry random values. In domain 3 the result wrapper cells
+  must take the result registers.
 * ``o_req_ready`` and every result port on every cycle of 30,000 cycles of
   random requests on both ports, including a reset in mid-traffic and a
   request in the first cycle after it.
