@@ -92,7 +92,8 @@ test-misr: $(MISR_BUILD)/Vwjr_misr_tb
 # ============================================================================
 # The solver against the dense galois solve, then the rates. The rate figures
 # are reported against the target and never fail the run. The test run draws
-# 300 cubes per figure, the encoding table 2,000 (about 100 s).
+# 300 cubes per figure, the encoding table 2,000 (about 100 s on an idle
+# machine).
 ENCODING_TEST_CUBES ?= 300
 ENCODING_CUBES      ?= 2000
 
