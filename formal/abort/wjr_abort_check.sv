@@ -70,14 +70,15 @@ module wjr_abort_check #(
   // ==========================================================================
   // Samples of the previous step
   // ==========================================================================
-  logic                   core_prev_r = 1'b0;
-  logic [NUM_DOMAINS-1:0] func_prev_r = '0;
-  logic                   shift_prev_r = 1'b0;
-  logic [ NUM_CLOCKS-1:0] part_prev_r = '0;
-  logic                   abort_prev_r = 1'b0;
-  logic                   in_session_prev_r = 1'b0;
-  logic                   core_rst_prev_r = 1'b0;
-  logic [NUM_DOMAINS-1:0] func_branch_prev_r = '0;
+  logic                      core_prev_r = 1'b0;
+  logic [   NUM_DOMAINS-1:0] func_prev_r = '0;
+  logic                      shift_prev_r = 1'b0;
+  logic [    NUM_CLOCKS-1:0] part_prev_r = '0;
+  logic                      abort_prev_r = 1'b0;
+  logic                      in_session_prev_r = 1'b0;
+  logic                      core_rst_prev_r = 1'b0;
+  logic [   NUM_DOMAINS-1:0] func_branch_prev_r = '0;
+  logic [NUM_PARTITIONS-1:0] scan_en_prev_r = '0;
 
   always_ff @(posedge step_clk) begin
     core_prev_r        <= i_core_clk;
@@ -88,6 +89,7 @@ module wjr_abort_check #(
     in_session_prev_r  <= i_in_session;
     core_rst_prev_r    <= i_core_rst_n;
     func_branch_prev_r <= i_func_branch;
+    scan_en_prev_r     <= i_scan_en;
   end
 
   // Edges in this step
@@ -133,6 +135,7 @@ module wjr_abort_check #(
   logic                   window_r = 1'b0;
   logic [SINCE_WIDTH-1:0] since_r = '0;
   logic                   after_two;
+  logic                   scan_en_fell;
   logic                   bound_edge;
 
   assign abort_edge = check_en_r & core_rise & abort_prev_r & in_session_prev_r;
@@ -152,6 +155,8 @@ module wjr_abort_check #(
   // From edge c + 2 on
   assign after_two = window_r
                    & ((since_r >= SINCE_WIDTH'(2)) | ((since_r == SINCE_WIDTH'(1)) & core_rise));
+
+  assign scan_en_fell = |(scan_en_prev_r & ~i_scan_en);
 
   // Edge c + BOUND
   assign bound_edge = window_r & core_rise & (since_r == SINCE_WIDTH'(BOUND - 1));
@@ -273,6 +278,7 @@ module wjr_abort_check #(
   // --------------------------------------------------------------------------
   // Proved on the checker alone and assumed in the design tasks: by edge
   // c + BOUND every domain has had RETURN_EDGES rising edges after edge c + 2
+`ifndef WJR_ABORT_RETAKE
   for (genvar d = 0; d < NUM_DOMAINS; d++) begin : g_edge_lemma
     always_comb begin
 `ifdef WJR_ABORT_TIMING
@@ -282,6 +288,7 @@ module wjr_abort_check #(
 `endif
     end
   end
+`endif
 
 `ifndef WJR_ABORT_TIMING
 `ifdef WJR_ABORT_RETAKE
@@ -321,8 +328,11 @@ module wjr_abort_check #(
   // --------------------------------------------------------------------------
   always_comb begin
     if (check_en_r) begin
-      // Scan enable, test mode and the session flop low from edge c
-      assert (!((window_r || abort_edge) && (|i_scan_en || |i_test_mode || i_clk_taken)));
+      // Test mode and the session flop low from edge c, scan enable from
+      // edge c + 1, and scan enable falls only behind closed shift gates
+      assert (!((window_r || abort_edge) && (|i_test_mode || i_clk_taken)));
+      assert (!(window_r && (since_r != '0 || core_rise) && |i_scan_en));
+      assert (!(window_r && scan_en_fell && |i_shift_latched));
 
       // Divider stopped from edge c + 2 until the release
       assert (!(after_two && !i_clk_released && i_clk_shift));
@@ -380,7 +390,14 @@ module wjr_abort_check #(
 
   a_abort_outputs_low :
   assert property (@(posedge i_core_clk) abort_core |=>
-    (i_scan_en == '0 && i_test_mode == '0 && !i_clk_taken) [* WINDOW_END]);
+    (i_test_mode == '0 && !i_clk_taken) [* WINDOW_END]);
+
+  a_abort_scan_en_low :
+  assert property (@(posedge i_core_clk) abort_core |-> ##2 (i_scan_en == '0) [* WINDOW_END - 2]);
+
+  a_abort_scan_en_behind_gates :
+  assert property (@(posedge step_clk) disable iff (!check_en_r)
+    window_r && scan_en_fell |-> i_shift_latched == '0);
 
   a_abort_divider :
   assert property (@(posedge step_clk) disable iff (!check_en_r)

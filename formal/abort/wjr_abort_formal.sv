@@ -71,6 +71,7 @@ module wjr_abort_formal
     .o_return_late      (),
     .o_func_late_domains(),
     .o_tester_clk_lost  (),
+    .o_capture_late     (),
     .i_advance          (advance_r),
     .i_scan_en          (scan_en_r),
     .i_capture_start    (start_r),
@@ -115,15 +116,15 @@ module wjr_abort_formal
   // Session control model
   // ==========================================================================
   // Once sampled, the take is withdrawn only in a session, after the release
-  // or with an abort. It rises again only after the abort window has closed,
-  // except in the retake task, which lets it rise at once.
+  // or with an abort. It rises again only after the abort window has closed.
+  // The retake task leaves it free in every cycle.
   logic take_held_r;
   logic take_may_fall;
   logic window;
 
   assign take_may_fall = o_clk_taken | o_clk_released | window | i_abort;
 `ifdef WJR_ABORT_RETAKE
-  assign clk_take = take_held_r ? (i_clk_take | ~take_may_fall) : i_clk_take;
+  assign clk_take = i_clk_take;
 `else
   assign clk_take = take_held_r ? (i_clk_take | ~take_may_fall) : (i_clk_take & ~window);
 `endif

@@ -37,6 +37,7 @@ module wjr_lbist_ctrl
   input  logic                                 i_func_reset,
   input  logic                                 i_take_late,
   input  logic                                 i_return_late,
+  input  logic                                 i_capture_late,
   output logic                                 o_tester_sel,
   // Sequencer
   output logic                                 o_run,
@@ -293,6 +294,7 @@ module wjr_lbist_ctrl
     cause_hit[CAUSE_TAP_RESET]     = tester & i_tap_reset;
     cause_hit[CAUSE_TESTER_CLOCK]  = tester & i_tester_clk_lost;
     cause_hit[CAUSE_FUNC_CLOCK]    = clocks_phase & i_take_late;
+    cause_hit[CAUSE_CAPTURE_CLOCK] = clocks_phase & i_capture_late;
   end
 
   assign abort_hit = live & (|cause_hit);
@@ -317,7 +319,7 @@ module wjr_lbist_ctrl
     cause_errors[ERR_FUNC_RESET]    = cause_hit[CAUSE_FUNC_RESET];
     cause_errors[ERR_TAP_RESET]     = cause_hit[CAUSE_TAP_RESET];
     cause_errors[ERR_TESTER_CLOCK]  = cause_hit[CAUSE_TESTER_CLOCK];
-    cause_errors[ERR_FUNC_CLOCK]    = cause_hit[CAUSE_FUNC_CLOCK];
+    cause_errors[ERR_FUNC_CLOCK]    = cause_hit[CAUSE_FUNC_CLOCK] | cause_hit[CAUSE_CAPTURE_CLOCK];
   end
 
   // START and ABORT written together abort

@@ -127,6 +127,7 @@ module wjr_lbist_core
   logic                                                tester_sel;
   logic                                                take_late;
   logic                                                return_late;
+  logic                                                capture_late;
   logic                                                tester_clk_lost;
 
   logic                                                seq_run;
@@ -246,6 +247,7 @@ module wjr_lbist_core
     .o_return_late      (return_late),
     .o_func_late_domains(),
     .o_tester_clk_lost  (tester_clk_lost),
+    .o_capture_late     (capture_late),
     .i_advance          (advance),
     .i_scan_en          (seq_scan_en),
     .i_capture_start    (capture_start),
@@ -351,6 +353,7 @@ module wjr_lbist_core
     .i_func_reset     (func_reset),
     .i_take_late      (take_late),
     .i_return_late    (return_late),
+    .i_capture_late   (capture_late),
     .o_tester_sel     (tester_sel),
     .o_run            (seq_run),
     .i_run_done       (seq_run_done),

@@ -18,6 +18,10 @@ module wjr_clk_ctrl_tb #(
   localparam int unsigned CORE_PERIOD = CORE_HIGH + CORE_LOW;
   localparam int unsigned MIN_LOW = CORE_LOW - 1;
   localparam int unsigned ABORT_LIMIT = 64;
+  // Scan enable falls this many core edges after the edge that sees the
+  // abort, release or reset of the session flop
+  localparam int unsigned SCAN_EN_DELAY = 1;
+  localparam int unsigned CAPTURE_CLOCK_LIMIT = 512;
   localparam int unsigned FUNC_CLOCK_LIMIT = 512;
   localparam int unsigned TESTER_CLOCK_LIMIT = 32;
   localparam int unsigned RELEASE_LIMIT = 16;
@@ -149,6 +153,7 @@ module wjr_clk_ctrl_tb #(
   logic                                                return_late;
   logic          [   NUM_DOMAINS-1:0]                  func_late_domains;
   logic                                                tester_clk_lost;
+  logic                                                capture_late;
   logic                                                tester_clk;
   logic                                                tester_sel;
   logic                                                advance;
@@ -184,6 +189,7 @@ module wjr_clk_ctrl_tb #(
     .o_return_late      (return_late),
     .o_func_late_domains(func_late_domains),
     .o_tester_clk_lost  (tester_clk_lost),
+    .o_capture_late     (capture_late),
     .i_advance          (advance),
     .i_scan_en          (scan_en_seq),
     .i_capture_start    (capture_start),
@@ -211,6 +217,11 @@ module wjr_clk_ctrl_tb #(
   int unsigned tester_stops;
   longint      pulses_checked;
   int unsigned abort_return_max;
+  int unsigned scan_en_fall_max;
+  int unsigned scan_en_fall_min;
+  int unsigned capture_stops;
+  int unsigned double_aborts;
+  int unsigned second_pulses;
   int unsigned reset_return_max;
   int unsigned release_return_max;
   int unsigned reset_release_max;
@@ -241,6 +252,9 @@ module wjr_clk_ctrl_tb #(
   bit          expect_take_late;
   bit          expect_return_late;
   bit          expect_tester_lost;
+  bit          expect_capture_late;
+  int unsigned capture_late_seen;
+  longint      capture_late_t;
   int unsigned take_late_seen;
   int unsigned return_late_seen;
   int unsigned tester_lost_seen;
@@ -258,6 +272,11 @@ module wjr_clk_ctrl_tb #(
       return_late_seen++;
       return_late_t = $time;
       if (!expect_return_late) fail("return reported late with every clock running");
+    end
+    if (reports_on && capture_late) begin
+      capture_late_seen++;
+      capture_late_t = $time;
+      if (!expect_capture_late) fail("capture program reported late with every clock running");
     end
     if (reports_on && tester_clk_lost) begin
       tester_lost_seen++;
@@ -341,6 +360,49 @@ module wjr_clk_ctrl_tb #(
           fork
             classify_pulse(p, d, rise_t, fall_t);
           join_none
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Scan enable monitor
+  // ==========================================================================
+  // No partition clock of a partition rises less than one core period before
+  // or after a change of its scan enable. An early capture start is issued
+  // ahead of the sequencer's scan enable on purpose, so those windows are not
+  // checked.
+  bit     scan_mon_off;
+  longint scan_change_t[NUM_PARTITIONS];
+  longint part_rise_t  [NUM_PARTITIONS];
+
+  for (genvar p = 0; p < NUM_PARTITIONS; p++) begin : g_scan_mon
+    initial begin
+      scan_change_t[p] = -100_000;
+      part_rise_t[p]   = -100_000;
+    end
+
+    always @(scan_en[p]) begin
+      scan_change_t[p] = $time;
+      if (monitor_on && !scan_mon_off && $time - part_rise_t[p] < CORE_PERIOD) begin
+        fail($sformatf(
+             "p%0d: scan enable changed %0d ps after a partition clock edge",
+             p,
+             $time - part_rise_t[p]
+             ));
+      end
+    end
+
+    for (genvar d = 0; d < NUM_DOMAINS; d++) begin : g_domain
+      always @(posedge part_clk[p][d]) begin
+        part_rise_t[p] = $time;
+        if (monitor_on && !scan_mon_off && $time - scan_change_t[p] < CORE_PERIOD) begin
+          fail($sformatf(
+               "p%0d d%0d: partition clock edge %0d ps after a scan enable change",
+               p,
+               d,
+               $time - scan_change_t[p]
+               ));
         end
       end
     end
@@ -536,6 +598,7 @@ module wjr_clk_ctrl_tb #(
     func_before  = snapshot(func_cnt);
     shift_before = snapshot(shift_cnt);
     window_phase = 1'b1;
+    scan_mon_off = early;
     if (early) begin
       capture_start <= ~capture_start;
       @(posedge clk_shift);
@@ -553,6 +616,7 @@ module wjr_clk_ctrl_tb #(
       if (early && cycles == 2) shift_before = snapshot(shift_cnt);
       if (seq_abandon) begin
         window_phase = 1'b0;
+        scan_mon_off = 1'b0;
         return;
       end
       if (capture_done) break;
@@ -566,6 +630,7 @@ module wjr_clk_ctrl_tb #(
     scan_en_seq <= 1'b1;
     repeat (2) @(posedge clk_shift);
     window_phase = 1'b0;
+    scan_mon_off = 1'b0;
     captures++;
     for (int p = 0; p < NUM_PARTITIONS; p++) begin
       for (int d = 0; d < NUM_DOMAINS; d++) begin
@@ -635,10 +700,29 @@ module wjr_clk_ctrl_tb #(
     longint      limit_t = seen_t + longint'(ABORT_LIMIT) * CORE_PERIOD;
     int unsigned cycles;
     #1;
-    if (check_now && scan_en != '0) begin
-      fail($sformatf("%s: scan enable %b after the abort edge", tag, scan_en));
-    end
     if (check_now && clk_taken) fail($sformatf("%s: clocks still taken after the abort edge", tag));
+    if (check_now) begin
+      logic [NUM_PARTITIONS-1:0] scan_before = scan_en;
+      cycles = 0;
+      while (scan_en != '0 && cycles <= SCAN_EN_DELAY) begin
+        @(posedge core_clk);
+        #1;
+        cycles++;
+      end
+      if (scan_en != '0 || (scan_before != '0 && cycles != SCAN_EN_DELAY)) begin
+        fail($sformatf(
+             "%s: scan enable %b low %0d core edges after the abort edge, expected %0d",
+             tag,
+             scan_before,
+             cycles,
+             SCAN_EN_DELAY
+             ));
+      end
+      if (scan_before != '0) begin
+        if (cycles > scan_en_fall_max) scan_en_fall_max = cycles;
+        if (cycles < scan_en_fall_min) scan_en_fall_min = cycles;
+      end
+    end
     while ($time < limit_t + 2 * (return_run + 1) * slowest_half() + 10) @(posedge core_clk);
     for (int p = 0; p < NUM_PARTITIONS; p++) begin
       for (int d = 0; d < NUM_DOMAINS; d++) begin
@@ -852,11 +936,33 @@ module wjr_clk_ctrl_tb #(
   typedef enum int {
     AT_SHIFT,
     AT_DOUBLE_PULSE,
+    AT_BETWEEN_PULSES,
     AT_BETWEEN_SLOTS,
     AT_TAKE
   } abort_point_e;
 
   // Abort from the core while the sequencer model runs
+  // The second pulse of a slow double pulse is whole or absent: the monitor
+  // rejects any partial pulse, and no pulse may start in the low phase after
+  // the second one, before the functional return begins
+  task automatic count_second_pulse(int unsigned p, int unsigned d, int unsigned count_before,
+                                    longint first_fall_t);
+    longint period_t = longint'(func_high[d] + func_low[d]);
+    #(period_t + func_low[d] / 2);
+    case (func_cnt[p][d] - count_before)
+      1: ;
+      2: second_pulses++;
+      default:
+      fail($sformatf(
+           "p%0d d%0d: %0d pulses around an abort between two pulses",
+           p,
+           d,
+           func_cnt[p][d] - count_before
+           ));
+    endcase
+    double_aborts++;
+  endtask
+
   task automatic abort_session(abort_point_e point, shift_div_e div);
     longint                             seen_t;
     capture_prog_t                      prog;
@@ -864,6 +970,8 @@ module wjr_clk_ctrl_tb #(
     int unsigned                        slow;
     int unsigned                        fast;
     int unsigned                        watch_p;
+    int unsigned                        pulses_before;
+    longint                             first_fall_t;
     scenario = "abort_session";
     parts    = random_parts();
     watch_p  = 0;
@@ -879,6 +987,10 @@ module wjr_clk_ctrl_tb #(
             domain: DOMAIN_WIDTH'(slow),
             pulses_m1: 2'(1 + $urandom_range(2))
         };
+        prog[1] = '{enable: 1'b1, domain: DOMAIN_WIDTH'(fast), pulses_m1: 2'd1};
+      end
+      AT_BETWEEN_PULSES: begin
+        prog[0] = '{enable: 1'b1, domain: DOMAIN_WIDTH'(slow), pulses_m1: 2'd1};
         prog[1] = '{enable: 1'b1, domain: DOMAIN_WIDTH'(fast), pulses_m1: 2'd1};
       end
       AT_BETWEEN_SLOTS: begin
@@ -918,6 +1030,13 @@ module wjr_clk_ctrl_tb #(
               while (!window_phase) @(posedge core_clk);
               @(posedge part_clk[watch_p][slow]);
             end
+            AT_BETWEEN_PULSES: begin
+              // Sampled in the low phase after the first of two 50 MHz pulses
+              while (!window_phase) @(posedge core_clk);
+              pulses_before = func_cnt[watch_p][slow];
+              @(negedge part_clk[watch_p][slow]);
+              first_fall_t = $time;
+            end
             default: begin
               int unsigned pulses_seen;
               while (!window_phase) @(posedge core_clk);
@@ -927,6 +1046,17 @@ module wjr_clk_ctrl_tb #(
           endcase
           pulse_abort(seen_t);
           seq_abandon = 1'b1;
+          if (point == AT_BETWEEN_PULSES) begin
+            if (seen_t - first_fall_t >= longint'(func_low[slow])) begin
+              fail($sformatf(
+                   "abort edge %0d ps after the first pulse, not between the pulses",
+                   seen_t - first_fall_t
+                   ));
+            end
+            fork
+              count_second_pulse(watch_p, slow, pulses_before, first_fall_t);
+            join_none
+          end
           check_abort_return($sformatf("abort %s", point.name()), seen_t, 1'b1);
           check_functional($sformatf("abort %s", point.name()), $time);
         end
@@ -1111,11 +1241,14 @@ module wjr_clk_ctrl_tb #(
             if (take_first) clk_take <= 1'b1;
           end
           begin
-            // Session flop reset two edges after the pin is sampled low
+            // Session flop reset two edges after the pin is sampled low, and
+            // scan enable one edge later
             core_wait(2);
             #1;
-            if (scan_en != '0) fail($sformatf("scan enable %b in a core reset", scan_en));
             if (test_mode != '0) fail($sformatf("test mode %b in a core reset", test_mode));
+            core_wait(SCAN_EN_DELAY);
+            #1;
+            if (scan_en != '0) fail($sformatf("scan enable %b in a core reset", scan_en));
           end
           begin
             if (low_cycles >= 8) begin
@@ -1331,6 +1464,100 @@ module wjr_clk_ctrl_tb #(
     stopped_sessions++;
   endtask
 
+  // The clock of the first slot's domain stops before or inside its pulse
+  // train. The capture program is reported late, the abort brings the other
+  // domains back, the return of the stopped domain is reported late, and a
+  // session with the clock running again captures in that domain.
+  task automatic stopped_in_capture(bit high, bit mid_train);
+    int unsigned                        domain = $urandom_range(NUM_DOMAINS - 1);
+    int unsigned                        other = (domain + 1) % NUM_DOMAINS;
+    int unsigned                        reports_at;
+    int unsigned                        latency;
+    int unsigned                        watch_p;
+    longint                             start_t;
+    longint                             seen_t;
+    capture_prog_t                      prog;
+    logic          [NUM_PARTITIONS-1:0] parts;
+    scenario = "stopped_in_capture";
+    prog     = '0;
+    prog[0]  = '{enable: 1'b1, domain: DOMAIN_WIDTH'(domain), pulses_m1: 2'd1};
+    prog[1]  = '{enable: 1'b1, domain: DOMAIN_WIDTH'(other), pulses_m1: 2'd0};
+    parts    = random_parts();
+    watch_p  = 0;
+    while (!parts[watch_p]) watch_p++;
+    configure(SHIFT_DIV_2, parts, prog);
+    take_clocks();
+    seq_reset();
+    seq_load(8, 0);
+    seq_window(latency);
+    seq_load(6, 0);
+    if (!mid_train) stop_func(domain, high);
+
+    // Capture window whose done never comes
+    expect_capture_late = 1'b1;
+    reports_at          = capture_late_seen;
+    window_phase        = 1'b1;
+    @(posedge clk_shift);
+    scan_en_seq <= 1'b0;
+    repeat (2) @(posedge clk_shift);
+    capture_start <= ~capture_start;
+    start_t = $time;
+    if (mid_train) begin
+      @(posedge part_clk[watch_p][domain]);
+      stop_func(domain, high);
+    end
+    begin
+      int unsigned n = 0;
+      while (capture_late_seen == reports_at) begin
+        @(posedge core_clk);
+        if (capture_done) fail("stopped in capture: capture done with a stopped clock");
+        if (++n > CAPTURE_CLOCK_LIMIT + 16) begin
+          fail("stopped in capture: no late capture report");
+          break;
+        end
+      end
+    end
+    if (capture_late_t - start_t < longint'(CAPTURE_CLOCK_LIMIT) * CORE_PERIOD) begin
+      fail(
+          $sformatf(
+          "stopped in capture: late report after %0d ps, before the limit", capture_late_t - start_t
+          ));
+    end
+    expect_capture_late = 1'b0;
+
+    // The session control aborts on the report
+    expect_return_late  = 1'b1;
+    reports_at          = return_late_seen;
+    pulse_abort(seen_t);
+    window_phase = 1'b0;
+    check_abort_return("stopped in capture", seen_t, 1'b1, RETURN_ABORT, domain);
+    wait_late("stopped in capture", return_late_seen, reports_at, seen_t, return_late_t);
+    if (func_late_domains != NUM_DOMAINS'(1 << domain)) begin
+      fail($sformatf(
+           "stopped in capture: late domains %b, expected domain %0d", func_late_domains, domain));
+    end
+    wait_released();
+    expect_return_late = 1'b0;
+    @(posedge core_clk);
+    clk_take <= 1'b0;
+    seq_reset();
+    if ($urandom_range(1)) capture_start <= 1'b0;
+    core_wait(8);
+
+    // Clock back: functional again, then a capture in that domain
+    func_stop[domain] = 1'b0;
+    #(12 * slowest_half());
+    check_functional("stopped in capture, clock back", $time);
+    configure(SHIFT_DIV_2, random_parts(), prog);
+    take_clocks();
+    seq_reset();
+    seq_load(6, 0);
+    seq_window(latency);
+    release_clocks();
+    check_functional("capture after a stopped capture clock", $time);
+    capture_stops++;
+  endtask
+
   // ==========================================================================
   // Tester clock
   // ==========================================================================
@@ -1452,29 +1679,37 @@ module wjr_clk_ctrl_tb #(
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     void'($urandom(seed));
 
-    errors             = 0;
-    core_cycles        = 0;
-    monitor_on         = 1'b0;
-    tester_sel         = 1'b0;
-    tester_stop        = 1'b0;
-    tester_stop_high   = 1'b0;
-    tester_held        = 1'b0;
-    reports_on         = 1'b0;
-    expect_take_late   = 1'b0;
-    expect_return_late = 1'b0;
-    expect_tester_lost = 1'b0;
-    take_late_seen     = 0;
-    stopped_sessions   = 0;
-    tester_sessions    = 0;
-    tester_stops       = 0;
-    return_late_seen   = 0;
-    tester_lost_seen   = 0;
-    budget_min         = '1;
-    other_min          = '1;
-    abort_return_max   = 0;
-    reset_return_max   = 0;
-    release_return_max = 0;
-    reset_release_max  = 0;
+    errors              = 0;
+    core_cycles         = 0;
+    monitor_on          = 1'b0;
+    scan_mon_off        = 1'b0;
+    tester_sel          = 1'b0;
+    tester_stop         = 1'b0;
+    tester_stop_high    = 1'b0;
+    tester_held         = 1'b0;
+    reports_on          = 1'b0;
+    expect_take_late    = 1'b0;
+    expect_return_late  = 1'b0;
+    expect_tester_lost  = 1'b0;
+    take_late_seen      = 0;
+    stopped_sessions    = 0;
+    tester_sessions     = 0;
+    tester_stops        = 0;
+    return_late_seen    = 0;
+    tester_lost_seen    = 0;
+    budget_min          = '1;
+    other_min           = '1;
+    abort_return_max    = 0;
+    scan_en_fall_max    = 0;
+    scan_en_fall_min    = '1;
+    capture_stops       = 0;
+    double_aborts       = 0;
+    second_pulses       = 0;
+    capture_late_seen   = 0;
+    expect_capture_late = 1'b0;
+    reset_return_max    = 0;
+    release_return_max  = 0;
+    reset_release_max   = 0;
     for (int d = 0; d < NUM_DOMAINS; d++) begin
       func_stop[d]        = 1'b0;
       func_stop_high[d]   = 1'b0;
@@ -1522,6 +1757,9 @@ module wjr_clk_ctrl_tb #(
       abort_session(AT_BETWEEN_SLOTS, SHIFT_DIV_2);
       abort_session(AT_TAKE, SHIFT_DIV_2);
     end
+    for (int n = 0; n < 4; n++) begin
+      abort_session(AT_BETWEEN_PULSES, n[0] ? SHIFT_DIV_4 : SHIFT_DIV_2);
+    end
     abort_session(AT_SHIFT, SHIFT_DIV_8);
     abort_session(AT_DOUBLE_PULSE, SHIFT_DIV_8);
     abort_session(AT_SHIFT, SHIFT_DIV_4);
@@ -1557,6 +1795,8 @@ module wjr_clk_ctrl_tb #(
       stopped_at_take(n[0]);
       stopped_in_session(n[0], 1'b0);
       stopped_in_session(~n[0], 1'b1);
+      stopped_in_capture(n[0], 1'b0);
+      stopped_in_capture(~n[0], 1'b1);
     end
 
     if (TESTER) begin
@@ -1583,6 +1823,12 @@ module wjr_clk_ctrl_tb #(
         other_min, other_max);
     $display("Functional clocks back after an abort: at most %0d core cycles (limit %0d)",
              abort_return_max, ABORT_LIMIT);
+    $display("Scan enable low after the abort or release edge: %0d to %0d core edges (rule %0d)",
+             scan_en_fall_min, scan_en_fall_max, SCAN_EN_DELAY);
+    $display("Abort between two slow pulses: %0d aborts, %0d with the second pulse", double_aborts,
+             second_pulses);
+    $display("Stopped capture clock: %0d scenarios, %0d late capture programs", capture_stops,
+             capture_late_seen);
     $display(
         "Functional clocks back after a core reset, from the pin sampled low: at most %0d core cycles",
         reset_return_max);

@@ -1,0 +1,129 @@
+// ============================================================================
+// wjr_clk_part_out.sv : Shift gate status, scan enable and test mode
+// ============================================================================
+
+module wjr_clk_part_out
+  import wjr_lbist_pkg::*;
+(
+  input  logic                      i_core_clk,
+  input  logic                      i_rst_n,
+  input  logic                      i_clk_shift,
+  input  logic                      i_shift_rst_n,
+  // Session state
+  input  logic                      i_session,
+  input  logic                      i_session_nxt,
+  input  logic [   NUM_DOMAINS-1:0] i_ready,
+  input  logic [   NUM_DOMAINS-1:0] i_late,
+  input  logic                      i_shift_hold,
+  input  logic [NUM_PARTITIONS-1:0] i_part_en,
+  // Sequencer
+  input  logic                      i_advance,
+  input  logic                      i_scan_en,
+  // Shift gates
+  output logic                      o_shift_open,
+  output logic [   NUM_DOMAINS-1:0] o_shift_en,
+  output logic [   NUM_DOMAINS-1:0] o_shift_busy,
+  // Partitions
+  output logic [NUM_PARTITIONS-1:0] o_scan_en,
+  output logic [NUM_PARTITIONS-1:0] o_test_mode
+);
+
+  // ==========================================================================
+  // Shift gate status
+  // ==========================================================================
+  // Tells the functional side whether a shift gate latch may still hold an
+  // enable. A latch passes its enable while clk_shift is low and holds it
+  // through the high phase, so the status clears one cycle after a low core
+  // cycle with every enable off. The divided clock is seen through the
+  // divider's phase register, and the tester clock through its sampling
+  // synchronizer.
+  // No reset is needed or wanted: it follows the latches it models, which a
+  // reset does not clear either.
+  logic                   shift_open;
+  logic [NUM_DOMAINS-1:0] shift_en;
+  logic [NUM_DOMAINS-1:0] shift_busy_r;
+
+  assign shift_open = i_advance & i_session;
+  assign shift_en   = {NUM_DOMAINS{shift_open}} & i_ready & ~i_late;
+
+  always_ff @(posedge i_core_clk) begin
+    shift_busy_r <= shift_en | (shift_busy_r & {NUM_DOMAINS{i_shift_hold}});
+  end
+
+  assign o_shift_open = shift_open;
+  assign o_shift_en   = shift_en;
+  assign o_shift_busy = shift_busy_r;
+
+  // ==========================================================================
+  // Scan enable
+  // ==========================================================================
+  logic scan_en_r;
+
+  always_ff @(posedge i_clk_shift) begin
+    if (!i_shift_rst_n) begin
+      scan_en_r <= 1'b0;
+    end else begin
+      scan_en_r <= i_scan_en;
+    end
+  end
+
+  // The scan enable gate follows the session flop one core cycle later, so
+  // the shift gate enables always fall first. It is left without reset
+  // because it must follow the session flop through a core reset instead of
+  // falling at the same edge.
+  logic [NUM_PARTITIONS-1:0] scan_gate_r;
+
+  always_ff @(posedge i_core_clk) begin
+    scan_gate_r <= {NUM_PARTITIONS{i_session}} & i_part_en;
+  end
+
+  assign o_scan_en = {NUM_PARTITIONS{scan_en_r}} & scan_gate_r;
+
+  // ==========================================================================
+  // Test mode
+  // ==========================================================================
+  logic [NUM_PARTITIONS-1:0] test_mode_r;
+
+  always_ff @(posedge i_core_clk) begin
+    if (!i_rst_n) begin
+      test_mode_r <= '0;
+    end else begin
+      test_mode_r <= {NUM_PARTITIONS{i_session_nxt}} & i_part_en;
+    end
+  end
+
+  assign o_test_mode = test_mode_r;
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+`ifndef SYNTHESIS
+  logic check_off;
+  bit   reset_seen;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge i_core_clk) begin
+    if (!i_rst_n) reset_seen <= 1'b1;
+  end
+
+  assign check_off = !reset_seen;
+
+  // A late domain never has its shift gate enabled
+  a_late_shift_closed :
+  assert property (@(posedge i_core_clk) disable iff (check_off || !i_rst_n)
+    (shift_busy_r & i_late) == '0);
+
+  // Scan enable closes only one cycle behind the shift gate enables, also
+  // through a core reset
+  a_scan_gate_after_shift :
+  assert property (@(posedge i_core_clk) disable iff (check_off) ($past(
+      scan_gate_r
+  ) & ~scan_gate_r) != '0 |-> !$past(
+      i_session
+  ) && !$past(
+      shift_open
+  ));
+`endif
+
+endmodule
