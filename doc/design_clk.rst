@@ -20,20 +20,27 @@ abort.
 
 The unit is made of the modules below, listed in ``rtl/clk.f``.
 
-================== ============================================================
-Module             Contents
-================== ============================================================
-``wjr_clk_ctrl``   Top level: hand-over and abort state machine, session flop,
-                   shift-gate status, capture chain routing, scan enable and
-                   test mode, functional reset report
-``wjr_reset_ctrl`` Core, shift and functional reset synchronizers, shift reset
-                   acknowledge, internal core reset
-``wjr_shift_div``  Divider by 2, 4 or 8 with stop, clean restart and phase
-                   output
-``wjr_occ``        One OCC: branch interlock, shift and functional branch
-                   gates, one gate per partition
-``wjr_pulse_gen``  Capture pulse train of one domain, inside its OCC
-================== ============================================================
+===================== ============================================================
+Module                Contents
+===================== ============================================================
+``wjr_clk_ctrl``      Top level: resets, divider, capture chain routing, the
+                      OCCs and the capture done of the shift domain
+``wjr_clk_handover``  Hand-over and abort state machine, session flop, take
+                      handshake with every OCC, limits of the hand-over and
+                      the return, functional reset report
+``wjr_clk_part_out``  Shift-gate enables and status, scan enable and its gate,
+                      test mode
+``wjr_clk_tester``    Tester clock mux, tester clock detector and loss report
+                      (camera build)
+``wjr_capture_limit`` Core-domain limit of the capture program
+``wjr_reset_ctrl``    Core, shift and functional reset synchronizers, shift
+                      reset acknowledge, internal core reset
+``wjr_shift_div``     Divider by 2, 4 or 8 with stop, clean restart and phase
+                      output
+``wjr_occ``           One OCC: branch interlock, shift and functional branch
+                      gates, one gate per partition
+``wjr_pulse_gen``     Capture pulse train of one domain, inside its OCC
+===================== ============================================================
 
 Shared primitives are used only through their wrappers: ``wjr_clk_gate``,
 ``wjr_clk_mux2``, ``wjr_sync_bit`` and ``wjr_rst_sync``.
@@ -76,6 +83,7 @@ Port                       Dir Width  Description
 ``o_return_late``          out 1      Core pulse, the return missed ``FUNC_CLOCK_LIMIT``, one cycle before the release
 ``o_func_late_domains``    out D      Domains that missed the limit, held until the next take
 ``o_tester_clk_lost``      out 1      Core pulse, no tester-clock edge for ``TESTER_CLOCK_LIMIT`` cycles
+``o_capture_late``         out 1      Core pulse, the capture program missed ``CAPTURE_CLOCK_LIMIT``
 ``i_advance``              in  1      Shift, registered advance enable of the sequencer
 ``i_scan_en``              in  1      Shift, registered scan enable of the sequencer
 ``i_capture_start``        in  1      Shift, capture start toggle
@@ -144,19 +152,34 @@ A limit counter runs in the core domain during the hand-over (``ST_TAKE`` and
 ``ST_SETTLE``) and during the return (``ST_RELEASE`` and ``ST_ABORT``). It
 restarts at every change of phase. The limits are listed below.
 
-====================== ======= ==================================================
-Limit                  Value   Action when reached
-====================== ======= ==================================================
-``FUNC_CLOCK_LIMIT``   512     Hand-over: ``o_take_late`` pulses once and the
-                               controller waits for the abort. Return: the
-                               domains still on the shift side are marked late,
-                               ``o_return_late`` pulses and the controller goes
-                               on as if they had returned.
-``TESTER_CLOCK_LIMIT`` 12      No rising edge of the tester clock seen:
-                               ``o_tester_clk_lost`` pulses, the tester branch is
-                               forced off and the select falls, until
-                               ``i_tester_sel`` falls.
-====================== ======= ==================================================
+======================= ======= ==================================================
+Limit                   Value   Action when reached
+======================= ======= ==================================================
+``FUNC_CLOCK_LIMIT``    512     Hand-over: ``o_take_late`` pulses once and the
+                                controller waits for the abort. Return: the
+                                domains still on the shift side are marked late,
+                                ``o_return_late`` pulses and the controller goes
+                                on as if they had returned. A take still owed
+                                to an OCC whose ready never came is settled
+                                without a report.
+``CAPTURE_CLOCK_LIMIT`` 512     Capture program running for 512 core cycles
+                                since its start was seen in the core:
+                                ``o_capture_late`` pulses once per session.
+``TESTER_CLOCK_LIMIT``  12      No rising edge of the tester clock seen:
+                                ``o_tester_clk_lost`` pulses, the tester branch is
+                                forced off and the select falls, until
+                                ``i_tester_sel`` falls.
+======================= ======= ==================================================
+
+``wjr_capture_limit`` takes the capture start toggle of the shift domain and
+the done toggle of the last slot, after the static slot routing, into the
+core through one two-flop synchronizer. Outside a session it copies both, so
+a toggle changed by a reset or by a program change between sessions never
+starts it. A start seen in a session starts the count, the done of the last
+slot ends it, and at 512 cycles it pulses ``o_capture_late``. The session
+control aborts on it with cause ``CAPTURE_CLOCK``. The OCC of the stopped
+domain then stays on its shift side with the take withdrawn, so its return
+is bounded by ``FUNC_CLOCK_LIMIT`` as any missed return.
 
 A late domain gets no take and no shift-gate enable. Its OCC therefore asks
 for its functional branch and opens it through its own synchronizers once
@@ -276,8 +299,24 @@ machine.
    waits for two rising edges of ``clk_shift``, so both branches stay off for
    at least one whole shift period.
 5. ``ST_SESSION``: the session flop sets. ``o_clk_taken`` and
-   ``o_test_mode[p]`` of every active partition rise, and ``o_scan_en[p]``
-   follows the sequencer's scan enable through its register stage.
+   ``o_test_mode[p]`` of every active partition rise. The scan-enable gate
+   opens one core cycle later, and ``o_scan_en[p]`` follows the sequencer's
+   scan enable through its register stage.
+
+Each OCC gets its own take bit, the take register masked by its late bit.
+The bits that rise with a take are marked owed, and an owed bit clears when
+the core sees that OCC's ready. ``ST_RELEASE`` and ``ST_ABORT`` end only when
+no take is owed and every OCC that is not late is seen functional, and
+``ST_FUNC`` accepts a take only under the same condition. A take withdrawn
+before its ready came back therefore completes its four phases before the
+next one starts. Without this, a slow OCC could still hold the withdrawn take
+in its synchronizer when the next take arrived, answer it with the old ready,
+and open its functional gate again once the gap between the two takes passed
+its synchronizer, while the new session had its shift gate open. When the
+return limit expires with a take still owed, the OCC missed a take shorter
+than its clock period and the owed bit is cleared without a report. The
+formal task ``retake`` proves the exclusion of the two gates at all times for
+a take that may fall and rise again in any core cycle.
 
 A release (``i_clk_take`` low) clears the take register and the session flop
 at the next edge and enters ``ST_RELEASE``. The shift gates close at the end
@@ -295,9 +334,10 @@ Edge ``c`` is the core edge that samples ``i_abort``.
 Core edge       Event
 =============== ==============================================================
 ``c``           Session flop, take register and test mode clear, stop sets.
-                ``o_scan_en`` falls and every shift gate closes at the end of
-                any high phase in progress.
-``c + 1``       ``clk_shift`` is low and held.
+                Every shift-gate enable falls, and every shift gate closes
+                at the end of any high phase in progress.
+``c + 1``       ``clk_shift`` is low and held. The scan-enable gate closes
+                and ``o_scan_en`` falls.
 ``c + 2``       ``shift_busy`` clears.
 ``c + 2`` on    In every domain, edge ``f1`` after ``c + 2`` loads the
                 synchronizer, ``f2`` its second stage, ``f3`` sets
@@ -322,7 +362,25 @@ controller waits in ``ST_DONE`` until ``i_clk_take`` is low.
 A core reset takes the same return path. The session flop, take register and
 stop are reset two core edges after the pin is sampled low, and the divider
 keeps toggling, so the first functional pulse comes at most 4 core cycles plus
-``4 T_f`` after that sample.
+``4 T_f`` after that sample. The scan-enable gate has no reset and follows the
+session flop one core cycle later, so ``o_scan_en`` falls three core edges
+after the pin is sampled low.
+
+Scan enable changes at three places, each at least one core period from every
+rising edge of a partition clock. In a session its register changes on a
+rising edge of ``clk_shift`` that gives no shift pulse, because the sequencer
+issues no advance in the cycle in which its own scan enable changes. A
+capture pulse never comes near it, because the capture start is issued no
+earlier than the shift edge at which scan enable falls and passes two
+functional synchronizer stages, and scan enable rises only after the done
+has passed its synchronizer.
+The gate opens one core cycle after the session flop, while every OCC is on
+its shift side and the sequencer has not yet seen the session. The gate
+closes one core edge after the session flop falls. The last shift pulse can
+rise at the edge at which the session flop falls, one core period before.
+The first functional pulse of a returning OCC comes three functional edges
+after its synchronizer has taken the withdrawn take, more than three core
+cycles after the session flop even at 480 MHz.
 
 Resets
 ======

@@ -595,6 +595,26 @@ During a session the shift gate opens on advances only. During a capture the
 functional gate opens for exactly the programmed number of functional-clock
 cycles, so each pulse is a whole cycle of ``i_func_clk[d]``.
 
+The take request from the core domain to each OCC and the OCC's ready answer
+form a four-phase handshake. The OCC answers a take with ready once its
+functional gate is closed, and drops ready once a withdrawn take has opened
+its functional gate again. A take that is withdrawn, by an abort or by the end
+of the session, before the core domain has seen its ready stays owed to that
+OCC. The clock controller accepts no new take, and does not report the clocks
+released to the session control, until every OCC that was sent the take has
+shown ready and then dropped it. Because a slow OCC can miss a take shorter
+than one period of its clock, an owed take is also settled when
+``FUNC_CLOCK_LIMIT`` core cycles have passed since the withdrawal (see
+`Stopped functional clock`_). Such an OCC is not reported late.
+
+The time from the core edge that sees an abort to the first core edge at
+which a new take can be raised is therefore at most ``FUNC_CLOCK_LIMIT`` + 2
+= 514 core cycles. When every OCC has seen the take and every functional
+clock runs at 50 MHz or faster, it is the return time of the abort (below 64
+core cycles, see `Abort`_) plus two core cycles. A start written while the
+clock controller is still waiting is handled as any start during the clear
+step (``ERROR.START_REFUSED``).
+
 Capture program
 ---------------
 
@@ -615,10 +635,29 @@ domain. A domain without a slot gets no pulse in the window.
 Scan enable
 -----------
 
-``o_scan_en[p]`` is the scan enable of the sequencer, registered once, and
-qualified by the core-domain session flop and by the partition being active.
-It is high from the clock hand-over to the end of the final pass except
-inside capture windows as stated under `Capture window`_.
+``o_scan_en[p]`` is the scan enable of the sequencer, registered once on the
+rising edge of ``clk_shift``, and qualified by a core-domain scan-enable gate
+and by the partition being active. It is high from the clock hand-over to the
+end of the final pass except inside capture windows as stated under `Capture
+window`_. The sequencer issues no advance in the shift cycle in which its
+scan enable changes, so in a session ``o_scan_en[p]`` changes on a rising
+edge of ``clk_shift`` that gives no shift pulse, and the capture start comes
+no earlier than that edge.
+
+The scan-enable gate follows the core-domain session flop one core cycle
+later. It opens at the first core edge after the session flop rises and
+closes at exactly the first core edge after the session flop falls, whether
+the flop falls by an abort, by the end of the session or by a core reset.
+The gate has no reset of its own, so a core reset also closes it one core
+cycle after the session flop. Every shift-gate enable is qualified by the
+session flop itself, so the shift gates always close first and
+``o_scan_en`` falls one core cycle later.
+
+The rule below holds at all times, in every mode and at every shift ratio.
+No rising edge of any ``o_part_clk[p][d]`` occurs less than one core-clock
+period (2.083 ns) before or after a change of ``o_scan_en[p]``. An edge
+exactly one core-clock period away is allowed, and occurs in every advance at
+shift ratio 2.
 
 LBIST
 =====
@@ -864,8 +903,9 @@ Code  Cause             Event
 
 On an abort, in this order and without waiting for the shift domain:
 
-1. The core-domain session flop clears, so ``o_scan_en`` falls and every
-   shift gate closes.
+1. The core-domain session flop clears at the core edge that sees the abort
+   event, so every shift-gate enable falls. ``o_scan_en`` falls at exactly
+   the first core edge after it (see `Scan enable`_).
 2. The divider stops ``clk_shift`` within two core cycles (in tester mode the
    tester-clock branch is gated off, and forced off without a tester-clock
    edge if the tester clock has stopped).
@@ -914,11 +954,30 @@ A functional clock that stops after the clock hand-over never hangs the
 session, whatever the value of ``RUN_WATCHDOG``. The capture program of every
 window has a limit of ``CAPTURE_CLOCK_LIMIT`` = 512 core cycles, counted in
 the core domain from the start of its first slot to the done of its last
-slot. A program that has not completed within the limit aborts the session
-with cause ``CAPTURE_CLOCK`` and sets ``ERROR.FUNC_CLOCK``. The abort then
-proceeds as for every other cause. The OCC of the stopped domain behaves as
-after a missed return (see `Stopped functional clock`_), and the functional
-clocks of the other domains are back within 64 core cycles of the abort edge.
+slot. The start toggle of slot 0 and the done toggle of the last slot each
+reach the core domain through a two-flop synchronizer, and the count runs
+from the core cycle in which the start is seen. A program that has not
+completed within the limit aborts the session with cause ``CAPTURE_CLOCK``
+and sets ``ERROR.FUNC_CLOCK``. The limit is reported at most once per
+session. A program of four slots of four pulses at 50 MHz completes in about
+270 core cycles, so a running clock of 50 MHz or faster never reaches the
+limit.
+
+The abort then proceeds as for every other cause. The functional clocks of
+the other domains are back within 64 core cycles of the abort edge. The OCC
+of the stopped domain keeps its shift gate closed and its functional branch
+requested, and its return is bounded by ``FUNC_CLOCK_LIMIT`` as a missed
+return (see `Stopped functional clock`_), which sets ``ERROR.FUNC_CLOCK``
+again and leaves the domain out of later hand-overs until its OCC has been
+seen back on its functional branch. The status reads ``INCOMPL`` with cause
+``CAPTURE_CLOCK``. A clock that stops high holds the partition clocks of its
+domain high, because the functional gate of its last pulse stays open, and a
+clock that stops low holds them low. Either way no pulse of that domain is
+shortened, and once the clock runs again its partitions get the functional
+clock back through the OCC's own synchronizer.
+
+Together with the limits of the hand-over, the return and the tester clock,
+no register setting can make a session wait on a clock without bound.
 
 Stopped tester clock
 --------------------
