@@ -155,13 +155,14 @@ restarts at every change of phase. The limits are listed below.
 ======================= ======= ==================================================
 Limit                   Value   Action when reached
 ======================= ======= ==================================================
-``FUNC_CLOCK_LIMIT``    512     Hand-over: ``o_take_late`` pulses once and the
-                                controller waits for the abort. Return: the
-                                domains still on the shift side are marked late,
+``FUNC_CLOCK_LIMIT``    512     Hand-over: ``o_take_late`` pulses once, the
+                                domains that have not answered are marked
+                                late, and the controller waits for the abort.
+                                Return: the
+                                domains not yet seen functional with the
+                                current take count are marked late,
                                 ``o_return_late`` pulses and the controller goes
-                                on as if they had returned. A take still owed
-                                to an OCC whose ready never came is settled
-                                without a report.
+                                on as if they had returned.
 ``CAPTURE_CLOCK_LIMIT`` 512     Capture program running for 512 core cycles
                                 since its start was seen in the core:
                                 ``o_capture_late`` pulses once per session.
@@ -181,11 +182,14 @@ control aborts on it with cause ``CAPTURE_CLOCK``. The OCC of the stopped
 domain then stays on its shift side with the take withdrawn, so its return
 is bounded by ``FUNC_CLOCK_LIMIT`` as any missed return.
 
-A late domain gets no take and no shift-gate enable. Its OCC therefore asks
-for its functional branch and opens it through its own synchronizers once
-its clock runs again. The core counts it neither for the release nor for the
-next hand-over until its shift-ready bit reads low, so a session that starts
-while the clock is still stopped is reported late at its hand-over.
+A late domain gets no new take and no shift-gate enable, and the withdrawal
+of the session steps its count back to even. Its OCC therefore asks for its
+functional branch and opens it through its own synchronizers once its clock
+runs again. The core counts it neither for the release nor for the next
+hand-over until its echo equals its count with shift-ready low, so a session
+that starts while the clock is still stopped is reported late at its
+hand-over. The rejoin needs no timing assumption, because the echo shows that
+every take state sent to the OCC has passed its branch flops.
 
 The tester clock is never sampled as data. A register clocked by
 ``i_tester_clk`` toggles on each of its rising edges, and the core takes this
@@ -233,7 +237,7 @@ Partition gate ``p``      ``func_branch`` OR ``i_part_en[p]``
 
 ``func_branch`` is a functional-domain register loaded every cycle with
 NOT take AND NOT shift-gate status, both taken from the core through one
-two-flop synchronizer. ``shift_ready`` follows NOT ``func_branch`` one cycle
+two-flop synchronizer, where the take is the parity of the Gray take count. ``shift_ready`` follows NOT ``func_branch`` one cycle
 later and returns to the core through another two-flop synchronizer. None of
 these flops is reset. They only follow the core's take request and shift-gate
 status, so neither a functional reset nor a core reset can open the functional
@@ -286,8 +290,8 @@ Hand-over
 A take runs the steps below. The state names are those of the core state
 machine.
 
-1. ``ST_FUNC``: ``i_clk_take`` rises. The take register sets and
-   ``o_clk_released`` falls at the same edge.
+1. ``ST_FUNC``: ``i_clk_take`` rises. Every take count that is not late
+   steps to an odd value and ``o_clk_released`` falls at the same edge.
 2. In every domain the take arrives after two functional cycles and
    ``func_branch`` clears at the next edge. The pulse of that edge is the last
    functional pulse, because the gate latch takes the cleared enable in the
@@ -303,26 +307,38 @@ machine.
    opens one core cycle later, and ``o_scan_en[p]`` follows the sequencer's
    scan enable through its register stage.
 
-Each OCC gets its own take bit, the take register masked by its late bit.
-The bits that rise with a take are marked owed, and an owed bit clears when
-the core sees that OCC's ready. ``ST_RELEASE`` and ``ST_ABORT`` end only when
-no take is owed and every OCC that is not late is seen functional, and
-``ST_FUNC`` accepts a take only under the same condition. A take withdrawn
-before its ready came back therefore completes its four phases before the
-next one starts. Without this, a slow OCC could still hold the withdrawn take
-in its synchronizer when the next take arrived, answer it with the old ready,
-and open its functional gate again once the gap between the two takes passed
-its synchronizer, while the new session had its shift gate open. When the
-return limit expires with a take still owed, the OCC missed a take shorter
-than its clock period and the owed bit is cleared without a report. The
-formal task ``retake`` proves the exclusion of the two gates at all times for
-a take that may fall and rise again in any core cycle.
+Each OCC gets its own two-bit Gray take count. A take steps the count of
+every domain that is not late to an odd value, and a withdrawal steps every
+odd count to the next even value, so each step changes one bit and the
+parity is the request. The OCC passes the count through its two-flop
+synchronizer and then through two registers beside ``func_branch`` and
+``shift_ready``, and returns it as its echo. The core takes echo and
+``shift_ready`` through one synchronizer and counts a domain as ready when
+the echo equals its count and ``shift_ready`` is high, and as functional when
+the echo equals its count and ``shift_ready`` is low. ``ST_RELEASE`` and
+``ST_ABORT`` end, and ``ST_FUNC`` accepts a take, only when every domain that
+is not late is functional in this sense.
 
-A release (``i_clk_take`` low) clears the take register and the session flop
-at the next edge and enters ``ST_RELEASE``. The shift gates close at the end
+Without the echo, a slow OCC could still hold a withdrawn take in its
+synchronizer when the next take arrived, answer the new take with the old
+ready, and open its functional gate again once the gap between the two takes
+passed its synchronizer, while the new session had its shift gate open. The
+formal task ``retake`` covers this case. With the echo, a ready or a
+functional branch that belongs to an older count never passes. A take is
+raised only when every OCC has caught up, so an OCC lags the core by at most
+two steps and an echo is never taken for one four steps older. A slow OCC
+that misses a take shorter than its clock period sees the two steps as one
+and returns the count of the withdrawal directly, so the release does not
+wait for it. The core reset returns every count to zero. An OCC that is still
+more than one step behind at that moment can show an echo of zero from before
+the reset (see `Limitations`_).
+
+A release (``i_clk_take`` low) steps every odd take count, clears the session
+flop at the next edge and enters ``ST_RELEASE``. The shift gates close at the end
 of any high phase in progress, ``shift_busy`` clears, and in every domain
 ``func_branch`` sets three functional edges after the later of the two
-changes. ``o_clk_released`` rises when the core sees every OCC functional.
+changes. ``o_clk_released`` rises when the core sees every OCC functional
+with the count of the withdrawal.
 
 Abort
 =====
@@ -333,7 +349,7 @@ Edge ``c`` is the core edge that samples ``i_abort``.
 =============== ==============================================================
 Core edge       Event
 =============== ==============================================================
-``c``           Session flop, take register and test mode clear, stop sets.
+``c``           Session flop and test mode clear, take counts step, stop sets.
                 Every shift-gate enable falls, and every shift gate closes
                 at the end of any high phase in progress.
 ``c + 1``       ``clk_shift`` is low and held. The scan-enable gate closes
@@ -359,7 +375,7 @@ functional clock of 50 MHz and faster. An abort in ``ST_DONE``,
 ``ST_FUNC`` or ``ST_RELEASE`` has no effect, and after an abort the
 controller waits in ``ST_DONE`` until ``i_clk_take`` is low.
 
-A core reset takes the same return path. The session flop, take register and
+A core reset takes the same return path. The session flop, take counts and
 stop are reset two core edges after the pin is sampled low, and the divider
 keeps toggling, so the first functional pulse comes at most 4 core cycles plus
 ``4 T_f`` after that sample. The scan-enable gate has no reset and follows the
@@ -391,7 +407,7 @@ Each reset has the effects below.
 Reset                 Effect in the clock controller
 ===================== =========================================================
 ``i_core_rst_n``      Synchronized in two stages. The state machine, session
-                      flop, take register, stop, test mode and functional
+                      flop, take counts, stop, test mode and functional
                       reset report reset. The divider runs at ratio 2 and the
                       OCCs return to functional as on an abort.
                       ``o_core_rst_n`` falls one cycle later.
@@ -486,17 +502,20 @@ Early capture start            Start issued on the edge of the last advance, so
 Release during shift           Take withdrawn while advances run, also on the
                                edge where ``clk_shift`` rises at ratio 8
 Abort                          During shift, during a train of 2 to 4 pulses at
-                               50 MHz, between slots and during the take. Scan
-                               enable low after the abort edge, functional runs
-                               on every partition clock within 64 core cycles
+                               50 MHz, in the low phase between the two pulses
+                               of a 50 MHz double pulse (second pulse whole or
+                               absent), between slots and during the take. Scan
+                               enable low exactly one core edge after the abort
+                               edge, functional runs on every partition clock
+                               within 64 core cycles
 Functional reset               During shift, reported with its domain, then
                                aborted. Two domains held in reset across a take,
                                reported once with the lower domain. While idle,
                                not reported, the clock keeps running, and a
                                capture in that domain works in the next session.
 Core reset                     In a load and in a window, with the pin low for
-                               1 to 20 samples. Scan enable and test mode low two
-                               cycles after the pin is sampled, ``clk_shift``
+                               1 to 20 samples. Test mode low two and scan
+                               enable low three cycles after the pin is sampled, ``clk_shift``
                                toggling, release within 16 cycles, shift after
                                core, functional runs within 64 cycles, and a take
                                in the first cycle after the internal reset ends
@@ -510,8 +529,19 @@ Stopped functional clock       A clock stopped high or low before the take: the
                                cycles, a second take reported late while it is
                                still stopped, no pulse on that domain, then the
                                clock restarted, functional again and captured
-                               in the next session. No late report with every
-                               clock running.
+                               in the next session. A clock stopped high or low
+                               before or inside the train of slot 0: late
+                               capture program after 512 cycles and not before,
+                               the other domains back within 64 cycles of the
+                               abort, late return, then a capture in that
+                               domain with the clock running again. No late
+                               report with every clock running.
+Scan enable monitor            In every scenario, no partition clock rises less
+                               than one core period before or after a change of
+                               the scan enable of its partition. Windows with
+                               an early capture start are left out, because that
+                               start comes ahead of the sequencer's scan enable
+                               on purpose.
 Tester clock (camera variant)  Sessions on the 100 MHz tester clock, then
                                ``clk_shift`` back on the divider. The tester
                                clock stopped high or low, alone or in the cycle
@@ -545,39 +575,54 @@ The assertions below are in the RTL. Each one is checked from the first reset
 of its domain on. The gate wrapper also asserts that each latch enable
 changes only while its clock is low.
 
-========================== =================== ================================================
-Assertion                  Module              Property
-========================== =================== ================================================
-``a_exclusive_func``       ``wjr_occ``         Shift and functional gate latches never both
-``a_exclusive_shift``                          enabled, from the first core reset release on
-``a_pulse_count``          ``wjr_pulse_gen``   Done toggles after exactly the programmed
-                                               number of enabled cycles
-``a_no_pulse_when_busy``   ``wjr_pulse_gen``   No capture enable while the shift gate may be
-                                               open
-``a_abort_session``        ``wjr_clk_ctrl``    Session flop clear and stop set after an abort
-``a_abort_divider``        ``wjr_clk_ctrl``    ``clk_shift`` low two edges after an abort
-``a_abort_stopped``        ``wjr_clk_ctrl``    ``clk_shift`` held low during the abort
-``a_abort_bound``          ``wjr_clk_ctrl``    Every OCC seen functional, or reported late,
-                                               within ``FUNC_CLOCK_LIMIT`` core cycles of an
-                                               abort. The 64-cycle bound is measured above.
-``a_late_shift_closed``    ``wjr_clk_ctrl``    No shift-gate status on a late domain
-``a_lost_divider``         ``wjr_clk_ctrl``    Tester branch deselected once the clock is lost
-``a_session_ready``        ``wjr_clk_ctrl``    No session with a functional branch open
-``a_core_after_shift``     ``wjr_reset_ctrl``  Core released only while the shift reset is
-                                               seen
-``a_release_bound``        ``wjr_reset_ctrl``  Internal reset ends within 16 cycles of the pin
-``a_toggle_in_reset``      ``wjr_shift_div``   Divider toggles through reset
-``a_stop_low``             ``wjr_shift_div``   Low one edge after a stop
-``a_phase_copy``           ``wjr_shift_div``   Phase register equal to the clock register
-                                               after the first edge
-========================== =================== ================================================
+=========================== ======================= ================================================
+Assertion                   Module                  Property
+=========================== ======================= ================================================
+``a_exclusive_func``        ``wjr_occ``             Shift and functional gate latches never both
+``a_exclusive_shift``                               enabled, from the first core reset release on
+``a_pulse_count``           ``wjr_pulse_gen``       Done toggles after exactly the programmed
+                                                    number of enabled cycles
+``a_no_pulse_when_busy``    ``wjr_pulse_gen``       No capture enable while the shift gate may be
+                                                    open
+``a_abort_session``         ``wjr_clk_handover``    Session flop clear and stop set after an abort
+``a_abort_divider``         ``wjr_clk_ctrl``        ``clk_shift`` low two edges after an abort
+``a_abort_stopped``         ``wjr_clk_ctrl``        ``clk_shift`` held low during the abort
+``a_abort_bound``           ``wjr_clk_handover``    Every OCC seen functional, or reported late,
+                                                    within ``FUNC_CLOCK_LIMIT`` core cycles of an
+                                                    abort. The 64-cycle bound is measured above.
+``a_take_caught_up``        ``wjr_clk_handover``    A take only with every OCC caught up and
+                                                    functional
+``a_released_caught_up``    ``wjr_clk_handover``    Released only with every OCC caught up and
+                                                    functional, or late
+``a_late_no_take``          ``wjr_clk_handover``    A late domain holds a withdrawn take count
+``a_session_ready``         ``wjr_clk_handover``    No session with a functional branch open
+``a_late_shift_closed``     ``wjr_clk_part_out``    No shift-gate status on a late domain
+``a_scan_gate_after_shift`` ``wjr_clk_part_out``    Scan enable closes one cycle after the session
+                                                    flop and the shift-gate enables
+``a_shift_late``            ``wjr_clk_ctrl``        No shift-gate enable on a late domain
+``a_capture_late_limit``    ``wjr_capture_limit``   Late capture reported once, at the limit
+``a_lost_divider``          ``wjr_clk_tester``      Tester branch deselected once the clock is lost
+``a_core_after_shift``      ``wjr_reset_ctrl``      Core released only while the shift reset is
+                                                    seen
+``a_release_bound``         ``wjr_reset_ctrl``      Internal reset ends within 16 cycles of the pin
+``a_toggle_in_reset``       ``wjr_shift_div``       Divider toggles through reset
+``a_stop_low``              ``wjr_shift_div``       Low one edge after a stop
+``a_phase_copy``            ``wjr_shift_div``       Phase register equal to the clock register
+                                                    after the first edge
+=========================== ======================= ================================================
 
 Limitations
 ===========
 
-* A functional clock that stops during a session, between hand-over and
-  return, stops the captures of its domain. The session then ends only by the
-  run watchdog or a software abort, and the return is reported late.
+* The core reset returns every take count to zero in one step. If a take
+  was withdrawn less than about three functional cycles before the reset and
+  a slow OCC had not yet caught up, that OCC can return an echo of zero from
+  before the reset while the withdrawn take is still in its synchronizer. A
+  take raised within the next three functional cycles could then see a stale
+  ready. The count is reset rather than stepped, because a count that is not
+  reset would stay unknown in a simulation of the netlist from unknown
+  values. The case needs a core reset and a new take within a few functional
+  cycles of each other, and it is not covered by a test.
 * After an abort a capture train continues for up to two functional cycles
   until the withdrawn take reaches its domain, and it stops at a pulse
   boundary. The functional clock follows within two more cycles.

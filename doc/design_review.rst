@@ -217,6 +217,59 @@ or run that covers it with its current status.
        log (72 records, ``FAIL_COUNT`` 64, ``FAIL_LOST`` 8). ``make
        test-sig`` covers several mismatches in one cycle. Pass.
 
+   * - DR-18
+     - high
+     - A take withdrawn during the hand-over and raised again a few core
+       cycles later reached the session while a 50 MHz OCC still held the
+       old take in its synchronizer. The OCC answered with the old ready,
+       then opened its functional gate for the gap between the two takes
+       while the new session had its shift gate open, which glitches every
+       partition clock of the domain.
+     - The take to each OCC is a two-bit Gray count that steps at every take
+       and withdrawal, and the OCC returns it beside its ready. The core
+       counts an answer only when the returned count equals its own, and
+       raises a take only when every OCC has returned the count of the last
+       withdrawal with its functional branch open.
+     - Formal task ``retake`` in ``make formal`` (take free in every cycle,
+       exclusion of shift and functional gate at all times, unbounded), and
+       ``make test-clk``. Status in the clock controller design.
+   * - DR-19
+     - high
+     - A functional clock that stopped in the middle of a session, after the
+       hand-over, never completed its capture train, so with
+       ``RUN_WATCHDOG`` at 0 the session waited forever.
+     - A core-domain limit of 512 core cycles on every capture program, from
+       the start of slot 0 to the done of the last slot, aborts with cause
+       ``CAPTURE_CLOCK`` and sets ``ERROR.FUNC_CLOCK``. The stopped domain
+       then returns as after a missed return.
+     - ``make test-clk`` (clock stopped high and low, before and inside the
+       train: late report after the limit, other domains back within 64
+       cycles, late return, a later capture in that domain). Pass.
+   * - DR-20
+     - medium
+     - At an abort or core reset, scan enable fell at the core edge at which
+       ``clk_shift`` could give its last shift pulse, a same-edge race
+       between scan enable and the shift clock at every scan cell.
+     - Scan enable is qualified by a core flop without reset that follows
+       the session flop one core cycle later. The shift-gate enables fall
+       with the session flop and scan enable one core cycle after it.
+     - ``make test-clk`` checks that no partition clock rises within one
+       core period of a scan-enable change in every scenario, and the
+       delay of one cycle after aborts, releases and core resets. ``make
+       formal`` (task ``bound`` and its Verilator run) checks scan enable low
+       from edge ``c + 1``. Pass.
+   * - DR-21
+     - medium
+     - An abort between the two pulses of a 50 MHz double pulse was not
+       exercised, so a shortened or partial second pulse would not have been
+       seen.
+     - None needed in the RTL. The withdrawn take reaches the pulse
+       generator through its synchronizer, so the second pulse is whole, and
+       a train stops only at a pulse boundary.
+     - ``make test-clk`` aborts in the low phase after the first of two
+       50 MHz pulses (second pulse whole or absent, functional clocks back
+       within 64 core cycles). Pass.
+
 Budgets
 =======
 

@@ -595,25 +595,32 @@ During a session the shift gate opens on advances only. During a capture the
 functional gate opens for exactly the programmed number of functional-clock
 cycles, so each pulse is a whole cycle of ``i_func_clk[d]``.
 
-The take request from the core domain to each OCC and the OCC's ready answer
-form a four-phase handshake. The OCC answers a take with ready once its
-functional gate is closed, and drops ready once a withdrawn take has opened
-its functional gate again. A take that is withdrawn, by an abort or by the end
-of the session, before the core domain has seen its ready stays owed to that
-OCC. The clock controller accepts no new take, and does not report the clocks
-released to the session control, until every OCC that was sent the take has
-shown ready and then dropped it. Because a slow OCC can miss a take shorter
-than one period of its clock, an owed take is also settled when
-``FUNC_CLOCK_LIMIT`` core cycles have passed since the withdrawal (see
-`Stopped functional clock`_). Such an OCC is not reported late.
+The take request from the core domain to each OCC and the OCC's answer form
+a complete four-phase handshake. The core sends each OCC a two-bit Gray count
+that steps once when a take is raised and once when it is withdrawn, so the
+request is the parity of the count and every step changes one bit. The OCC
+synchronizes the count into its domain and returns it beside its shift-ready
+answer, delayed by the same two functional cycles as the branch flops, so the
+returned count names the take state that the answer belongs to. The core
+counts an OCC as ready only when the returned count equals the count it is
+sending and shift-ready is high, and as functional only when the returned
+count equals the count it is sending and shift-ready is low.
+
+A take withdrawn before its ready came back, by an abort or by the end of the
+session, therefore completes all four phases before the next take starts:
+the clock controller accepts no new take, and does not report the clocks
+released to the session control, until every OCC that is not late has
+returned the count of the withdrawal with its functional branch open. A slow
+OCC that missed a short take returns the count of the withdrawal directly.
+A stale ready from a withdrawn take, or a functional branch with a newer take
+still in its synchronizer, never passes. An OCC that has not answered within
+``FUNC_CLOCK_LIMIT`` core cycles is late (see `Stopped functional clock`_).
 
 The time from the core edge that sees an abort to the first core edge at
-which a new take can be raised is therefore at most ``FUNC_CLOCK_LIMIT`` + 2
-= 514 core cycles. When every OCC has seen the take and every functional
-clock runs at 50 MHz or faster, it is the return time of the abort (below 64
-core cycles, see `Abort`_) plus two core cycles. A start written while the
-clock controller is still waiting is handled as any start during the clear
-step (``ERROR.START_REFUSED``).
+which a new take can be raised is at most 70 core cycles when every
+functional clock runs at 50 MHz or faster, and at most ``FUNC_CLOCK_LIMIT``
++ 2 = 514 core cycles when a clock has stopped. A start written before that
+is handled as any start during the clear step (``ERROR.START_REFUSED``).
 
 Capture program
 ---------------
@@ -931,8 +938,10 @@ A functional clock that stops never hangs the block. The clock hand-over at
 the start of a session and the return of every OCC to its functional branch
 at its end each have a limit of ``FUNC_CLOCK_LIMIT`` = 512 core cycles, which
 is more than 40 cycles of a 50 MHz functional clock. A hand-over that has not
-finished within the limit aborts the session with cause ``FUNC_CLOCK``. A
-return that has not finished within the limit ends the session with result
+finished within the limit aborts the session with cause ``FUNC_CLOCK``, and
+every domain whose OCC had not answered the take by then is late at once, so
+the return after that abort does not wait for it. A return that has not
+finished within the limit ends the session with result
 ``INCOMPL``, sets ``ERROR.FUNC_CLOCK`` and sets ``STATUS.CAUSE`` to
 ``FUNC_CLOCK`` unless an earlier cause was already recorded. The clear step
 then runs as usual.
@@ -942,10 +951,10 @@ branch requested. Its functional gate opens through its own synchronizer on
 the edges of its clock once the clock runs again, so the partitions of that
 domain get their functional clock back without a shortened pulse. The OCCs
 of the other domains are not affected, and their clocks come back within the
-abort bound. A domain whose return missed the limit takes no part in a later
-hand-over until its OCC has been seen back on its functional branch, so a
-session started while that clock is still stopped ends at its hand-over with
-cause ``FUNC_CLOCK``. A stopped domain gets no pulse on any ``o_part_clk``.
+abort bound. A late domain takes no part in a later hand-over until its OCC
+has returned the current take count with its functional branch open (see
+`Branch switching`_), so a session started while that clock is still stopped
+ends at its hand-over with cause ``FUNC_CLOCK``. A stopped domain gets no pulse on any ``o_part_clk``.
 
 Stopped capture clock
 ---------------------

@@ -92,7 +92,11 @@ module wjr_abort_formal
   logic capture_open_r;
   logic start_now;
 
+`ifdef WJR_ABORT_NO_CAPTURE
+  assign start_now = 1'b0;
+`else
   assign start_now = i_capture_start & ~capture_open_r & o_clk_taken;
+`endif
 
   always_ff @(posedge clk_shift) begin
     if (!shift_rst_n) begin
@@ -169,6 +173,62 @@ module wjr_abort_formal
   );
 
   assign o_window = window;
+
+  // ==========================================================================
+  // Take handshake invariants
+  // ==========================================================================
+  // Proved with the exclusion in the retake task, where they strengthen it.
+  // Each OCC and each synchronizer stage holds a take count that lags the
+  // core's count by at most two Gray steps, later stages never ahead of
+  // earlier ones, and an open functional branch or a low shift-ready always
+  // goes with an even count.
+`ifdef FORMAL
+`ifdef WJR_ABORT_RETAKE
+  localparam int unsigned STAGE_COUNT = 6;
+
+  function automatic logic [1:0] gray_index(input logic [1:0] code);
+    return {code[1], code[1] ^ code[0]};
+  endfunction
+
+  for (genvar d = 0; d < NUM_DOMAINS; d++) begin : g_take_invariant
+    logic [1:0] core_code;
+    logic [1:0] stage_code    [STAGE_COUNT];
+    logic [1:0] stage_lag     [STAGE_COUNT];
+    logic       func_branch_d;
+    logic       shift_ready_d;
+    logic [1:0] ready_stage;
+
+    assign core_code      = u_dut.u_handover.code_r[d];
+    assign stage_code[0]  = u_dut.g_occ[d].u_occ.u_core_sync.stage_r[0][2:1];
+    assign stage_code[1]  = u_dut.g_occ[d].u_occ.code_sync;
+    assign stage_code[2]  = u_dut.g_occ[d].u_occ.code_branch_r;
+    assign stage_code[3]  = u_dut.g_occ[d].u_occ.code_ready_r;
+    assign stage_code[4]  = u_dut.u_handover.u_ready_sync.stage_r[0][NUM_DOMAINS+2*d+:2];
+    assign stage_code[5]  = u_dut.u_handover.u_ready_sync.stage_r[1][NUM_DOMAINS+2*d+:2];
+    assign ready_stage[0] = u_dut.u_handover.u_ready_sync.stage_r[0][d];
+    assign ready_stage[1] = u_dut.u_handover.u_ready_sync.stage_r[1][d];
+    assign func_branch_d  = u_dut.g_occ[d].u_occ.func_branch_r;
+    assign shift_ready_d  = u_dut.g_occ[d].u_occ.shift_ready_r;
+
+    for (genvar k = 0; k < STAGE_COUNT; k++) begin : g_lag
+      assign stage_lag[k] = gray_index(core_code) - gray_index(stage_code[k]);
+    end
+
+    always_comb begin
+      if (o_check_en) begin
+        assert (stage_lag[STAGE_COUNT-1] <= 2'd2);
+        for (int k = 1; k < STAGE_COUNT; k++) begin
+          assert (stage_lag[k-1] <= stage_lag[k]);
+        end
+        assert (!(func_branch_d && ^stage_code[2]));
+        assert (!(!shift_ready_d && ^stage_code[3]));
+        assert (!(!ready_stage[0] && ^stage_code[4]));
+        assert (!(!ready_stage[1] && ^stage_code[5]));
+      end
+    end
+  end
+`endif
+`endif
 
   // ==========================================================================
   // Environment of the proof

@@ -170,8 +170,8 @@ module wjr_abort_tb;
 
   // State sampled on the sample clock just before the abort edge
   always_comb begin
-    in_take    = u_harness.u_dut.in_session && !u_harness.u_dut.session_r;
-    in_shift   = u_harness.advance_r && u_harness.u_dut.session_r;
+    in_take    = u_harness.u_dut.in_session && !u_harness.u_dut.session;
+    in_shift   = u_harness.advance_r && u_harness.u_dut.session;
     in_capture = 1'b0;
     for (int d = 0; d < NUM_DOMAINS; d++) begin
       in_capture |= u_harness.func_latched[d] && !u_harness.func_branch[d];

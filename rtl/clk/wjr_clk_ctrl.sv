@@ -44,6 +44,7 @@ module wjr_clk_ctrl
 );
 
   localparam int unsigned SYNC_STAGES = 2;
+  localparam int unsigned TAKE_CODE_WIDTH = 2;
 
   // ==========================================================================
   // Resets
@@ -130,14 +131,17 @@ module wjr_clk_ctrl
   // ==========================================================================
   // Hand-over and abort sequencing
   // ==========================================================================
-  logic                   session;
-  logic                   session_nxt;
-  logic [NUM_DOMAINS-1:0] take;
-  logic [NUM_DOMAINS-1:0] shift_ready;
-  logic [NUM_DOMAINS-1:0] ready_core;
-  logic [NUM_DOMAINS-1:0] late;
+  logic                                        session;
+  logic                                        session_nxt;
+  logic [NUM_DOMAINS-1:0][TAKE_CODE_WIDTH-1:0] take_code;
+  logic [NUM_DOMAINS-1:0][TAKE_CODE_WIDTH-1:0] take_echo;
+  logic [NUM_DOMAINS-1:0]                      shift_ready;
+  logic [NUM_DOMAINS-1:0]                      ready_core;
+  logic [NUM_DOMAINS-1:0]                      late;
 
-  wjr_clk_handover u_handover (
+  wjr_clk_handover #(
+    .TAKE_CODE_WIDTH(TAKE_CODE_WIDTH)
+  ) u_handover (
     .i_clk              (i_core_clk),
     .i_rst_n            (core_pin_rst_n),
     .i_clk_take         (i_clk_take),
@@ -155,8 +159,9 @@ module wjr_clk_ctrl
     .i_tester_rise      (tester_rise),
     .o_stop             (stop),
     .i_shift_ready      (shift_ready),
+    .i_take_echo        (take_echo),
     .i_func_rst_core_n  (func_rst_core_n),
-    .o_take             (take),
+    .o_take_code        (take_code),
     .o_ready            (ready_core),
     .o_late             (late),
     .o_in_session       (in_session),
@@ -257,19 +262,22 @@ module wjr_clk_ctrl
   logic [NUM_DOMAINS-1:0][NUM_PARTITIONS-1:0] occ_part_clk;
 
   for (genvar d = 0; d < NUM_DOMAINS; d++) begin : g_occ
-    wjr_occ u_occ (
+    wjr_occ #(
+      .TAKE_CODE_WIDTH(TAKE_CODE_WIDTH)
+    ) u_occ (
       .i_core_rst_n (core_pin_rst_n),
       .i_func_clk   (i_func_clk[d]),
       .i_func_rst_n (func_rst_n[d]),
       .i_shift_clk  (clk_shift),
       .i_shift_en   (shift_en[d]),
-      .i_take       (take[d]),
+      .i_take_code  (take_code[d]),
       .i_shift_busy (shift_busy[d]),
       .i_start      (domain_start[d]),
       .i_pulses_m1  (domain_pulses_m1[d]),
       .i_part_en    (i_part_en),
       .o_done       (domain_done[d]),
       .o_shift_ready(shift_ready[d]),
+      .o_take_echo  (take_echo[d]),
       .o_part_clk   (occ_part_clk[d])
     );
 

@@ -4,35 +4,38 @@
 
 module wjr_clk_handover
   import wjr_lbist_pkg::*;
-(
-  input  logic                    i_clk,
-  input  logic                    i_rst_n,
+#(
+  parameter int unsigned TAKE_CODE_WIDTH = 2
+) (
+  input  logic                                         i_clk,
+  input  logic                                         i_rst_n,
   // Session control
-  input  logic                    i_clk_take,
-  input  logic                    i_abort,
-  output logic                    o_clk_taken,
-  output logic                    o_clk_released,
-  output logic                    o_take_late,
-  output logic                    o_return_late,
-  output logic [ NUM_DOMAINS-1:0] o_func_late_domains,
-  output logic                    o_func_reset,
-  output logic [DOMAIN_WIDTH-1:0] o_func_reset_domain,
+  input  logic                                         i_clk_take,
+  input  logic                                         i_abort,
+  output logic                                         o_clk_taken,
+  output logic                                         o_clk_released,
+  output logic                                         o_take_late,
+  output logic                                         o_return_late,
+  output logic [ NUM_DOMAINS-1:0]                      o_func_late_domains,
+  output logic                                         o_func_reset,
+  output logic [DOMAIN_WIDTH-1:0]                      o_func_reset_domain,
   // Shift clock source
-  input  logic                    i_source_ok,
-  input  logic                    i_div_phase,
-  input  logic                    i_tester_on,
-  input  logic                    i_tester_rise,
-  output logic                    o_stop,
+  input  logic                                         i_source_ok,
+  input  logic                                         i_div_phase,
+  input  logic                                         i_tester_on,
+  input  logic                                         i_tester_rise,
+  output logic                                         o_stop,
   // OCCs
-  input  logic [ NUM_DOMAINS-1:0] i_shift_ready,
-  input  logic [ NUM_DOMAINS-1:0] i_func_rst_core_n,
-  output logic [ NUM_DOMAINS-1:0] o_take,
-  output logic [ NUM_DOMAINS-1:0] o_ready,
-  output logic [ NUM_DOMAINS-1:0] o_late,
+  input  logic [ NUM_DOMAINS-1:0]                      i_shift_ready,
+  input  logic [ NUM_DOMAINS-1:0][TAKE_CODE_WIDTH-1:0] i_take_echo,
+  input  logic [ NUM_DOMAINS-1:0]                      i_func_rst_core_n,
+  output logic [ NUM_DOMAINS-1:0][TAKE_CODE_WIDTH-1:0] o_take_code,
+  output logic [ NUM_DOMAINS-1:0]                      o_ready,
+  output logic [ NUM_DOMAINS-1:0]                      o_late,
   // Session state
-  output logic                    o_in_session,
-  output logic                    o_session,
-  output logic                    o_session_nxt
+  output logic                                         o_in_session,
+  output logic                                         o_session,
+  output logic                                         o_session_nxt
 );
 
   localparam int unsigned SYNC_STAGES = 2;
@@ -52,82 +55,99 @@ module wjr_clk_handover
   } state_e;
 
   // ==========================================================================
-  // Ready synchronizer
+  // Answers of the OCCs
   // ==========================================================================
-  logic [NUM_DOMAINS-1:0] ready_core;
+  logic [NUM_DOMAINS-1:0]                      ready_core;
+  logic [NUM_DOMAINS-1:0][TAKE_CODE_WIDTH-1:0] echo_core;
 
   // Left without reset: the core must always see the live branch state of
   // every OCC, also while a reset is still propagating through it.
   wjr_sync_bit #(
-    .WIDTH      (NUM_DOMAINS),
+    .WIDTH      (NUM_DOMAINS * (TAKE_CODE_WIDTH + 1)),
     .STAGES     (SYNC_STAGES),
     .RESET_VALUE('0)
   ) u_ready_sync (
     .i_clk  (i_clk),
     .i_rst_n(1'b1),
-    .i_d    (i_shift_ready),
-    .o_q    (ready_core)
+    .i_d    ({i_take_echo, i_shift_ready}),
+    .o_q    ({echo_core, ready_core})
   );
+
+  function automatic logic [NUM_DOMAINS-1:0] take_parity(
+      input logic [NUM_DOMAINS-1:0][TAKE_CODE_WIDTH-1:0] code);
+    for (int d = 0; d < NUM_DOMAINS; d++) begin
+      take_parity[d] = ^code[d];
+    end
+  endfunction
+
+  function automatic logic [NUM_DOMAINS-1:0] take_caught(
+      input logic [NUM_DOMAINS-1:0][TAKE_CODE_WIDTH-1:0] echo,
+      input logic [NUM_DOMAINS-1:0][TAKE_CODE_WIDTH-1:0] code);
+    for (int d = 0; d < NUM_DOMAINS; d++) begin
+      take_caught[d] = (echo[d] == code[d]);
+    end
+  endfunction
 
   // ==========================================================================
   // Sequencing
   // ==========================================================================
-  state_e                        state_r;
-  state_e                        state_nxt;
-  logic                          take_r;
-  logic                          take_nxt;
-  logic                          session_r;
-  logic                          session_nxt;
-  logic                          stop_r;
-  logic                          stop_nxt;
-  logic   [SETTLE_CNT_WIDTH-1:0] settle_r;
-  logic   [SETTLE_CNT_WIDTH-1:0] settle_nxt;
-  logic                          div_prev_r;
-  logic                          div_rise;
-  logic                          settle_tick;
-  logic   [     NUM_DOMAINS-1:0] late_r;
-  logic   [     NUM_DOMAINS-1:0] owed_r;
-  logic                          all_ready;
-  logic                          all_func;
-  logic                          returned;
-  logic                          in_session;
-  logic   [ LIMIT_CNT_WIDTH-1:0] limit_cnt_r;
-  logic                          limit_hit;
-  logic                          take_wait;
-  logic                          return_wait;
-  logic                          return_expire;
-  logic                          return_late;
-  logic                          phase_change;
-  logic                          take_late_r;
-  logic   [     NUM_DOMAINS-1:0] late_domains_r;
+  state_e                                             state_r;
+  state_e                                             state_nxt;
+  logic                                               take_step;
+  logic                                               drop_step;
+  logic                                               session_r;
+  logic                                               session_nxt;
+  logic                                               stop_r;
+  logic                                               stop_nxt;
+  logic   [SETTLE_CNT_WIDTH-1:0]                      settle_r;
+  logic   [SETTLE_CNT_WIDTH-1:0]                      settle_nxt;
+  logic                                               div_prev_r;
+  logic                                               div_rise;
+  logic                                               settle_tick;
+  logic   [     NUM_DOMAINS-1:0][TAKE_CODE_WIDTH-1:0] code_r;
+  logic   [     NUM_DOMAINS-1:0][TAKE_CODE_WIDTH-1:0] code_nxt;
+  logic   [     NUM_DOMAINS-1:0]                      late_r;
+  logic   [     NUM_DOMAINS-1:0]                      caught;
+  logic   [     NUM_DOMAINS-1:0]                      ready_ok;
+  logic   [     NUM_DOMAINS-1:0]                      func_ok;
+  logic                                               all_ready;
+  logic                                               all_func;
+  logic                                               in_session;
+  logic   [ LIMIT_CNT_WIDTH-1:0]                      limit_cnt_r;
+  logic                                               limit_hit;
+  logic                                               take_wait;
+  logic                                               return_wait;
+  logic                                               return_late;
+  logic                                               phase_change;
+  logic                                               take_late_r;
+  logic   [     NUM_DOMAINS-1:0]                      late_domains_r;
 
-  // A domain that missed a return is left out until it is seen functional
-  assign all_ready = &(ready_core & ~late_r);
-  assign all_func = ~|(ready_core & ~late_r);
+  // An answer counts only when the OCC's echo shows the take state that the
+  // core holds now. A ready that answers a withdrawn take, or a functional
+  // branch that still has a newer take in flight, never passes. A domain
+  // that missed a return is left out until it is seen functional again.
+  assign caught = take_caught(echo_core, code_r);
+  assign ready_ok = caught & ready_core;
+  assign func_ok = caught & ~ready_core;
+  assign all_ready = &(ready_ok & ~late_r);
+  assign all_func = &(func_ok | late_r);
   assign in_session = (state_r == ST_TAKE) || (state_r == ST_SETTLE) || (state_r == ST_SESSION);
   assign div_rise = i_div_phase & ~div_prev_r;
   assign settle_tick = i_source_ok & (i_tester_on ? i_tester_rise : div_rise);
 
-  // A withdrawn take is complete once every OCC that was sent it has shown
-  // ready and dropped it again. Before that a slow OCC may still hold the old
-  // take in its synchronizer and would answer a new take with a stale ready.
-  assign returned = all_func & ~|owed_r;
-
-  // Stopped functional clock limits. An OCC that never showed ready within
-  // the limit missed a take that was shorter than its clock period, so only
-  // a domain still off its functional branch is reported late.
+  // Stopped functional clock limits
   assign take_wait = (state_r == ST_TAKE) || (state_r == ST_SETTLE);
-  assign return_wait = ((state_r == ST_RELEASE) || (state_r == ST_ABORT)) && !returned;
+  assign return_wait = ((state_r == ST_RELEASE) || (state_r == ST_ABORT)) && !all_func;
   assign limit_hit = (limit_cnt_r == LIMIT_CNT_WIDTH'(FUNC_CLOCK_LIMIT - 1));
-  assign return_expire = return_wait & limit_hit;
-  assign return_late = return_expire & ~all_func;
+  assign return_late = return_wait & limit_hit;
 
   // The hand-over counts as one phase from the take to the session
-  assign phase_change  = (state_nxt != state_r) && !((state_r == ST_TAKE) && (state_nxt == ST_SETTLE));
+  assign phase_change = (state_nxt != state_r) && !((state_r == ST_TAKE) && (state_nxt == ST_SETTLE));
 
   always_comb begin
     state_nxt   = state_r;
-    take_nxt    = take_r;
+    take_step   = 1'b0;
+    drop_step   = 1'b0;
     session_nxt = session_r;
     stop_nxt    = stop_r;
     settle_nxt  = settle_r;
@@ -135,24 +155,24 @@ module wjr_clk_handover
     if (in_session && i_abort) begin
       // Fast path
       state_nxt   = ST_ABORT;
-      take_nxt    = 1'b0;
+      drop_step   = 1'b1;
       session_nxt = 1'b0;
       stop_nxt    = 1'b1;
     end else if (in_session && !i_clk_take) begin
       state_nxt   = ST_RELEASE;
-      take_nxt    = 1'b0;
+      drop_step   = 1'b1;
       session_nxt = 1'b0;
     end else begin
       case (state_r)
         ST_RELEASE: begin
-          if (returned || return_expire) begin
+          if (all_func || return_late) begin
             state_nxt = ST_FUNC;
           end
         end
         ST_FUNC: begin
-          if (i_clk_take && !i_abort && returned) begin
+          if (i_clk_take && !i_abort && all_func) begin
             state_nxt = ST_TAKE;
-            take_nxt  = 1'b1;
+            take_step = 1'b1;
           end
         end
         ST_TAKE: begin
@@ -172,7 +192,7 @@ module wjr_clk_handover
           end
         end
         ST_ABORT: begin
-          if (returned || return_expire) begin
+          if (all_func || return_late) begin
             state_nxt = ST_DONE;
             stop_nxt  = 1'b0;
           end
@@ -192,13 +212,11 @@ module wjr_clk_handover
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       state_r   <= ST_RELEASE;
-      take_r    <= 1'b0;
       session_r <= 1'b0;
       stop_r    <= 1'b0;
       settle_r  <= '0;
     end else begin
       state_r   <= state_nxt;
-      take_r    <= take_nxt;
       session_r <= session_nxt;
       stop_r    <= stop_nxt;
       settle_r  <= settle_nxt;
@@ -211,7 +229,33 @@ module wjr_clk_handover
   end
 
   // ==========================================================================
-  // Take handshake and limits
+  // Take codes
+  // ==========================================================================
+  // Each OCC gets a two-bit Gray count that steps once for every take and
+  // once for every withdrawal, so its parity is the take request and every
+  // step changes one bit. A take steps only domains that are not late, and
+  // only once every OCC has caught up with the last withdrawal, so an OCC
+  // never lags by more than two steps and its echo is never taken for an
+  // older one.
+  always_comb begin
+    for (int d = 0; d < NUM_DOMAINS; d++) begin
+      code_nxt[d] = code_r[d];
+      if ((take_step && !late_r[d] && !(^code_r[d])) || (drop_step && (^code_r[d]))) begin
+        code_nxt[d] = {code_r[d][0], ~code_r[d][1]};
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      code_r <= '0;
+    end else begin
+      code_r <= code_nxt;
+    end
+  end
+
+  // ==========================================================================
+  // Limits
   // ==========================================================================
   // Limit counter, restarted by every change of phase. The hand-over is
   // reported once and then waits for the abort.
@@ -220,7 +264,6 @@ module wjr_clk_handover
       limit_cnt_r    <= '0;
       take_late_r    <= 1'b0;
       late_r         <= '0;
-      owed_r         <= '0;
       late_domains_r <= '0;
     end else begin
       if (phase_change) begin
@@ -232,25 +275,21 @@ module wjr_clk_handover
       take_late_r <= take_wait && !phase_change
                   && (limit_cnt_r == LIMIT_CNT_WIDTH'(FUNC_CLOCK_LIMIT - 2));
 
-      // Owed from the take until the OCC is seen ready
-      if (state_r == ST_FUNC && state_nxt == ST_TAKE) begin
-        owed_r <= ~late_r;
-      end else if (return_expire) begin
-        owed_r <= '0;
-      end else begin
-        owed_r <= owed_r & ~ready_core;
-      end
-
-      if (state_r == ST_FUNC && state_nxt == ST_TAKE) begin
+      if (take_step) begin
         late_domains_r <= '0;
       end else if (take_wait && limit_hit) begin
-        late_domains_r <= ~(ready_core & ~late_r);
+        late_domains_r <= ~(ready_ok & ~late_r);
       end else if (return_late) begin
-        late_domains_r <= ready_core & ~late_r;
+        late_domains_r <= ~func_ok & ~late_r;
       end
 
-      // A late domain rejoins once its OCC is seen on the functional branch
-      late_r <= ready_core & (late_r | {NUM_DOMAINS{return_late}});
+      // A domain that missed the hand-over or the return is late, and it
+      // rejoins once its OCC is seen caught up and functional
+      if (take_wait && limit_hit) begin
+        late_r <= late_r | ~ready_ok;
+      end else begin
+        late_r <= ~func_ok & (late_r | {NUM_DOMAINS{return_late}});
+      end
     end
   end
 
@@ -260,8 +299,8 @@ module wjr_clk_handover
   assign o_return_late       = return_late;
   assign o_func_late_domains = late_domains_r;
   assign o_stop              = stop_r;
-  assign o_take              = {NUM_DOMAINS{take_r}} & ~late_r;
-  assign o_ready             = ready_core;
+  assign o_take_code         = code_r;
+  assign o_ready             = ready_ok;
   assign o_late              = late_r;
   assign o_in_session        = in_session;
   assign o_session           = session_r;
@@ -343,20 +382,20 @@ module wjr_clk_handover
   assert property (@(posedge i_clk) disable iff (check_off)
     in_abort && !was_abort_r |-> ##[1:FUNC_CLOCK_LIMIT] !in_abort);
 
-  // A new take only after every earlier one has been answered and dropped
-  a_take_four_phase :
-  assert property (@(posedge i_clk) disable iff (check_off) $rose(
-      take_r
-  ) |-> $past(
-      owed_r
-  ) == '0 && $past(
-      ready_core & ~late_r
-  ) == '0);
+  // A take steps only OCCs that have caught up and are functional
+  a_take_caught_up :
+  assert property (@(posedge i_clk) disable iff (check_off) take_step |-> all_func);
 
-  // Released only with every take answered or timed out
-  a_released_owed :
+  // Released only with every OCC caught up and functional, or late
+  a_released_caught_up :
   assert property (@(posedge i_clk) disable iff (check_off)
-    (state_r == ST_FUNC) || (state_r == ST_DONE) |-> owed_r == '0);
+    (state_r == ST_FUNC) || (state_r == ST_DONE) |-> all_func);
+
+  // A late domain holds a take only in the hand-over that made it late
+  a_late_no_take :
+  assert property (@(posedge i_clk) disable iff (check_off) (late_r & take_parity(
+      code_r
+  )) != '0 |-> take_wait);
 
   // The session never runs with a functional branch open
   a_session_ready :

@@ -4,19 +4,22 @@
 
 module wjr_occ
   import wjr_lbist_pkg::*;
-(
+#(
+  parameter int unsigned TAKE_CODE_WIDTH = 2
+) (
   input  logic                       i_core_rst_n,
   input  logic                       i_func_clk,
   input  logic                       i_func_rst_n,
   input  logic                       i_shift_clk,
   input  logic                       i_shift_en,
-  input  logic                       i_take,
+  input  logic [TAKE_CODE_WIDTH-1:0] i_take_code,
   input  logic                       i_shift_busy,
   input  logic                       i_start,
   input  logic [PULSE_CNT_WIDTH-1:0] i_pulses_m1,
   input  logic [ NUM_PARTITIONS-1:0] i_part_en,
   output logic                       o_done,
   output logic                       o_shift_ready,
+  output logic [TAKE_CODE_WIDTH-1:0] o_take_echo,
   output logic [ NUM_PARTITIONS-1:0] o_part_clk
 );
 
@@ -25,34 +28,45 @@ module wjr_occ
   // ==========================================================================
   // Branch interlock
   // ==========================================================================
-  logic take_sync;
-  logic busy_sync;
-  logic func_branch_r;
-  logic shift_ready_r;
-  logic armed;
+  logic [TAKE_CODE_WIDTH-1:0] code_sync;
+  logic [TAKE_CODE_WIDTH-1:0] code_branch_r;
+  logic [TAKE_CODE_WIDTH-1:0] code_ready_r;
+  logic                       take_sync;
+  logic                       busy_sync;
+  logic                       func_branch_r;
+  logic                       shift_ready_r;
+  logic                       armed;
 
   // The interlock is deliberately left out of every reset. Its flops only
   // follow the core-domain take request and shift-gate status, so no reset,
   // and in particular no functional reset, can open the functional gate
   // while the shift gate may be enabled.
+  // The take is a Gray-coded step count whose parity is the request. The
+  // count travels beside the branch flops, so the echo always names the take
+  // state that the returned shift-ready answers.
   wjr_sync_bit #(
-    .WIDTH      (2),
+    .WIDTH      (TAKE_CODE_WIDTH + 1),
     .STAGES     (SYNC_STAGES),
-    .RESET_VALUE(2'b00)
+    .RESET_VALUE('0)
   ) u_core_sync (
     .i_clk  (i_func_clk),
     .i_rst_n(1'b1),
-    .i_d    ({i_take, i_shift_busy}),
-    .o_q    ({take_sync, busy_sync})
+    .i_d    ({i_take_code, i_shift_busy}),
+    .o_q    ({code_sync, busy_sync})
   );
+
+  assign take_sync = ^code_sync;
 
   always_ff @(posedge i_func_clk) begin
     func_branch_r <= ~take_sync & ~busy_sync;
     shift_ready_r <= ~func_branch_r;
+    code_branch_r <= code_sync;
+    code_ready_r  <= code_branch_r;
   end
 
   assign armed         = take_sync & shift_ready_r;
   assign o_shift_ready = shift_ready_r;
+  assign o_take_echo   = code_ready_r;
 
   // ==========================================================================
   // Capture pulses
