@@ -954,7 +954,8 @@ of the other domains are not affected, and their clocks come back within the
 abort bound. A late domain takes no part in a later hand-over until its OCC
 has returned the current take count with its functional branch open (see
 `Branch switching`_), so a session started while that clock is still stopped
-ends at its hand-over with cause ``FUNC_CLOCK``. A stopped domain gets no pulse on any ``o_part_clk``.
+ends at its hand-over with cause ``FUNC_CLOCK``. A stopped domain gets no
+pulse on any ``o_part_clk``.
 
 Stopped capture clock
 ---------------------
