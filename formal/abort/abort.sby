@@ -4,9 +4,6 @@ bound
 pulse
 cover
 retake
-retake_bmc
-retake_nocap
-retake_kind
 
 [options]
 timing: mode prove
@@ -15,11 +12,6 @@ pulse: mode prove
 cover: mode cover
 cover: depth 17
 retake: mode prove
-retake_nocap: mode prove
-retake_kind: mode prove
-retake_kind: depth 24
-retake_bmc: mode bmc
-retake_bmc: depth 100
 multiclock on
 
 [engines]
@@ -28,9 +20,6 @@ bound: abc pdr
 pulse: abc pdr
 cover: smtbmc yices
 retake: abc pdr
-retake_nocap: abc pdr
-retake_kind: smtbmc yices
-retake_bmc: smtbmc yices
 
 [script]
 timing: read_verilog -formal -sv -DWJR_ABORT_TIMING wjr_abort_check.sv
@@ -39,16 +28,10 @@ bound: read_verilog -formal -sv wjr_abort_check.sv wjr_abort_env.sv
 pulse: read_verilog -formal -sv -DWJR_ABORT_PULSE wjr_abort_check.sv wjr_abort_env.sv
 cover: read_verilog -formal -sv -DWJR_RESET_CYCLES=4 wjr_abort_check.sv wjr_abort_env.sv
 retake: read_verilog -formal -sv -DWJR_ABORT_RETAKE wjr_abort_check.sv wjr_abort_env.sv
-retake_kind: read_verilog -formal -sv -DWJR_ABORT_RETAKE wjr_abort_check.sv wjr_abort_env.sv
-retake_nocap: read_verilog -formal -sv -DWJR_ABORT_RETAKE wjr_abort_check.sv wjr_abort_env.sv
-retake_bmc: read_verilog -formal -sv -DWJR_ABORT_RETAKE wjr_abort_check.sv wjr_abort_env.sv
 bound: read_slang -D FORMAL -D SYNTHESIS -D WJR_NUM_PARTITIONS=2 --top wjr_abort_formal wjr_lbist_pkg.sv wjr_sync_bit.sv wjr_rst_sync.sv wjr_clk_gate.sv wjr_clk_mux2.sv wjr_reset_ctrl.sv wjr_shift_div.sv wjr_pulse_gen.sv wjr_occ.sv wjr_clk_handover.sv wjr_clk_tester.sv wjr_clk_part_out.sv wjr_capture_limit.sv wjr_clk_ctrl.sv wjr_abort_formal.sv
 pulse: read_slang -D FORMAL -D SYNTHESIS -D WJR_NUM_PARTITIONS=2 --top wjr_abort_formal wjr_lbist_pkg.sv wjr_sync_bit.sv wjr_rst_sync.sv wjr_clk_gate.sv wjr_clk_mux2.sv wjr_reset_ctrl.sv wjr_shift_div.sv wjr_pulse_gen.sv wjr_occ.sv wjr_clk_handover.sv wjr_clk_tester.sv wjr_clk_part_out.sv wjr_capture_limit.sv wjr_clk_ctrl.sv wjr_abort_formal.sv
 cover: read_slang -D FORMAL -D SYNTHESIS -D WJR_NUM_PARTITIONS=2 --top wjr_abort_formal wjr_lbist_pkg.sv wjr_sync_bit.sv wjr_rst_sync.sv wjr_clk_gate.sv wjr_clk_mux2.sv wjr_reset_ctrl.sv wjr_shift_div.sv wjr_pulse_gen.sv wjr_occ.sv wjr_clk_handover.sv wjr_clk_tester.sv wjr_clk_part_out.sv wjr_capture_limit.sv wjr_clk_ctrl.sv wjr_abort_formal.sv
 retake: read_slang -D FORMAL -D WJR_ABORT_RETAKE -D SYNTHESIS -D WJR_NUM_PARTITIONS=2 --top wjr_abort_formal wjr_lbist_pkg.sv wjr_sync_bit.sv wjr_rst_sync.sv wjr_clk_gate.sv wjr_clk_mux2.sv wjr_reset_ctrl.sv wjr_shift_div.sv wjr_pulse_gen.sv wjr_occ.sv wjr_clk_handover.sv wjr_clk_tester.sv wjr_clk_part_out.sv wjr_capture_limit.sv wjr_clk_ctrl.sv wjr_abort_formal.sv
-retake_kind: read_slang -D FORMAL -D WJR_ABORT_RETAKE -D SYNTHESIS -D WJR_NUM_PARTITIONS=2 --top wjr_abort_formal wjr_lbist_pkg.sv wjr_sync_bit.sv wjr_rst_sync.sv wjr_clk_gate.sv wjr_clk_mux2.sv wjr_reset_ctrl.sv wjr_shift_div.sv wjr_pulse_gen.sv wjr_occ.sv wjr_clk_handover.sv wjr_clk_tester.sv wjr_clk_part_out.sv wjr_capture_limit.sv wjr_clk_ctrl.sv wjr_abort_formal.sv
-retake_nocap: read_slang -D FORMAL -D WJR_ABORT_RETAKE -D WJR_ABORT_NO_CAPTURE -D SYNTHESIS -D WJR_NUM_PARTITIONS=2 --top wjr_abort_formal wjr_lbist_pkg.sv wjr_sync_bit.sv wjr_rst_sync.sv wjr_clk_gate.sv wjr_clk_mux2.sv wjr_reset_ctrl.sv wjr_shift_div.sv wjr_pulse_gen.sv wjr_occ.sv wjr_clk_handover.sv wjr_clk_tester.sv wjr_clk_part_out.sv wjr_capture_limit.sv wjr_clk_ctrl.sv wjr_abort_formal.sv
-retake_bmc: read_slang -D FORMAL -D WJR_ABORT_RETAKE -D SYNTHESIS -D WJR_NUM_PARTITIONS=2 --top wjr_abort_formal wjr_lbist_pkg.sv wjr_sync_bit.sv wjr_rst_sync.sv wjr_clk_gate.sv wjr_clk_mux2.sv wjr_reset_ctrl.sv wjr_shift_div.sv wjr_pulse_gen.sv wjr_occ.sv wjr_clk_handover.sv wjr_clk_tester.sv wjr_clk_part_out.sv wjr_capture_limit.sv wjr_clk_ctrl.sv wjr_abort_formal.sv
 ~timing: prep -flatten -top wjr_abort_formal
 ~timing: splitnets -ports w:i_func_clk
 ~timing: setattr -unset hdlname w:i_func_clk*

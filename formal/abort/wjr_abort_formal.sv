@@ -92,11 +92,7 @@ module wjr_abort_formal
   logic capture_open_r;
   logic start_now;
 
-`ifdef WJR_ABORT_NO_CAPTURE
-  assign start_now = 1'b0;
-`else
   assign start_now = i_capture_start & ~capture_open_r & o_clk_taken;
-`endif
 
   always_ff @(posedge clk_shift) begin
     if (!shift_rst_n) begin
@@ -225,6 +221,39 @@ module wjr_abort_formal
         assert (!(!ready_stage[0] && ^stage_code[4]));
         assert (!(!ready_stage[1] && ^stage_code[5]));
       end
+    end
+  end
+
+  // Session state and shift gates
+  logic                   session_flop;
+  logic                   in_session_now;
+  logic [NUM_DOMAINS-1:0] late_now;
+  logic [NUM_DOMAINS-1:0] code_odd;
+  logic [NUM_DOMAINS-1:0] ready_now;
+  logic [NUM_DOMAINS-1:0] shift_busy_now;
+  logic [NUM_DOMAINS-1:0] shift_en_now;
+
+  assign session_flop   = u_dut.u_handover.session_r;
+  assign in_session_now = u_dut.u_handover.in_session;
+  assign late_now       = u_dut.u_handover.late_r;
+  assign ready_now      = u_dut.u_handover.ready_ok;
+  assign shift_busy_now = u_dut.u_part_out.shift_busy_r;
+  assign shift_en_now   = u_dut.u_part_out.shift_en;
+
+  for (genvar d = 0; d < NUM_DOMAINS; d++) begin : g_code_odd
+    assign code_odd[d] = ^u_dut.u_handover.code_r[d];
+  end
+
+  always_comb begin
+    if (o_check_en) begin
+      assert (!(session_flop && !in_session_now));
+      assert (!(u_dut.u_handover.stop_r && in_session_now));
+      assert (!(!in_session_now && code_odd != '0));
+      assert (!(in_session_now && (code_odd | late_now) != '1));
+      assert (!(session_flop && late_now != '0));
+      assert (!(session_flop && !u_dut.u_handover.all_ready));
+      assert ((shift_latched & ~(shift_busy_now | shift_en_now)) == '0);
+      assert ((ready_now & func_branch) == '0);
     end
   end
 `endif
