@@ -19,6 +19,7 @@ module wjr_gls_reset_tb;
   localparam int unsigned TESTER_HALF = 5000;
   localparam int unsigned TCK_HALF = 10000;
 
+  localparam int unsigned PIN_HIGH_CYCLES = 8;
   localparam int unsigned RESET_CYCLES = 64;
   localparam int unsigned READY_TIMEOUT = 200;
   localparam int unsigned CHECK_CYCLES = 400;
@@ -33,7 +34,7 @@ module wjr_gls_reset_tb;
   logic [NUM_DOMAINS-1:0] func_clk = '0;
   logic                   tester_clk = 1'b0;
   logic                   tck = 1'b0;
-  logic                   core_rst_n = 1'b0;
+  logic                   core_rst_n = 1'b1;
   logic [NUM_DOMAINS-1:0] func_rst_n = '0;
   logic                   trst_n = 1'b0;
 
@@ -154,13 +155,16 @@ module wjr_gls_reset_tb;
   // Checks
   // ==========================================================================
   int unsigned errors = 0;
+  int unsigned checks = 0;
   string       unknown_names;
+  string       checked_names;
   string       reported_names = "";
 
   // Control outputs of the build. The list of unknown ones is printed each
   // time it changes.
   task automatic check_controls(input string when);
     unknown_names = "";
+    checked_names = "";
     check_bits("o_sm_req", sm_req);
     check_bits("o_sm_done", sm_done);
     check_bits("o_sm_pass", sm_pass);
@@ -172,11 +176,13 @@ module wjr_gls_reset_tb;
     check_bits("o_test_mode", test_mode);
 `ifdef WJR_GLS_CAM
     check_bits("o_tdo_en", tdo_en);
+    check_valid_bits("o_tdo", tdo, "o_tdo_en", tdo_en);
 `else
     check_bits("o_s_axis_tready", s_axis_tready);
     check_bits("o_m_axis_tvalid", m_axis_tvalid);
-    check_bits("o_m_axis_tlast", m_axis_tlast);
+    check_valid_bits("o_m_axis_tlast", m_axis_tlast, "o_m_axis_tvalid", m_axis_tvalid);
 `endif
+    checks++;
     if (unknown_names != "") begin
       errors++;
     end
@@ -191,7 +197,18 @@ module wjr_gls_reset_tb;
   endtask
 
   task automatic check_bits(input string name, input logic [NUM_PARTITIONS*NUM_DOMAINS-1:0] value);
+    checked_names = {checked_names, " ", name};
     if ($isunknown(value)) begin
+      unknown_names = {unknown_names, " ", name};
+    end
+  endtask
+
+  // Payload signals count only while their qualifier is high, as the
+  // protocol defines them
+  task automatic check_valid_bits(input string name, input logic value, input string qualifier,
+                                  input logic valid);
+    checked_names = {checked_names, " ", name, "(", qualifier, ")"};
+    if ($isunknown(valid) || (valid && $isunknown(value))) begin
       unknown_names = {unknown_names, " ", name};
     end
   endtask
@@ -227,7 +244,12 @@ module wjr_gls_reset_tb;
   // ==========================================================================
   // Sequence
   // ==========================================================================
+  // The core reset pin is sampled high a few times before it is asserted,
+  // because the divider takes its phase from the first edge of the reset.
+  // Every register still starts unknown.
   initial begin
+    repeat (PIN_HIGH_CYCLES) @(negedge core_clk);
+    core_rst_n = 1'b0;
     repeat (RESET_CYCLES) @(negedge core_clk);
     core_rst_n = 1'b1;
     func_rst_n = '1;
@@ -242,7 +264,10 @@ module wjr_gls_reset_tb;
       check_controls($sformatf("in check cycle %0d", cycle));
     end
 
-    if (errors == 0) begin
+    $display("checked outputs:%s", checked_names);
+    if (checks == 0) begin
+      $display("FAIL gls-reset: no check ran");
+    end else if (errors == 0) begin
       $display("PASS gls-reset: every control output known over %0d core cycles", CHECK_CYCLES);
     end else begin
       $display("FAIL gls-reset: %0d failed checks", errors);

@@ -44,10 +44,14 @@ module wjr_shift_div
   phase_cnt_t phase_cnt_r;
   phase_cnt_t phase_cnt_nxt;
   logic       restart;
+  logic       reset_first;
 
-  // A release of the reset starts a fresh low phase. This also gives the
-  // divider a known phase in a simulation that starts from unknown values.
-  assign restart = i_rst_n & ~rst_seen_r;
+  // The first edge of a reset and the first edge after it each start a fresh
+  // low phase. The reset edge gives the shift domain a clock of known phase
+  // for its own reset. A four-state simulation from unknown register values
+  // sees that edge only if the reset was first sampled high.
+  assign restart     = i_rst_n & ~rst_seen_r;
+  assign reset_first = ~i_rst_n & rst_seen_r;
 
   // Reset follower
   always_ff @(posedge i_clk) begin
@@ -61,7 +65,10 @@ module wjr_shift_div
   always_comb begin
     level_nxt     = phase_r;
     phase_cnt_nxt = phase_cnt_r + 1'b1;
-    if (!i_rst_n) begin
+    if (reset_first) begin
+      level_nxt     = 1'b0;
+      phase_cnt_nxt = '0;
+    end else if (!i_rst_n) begin
       level_nxt     = ~phase_r;
       phase_cnt_nxt = '0;
     end else if (restart || i_stop) begin
@@ -97,9 +104,12 @@ module wjr_shift_div
   // Assertions
   // ==========================================================================
 `ifndef SYNTHESIS
-  // Keeps toggling through reset
+  // Low at the first reset edge, then toggling through the reset
+  a_reset_low :
+  assert property (@(posedge i_clk) reset_first |=> !phase_r);
+
   a_toggle_in_reset :
-  assert property (@(posedge i_clk) !i_rst_n |=> phase_r != $past(phase_r));
+  assert property (@(posedge i_clk) !i_rst_n && !rst_seen_r |=> phase_r != $past(phase_r));
 
   // Low one edge after a stop and held low
   a_stop_low :
