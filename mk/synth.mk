@@ -11,8 +11,12 @@ STA          ?= sta
 
 # Both builds run even when one fails
 synth:
-	@$(MAKE) --no-print-directory -k $(addprefix synth-,$(SYNTH_BUILDS)); \
+	@$(MAKE) --no-print-directory -k $(addprefix synth-,$(SYNTH_BUILDS)) synth-units; \
 	status=$$?; \
+	for build in $(UNIT_BUILDS); do \
+	  cat $(SYNTH_DIR)/units/$$build.txt 2>/dev/null \
+	    || echo "FAIL synth $$build: no unit cell table"; \
+	done; \
 	for build in $(SYNTH_BUILDS); do \
 	  echo "== $$build"; cat $(SYNTH_DIR)/$$build/sta/summary.txt 2>/dev/null \
 	    || echo "FAIL synth $$build: no timing summary"; \
@@ -48,6 +52,45 @@ endef
 $(foreach build,$(SYNTH_BUILDS),$(eval $(call synth_build,$(build))))
 
 # ============================================================================
+# Cell table per unit
+# ============================================================================
+# Yosys keeps every module and maps it to generic gates, and the table is
+# rolled up from its statistics. The reduced build is the layout size.
+UNIT_BUILDS               := wjr_lbist_cc wjr_lbist_cam wjr_lbist_cc_p2c128
+UNIT_TOP_wjr_lbist_cc     := wjr_lbist_cc
+UNIT_TOP_wjr_lbist_cam    := wjr_lbist_cam
+UNIT_TOP_wjr_lbist_cc_p2c128 := wjr_lbist_cc
+UNIT_DEFS_wjr_lbist_cc_p2c128 := -D WJR_NUM_PARTITIONS=2 -D WJR_NUM_CHAINS=128
+
+.PHONY: synth-units $(addprefix synth-units-,$(UNIT_BUILDS))
+
+synth-units:
+	@$(MAKE) --no-print-directory -k $(addprefix synth-units-,$(UNIT_BUILDS))
+
+# $(call unit_build,NAME)
+define unit_build
+synth-units-$(1):
+	@if [ -z "$$$$FLOW_HOME" ]; then echo "FAIL synth units $(1): FLOW_HOME is not set"; exit 1; fi
+	@top=$(UNIT_TOP_$(1)); work=$(CURDIR)/$(SYNTH_DIR)/units; mkdir -p $$$$work; \
+	rm -f $$$$work/$(1).txt $$$$work/$(1).json; \
+	libs="$$$$($(MAKE) --no-print-directory -f $$$$FLOW_HOME/Makefile \
+	  DESIGN_CONFIG=$(CURDIR)/syn/$$$$top/config.mk WORK_HOME=$$$$work/flow \
+	  print-LIB_FILES 2>/dev/null | sed -n 's/^LIB_FILES: *//p')"; \
+	test -n "$$$$libs" || { echo "FAIL synth units $(1): no Liberty files"; exit 1; }; \
+	echo "synth units $(1): log in $$$$work/$(1).log"; \
+	WJR_TOP=$$$$top WJR_DEFINES="$(UNIT_DEFS_$(1))" WJR_LIBS="$$$$libs" \
+	  WJR_FILES="$$$$(grep -v '^[[:space:]]*//' rtl/$$$$top.f | sed 's@^@$(CURDIR)/@')" \
+	  WJR_REPORT=$$$$work/$(1).json TMPDIR=/tmp nice -n 5 \
+	  $(YOSYS) -c syn/unit_cells.tcl > $$$$work/$(1).log 2>&1 \
+	  || { tail -n 20 $$$$work/$(1).log; echo "FAIL synth units $(1): Yosys failed"; exit 1; }; \
+	python3 syn/unit_cells.py $$$$work/$(1).json $$$$top $(1) > $$$$work/$(1).txt \
+	  || { cat $$$$work/$(1).txt; echo "FAIL synth units $(1): no table"; exit 1; }; \
+	cat $$$$work/$(1).txt
+endef
+
+$(foreach build,$(UNIT_BUILDS),$(eval $(call unit_build,$(build))))
+
+# ============================================================================
 # Gate-level reset from unknown state
 # ============================================================================
 # Icarus runs each build's synthesized netlist with the platform's cell
@@ -78,6 +121,8 @@ gls-reset-$(1):
 	  || { tail -n 20 $$$$work/gls/compile.log; echo "FAIL gls-reset $(1): compile failed"; exit 1; }; \
 	$(VVP) -n $$$$work/gls/sim > $$$$work/gls/sim.log 2>&1; \
 	grep -E '^(ERROR|INFO|read)' $$$$work/gls/sim.log | head -n 20; \
+	grep -E '^checked outputs' $$$$work/gls/sim.log \
+	  || { echo "FAIL gls-reset $(1): no list of checked outputs"; exit 1; }; \
 	if grep -q '^PASS gls-reset' $$$$work/gls/sim.log; then \
 	  echo "PASS gls-reset $(1)"; \
 	else \
