@@ -1,0 +1,216 @@
+=================================
+Synthesis and Gate-Level Checks
+=================================
+
+.. sectnum::
+
+Design
+======
+
+``make synth`` runs the synthesis step of the OpenROAD flow on both shipped
+builds with the slang frontend and the ASAP7 platform, and times each netlist
+at the slow corner with OpenSTA before placement. RAMs of more than 4,096
+bits are mapped by the RAM wrapper to ``fakeregfile_128x64`` macros. The same
+target prints a cell table per unit from a second, hierarchical Yosys run,
+for both builds and for the reduced layout build. ``make gls-reset``
+simulates the two synthesized netlists in Icarus from unknown register
+values through a core reset.
+
+The files involved are listed below.
+
+============================== ===============================================
+File                           Contents
+============================== ===============================================
+``syn/asap7.mk``               Flow settings shared by both builds
+``syn/<build>/config.mk``      Flow configuration of one build
+``syn/<build>/constraint.sdc`` Clocks, port delays and exceptions of one build
+``syn/sta.tcl``                Slow-corner timing and the summary of one build
+``syn/unit_cells.tcl``         Hierarchical synthesis and statistics
+``syn/unit_cells.py``          Cell table per unit from those statistics
+``dv/gls/``                    Gate-level reset testbench and the macro model
+============================== ===============================================
+
+Cell Table per Unit
+===================
+
+Method
+------
+
+The hierarchical run reads a build with every module kept, maps it to the
+generic gates of Yosys (two-input gates, multiplexers and flops) and takes
+the statistics before anything is flattened. Each unit is counted with
+everything below it. The three builds are listed below.
+
+======================== ============== =======================================
+Build                    Top            Defines
+======================== ============== =======================================
+``wjr_lbist_cc``         wjr_lbist_cc   none (eight partitions, 512 chains)
+``wjr_lbist_cam``        wjr_lbist_cam  none (eight partitions, 512 chains)
+``wjr_lbist_cc_p2c128``  wjr_lbist_cc   ``WJR_NUM_PARTITIONS=2``,
+                                        ``WJR_NUM_CHAINS=128``
+======================== ============== =======================================
+
+Generic gates are not ASAP7 cells. The flat ASAP7 netlists of the same
+source have 215,295 cells (``wjr_lbist_cc``) and 183,462 cells
+(``wjr_lbist_cam``), which is 1.42 and 1.51 times the generic totals below.
+The reduced build is counted only by the hierarchical run.
+
+Estimates
+---------
+
+The architecture gives one total for the central-compute build, about 50,000
+cells and 25 macros. The per-unit figures below are estimates, worked out
+from each unit's storage and data path widths before the measurement: one
+cell per flop, one per masked or multiplexed bit and per XOR input beyond the
+first, and a few hundred cells of control per unit. They sum to about 64,500
+cells for ``wjr_lbist_cc``, above the architecture's total, mainly because of
+the 4,096 scan-out flops of the compactors and the configuration tables held
+in flops.
+
+Results
+-------
+
+The table below gives the estimate (Est.) and the generic cell count of each
+unit, measured by ``make synth``. A unit marked "over" is more than twice its
+estimate in that build, and its reason is given in the next section.
+
+===================== ======= ======= ======= ======= ======= ======= =========
+Unit                  Est. cc cc      Est.    cam     Est.    p2c128  Over
+                                      cam             p2c128
+===================== ======= ======= ======= ======= ======= ======= =========
+Partition slices       27,600  24,683  27,600  24,683   2,900   2,625
+Stream port            13,000  32,362       -       -   4,700   9,171 cc
+Pattern sequencer       3,000   8,189   3,000   8,148   2,200   4,537 all
+Clock controller        1,500     700   1,700     785     900     643
+Register file          10,000  19,422  10,000  19,434   7,500  14,725
+Session control         2,500   2,723   2,500   2,717   2,300   1,406
+Signature unit          4,000  55,606   4,000  55,427   1,600  19,931 all
+Fail collector          2,000   5,585   2,000   5,598     700   3,116 all
+Fail log                  400     252     400     252     400     252
+TAP and network             -       -   1,500     558       -       -
+Pin router                  -       -   2,500   2,566       -       -
+Core glue                 500   1,696     500   1,696     300   1,696 all
+Total                  64,500 151,218  55,700 121,864  23,500  58,102
+Flops                         28,849          22,744          13,203
+Macros                     25      25       9       9       7       7
+===================== ======= ======= ======= ======= ======= ======= =========
+
+The parts of the larger units are measured as below, in generic cells, with
+flops in parentheses.
+
+==================== ==================== =============== =============== ===============
+Part                 Module               cc              cam             p2c128
+==================== ==================== =============== =============== ===============
+Decompressors        wjr_decompressor     10,784 (640)    10,784 (640)    1,160 (160)
+Compactors           wjr_compactor        10,920 (4,096)  10,920 (4,096)  714 (256)
+MISRs                wjr_misr             1,128 (512)     1,128 (512)     282 (128)
+Signature compares   wjr_sig_compare      1,608 (528)     1,608 (528)     402 (132)
+Ingress parser       wjr_stream_ingress   4,511 (704)     -               1,877 (398)
+Unpackers            wjr_stream_unpack    10,256 (1,648)  -               2,568 (412)
+Mask queues          wjr_stream_maskq     2,848 (1,048)   -               712 (262)
+Packers              wjr_stream_pack      3,241 (872)     -               814 (218)
+Egress               wjr_stream_egress    6,020 (1,004)   -               1,799 (422)
+Stream FIFOs         wjr_fifo_dc          5,232 (1,680)   -               1,308 (420)
+Sequencer control    wjr_seq_ctrl         2,702 (373)     2,668 (373)     2,303 (373)
+Mask table stepping  wjr_seq_masks        4,030 (262)     4,015 (262)     1,651 (22)
+Checkpoint walkers   wjr_ckpt_walk        38,193 (776)    37,983 (776)    9,685 (194)
+Snapshot write       wjr_snap_write       2,098 (224)     2,098 (224)     616 (122)
+Snapshot read        wjr_snap_read        2,841 (1,300)   2,872 (1,300)   1,006 (398)
+Snapshot RAMs        wjr_ram_1r1w         12,463 (3,993)  12,463 (3,993)  8,613 (2,805)
+Fail record FIFO     wjr_fifo_dc          2,216 (1,205)   2,216 (1,205)   2,216 (1,205)
+==================== ==================== =============== =============== ===============
+
+Units over Their Estimate
+-------------------------
+
+The reasons below come from the statistics and the RTL of each unit.
+
+===================== =========================================================
+Unit                  Reason
+===================== =========================================================
+Signature unit        Each of the eight checkpoint walkers reads the whole
+                      16-entry checkpoint table (108 bits an entry) through
+                      three pointer multiplexers: the walk entry's pattern and
+                      step, the hit entry's expected signature, and the
+                      output entry's pattern and step. The global snapshot RAM
+                      (32 slots) is under 4,096 bits, so the RAM wrapper
+                      builds it from flops with a 32-way read multiplexer.
+                      The snapshot read holds a restart copy of the ring,
+                      toggle and MISR state of every partition (1,152 flops
+                      at full size).
+Stream port           Each unpacker double-buffers a 64-bit word, shifts it
+                      by the channel count on every pop and works out its own
+                      packet sizes from the configuration. Each of the 16
+                      dual-clock FIFOs has its own pointers and synchronizers,
+                      and the egress counts waiting packets per partition in
+                      both domains.
+Pattern sequencer     ``wjr_seq_masks`` reads the 16-entry mask table (68 bits
+                      an entry) by pointer and merges the entry into every
+                      partition's mask register, which is most of the unit in
+                      the reduced build.
+Fail collector        The record FIFO is a 128-bit dual-clock FIFO built from
+                      flops, carrying the reserved fields of the log record.
+                      The per-partition checkpoint slots hold pattern, step and
+                      signature (104 bits each), though pattern and step are
+                      fields of the checkpoint table.
+Core glue             ``wjr_lbist_core`` reads the 16-entry seed table (64
+                      bits an entry) through one pointer multiplexer. It does
+                      not scale with the partitions, so it is a larger share
+                      of the reduced build.
+===================== =========================================================
+
+The register file is just under twice its estimate in every build. It holds
+the seed, golden, mask and checkpoint tables in about 4,500 flops, with a read
+multiplexer over all of them and one address compare per entry word.
+
+Gate-Level Reset
+================
+
+The testbench ``wjr_gls_reset_tb`` instantiates the synthesized netlist of one
+build with the ASAP7 cell models and the project's own model of
+``fakeregfile_128x64``. Every register starts unknown. The core reset pin is
+sampled high for 8 core cycles, then held low for 64 core cycles, and the
+functional and TAP resets are low from time zero. After the release, STATUS
+and CTRL are read over APB in the first cycle the port accepts an access,
+and the read data must be known. The control outputs are then checked in
+every one of 400 core cycles, and an unknown one is an error.
+
+The outputs checked are listed below. The testbench prints the same list.
+
+==================== ====== ===================================================
+Output               Build  Checked
+==================== ====== ===================================================
+``o_apb_pready``     both   Every cycle
+``o_apb_pslverr``    both   Every cycle
+``o_sm_req``         both   Every cycle
+``o_sm_done``        both   Every cycle
+``o_sm_pass``        both   Every cycle
+``o_irq``            both   Every cycle
+``o_part_clk``       both   Every cycle, all 32 bits
+``o_scan_en``        both   Every cycle, all 8 bits
+``o_test_mode``      both   Every cycle, all 8 bits
+``o_s_axis_tready``  cc     Every cycle
+``o_m_axis_tvalid``  cc     Every cycle
+``o_m_axis_tlast``   cc     While ``o_m_axis_tvalid`` is high
+``o_tdo_en``         cam    Every cycle
+``o_tdo``            cam    While ``o_tdo_en`` is high
+==================== ====== ===================================================
+
+The shift clock divider keeps toggling through a core reset, because the
+shift domain takes its reset from ``clk_shift``. At the first core edge with
+the synchronized reset low it starts a low phase, and it then toggles at
+ratio 2 from that known phase. The shift domain therefore sees its reset on
+a known clock, and the acknowledge and the internal core reset become known
+before the release. A four-state simulation can tell that first reset edge
+only if the pin was sampled high before it. With the pin low from time zero
+the phase stays unknown until the release, and the internal core reset then
+samples an unknown acknowledge, so that case does not leave reset known.
+
+The results below are from ``make gls-reset``.
+
+================= =====================================================
+Build             Result
+================= =====================================================
+``wjr_lbist_cc``  Pass, every listed output known over 400 core cycles
+``wjr_lbist_cam`` Pass, every listed output known over 400 core cycles
+================= =====================================================
