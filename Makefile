@@ -38,16 +38,17 @@ lint:
 # Tests
 # ============================================================================
 # Every target runs even after a failure, side by side, and the known issues
-# never fail the target
+# never fail the target. A target listed in both runs as a known issue.
 test:
-	@$(MAKE) --no-print-directory --output-sync=target -k -j$(TEST_JOBS) $(TEST_TARGETS); \
+	@$(MAKE) --no-print-directory --output-sync=target -k -j$(TEST_JOBS) \
+	  $(filter-out $(TEST_KNOWN_ISSUES),$(TEST_TARGETS)); \
 	status=$$?; \
 	if [ -n "$(strip $(TEST_KNOWN_ISSUES))" ]; then \
 	  $(MAKE) --no-print-directory --output-sync=target -k -j$(TEST_JOBS) $(TEST_KNOWN_ISSUES) \
 	    || echo "KNOWN ISSUE: a target of $(TEST_KNOWN_ISSUES) failed, as listed in the README"; \
 	fi; \
 	if [ $$status -ne 0 ]; then echo "FAIL test: see the FAIL lines above"; exit 1; fi; \
-	echo "PASS test: $(words $(TEST_TARGETS)) targets"
+	echo "PASS test: $(words $(filter-out $(TEST_KNOWN_ISSUES),$(TEST_TARGETS))) targets"
 
 # ============================================================================
 # Elaboration

@@ -10,7 +10,8 @@ Testbench
 The top-level testbench ``wjr_lbist_cc_tb`` holds the central-compute build
 with its default parameters (eight partitions of 512 chains of up to 256
 cells) and behavioural models of every device outside it. A test is a task
-of the testbench, chosen with ``+TEST=<name>``. Every run starts from a
+of the testbench that runs in a process of its own, chosen with
+``+TEST=<name>``. Every run starts from a
 random initial state and a cycle watchdog on the core clock, and ends with
 one ``PASS`` or ``FAIL`` line. The design assertions are enabled once the
 power-up reset has been applied for 20 core cycles, because several
@@ -155,6 +156,51 @@ and the signature.
 
 The option ``+VERBOSE`` prints the progress of a run and the safety-manager
 handshake, and ``+WATCHDOG=<cycles>`` changes the watchdog.
+
+Test dispatch and build
+-----------------------
+
+Each test is a task in a file ``dv/tests/wjr_test_<area>_<name>.svh``. The
+file of its area (``wjr_tests_stream.svh``, ``wjr_tests_lbist.svh`` or
+``wjr_tests_cam.svh``) includes it and starts it with one ``WJR_TEST`` line.
+That line is an ``initial`` process which waits until the testbench has read
+``+TEST`` and runs the task when the name matches. A name that no process
+claims ends the run with a ``FAIL`` line.
+
+Verilator inlines every task into the process that calls it, so each test
+and the steps it calls become one C++ function of their own. Verilator
+writes the model in files of at most 20,000 statements (``--output-split``
+and ``--output-split-cfuncs``), about 90 for each testbench. Its Makefile
+runs as a sub-make of the make target, so these files compile side by side
+in the job slots of ``make -j``, and the build log is ``build.log`` in the
+model folder.
+
+A new top-level test needs its file and the three lines in the table below.
+
+============= =================================================================
+File          Line
+============= =================================================================
+Area file     ```include "wjr_test_stream_foo.svh"``
+Area file     ```WJR_TEST("stream_foo", test_stream_foo())``
+Make file     ``$(eval $(call top_test,test-top-stream-foo,stream_foo,$(TOP_STREAM_SEEDS)))``
+============= =================================================================
+
+The make line calls one of the macros below. Each defines the target with one
+job per seed and adds it to ``TEST_TARGETS``. A target that is also named in
+``TEST_KNOWN_ISSUES`` runs as a known issue of ``make test``. ``make
+coverage`` finds every target of both testbenches by its binary, so a new
+test joins the coverage runs without a further line.
+
+============== ==================== ===========================================
+Macro          Make file            Arguments
+============== ==================== ===========================================
+``top_test``   ``mk/top.mk``        Target, test, seeds, optional plusargs
+``lbist_test`` ``mk/top_lbist.mk``  Target, test, names of the runs whose
+                                    signatures go to the polynomial division,
+                                    optional plusargs (seeds ``LBIST_SEEDS``)
+``cam_test``   ``mk/top_cam.mk``    Target, test, optional plusargs (seeds
+                                    ``CAM_SEEDS``)
+============== ==================== ===========================================
 
 Tests
 =====
@@ -875,14 +921,18 @@ Code coverage
 =============
 
 ``make coverage`` measures the line and branch coverage of the shipped RTL,
-which is every file of the two build lists except the fixture core. It builds
-the central-compute and the camera testbench once each with Verilator line
-coverage under ``build/coverage``, runs every top-level test of both builds
-once on seed 1, each as its own job with four side by side
-(``COVERAGE_JOBS``), and merges the data files of the passing runs with
-``verilator_coverage``. The runs are the stream, LBIST and camera targets of
-the sections above, with their own options and checks. The testbench, the
-reference model and the fixture core are compiled without coverage points.
+which is every file of the two build lists except the fixture core, and the
+cover points and covergroups of the test plan. It runs in CI after ``make
+test``. It builds the central-compute and the camera testbench once each
+with Verilator line and user coverage under ``build/coverage``, split and
+compiled side by side as in ``make test``, and at C++ optimization ``-O1``.
+It then runs every target of ``make test`` whose binary is one of the two
+testbenches once on seed 1, each as its own job (``COVERAGE_JOBS``, by
+default ``TEST_JOBS``), and merges the data files of the passing runs with
+``verilator_coverage``. The runs keep their own options and checks, and
+they read the fault-coverage case and the camera cube sets from the build
+folder of ``make test``. The testbench, the reference model and the fixture
+core are compiled without coverage points.
 
 Measures
 --------
@@ -907,19 +957,25 @@ line figure and not the branch figure. No expression, toggle or
 state-transition coverage is measured.
 
 The goal is 90% for each figure over the whole shipped RTL. The target fails
-when either figure is below the goal, when a run fails (unless its target is
-a known issue of ``make test``), or when an exclusion matches no point. The
-data of a failed run is left out of the merge. The report, with every file,
-every exclusion and the largest uncovered areas, is written to
-``build/coverage/report.txt``.
+when either figure is below the goal, when a cover point or a covergroup bin
+is neither hit nor excluded, when a run fails (unless its target is a known
+issue of ``make test``), or when an exclusion matches no point. The data of a
+failed run is left out of the merge. A cover point or bin that is named in
+``COVERAGE_KNOWN_ISSUES`` (``mk/coverage.mk``) is still measured, and when it
+is not hit the target prints a ``KNOWN ISSUE`` line instead of failing, as
+``make test`` does for ``TEST_KNOWN_ISSUES``. Each such name is also a line
+of the known issues in the README. The report, with every file, every
+exclusion, every cover point and bin and the largest uncovered areas, is
+written to ``build/coverage/report.txt``.
 
 Exclusions
 ----------
 
 Exclusions are listed in ``dv/coverage/exclusions.txt``. Each entry gives the
 file, the lines, an anchor text that must stand on the first of them, and the
-reason. Code is never excluded because it is not hit. The list holds the
-entry below.
+reason. An entry that begins with ``bin`` gives a pattern of covergroup bin
+names and the reason. Code and bins are never excluded because they are not
+hit. The list holds the entry below.
 
 =============================== ==============================================
 Code                            Reason

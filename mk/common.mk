@@ -33,6 +33,19 @@ FORMAL_TARGETS :=
 FORMAT_SOURCES := $(shell find rtl dv formal -name '*.sv' 2>/dev/null | sort)
 
 # ============================================================================
+# Testbench builds
+# ============================================================================
+# A top-level testbench is written as many C++ files of moderate size, one
+# compiler job each
+TB_SPLIT_FLAGS := --output-split 20000 --output-split-cfuncs 20000
+
+# $(call tb_make,DIR,PREFIX,ARGS) compiles and links the model that
+# Verilator wrote into DIR. It is a sub-make, so its files take the job
+# slots of the calling make, and its output goes to DIR/build.log.
+tb_make = $(MAKE) --no-print-directory -C $(1) -f $(2).mk $(3) $(2) >> $(1)/build.log 2>&1 \
+          || { tail -40 $(1)/build.log; exit 1; }
+
+# ============================================================================
 # Simulation runs
 # ============================================================================
 TEST_JOBS ?= $(shell nproc)
@@ -41,8 +54,11 @@ TEST_JOBS ?= $(shell nproc)
 # Defines TARGET, which runs the simulation BINARY once per seed with
 # +TEST=TEST, every seed as its own job so that make -j runs them side by
 # side. A run passes only with its "PASS TEST" line and no failed assertion,
-# and the target fails when any seed failed or left no log.
+# and the target fails when any seed failed or left no log. The binary of
+# every target is kept in SIM_BINARY_TARGET, so that make coverage finds the
+# runs of the top-level testbenches.
 define sim_test
+SIM_BINARY_$(1) := $(2)
 .PHONY: $(1) $(foreach seed,$(4),$(1)/seed$(seed))
 $(1): $(foreach seed,$(4),$(1)/seed$(seed))
 	@failed=""; for seed in $(4); do \

@@ -3,7 +3,7 @@
 # ============================================================================
 
 COVERAGE_DIR     ?= $(BUILD_DIR)/coverage
-COVERAGE_JOBS    ?= 4
+COVERAGE_JOBS    ?= $(TEST_JOBS)
 COVERAGE_GOAL    ?= 90
 COVERAGE_PYTHON  ?= python3
 COVERAGE_MERGE   ?= verilator_coverage
@@ -18,18 +18,25 @@ COVERAGE_POINTS  := $(sort $(wildcard dv/coverage/wjr_cov_*.sv))
 # Block and branch points of the RTL, and the cover points bound into it. The
 # C++ is built at low optimization, because the build takes far longer than
 # a run.
-COVERAGE_VFLAGS  := --coverage-line --coverage-user $(COVERAGE_VLT) $(COVERAGE_POINTS) \
-                    -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
+COVERAGE_VFLAGS    := --coverage-line --coverage-user $(COVERAGE_VLT) $(COVERAGE_POINTS)
+COVERAGE_MAKE_ARGS := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
+
+# Cover points that no test hits yet, each a line of the known issues in the
+# README. They are reported but do not fail the target.
+COVERAGE_KNOWN_ISSUES :=
 
 # The testbench rules do not know the files above, so a binary older than
 # any of them is removed before the runs
 COVERAGE_BINS     = $(patsubst $(BUILD_DIR)/%,$(COVERAGE_DIR)/%,$(TOP_BIN) $(CAM_BINARY))
 
-# Every top-level test of both testbenches, one seed each
+# Every target of make test that runs a top-level testbench, one seed each.
+# The targets are found by their binary, so a new test joins by itself. The
+# inputs that the runs read but do not build with coverage come from the
+# build folder of make test.
 COVERAGE_SEEDS   := TOP_SEEDS=1 TOP_STREAM_SEEDS=1 LBIST_SEEDS=1 CAM_SEEDS=1
-COVERAGE_TESTS    = $(TOP_STREAM_TARGETS) \
-                    $(filter test-lbist-%,$(TEST_TARGETS) $(TEST_KNOWN_ISSUES)) \
-                    $(CAM_PASSING) $(CAM_FAILING)
+COVERAGE_INPUTS  := FAULTCOV_BUILD=$(BUILD_DIR)/faultcov CAM_PATTERNS=$(BUILD_DIR)/cam/patterns
+COVERAGE_TESTS    = $(foreach target,$(sort $(TEST_TARGETS) $(TEST_KNOWN_ISSUES)),$(if \
+                      $(filter $(TOP_BIN) $(CAM_BINARY),$(SIM_BINARY_$(target))),$(target)))
 
 .PHONY: coverage coverage-report
 
@@ -54,6 +61,8 @@ endef
 
 $(COVERAGE_DIR)/%: TOP_VFLAGS += $(COVERAGE_VFLAGS)
 $(COVERAGE_DIR)/%: CAM_VFLAGS += $(COVERAGE_VFLAGS)
+$(COVERAGE_DIR)/%: TOP_MAKE_ARGS += $(COVERAGE_MAKE_ARGS)
+$(COVERAGE_DIR)/%: CAM_MAKE_ARGS += $(COVERAGE_MAKE_ARGS)
 
 endif
 
@@ -72,6 +81,7 @@ coverage:
 	done; \
 	nice -n 10 $(MAKE) --no-print-directory --output-sync=target -k -j$(COVERAGE_JOBS) \
 	  COVERAGE_RUN=1 BUILD_DIR=$(COVERAGE_DIR) COVERAGE_DIR=$(COVERAGE_DIR) $(COVERAGE_SEEDS) \
+	  $(COVERAGE_INPUTS) \
 	  $(COVERAGE_TESTS) 2>&1 | tee $(COVERAGE_DIR)/runs.log; \
 	runs_status=$${PIPESTATUS[0]}; \
 	$(MAKE) --no-print-directory coverage-report; report_status=$$?; \
@@ -104,4 +114,4 @@ coverage-report:
 	  || { tail -n 20 $(COVERAGE_DIR)/merge.log; echo "FAIL coverage: merge"; exit 1; }; \
 	$(COVERAGE_PYTHON) $(COVERAGE_SCRIPT) --data $(COVERAGE_MERGED) \
 	  --exclude $(COVERAGE_EXCLUDE) --goal $(COVERAGE_GOAL) --report $(COVERAGE_REPORT) \
-	  $(COVERAGE_LISTS)
+	  $(foreach point,$(COVERAGE_KNOWN_ISSUES),--known $(point)) $(COVERAGE_LISTS)

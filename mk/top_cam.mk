@@ -8,11 +8,14 @@ CAM_SEEDS  ?= 1 2
 CAM_PYTHON ?= python3
 
 # Warnings of the testbench code itself are not lint findings, the lint
-# target checks the RTL.
-CAM_VFLAGS := --binary --timing --assert --timescale 1ps/1ps \
-              --x-assign unique --x-initial unique -O2 -j 2 \
+# target checks the RTL. The model is built in pieces as in top.mk.
+CAM_VFLAGS := --cc --exe --main --timing --assert --timescale 1ps/1ps \
+              --x-assign unique --x-initial unique -O2 -j 2 $(TB_SPLIT_FLAGS) \
               -Wno-fatal -Wno-lint -Wno-style -Wno-MULTIDRIVEN -Wno-ZERODLY \
               -Wno-TIMESCALEMOD -Wno-INITIALDLY
+
+# Variables of the generated Makefile
+CAM_MAKE_ARGS :=
 
 CAM_TB_MODELS := dv/tb/wjr_tb_pkg.sv \
                  dv/tb/wjr_tb_clk_src.sv \
@@ -25,17 +28,21 @@ CAM_TB_MODELS := dv/tb/wjr_tb_pkg.sv \
                  dv/tb/wjr_tb_tester.sv
 
 CAM_MODEL   := dv/model/wjr_ref_pkg.sv dv/tb/wjr_tb_predict_pkg.sv
-CAM_TESTS   := $(wildcard dv/tests/wjr_test_cam_*.svh)
+CAM_TESTS   := $(wildcard dv/tests/wjr_test_cam_*.svh) dv/tests/wjr_tests_cam.svh
 CAM_RTL_SRC := $(shell grep -hv '^\s*//' $(CAM_RTL_F) 2>/dev/null | grep '\.sv')
 CAM_BINARY  := $(CAM_BUILD)/tb/Vwjr_lbist_cam_tb
 
-# Tests that pass go to TEST_TARGETS, tests that still fail on the camera
-# RTL to TEST_KNOWN_ISSUES, as the README lists them.
-CAM_PASSING := test-cam-cubes8 test-cam-cubes4 test-cam-cubes2 test-cam-regs test-cam-windows \
-               test-cam-tap-reset test-cam-tester-clock test-cam-core-reset \
-               test-cam-capture-miss test-cam-pin-map test-cam-lbist test-cam-trst-powerup \
-               test-cam-tap-states
-CAM_FAILING :=
+# $(call cam_test,TARGET,TEST[,PLUSARGS]) runs TEST of the camera testbench
+# on every seed, in make test and in make coverage. A test that still fails
+# on the camera RTL is also added to TEST_KNOWN_ISSUES, as the README lists
+# it.
+define cam_test
+$(eval $(call sim_test,$(1),$(CAM_BINARY),$(2),$(CAM_SEEDS),$(3)))
+TEST_TARGETS += $(1)
+CAM_TARGETS  += $(1)
+endef
+
+CAM_TARGETS :=
 
 .PHONY: test-cam
 
@@ -54,18 +61,14 @@ test-cam:
 
 else
 
-TEST_TARGETS      += $(CAM_PASSING)
-TEST_KNOWN_ISSUES += $(CAM_FAILING)
-
-test-cam: $(CAM_PASSING) $(CAM_FAILING)
-
 $(CAM_BINARY): $(CAM_RTL_F) $(CAM_RTL_SRC) $(CAM_MODEL) $(CAM_TB_MODELS) \
                dv/tb/wjr_lbist_cam_tb.sv $(CAM_TESTS)
 	@mkdir -p $(CAM_BUILD)/tb
-	verilator $(CAM_VFLAGS) --top-module wjr_lbist_cam_tb -Mdir $(CAM_BUILD)/tb \
+	$(VERILATOR) $(CAM_VFLAGS) --top-module wjr_lbist_cam_tb -Mdir $(CAM_BUILD)/tb \
 	  -o Vwjr_lbist_cam_tb -Idv/tests -Idv/model -f $(CAM_RTL_F) $(CAM_TB_MODELS) $(CAM_MODEL) \
 	  dv/tb/wjr_lbist_cam_tb.sv > $(CAM_BUILD)/tb/build.log 2>&1 \
 	  || { tail -40 $(CAM_BUILD)/tb/build.log; exit 1; }
+	+@$(call tb_make,$(CAM_BUILD)/tb,Vwjr_lbist_cam_tb,$(CAM_MAKE_ARGS))
 
 # ============================================================================
 # Tests
@@ -85,18 +88,20 @@ $(foreach seed,$(CAM_SEEDS),$(eval \
   $(foreach test,cubes8 cubes4 cubes2 tap-reset tester-clock core-reset capture-miss pin-map,\
     test-cam-$(test)/seed$(seed)): $(CAM_PATTERNS)/seed$(seed)/patterns_c8.txt))
 
-$(eval $(call sim_test,test-cam-cubes8,$(CAM_BINARY),cam_cubes8,$(CAM_SEEDS),$(CAM_RUN)))
-$(eval $(call sim_test,test-cam-cubes4,$(CAM_BINARY),cam_cubes4,$(CAM_SEEDS),$(CAM_RUN)))
-$(eval $(call sim_test,test-cam-cubes2,$(CAM_BINARY),cam_cubes2,$(CAM_SEEDS),$(CAM_RUN)))
-$(eval $(call sim_test,test-cam-regs,$(CAM_BINARY),cam_regs,$(CAM_SEEDS),))
-$(eval $(call sim_test,test-cam-windows,$(CAM_BINARY),cam_windows,$(CAM_SEEDS),))
-$(eval $(call sim_test,test-cam-tap-reset,$(CAM_BINARY),cam_tap_reset,$(CAM_SEEDS),$(CAM_RUN)))
-$(eval $(call sim_test,test-cam-trst-powerup,$(CAM_BINARY),cam_trst_powerup,$(CAM_SEEDS),))
-$(eval $(call sim_test,test-cam-tester-clock,$(CAM_BINARY),cam_tester_clock,$(CAM_SEEDS),$(CAM_RUN)))
-$(eval $(call sim_test,test-cam-core-reset,$(CAM_BINARY),cam_core_reset,$(CAM_SEEDS),$(CAM_RUN)))
-$(eval $(call sim_test,test-cam-capture-miss,$(CAM_BINARY),cam_capture_miss,$(CAM_SEEDS),$(CAM_RUN)))
-$(eval $(call sim_test,test-cam-pin-map,$(CAM_BINARY),cam_pin_map,$(CAM_SEEDS),$(CAM_RUN)))
-$(eval $(call sim_test,test-cam-lbist,$(CAM_BINARY),cam_lbist,$(CAM_SEEDS),))
-$(eval $(call sim_test,test-cam-tap-states,$(CAM_BINARY),cam_tap_states,$(CAM_SEEDS),))
+$(eval $(call cam_test,test-cam-cubes8,cam_cubes8,$(CAM_RUN)))
+$(eval $(call cam_test,test-cam-cubes4,cam_cubes4,$(CAM_RUN)))
+$(eval $(call cam_test,test-cam-cubes2,cam_cubes2,$(CAM_RUN)))
+$(eval $(call cam_test,test-cam-regs,cam_regs))
+$(eval $(call cam_test,test-cam-windows,cam_windows))
+$(eval $(call cam_test,test-cam-tap-reset,cam_tap_reset,$(CAM_RUN)))
+$(eval $(call cam_test,test-cam-trst-powerup,cam_trst_powerup))
+$(eval $(call cam_test,test-cam-tester-clock,cam_tester_clock,$(CAM_RUN)))
+$(eval $(call cam_test,test-cam-core-reset,cam_core_reset,$(CAM_RUN)))
+$(eval $(call cam_test,test-cam-capture-miss,cam_capture_miss,$(CAM_RUN)))
+$(eval $(call cam_test,test-cam-pin-map,cam_pin_map,$(CAM_RUN)))
+$(eval $(call cam_test,test-cam-lbist,cam_lbist))
+$(eval $(call cam_test,test-cam-tap-states,cam_tap_states))
+
+test-cam: $(CAM_TARGETS)
 
 endif

@@ -9,9 +9,11 @@ LBIST_PYTHON ?= python3
 # $(call lbist_test,TARGET,TEST,RUNS[,PLUSARGS]): the simulation of every
 # seed, then the polynomial division of every signature that its runs
 # dumped. Each run named in RUNS must have left at least one dump for every
-# seed.
+# seed. Tests without dumps use top_test of top.mk.
 define lbist_test
 $(eval $(call sim_test,$(1)-runs,$(TOP_BIN),$(2),$(LBIST_SEEDS),+DUMP=$(LBIST_DUMP) $(4)))
+SIM_BINARY_$(1) := $(TOP_BIN)
+TEST_TARGETS += $(1)
 .PHONY: $(1) $(1)-clean
 $(1)-clean:
 	@rm -f $(foreach run,$(3),$(LBIST_DUMP)_seed*_$(run)_p*.txt)
@@ -35,9 +37,9 @@ $(eval $(call lbist_test,test-lbist-keyon,lbist_keyon,keyon))
 $(eval $(call lbist_test,test-lbist-defect,lbist_defect,defect_good defect_bad))
 $(eval $(call lbist_test,test-lbist-restart,lbist_restart,restart_full restart_0 restart_1 restart_2))
 $(eval $(call lbist_test,test-lbist-checkpoints,lbist_checkpoints,checkpoints_shared))
-$(eval $(call sim_test,test-lbist-stream-log,$(TOP_BIN),lbist_stream_log,$(LBIST_SEEDS),))
-$(eval $(call sim_test,test-lbist-abort,$(TOP_BIN),lbist_abort,$(LBIST_SEEDS),))
-$(eval $(call sim_test,test-lbist-handshake,$(TOP_BIN),lbist_handshake,$(LBIST_SEEDS),))
+$(eval $(call top_test,test-lbist-stream-log,lbist_stream_log,$(LBIST_SEEDS)))
+$(eval $(call top_test,test-lbist-abort,lbist_abort,$(LBIST_SEEDS)))
+$(eval $(call top_test,test-lbist-handshake,lbist_handshake,$(LBIST_SEEDS)))
 
 # ============================================================================
 # Fixture core
@@ -50,7 +52,3 @@ FIXTURE_LBIST_PLUSARGS := +FIXTURE $(shell cat $(FAULTCOV_CASE_ARGS)) \
 $(eval $(call lbist_test,test-lbist-fixture,lbist_fixture,fixture_good,$(FIXTURE_LBIST_PLUSARGS)))
 $(foreach seed,$(LBIST_SEEDS),test-lbist-fixture-runs/seed$(seed)): $(FAULTCOV_CASE_LOADS) \
                                                                      $(FAULTCOV_CASE_CAPTURES)
-
-TEST_TARGETS      += test-lbist-single test-lbist-keyon test-lbist-defect test-lbist-restart \
-                     test-lbist-checkpoints test-lbist-stream-log test-lbist-abort \
-                     test-lbist-handshake test-lbist-fixture

@@ -8,10 +8,11 @@ The points of every instance of a module are merged, so a point counts as hit
 when any instance hit it. Block points (blocks, case items, elsif arms) and
 branch points (both arms of every if and of every ?:) name the source lines
 they span, and a line is covered when every point spanning it was hit. Every
-cover point must be hit.
+cover point and every covergroup bin must be hit or be excluded with a reason.
 """
 
 import argparse
+import fnmatch
 import re
 import shlex
 import sys
@@ -63,7 +64,10 @@ def read_points(path):
                 fields[key] = value
         kind = fields.get("t", "")
         line = int(fields.get("l", "0"))
-        key = (fields.get("f", ""), line, fields.get("n", ""), kind, fields.get("o", ""))
+        # A covergroup bin is named by its group, point and bin, which holds
+        # no instance path, so the bins of every instance merge
+        name = fields.get("h", "") if kind == "covergroup" else fields.get("o", "")
+        key = (fields.get("f", ""), line, fields.get("n", ""), kind, name)
         entry = points.setdefault(key, {"count": 0, "lines": span_lines(fields.get("S"))})
         entry["count"] += int(match.group(2))
     return points
@@ -88,13 +92,22 @@ def read_exclusions(path):
 
     A range of '*' names every conditional region that opens with the anchor,
     up to its matching `endif. Otherwise the anchor must be on the first line.
+    An entry "bin PATTERN reason" excludes the covergroup bins whose name
+    (group.point.bin) matches the pattern.
     """
     entries = []
+    bin_entries = []
     for number, raw in enumerate(Path(path).read_text().splitlines(), 1):
         if not raw.strip() or raw.lstrip().startswith("#"):
             continue
         fields = shlex.split(raw)
         where = f"{path}:{number}"
+        if fields[0] == "bin":
+            if len(fields) < 3:
+                sys.exit(f"FAIL coverage: {where} needs a bin pattern and a reason")
+            bin_entries.append({"where": where, "pattern": fields[1],
+                                "reason": " ".join(fields[2:]), "bins": []})
+            continue
         if len(fields) < 4:
             sys.exit(f"FAIL coverage: {where} needs file, lines, anchor and reason")
         entry = {"where": where, "reason": " ".join(fields[3:]), "points": 0, "ranges": []}
@@ -115,7 +128,7 @@ def read_exclusions(path):
             entry["ranges"].append((file, first, last))
         entry["name"] = f"{fields[0]}:{fields[1]}"
         entries.append(entry)
-    return entries
+    return entries, bin_entries
 
 
 # ============================================================================
@@ -133,9 +146,13 @@ def tally(points, files, entries):
     line_status = defaultdict(dict)
     branches = defaultdict(list)
     cover_points = []
+    bins = []
     for (file, line, _column, kind, comment), entry in points.items():
         if kind == "user":
             cover_points.append((file, line, comment, entry["count"]))
+            continue
+        if kind == "covergroup":
+            bins.append((comment, file, line, entry["count"]))
             continue
         if file not in files:
             continue
@@ -150,7 +167,7 @@ def tally(points, files, entries):
             branches[file].append((line, comment, hit))
         for covered in entry["lines"]:
             line_status[file][covered] = line_status[file].get(covered, True) and hit
-    return line_status, branches, cover_points
+    return line_status, branches, cover_points, sorted(bins)
 
 
 def percent(hit, total):
@@ -191,13 +208,15 @@ def main():
     parser.add_argument("--exclude", required=True)
     parser.add_argument("--goal", type=float, required=True)
     parser.add_argument("--report", required=True)
+    parser.add_argument("--known", action="append", default=[],
+                        help="cover point of the known issues, reported but not failing")
     parser.add_argument("lists", nargs="+")
     args = parser.parse_args()
 
     files = shipped_files(args.lists)
     points = read_points(args.data)
-    entries = read_exclusions(args.exclude)
-    line_status, branches, cover_points = tally(points, files, entries)
+    entries, bin_entries = read_exclusions(args.exclude)
+    line_status, branches, cover_points, bins = tally(points, files, entries)
 
     out = []
     units = defaultdict(lambda: [0, 0, 0, 0])
@@ -245,6 +264,21 @@ def main():
         out.append(f"  {file}:{line} {name} hit {count}")
 
     out.append("")
+    out.append(f"Covergroup bins: {len(bins)}")
+    unhit_bins = []
+    for name, file, line, count in bins:
+        excluded = [entry for entry in bin_entries if fnmatch.fnmatchcase(name, entry["pattern"])]
+        for entry in excluded:
+            entry["bins"].append(name)
+        note = f" excluded, {excluded[0]['where']}" if excluded else ""
+        out.append(f"  {name} hit {count}{note}")
+        if count == 0 and not excluded:
+            unhit_bins.append(name)
+    for entry in bin_entries:
+        out.append(f"  exclusion {entry['pattern']} ({len(entry['bins'])} bins): {entry['reason']}")
+    stale += [entry for entry in bin_entries if not entry["bins"]]
+
+    out.append("")
     out.append(f"Largest uncovered areas (of {AREAS})")
     for area in uncovered_areas(line_status, branches, files)[:AREAS]:
         source = Path(area["file"]).read_text().splitlines()[area["first"] - 1].strip()
@@ -262,10 +296,26 @@ def main():
         for entry in stale:
             print(f"FAIL coverage: exclusion {entry['where']} matches no point")
         return 1
-    unhit = [point for point in cover_points if point[3] == 0]
+    names = {point[2] for point in cover_points} | {name for name, *_ in bins}
+    missing = [name for name in args.known if name not in names]
+    if missing:
+        print(f"FAIL coverage: known-issue points not in the data: {' '.join(missing)}")
+        return 1
+    unhit = [point[2] for point in cover_points if point[3] == 0] + unhit_bins
+    for name in args.known:
+        if name in unhit:
+            print(f"KNOWN ISSUE: {name} was not hit, as listed in the README")
+        else:
+            print(f"NOTE: {name} is hit now and can leave the known issues")
+    unhit = [name for name in unhit if name not in args.known]
+    for name in unhit:
+        print(f"FAIL coverage: {name} was not hit and is not excluded")
+    points_missed = len([name for name in unhit if name not in unhit_bins])
+    bins_missed = len([name for name in unhit if name in unhit_bins])
     summary = (f"lines {line_figure:.1f}%, branches {branch_figure:.1f}%, "
-               f"goal {args.goal:g}%, cover points {len(cover_points) - len(unhit)} "
-               f"of {len(cover_points)} hit")
+               f"goal {args.goal:g}%, cover points {len(cover_points) - points_missed} "
+               f"of {len(cover_points)} hit or known, covergroup bins "
+               f"{len(bins) - bins_missed} of {len(bins)} hit, excluded or known")
     if line_figure < args.goal or branch_figure < args.goal or unhit:
         print(f"FAIL coverage: {summary}")
         return 1

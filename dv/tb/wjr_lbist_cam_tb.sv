@@ -739,14 +739,23 @@ module wjr_lbist_cam_tb;
   // ==========================================================================
   // Tests
   // ==========================================================================
-  `include "wjr_test_cam_session.svh"
-  `include "wjr_test_cam_cubes.svh"
-  `include "wjr_test_cam_lbist.svh"
-  `include "wjr_test_cam_regs.svh"
-  `include "wjr_test_cam_abort.svh"
-  `include "wjr_test_cam_trst.svh"
-  `include "wjr_test_cam_pins.svh"
-  `include "wjr_test_cam_tap_states.svh"
+  // Every test runs in a process of its own, started by its WJR_TEST line in
+  // wjr_tests_cam.svh. Each process becomes a separate function of the
+  // model, so the C++ compiler gets many moderate files instead of one huge
+  // coroutine holding every test inlined.
+  bit test_ready = 1'b0;
+  bit test_claimed = 1'b0;
+
+  `define WJR_TEST(NAME, CALL) \
+  initial begin \
+    wait (test_ready); \
+    if (test_name == NAME) begin \
+      test_claimed = 1'b1; \
+      CALL; \
+    end \
+  end
+
+  `include "wjr_tests_cam.svh"
 
   initial begin
     string name;
@@ -760,23 +769,12 @@ module wjr_lbist_cam_tb;
     generator = new(32'h9E37_79B9 * (seed + 1));
     u_tester.seed(generator.next());
     #1;
-    case (name)
-      "cam_cubes8", "cam_cubes4", "cam_cubes2": test_cam_cubes(name.substr(9, 9).atoi());
-      "cam_lbist":                              test_cam_lbist();
-      "cam_regs":                               test_cam_regs();
-      "cam_windows":                            test_cam_windows();
-      "cam_tap_reset":                          test_cam_tap_reset();
-      "cam_tester_clock":                       test_cam_tester_clock();
-      "cam_core_reset":                         test_cam_core_reset();
-      "cam_capture_miss":                       test_cam_capture_miss();
-      "cam_trst_powerup":                       test_cam_trst_powerup();
-      "cam_pin_map":                            test_cam_pin_map();
-      "cam_tap_states":                         test_cam_tap_states();
-      default: begin
-        $display("FAIL %s: unknown test", name);
-        $finish;
-      end
-    endcase
+    test_ready = 1'b1;
+    #1;
+    if (!test_claimed) begin
+      $display("FAIL %s: unknown test", name);
+      $finish;
+    end
   end
 
 endmodule

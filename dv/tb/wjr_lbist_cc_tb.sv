@@ -551,14 +551,27 @@ module wjr_lbist_cc_tb;
   // ==========================================================================
   // Tests
   // ==========================================================================
-  // Each file holds the tests of one area and a task that runs a test by
-  // name, so the two areas never edit one file.
+  // Every test runs in a process of its own, started by one WJR_TEST line of
+  // its area's file. Each process becomes a separate function of the model,
+  // so the C++ compiler gets many moderate files instead of one huge
+  // coroutine holding every test inlined.
+  bit test_ready = 1'b0;
+  bit test_claimed = 1'b0;
+
+  `define WJR_TEST(NAME, CALL) \
+  initial begin \
+    wait (test_ready); \
+    if (test_name == NAME) begin \
+      test_claimed = 1'b1; \
+      CALL; \
+    end \
+  end
+
   `include "wjr_tests_stream.svh"
   `include "wjr_tests_lbist.svh"
 
   initial begin
     string name;
-    bit    known;
     if (!$value$plusargs("TEST=%s", name)) name = "stream_single";
     if (!$value$plusargs("SEED=%d", test_seed)) test_seed = 1;
     if ($value$plusargs("WATCHDOG=%d", watchdog_limit)) begin
@@ -566,9 +579,9 @@ module wjr_lbist_cc_tb;
     verbose   = $test$plusargs("VERBOSE");
     test_name = name;
     #1;
-    run_stream_test(name, known);
-    if (!known) run_lbist_test(name, known);
-    if (!known) begin
+    test_ready = 1'b1;
+    #1;
+    if (!test_claimed) begin
       $display("FAIL %s: unknown test", name);
       $finish;
     end

@@ -501,20 +501,15 @@ endtask
 `include "wjr_test_lbist_stream_log.svh"
 `include "wjr_test_lbist_fixture.svh"
 
-// Runs the named test and sets known, or leaves known low for a name that
-// belongs to another area
-task automatic run_lbist_test(string name, output bit known);
-  known = 1'b1;
-  case (name)
-    "lbist_single": test_lbist_single();
-    "lbist_keyon":  test_lbist_keyon();
-    "lbist_defect":  test_lbist_defect();
-    "lbist_restart": test_lbist_restart();
-    "lbist_checkpoints": test_lbist_checkpoints();
-    "lbist_abort":       test_lbist_abort();
-    "lbist_handshake":   test_lbist_handshake();
-    "lbist_stream_log":  test_lbist_stream_log();
-    "lbist_fixture":     test_lbist_fixture();
-    default:        known = 1'b0;
-  endcase
-endtask
+// ============================================================================
+// Dispatch
+// ============================================================================
+`WJR_TEST("lbist_single", test_lbist_single())
+`WJR_TEST("lbist_keyon", test_lbist_keyon())
+`WJR_TEST("lbist_defect", test_lbist_defect())
+`WJR_TEST("lbist_restart", test_lbist_restart())
+`WJR_TEST("lbist_checkpoints", test_lbist_checkpoints())
+`WJR_TEST("lbist_abort", test_lbist_abort())
+`WJR_TEST("lbist_handshake", test_lbist_handshake())
+`WJR_TEST("lbist_stream_log", test_lbist_stream_log())
+`WJR_TEST("lbist_fixture", test_lbist_fixture())

@@ -12,27 +12,22 @@
 `include "wjr_test_stream_abort.svh"
 `include "wjr_test_stream_reset.svh"
 
-// Runs the named test and sets known, or leaves known low for a name that
-// belongs to another area
-task automatic run_stream_test(string name, output bit known);
-  known = 1'b1;
-  case (name)
-    "stream_single":          test_stream_single();
-    "stream_eight":           test_stream_eight();
-    "stream_reorder":         test_stream_reorder();
-    "stream_mask_queue":      test_stream_mask_queue();
-    "stream_dry_last":        test_stream_dry_last();
-    "stream_egress_full":     test_stream_egress_full();
-    "stream_empty_start":     test_stream_empty_start();
-    "stream_drain_end":       test_stream_drain_end();
-    "stream_xmask":           test_stream_xmask();
-    "stream_proto":           test_stream_proto();
-    "stream_abort_shift":     test_stream_abort_shift();
-    "stream_abort_pulse":     test_stream_abort_pulse();
-    "stream_abort_discard":   test_stream_abort_discard();
-    "stream_reset_core":      test_stream_reset_core();
-    "stream_reset_func":      test_stream_reset_func();
-    "stream_func_clock_stop": test_stream_func_clock_stop();
-    default:                  known = 1'b0;
-  endcase
-endtask
+// ============================================================================
+// Dispatch
+// ============================================================================
+`WJR_TEST("stream_single", test_stream_single())
+`WJR_TEST("stream_eight", test_stream_eight())
+`WJR_TEST("stream_reorder", test_stream_reorder())
+`WJR_TEST("stream_mask_queue", test_stream_mask_queue())
+`WJR_TEST("stream_dry_last", test_stream_dry_last())
+`WJR_TEST("stream_egress_full", test_stream_egress_full())
+`WJR_TEST("stream_empty_start", test_stream_empty_start())
+`WJR_TEST("stream_drain_end", test_stream_drain_end())
+`WJR_TEST("stream_xmask", test_stream_xmask())
+`WJR_TEST("stream_proto", test_stream_proto())
+`WJR_TEST("stream_abort_shift", test_stream_abort_shift())
+`WJR_TEST("stream_abort_pulse", test_stream_abort_pulse())
+`WJR_TEST("stream_abort_discard", test_stream_abort_discard())
+`WJR_TEST("stream_reset_core", test_stream_reset_core())
+`WJR_TEST("stream_reset_func", test_stream_reset_func())
+`WJR_TEST("stream_func_clock_stop", test_stream_func_clock_stop())
