@@ -36,8 +36,9 @@ FORMAT_SOURCES := $(shell find rtl dv formal -name '*.sv' 2>/dev/null | sort)
 # Testbench builds
 # ============================================================================
 # A top-level testbench is written as many C++ files of moderate size, one
-# compiler job each
-TB_SPLIT_FLAGS := --output-split 20000 --output-split-cfuncs 20000
+# compiler job each. Verilator would otherwise concatenate them into as many
+# files as its -j, which serializes the compile again.
+TB_SPLIT_FLAGS := --output-split 20000 --output-split-cfuncs 20000 --output-groups 0
 
 # $(call tb_make,DIR,PREFIX,ARGS) compiles and links the model that
 # Verilator wrote into DIR. It is a sub-make, so its files take the job

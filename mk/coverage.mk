@@ -15,10 +15,13 @@ COVERAGE_REPORT  := $(COVERAGE_DIR)/report.txt
 COVERAGE_LISTS   := rtl/wjr_lbist_cc.f rtl/wjr_lbist_cam.f
 COVERAGE_POINTS  := $(sort $(wildcard dv/coverage/wjr_cov_*.sv))
 
+# Cover modules of units that only the camera build holds
+COVERAGE_CAM_ONLY := dv/coverage/wjr_cov_tap_fsm.sv
+
 # Block and branch points of the RTL, and the cover points bound into it. The
 # C++ is built at low optimization, because the build takes far longer than
 # a run.
-COVERAGE_VFLAGS    := --coverage-line --coverage-user $(COVERAGE_VLT) $(COVERAGE_POINTS)
+COVERAGE_VFLAGS    := --coverage-line --coverage-user $(COVERAGE_VLT)
 COVERAGE_MAKE_ARGS := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 
 # Cover points that no test hits yet, each a line of the known issues in the
@@ -61,6 +64,8 @@ endef
 
 $(COVERAGE_DIR)/%: TOP_VFLAGS += $(COVERAGE_VFLAGS)
 $(COVERAGE_DIR)/%: CAM_VFLAGS += $(COVERAGE_VFLAGS)
+$(COVERAGE_DIR)/%: TOP_EXTRA_SRC += $(filter-out $(COVERAGE_CAM_ONLY),$(COVERAGE_POINTS))
+$(COVERAGE_DIR)/%: CAM_EXTRA_SRC += $(COVERAGE_POINTS)
 $(COVERAGE_DIR)/%: TOP_MAKE_ARGS += $(COVERAGE_MAKE_ARGS)
 $(COVERAGE_DIR)/%: CAM_MAKE_ARGS += $(COVERAGE_MAKE_ARGS)
 

@@ -13,8 +13,10 @@ TOP_VFLAGS := --cc --exe --main --timing --assert --timescale 1ps/1ps \
               -Wno-fatal -Wno-lint -Wno-style -Wno-MULTIDRIVEN -Wno-ZERODLY \
               -Wno-TIMESCALEMOD -Wno-INITIALDLY
 
-# Variables of the generated Makefile, for example its optimization levels
+# Variables of the generated Makefile, for example its optimization levels,
+# and sources read after the testbench, for example bound cover modules
 TOP_MAKE_ARGS :=
+TOP_EXTRA_SRC :=
 
 TOP_TB_MODELS := dv/tb/wjr_tb_pkg.sv \
                  dv/tb/wjr_tb_clk_src.sv \
@@ -64,7 +66,8 @@ $(TOP_BIN): $(TOP_RTL_F) $(TOP_RTL_SRC) $(TOP_FIXTURE_F) $(TOP_FIXTURE_SRC) $(TO
 	@mkdir -p $(TOP_BUILD)/tb
 	$(VERILATOR) $(TOP_VFLAGS) --top-module wjr_lbist_cc_tb -Mdir $(TOP_BUILD)/tb \
 	  -o Vwjr_lbist_cc_tb -Idv/tests -Idv/model -f $(TOP_RTL_F) $(TOP_FIXTURE_SRC) \
-	  $(TOP_TB_MODELS) $(TOP_MODEL) dv/tb/wjr_lbist_cc_tb.sv > $(TOP_BUILD)/tb/build.log 2>&1 \
+	  $(TOP_TB_MODELS) $(TOP_MODEL) dv/tb/wjr_lbist_cc_tb.sv $(TOP_EXTRA_SRC) \
+	  > $(TOP_BUILD)/tb/build.log 2>&1 \
 	  || { tail -40 $(TOP_BUILD)/tb/build.log; exit 1; }
 	+@$(call tb_make,$(TOP_BUILD)/tb,Vwjr_lbist_cc_tb,$(TOP_MAKE_ARGS))
 

@@ -14,8 +14,9 @@ CAM_VFLAGS := --cc --exe --main --timing --assert --timescale 1ps/1ps \
               -Wno-fatal -Wno-lint -Wno-style -Wno-MULTIDRIVEN -Wno-ZERODLY \
               -Wno-TIMESCALEMOD -Wno-INITIALDLY
 
-# Variables of the generated Makefile
+# Variables of the generated Makefile and sources read after the testbench
 CAM_MAKE_ARGS :=
+CAM_EXTRA_SRC :=
 
 CAM_TB_MODELS := dv/tb/wjr_tb_pkg.sv \
                  dv/tb/wjr_tb_clk_src.sv \
@@ -66,7 +67,7 @@ $(CAM_BINARY): $(CAM_RTL_F) $(CAM_RTL_SRC) $(CAM_MODEL) $(CAM_TB_MODELS) \
 	@mkdir -p $(CAM_BUILD)/tb
 	$(VERILATOR) $(CAM_VFLAGS) --top-module wjr_lbist_cam_tb -Mdir $(CAM_BUILD)/tb \
 	  -o Vwjr_lbist_cam_tb -Idv/tests -Idv/model -f $(CAM_RTL_F) $(CAM_TB_MODELS) $(CAM_MODEL) \
-	  dv/tb/wjr_lbist_cam_tb.sv > $(CAM_BUILD)/tb/build.log 2>&1 \
+	  dv/tb/wjr_lbist_cam_tb.sv $(CAM_EXTRA_SRC) > $(CAM_BUILD)/tb/build.log 2>&1 \
 	  || { tail -40 $(CAM_BUILD)/tb/build.log; exit 1; }
 	+@$(call tb_make,$(CAM_BUILD)/tb,Vwjr_lbist_cam_tb,$(CAM_MAKE_ARGS))
 

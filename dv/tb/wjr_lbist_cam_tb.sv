@@ -740,15 +740,16 @@ module wjr_lbist_cam_tb;
   // Tests
   // ==========================================================================
   // Every test runs in a process of its own, started by its WJR_TEST line in
-  // wjr_tests_cam.svh. Each process becomes a separate function of the
-  // model, so the C++ compiler gets many moderate files instead of one huge
-  // coroutine holding every test inlined.
-  bit test_ready = 1'b0;
+  // wjr_tests_cam.svh, so it becomes a separate function of the model and the
+  // C++ compiler gets many moderate files instead of one huge coroutine. The
+  // process waits one time step, as the single dispatch process did, so that
+  // the test meets the clock generators in the same order and every run
+  // repeats its earlier cycle counts.
   bit test_claimed = 1'b0;
 
   `define WJR_TEST(NAME, CALL) \
   initial begin \
-    wait (test_ready); \
+    #1; \
     if (test_name == NAME) begin \
       test_claimed = 1'b1; \
       CALL; \
@@ -768,9 +769,7 @@ module wjr_lbist_cam_tb;
     test_name = name;
     generator = new(32'h9E37_79B9 * (seed + 1));
     u_tester.seed(generator.next());
-    #1;
-    test_ready = 1'b1;
-    #1;
+    #2;
     if (!test_claimed) begin
       $display("FAIL %s: unknown test", name);
       $finish;
