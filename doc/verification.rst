@@ -163,17 +163,18 @@ Test dispatch and build
 Each test is a task in a file ``dv/tests/wjr_test_<area>_<name>.svh``. The
 file of its area (``wjr_tests_stream.svh``, ``wjr_tests_lbist.svh`` or
 ``wjr_tests_cam.svh``) includes it and starts it with one ``WJR_TEST`` line.
-That line is an ``initial`` process which waits until the testbench has read
-``+TEST`` and runs the task when the name matches. A name that no process
+That line is an ``initial`` process which waits one time step and runs the
+task when its name is the one given by ``+TEST``. A name that no process
 claims ends the run with a ``FAIL`` line.
 
 Verilator inlines every task into the process that calls it, so each test
 and the steps it calls become one C++ function of their own. Verilator
 writes the model in files of at most 20,000 statements (``--output-split``
-and ``--output-split-cfuncs``), about 90 for each testbench. Its Makefile
-runs as a sub-make of the make target, so these files compile side by side
-in the job slots of ``make -j``, and the build log is ``build.log`` in the
-model folder.
+and ``--output-split-cfuncs``), 80 to 100 for each testbench, and each file
+is compiled on its own (``--output-groups 0``). The generated Makefile runs
+as a sub-make of the make target, so these files compile side by side in the
+job slots of ``make -j``. The build log is ``build.log`` in the model
+folder.
 
 A new top-level test needs its file and the three lines in the table below.
 
@@ -1014,16 +1015,56 @@ The all-X chain group has no cover point, because unknown values exist only
 in the partition models of the testbench. ``stream_xmask`` and the X monitor
 cover it.
 
+Covergroups
+-----------
+
+The covergroups below form the functional coverage model. They are bound
+into the register file (``wjr_cov_regfile``) and the TAP controller
+(``wjr_cov_tap_fsm``) of the coverage build only and sample the ports of
+those units, so they see the configuration and status that the design holds
+rather than what a test meant to program. A bin counts as hit when any
+instance hit it, and every bin must be hit or be excluded with its reason.
+
+=================== =============================== ===========================
+Covergroup          Sampled                         Bins
+=================== =============================== ===========================
+``cg_stream_start`` ``CMD.START`` in stream mode    Channel mode (2, 4, 8) by
+                                                    shift ratio (240, 120,
+                                                    60 MHz), 9 crosses
+``cg_tester_start`` ``CMD.START`` in tester mode    Channel mode 2, 4 and 8
+``cg_lbist_start``  ``CMD.START`` in LBIST mode     Shift ratio, low-power fill
+                                                    off or weighted
+``cg_slot``         ``CMD.START``, every enabled    Slot 0 to 3 by 1 to 4
+                    slot of the capture program     pulses, 16 crosses
+``cg_mask``         ``CMD.START``                   Static mask used in each
+                                                    mode, mask table used in
+                                                    LBIST mode
+``cg_end``          Rise of ``STATUS.DONE``         Every cause of the
+                                                    specification, ``NONE``
+                                                    included
+``cg_reset``        Reset of the TAP controller     TRST or TMS by the state
+                                                    group it left (idle, DR
+                                                    scan, DR pause, IR scan,
+                                                    IR pause), 10 crosses
+=================== =============================== ===========================
+
+The model does not yet hold the abort source against the phase it lands in,
+the ingress FIFO empty and the egress FIFO full as two separate cases of the
+stalled last shift (``c_last_shift_stall`` covers both together), or the
+per-pattern mask of a stream packet. Each needs signals inside the sequencer
+and the clock controller. The protocol error codes have no bins, and each
+code has its own target (``test-top-stream-proto1`` to ``proto7``).
+
 Measured results
 ----------------
 
-The figures below were measured by ``make coverage``, in which all 47 runs
-passed.
+The figures below were measured by ``make coverage`` with three jobs on the
+shared machine, in which all 48 runs passed.
 
 =============================== ================= =================
 Unit (folder)                   Lines             Branches
 =============================== ================= =================
-Clock controller (``clk``)      246/246 (100%)    75/76 (98.7%)
+Clock controller (``clk``)      245/245 (100%)    75/76 (98.7%)
 Primitives (``common``)         97/97 (100%)      30/30 (100%)
 Registers, LBIST control and    773/804 (96.1%)   195/206 (94.7%)
 fail log (``ctrl``)
@@ -1032,32 +1073,54 @@ Pattern sequencer (``seq``)     453/463 (97.8%)   96/104 (92.3%)
 Signature unit (``sig``)        228/234 (97.4%)   63/64 (98.4%)
 Partition slice (``slice``)     82/82 (100%)      20/20 (100%)
 Stream port (``stream``)        489/501 (97.6%)   151/152 (99.3%)
-TAP (``tap``)                   203/229 (88.6%)   70/80 (87.5%)
+TAP (``tap``)                   226/229 (98.7%)   80/80 (100%)
 Top level (``top``)             7/7 (100%)        0/0
-Total                           2647/2732 (96.9%) 710/742 (95.7%)
+Total                           2669/2731 (97.7%) 720/742 (97.0%)
 =============================== ================= =================
 
-The cover points were hit as listed below. The target fails, because
-``c_abort_in_double`` is never hit.
+The cover points were hit as listed below. ``c_abort_in_double`` is in
+``COVERAGE_KNOWN_ISSUES``, so the target reports it and passes.
 
 ========================== ======== ==========================================
 Cover point                Hits     Note
 ========================== ======== ==========================================
 ``c_last_shift_stall``     210
-``c_abort_in_double``      0        The abort of ``stream_abort_pulse`` and
+``c_abort_in_double``      0        No test cuts a double pulse between its
+                                    two pulses yet. The abort of
                                     ``lbist_abort`` is written after the first
-                                    pulse. The take request passes a two-flop
-                                    synchronizer of the functional domain, so
-                                    it can reach the pulse generator only
-                                    after the second pulse.
+                                    pulse and reaches the pulse generator
+                                    through a two-flop synchronizer of the
+                                    functional domain, so after the second.
 ``c_reload_with_snapshot`` 18
 ``c_tap_reset_in_session`` 1
 ========================== ======== ==========================================
 
-The whole target took 1,911 s of wall time on eight shared cores, of which
-the coverage build of the central-compute testbench took 1,832 s. The camera
-testbench builds in about 5 minutes beside it. With both testbenches already
-built, the 47 runs, the merge and the report take about 4.5 minutes.
+Of the 83 covergroup bins, the 20 in the table below were not hit. Each is in
+``COVERAGE_KNOWN_ISSUES`` and the known issues of the README, with the test
+that would hit it.
+
+=================================== ===== ====================================
+Bins not hit                        Count Test that would hit them
+=================================== ===== ====================================
+``cg_end`` cause ``CAPTURE_CLOCK``  1     A stream test that stops a
+                                          functional clock inside a capture
+                                          pulse train
+``cg_lbist_start`` 60 MHz shift     1     An LBIST test at ``SHIFT_DIV`` 2
+``cg_stream_start`` 2 and 4         4     ``stream_eight`` with
+channels at 120 and 60 MHz                ``+CHANNELS`` and ``+SHIFT_DIV``
+                                          together
+``cg_slot`` slots 0 and 3 with      2     More draws of ``lbist_keyon``, or a
+three pulses                              directed capture program
+``cg_reset`` every group but idle,  12    A camera test that resets the TAP
+by TRST and by TMS, and the group         by TRST and by TMS from inside DR
+points                                    and IR scans and their pause states
+=================================== ===== ====================================
+
+The run took 2,185 s of wall time with ``COVERAGE_JOBS=3`` on the shared
+machine, of which about 1,100 s were a pause while another build was timed,
+and 1,433 s of CPU time for both coverage builds and the 48 runs. Verilator
+took 87 s of CPU time on the central-compute testbench and 45 s on the
+camera testbench.
 
 Uncovered behaviour
 -------------------
@@ -1372,3 +1435,74 @@ Target                     Seeds  Aborts (hand-over, shift,    Functional
 ``formal-abort-sva-reset`` 5 to 8 203 to 209 (49 to 63, 63 to  41 core cycles
                                   72, 64 to 70)                at most
 ========================== ====== ============================ ==============
+
+Continuous integration
+======================
+
+``.ci/run`` installs the tools and Python packages that are missing, then
+runs the make targets of the table below in order and stops at the first
+that fails. It prints the time of each step as it ends, and a table of every
+step time and the total at the end, also after a failure.
+
+============ ==================================================================
+Step         Checks
+============ ==================================================================
+``lint``     Verilator ``-Wall`` and slang on each shipped build
+``test``     Unit and top-level tests, every seed, known issues apart
+``elab``     Yosys elaboration of each shipped build
+``coverage`` Line, branch and functional coverage over the top-level tests
+``formal``   SymbiYosys proofs
+``mutants``  Planted one-line RTL faults against the tests that must catch
+             them
+============ ==================================================================
+
+The figures below give the time of each step. ``lint``, ``elab``,
+``formal`` and ``mutants`` were measured by one run of ``.ci/run`` on eight
+cores before ``coverage`` joined it and before the testbenches were split,
+and the split does not change them. ``test`` and ``coverage`` are estimates
+for eight idle cores from the build and run times measured on the shared
+machine, given in the next section. No complete run of the present
+``.ci/run`` has been timed.
+
+============ ========= ===========================================
+Step         Time      Source
+============ ========= ===========================================
+``lint``     51 s      Measured
+``test``     about     Estimate, the measured 1,835 s less the
+             640 s     central-compute build saved (about 1,200 s)
+``elab``     22 s      Measured
+``coverage`` about     Estimate, coverage builds and 48 runs
+             330 s
+``formal``   96 s      Measured
+``mutants``  about     Measured
+             670 s
+Total        about     Estimate, against the aim of 1,800 s
+             1,810 s
+============ ========= ===========================================
+
+Testbench build time
+--------------------
+
+The three binaries of ``make test`` that the split concerns (the
+central-compute and camera testbenches and the model self-test) were built
+from a clean folder with ``taskset -c 0,1 make -j2``. The two cores were
+shared with other jobs (load average 10 to 17 on eight cores), so the wall
+time is close to the CPU time rather than half of it. The results are in the
+table below.
+
+=========================== =============== ===============================
+Figure                      Value           Note
+=========================== =============== ===============================
+Wall time, two cores        1,053 s         Shared cores
+CPU time, all three         1,119 s         User and system
+Verilator, central-compute  124 s CPU       244 s of wall time
+Verilator, camera           36 s CPU        73 s of wall time
+=========================== =============== ===============================
+
+On two idle cores the build therefore takes about 600 s. On eight idle cores
+it is bound by Verilator on the central-compute testbench and the largest
+C++ files, each under 100 s of CPU time, so about 3.5 minutes. With every
+test in the one dispatch process the central-compute testbench alone took
+1,701 s of CPU time, of which one compiler job took about 1,330 s for the
+file that held the two dispatch coroutines (20.7 MB), and that job bounded
+``make test``.

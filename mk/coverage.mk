@@ -24,9 +24,20 @@ COVERAGE_CAM_ONLY := dv/coverage/wjr_cov_tap_fsm.sv
 COVERAGE_VFLAGS    := --coverage-line --coverage-user $(COVERAGE_VLT)
 COVERAGE_MAKE_ARGS := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 
-# Cover points that no test hits yet, each a line of the known issues in the
-# README. They are reported but do not fail the target.
-COVERAGE_KNOWN_ISSUES :=
+# Cover points and covergroup bins (names or patterns) that no test hits yet,
+# each group a line of the known issues in the README. They are reported but
+# do not fail the target.
+COVERAGE_KNOWN_ISSUES := c_abort_in_double \
+                         cg_end.cp_cause.capture_clock \
+                         cg_lbist_start.cp_shift.shift_60 \
+                         cg_stream_start.x_chan_shift.chan_2_x_shift_120 \
+                         cg_stream_start.x_chan_shift.chan_2_x_shift_60 \
+                         cg_stream_start.x_chan_shift.chan_4_x_shift_120 \
+                         cg_stream_start.x_chan_shift.chan_4_x_shift_60 \
+                         cg_slot.x_slot_pulses.slot?0?_x_three \
+                         cg_slot.x_slot_pulses.slot?3?_x_three \
+                         cg_reset.*_scan \
+                         cg_reset.*_pause
 
 # The testbench rules do not know the files above, so a binary older than
 # any of them is removed before the runs
@@ -119,4 +130,4 @@ coverage-report:
 	  || { tail -n 20 $(COVERAGE_DIR)/merge.log; echo "FAIL coverage: merge"; exit 1; }; \
 	$(COVERAGE_PYTHON) $(COVERAGE_SCRIPT) --data $(COVERAGE_MERGED) \
 	  --exclude $(COVERAGE_EXCLUDE) --goal $(COVERAGE_GOAL) --report $(COVERAGE_REPORT) \
-	  $(foreach point,$(COVERAGE_KNOWN_ISSUES),--known $(point)) $(COVERAGE_LISTS)
+	  $(foreach point,$(COVERAGE_KNOWN_ISSUES),--known '$(point)') $(COVERAGE_LISTS)

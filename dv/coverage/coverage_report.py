@@ -209,7 +209,8 @@ def main():
     parser.add_argument("--goal", type=float, required=True)
     parser.add_argument("--report", required=True)
     parser.add_argument("--known", action="append", default=[],
-                        help="cover point of the known issues, reported but not failing")
+                        help="cover point or bin pattern of the known issues, reported "
+                        "but not failing")
     parser.add_argument("lists", nargs="+")
     args = parser.parse_args()
 
@@ -297,17 +298,19 @@ def main():
             print(f"FAIL coverage: exclusion {entry['where']} matches no point")
         return 1
     names = {point[2] for point in cover_points} | {name for name, *_ in bins}
-    missing = [name for name in args.known if name not in names]
+    missing = [known for known in args.known if not fnmatch.filter(names, known)]
     if missing:
         print(f"FAIL coverage: known-issue points not in the data: {' '.join(missing)}")
         return 1
     unhit = [point[2] for point in cover_points if point[3] == 0] + unhit_bins
-    for name in args.known:
-        if name in unhit:
+    for known in args.known:
+        matched = fnmatch.filter(unhit, known)
+        for name in matched:
             print(f"KNOWN ISSUE: {name} was not hit, as listed in the README")
-        else:
-            print(f"NOTE: {name} is hit now and can leave the known issues")
-    unhit = [name for name in unhit if name not in args.known]
+        if not matched:
+            print(f"NOTE: {known} is hit now and can leave the known issues")
+    unhit = [name for name in unhit
+             if not any(fnmatch.fnmatchcase(name, known) for known in args.known)]
     for name in unhit:
         print(f"FAIL coverage: {name} was not hit and is not excluded")
     points_missed = len([name for name in unhit if name not in unhit_bins])
