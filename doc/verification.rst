@@ -1058,8 +1058,9 @@ code has its own target (``test-top-stream-proto1`` to ``proto7``).
 Measured results
 ----------------
 
-The figures below were measured by ``make coverage`` with three jobs on the
-shared machine, in which all 48 runs passed.
+The figures below were measured by ``make coverage`` with four jobs
+(``COVERAGE_JOBS=4``) on the shared machine, in which all 48 runs passed and
+the target passed with the known issues below.
 
 =============================== ================= =================
 Unit (folder)                   Lines             Branches
@@ -1116,11 +1117,10 @@ by TRST and by TMS, and the group         by TRST and by TMS from inside DR
 points                                    and IR scans and their pause states
 =================================== ===== ====================================
 
-The run took 2,185 s of wall time with ``COVERAGE_JOBS=3`` on the shared
-machine, of which about 1,100 s were a pause while another build was timed,
-and 1,433 s of CPU time for both coverage builds and the 48 runs. Verilator
-took 87 s of CPU time on the central-compute testbench and 45 s on the
-camera testbench.
+The target took 748 s of wall time on the shared machine (load average 11
+to 13 on eight cores) and 1,299 s of CPU time for both coverage builds, the
+48 runs and the report. Verilator took 76 s of CPU time on the
+central-compute testbench and 39 s on the camera testbench.
 
 Uncovered behaviour
 -------------------
