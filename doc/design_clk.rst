@@ -497,6 +497,12 @@ Sessions at ratios 2, 4, 8     Shift pulses per load equal the advances on activ
                                pulse. Capture pulses per window equal the program
                                (1 to 4 slots, 1 to 4 pulses, random order).
                                ``clk_shift`` period.
+Retake                         A take aborted or withdrawn 1 to 12 core cycles
+                               after it rose, at 480, 200 and 50 MHz, and raised
+                               again in the cycle after the release (abort) or
+                               in the next cycle (withdrawal): the new session
+                               shifts and captures exactly its program with
+                               every pulse whole and the gate assertions on
 Early capture start            Start issued on the edge of the last advance, so
                                the shift-gate status has to hold the train back
 Release during shift           Take withdrawn while advances run, also on the
@@ -573,6 +579,16 @@ Abort between the two pulses of a 50 MHz double    4 aborts, second pulse whole 
 pulse                                              all 4
 Internal core reset after the pin is sampled high  at most 10 core cycles
 ================================================== ===================================
+
+The abort proof (``make formal``, tasks ``timing``, ``bound`` and ``cover``)
+passes with the take counts, and its assertion run in Verilator passes on
+seeds 1 to 8. Task ``retake`` of the same proof lets the take rise and fall
+in any core cycle, asserts the exclusion of the shift and functional gates of
+every domain at all times, and adds 48 invariants of the take counts, the
+synchronizer stages and the session state that strengthen it. It is not yet
+decided. One run of ``abc pdr`` of PDR_MINUTES minutes on a shared host
+proved PDR_PROVED of its 52 properties, all of them invariants, and left the
+exclusion open, so the task is not part of ``make formal``.
 
 The assertions below are in the RTL. Each one is checked from the first reset
 of its domain on. The gate wrapper also asserts that each latch enable

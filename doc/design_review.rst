@@ -230,9 +230,11 @@ or run that covers it with its current status.
        counts an answer only when the returned count equals its own, and
        raises a take only when every OCC has returned the count of the last
        withdrawal with its functional branch open.
-     - Formal task ``retake`` in ``make formal`` (take free in every cycle,
-       exclusion of shift and functional gate at all times, unbounded), and
-       ``make test-clk``. Status in the clock controller design.
+     - ``make test-clk`` aborts or withdraws the take 1 to 12 core cycles
+       into the hand-over with a 50 MHz domain and raises it again as soon
+       as the controller allows. Pass. Formal task ``retake`` (take free in every cycle,
+       exclusion at all times) is undecided and not yet part of ``make
+       formal``.
    * - DR-19
      - high
      - A functional clock that stopped in the middle of a session, after the

@@ -222,6 +222,7 @@ module wjr_clk_ctrl_tb #(
   int unsigned capture_stops;
   int unsigned double_aborts;
   int unsigned second_pulses;
+  int unsigned retakes;
   int unsigned reset_return_max;
   int unsigned release_return_max;
   int unsigned reset_release_max;
@@ -1072,6 +1073,42 @@ module wjr_clk_ctrl_tb #(
     if (!clk_released) fail("clocks not released after an abort");
   endtask
 
+  // A take aborted or withdrawn during the hand-over and raised again at
+  // once, in the cycle after the release or after the withdrawal. The new
+  // session must capture exactly its program, with every pulse whole and
+  // the gate assertions of every OCC on.
+  task automatic retake_sessions(shift_div_e div, bit by_abort);
+    scenario = "retake_sessions";
+    for (int n = 0; n < 6; n++) begin
+      longint      seen_t;
+      int unsigned latency;
+      configure(div, random_parts(), random_prog($urandom_range(1, NUM_CAPTURE_SLOTS), 2));
+      shuffle_phases();
+      @(posedge core_clk);
+      clk_take <= 1'b1;
+      core_wait($urandom_range(1, 12));
+      // After an abort the take stays low until the release, as the session
+      // control holds it through the clear step
+      if (by_abort) begin
+        pulse_abort(seen_t);
+        clk_take <= 1'b0;
+        wait_released();
+      end else begin
+        @(posedge core_clk);
+        clk_take <= 1'b0;
+        @(posedge core_clk);
+      end
+      take_clocks();
+      seq_reset();
+      seq_load($urandom_range(6, 20), 10);
+      seq_window(latency);
+      seq_load(4, 0);
+      release_clocks();
+      check_functional("retake", $time);
+      retakes++;
+    end
+  endtask
+
   // Functional reset of one domain during shift: reported, then aborted
   task automatic func_reset_session(shift_div_e div);
     longint      seen_t;
@@ -1705,6 +1742,7 @@ module wjr_clk_ctrl_tb #(
     capture_stops       = 0;
     double_aborts       = 0;
     second_pulses       = 0;
+    retakes             = 0;
     capture_late_seen   = 0;
     expect_capture_late = 1'b0;
     reset_return_max    = 0;
@@ -1763,6 +1801,10 @@ module wjr_clk_ctrl_tb #(
     abort_session(AT_SHIFT, SHIFT_DIV_8);
     abort_session(AT_DOUBLE_PULSE, SHIFT_DIV_8);
     abort_session(AT_SHIFT, SHIFT_DIV_4);
+
+    retake_sessions(SHIFT_DIV_2, 1'b1);
+    retake_sessions(SHIFT_DIV_2, 1'b0);
+    retake_sessions(SHIFT_DIV_8, 1'b1);
 
     early_start_sessions(SHIFT_DIV_2);
     early_start_sessions(SHIFT_DIV_4);
@@ -1829,6 +1871,7 @@ module wjr_clk_ctrl_tb #(
              second_pulses);
     $display("Stopped capture clock: %0d scenarios, %0d late capture programs", capture_stops,
              capture_late_seen);
+    $display("Abort or release in the hand-over and a new take at once: %0d sessions", retakes);
     $display(
         "Functional clocks back after a core reset, from the pin sampled low: at most %0d core cycles",
         reset_return_max);
