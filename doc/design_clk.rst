@@ -213,7 +213,7 @@ A forced release clears the tester branch of the mux at once, so
 ``clk_shift`` and every shift-gate output fall without a tester edge, and the
 divider branch takes over on its own edges. In ``make test-clk`` the camera
 variant stops the tester clock high and low, alone and in the cycle of an
-abort, and the functional clocks came back within 52 core cycles of the abort
+abort, and the functional clocks came back within 49 core cycles of the abort
 edge.
 
 OCC
@@ -558,25 +558,27 @@ Tester clock (camera variant)  Sessions on the 100 MHz tester clock, then
 ============================== ==================================================
 
 The results of ``make test-clk`` (divider variant) with its default seed are
-listed below. Both variants also passed with seeds 1 to 3.
+listed below. Both variants also passed with seeds 1 and 2.
 
 ================================================== ===================================
 Measurement                                        Result
 ================================================== ===================================
-Capture start to done, 4 slots of 2 pulses         8 to 9 shift cycles, mean 8.35
+Capture start to done, 4 slots of 2 pulses         8 to 9 shift cycles, mean 8.42
 at 480 MHz, 240 MHz shift
-Capture start to done, random programs at          3 to 38 shift cycles
+Capture start to done, random programs at          3 to 32 shift cycles
 480/200/50/480 MHz
-Functional clocks back after an abort              at most 39 core cycles
-Functional clocks back after a core reset,         at most 40 core cycles
+Functional clocks back after an abort              at most 38 core cycles
+Functional clocks back after a core reset,         at most 41 core cycles
 from the pin sampled low
-Functional clocks back after a release during      at most 42 core cycles
+Functional clocks back after a release during      at most 44 core cycles
 shift
-Functional clocks back after an abort, camera      at most 52 core cycles
+Functional clocks back after an abort, camera      at most 49 core cycles
 variant with tester-clock stops
 Scan enable low after the abort or release edge    exactly 1 core edge
 Abort between the two pulses of a 50 MHz double    4 aborts, second pulse whole in
 pulse                                              all 4
+Take aborted or withdrawn in the hand-over and     18 sessions, each capturing its
+raised again at once                               program
 Internal core reset after the pin is sampled high  at most 10 core cycles
 ================================================== ===================================
 
