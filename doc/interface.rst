@@ -969,9 +969,9 @@ reach the core domain through a two-flop synchronizer, and the count runs
 from the core cycle in which the start is seen. A program that has not
 completed within the limit aborts the session with cause ``CAPTURE_CLOCK``
 and sets ``ERROR.FUNC_CLOCK``. The limit is reported at most once per
-session. A program of four slots of four pulses at 50 MHz completes in about
-270 core cycles, so a running clock of 50 MHz or faster never reaches the
-limit.
+session. A program of four slots of four pulses at 50 MHz needs about seven
+functional cycles per slot, about 270 core cycles in all, so a running clock
+of 50 MHz or faster never reaches the limit.
 
 The abort then proceeds as for every other cause. The functional clocks of
 the other domains are back within 64 core cycles of the abort edge. The OCC
@@ -980,11 +980,11 @@ requested, and its return is bounded by ``FUNC_CLOCK_LIMIT`` as a missed
 return (see `Stopped functional clock`_), which sets ``ERROR.FUNC_CLOCK``
 again and leaves the domain out of later hand-overs until its OCC has been
 seen back on its functional branch. The status reads ``INCOMPL`` with cause
-``CAPTURE_CLOCK``. A clock that stops high holds the partition clocks of its
-domain high, because the functional gate of its last pulse stays open, and a
-clock that stops low holds them low. Either way no pulse of that domain is
-shortened, and once the clock runs again its partitions get the functional
-clock back through the OCC's own synchronizer.
+``CAPTURE_CLOCK``. A clock that stops high in the middle of a capture pulse
+holds the partition clocks of its domain high until it runs again, because
+the functional gate of that pulse stays open. Otherwise they stay low. Either
+way no pulse of that domain is shortened, and once the clock runs again its
+partitions get the functional clock back through the OCC's own synchronizer.
 
 Together with the limits of the hand-over, the return and the tester clock,
 no register setting can make a session wait on a clock without bound.
