@@ -588,8 +588,8 @@ seeds 1 to 8. Task ``retake`` of the same proof lets the take rise and fall
 in any core cycle, asserts the exclusion of the shift and functional gates of
 every domain at all times, and adds 48 invariants of the take counts, the
 synchronizer stages and the session state that strengthen it. It is not yet
-decided. One run of ``abc pdr`` of PDR_MINUTES minutes on a shared host
-proved PDR_PROVED of its 52 properties, all of them invariants, and left the
+decided. One run of ``abc pdr`` of 57 minutes on a shared host
+proved 19 of its 52 properties, all of them invariants, and left the
 exclusion open, so the task is not part of ``make formal``.
 
 The assertions below are in the RTL. Each one is checked from the first reset
