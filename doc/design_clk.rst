@@ -213,7 +213,7 @@ A forced release clears the tester branch of the mux at once, so
 ``clk_shift`` and every shift-gate output fall without a tester edge, and the
 divider branch takes over on its own edges. In ``make test-clk`` the camera
 variant stops the tester clock high and low, alone and in the cycle of an
-abort, and the functional clocks came back within 52 core cycles of the abort
+abort, and the functional clocks came back within 49 core cycles of the abort
 edge.
 
 OCC
@@ -497,6 +497,12 @@ Sessions at ratios 2, 4, 8     Shift pulses per load equal the advances on activ
                                pulse. Capture pulses per window equal the program
                                (1 to 4 slots, 1 to 4 pulses, random order).
                                ``clk_shift`` period.
+Retake                         A take aborted or withdrawn 1 to 12 core cycles
+                               after it rose, at 480, 200 and 50 MHz, and raised
+                               again in the cycle after the release (abort) or
+                               in the next cycle (withdrawal): the new session
+                               shifts and captures exactly its program with
+                               every pulse whole and the gate assertions on
 Early capture start            Start issued on the edge of the last advance, so
                                the shift-gate status has to hold the train back
 Release during shift           Take withdrawn while advances run, also on the
@@ -552,27 +558,39 @@ Tester clock (camera variant)  Sessions on the 100 MHz tester clock, then
 ============================== ==================================================
 
 The results of ``make test-clk`` (divider variant) with its default seed are
-listed below. Both variants also passed with seeds 1 to 3.
+listed below. Both variants also passed with seeds 1 and 2.
 
 ================================================== ===================================
 Measurement                                        Result
 ================================================== ===================================
-Capture start to done, 4 slots of 2 pulses         8 to 9 shift cycles, mean 8.35
+Capture start to done, 4 slots of 2 pulses         8 to 9 shift cycles, mean 8.42
 at 480 MHz, 240 MHz shift
-Capture start to done, random programs at          3 to 38 shift cycles
+Capture start to done, random programs at          3 to 32 shift cycles
 480/200/50/480 MHz
-Functional clocks back after an abort              at most 39 core cycles
-Functional clocks back after a core reset,         at most 40 core cycles
+Functional clocks back after an abort              at most 38 core cycles
+Functional clocks back after a core reset,         at most 41 core cycles
 from the pin sampled low
-Functional clocks back after a release during      at most 42 core cycles
+Functional clocks back after a release during      at most 44 core cycles
 shift
-Functional clocks back after an abort, camera      at most 52 core cycles
+Functional clocks back after an abort, camera      at most 49 core cycles
 variant with tester-clock stops
 Scan enable low after the abort or release edge    exactly 1 core edge
 Abort between the two pulses of a 50 MHz double    4 aborts, second pulse whole in
 pulse                                              all 4
+Take aborted or withdrawn in the hand-over and     18 sessions, each capturing its
+raised again at once                               program
 Internal core reset after the pin is sampled high  at most 10 core cycles
 ================================================== ===================================
+
+The abort proof (``make formal``, tasks ``timing``, ``bound`` and ``cover``)
+passes with the take counts, and its assertion run in Verilator passes on
+seeds 1 to 8. Task ``retake`` of the same proof lets the take rise and fall
+in any core cycle, asserts the exclusion of the shift and functional gates of
+every domain at all times, and adds 48 invariants of the take counts, the
+synchronizer stages and the session state that strengthen it. It is not yet
+decided. One run of ``abc pdr`` of 57 minutes on a shared host
+proved 19 of its 52 properties, all of them invariants, and left the
+exclusion open, so the task is not part of ``make formal``.
 
 The assertions below are in the RTL. Each one is checked from the first reset
 of its domain on. The gate wrapper also asserts that each latch enable
