@@ -838,7 +838,8 @@ Software must store the entries of one partition in the order of their
 pattern and step, and two checkpoints of one partition must be at least 16
 observation steps of that partition apart, counted across patterns with
 ``L_p`` steps per pattern. An entry that breaks these rules may be skipped
-without a compare. A snapshot may then store a pointer that rests on an
+without a compare, but is never compared with the expected signature of
+another entry. A snapshot may then store a pointer that rests on an
 entry that is being skipped, and the snapshot that a restart takes again at
 ``k`` may then hold a later pointer. Checkpoints of
 different partitions may name the same pattern and step, and every one of
