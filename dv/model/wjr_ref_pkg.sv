@@ -824,6 +824,12 @@ package wjr_ref_pkg;
       response_mask[p].push_back(pattern_mask);
       foreach (o8[i]) begin
         state = misr_step(state, o8[i]);
+
+        // Entries behind the pattern being unloaded are passed without a
+        // compare
+        while (check_ptr[p] < NUM_CHECKPOINTS && checkpoints[check_ptr[p]].pattern < k) begin
+          check_ptr[p] = next_checkpoint(p, check_ptr[p] + 1);
+        end
         if (check_ptr[p] < NUM_CHECKPOINTS && checkpoints[check_ptr[p]].pattern == k
             && checkpoints[check_ptr[p]].step == i) begin
           if (state != checkpoints[check_ptr[p]].expected)

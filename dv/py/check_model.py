@@ -438,6 +438,8 @@ class Checker:
                     bit = (next_bits[index] >> c) & 1
                 o8 ^= bit << (c % 8)
             misr[p] = self.tables.misr_step(misr[p], o8)
+            while ptr[p] < 16 and checks[ptr[p]][2] < k:
+                ptr[p] = next_entry(checks, lengths, p, ptr[p] + 1)
             e = ptr[p]
             if e < 16 and checks[e][2] == k and checks[e][3] == i:
                 if misr[p] != checks[e][4]:
