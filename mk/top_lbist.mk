@@ -38,6 +38,7 @@ $(eval $(call lbist_test,test-lbist-checkpoints,lbist_checkpoints,checkpoints_sh
 $(eval $(call sim_test,test-lbist-stream-log,$(TOP_BIN),lbist_stream_log,$(LBIST_SEEDS),))
 $(eval $(call sim_test,test-lbist-abort,$(TOP_BIN),lbist_abort,$(LBIST_SEEDS),))
 $(eval $(call sim_test,test-lbist-handshake,$(TOP_BIN),lbist_handshake,$(LBIST_SEEDS),))
+$(eval $(call lbist_test,test-lbist-fail-burst,lbist_fail_burst,burst_start burst_restart burst_close))
 
 # ============================================================================
 # Fixture core
@@ -53,4 +54,4 @@ $(foreach seed,$(LBIST_SEEDS),test-lbist-fixture-runs/seed$(seed)): $(FAULTCOV_C
 
 TEST_TARGETS      += test-lbist-single test-lbist-keyon test-lbist-defect test-lbist-restart \
                      test-lbist-checkpoints test-lbist-stream-log test-lbist-abort \
-                     test-lbist-handshake test-lbist-fixture
+                     test-lbist-handshake test-lbist-fixture test-lbist-fail-burst
