@@ -501,6 +501,7 @@ endtask
 `include "wjr_test_lbist_stream_log.svh"
 `include "wjr_test_lbist_fixture.svh"
 `include "wjr_test_lbist_fail_burst.svh"
+`include "wjr_test_lbist_restart_reads.svh"
 
 // Runs the named test and sets known, or leaves known low for a name that
 // belongs to another area
@@ -517,6 +518,7 @@ task automatic run_lbist_test(string name, output bit known);
     "lbist_stream_log":  test_lbist_stream_log();
     "lbist_fixture":     test_lbist_fixture();
     "lbist_fail_burst":  test_lbist_fail_burst();
+    "lbist_restart_reads": test_lbist_restart_reads();
     default:        known = 1'b0;
   endcase
 endtask
