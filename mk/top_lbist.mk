@@ -40,6 +40,7 @@ $(eval $(call sim_test,test-lbist-abort,$(TOP_BIN),lbist_abort,$(LBIST_SEEDS),))
 $(eval $(call sim_test,test-lbist-handshake,$(TOP_BIN),lbist_handshake,$(LBIST_SEEDS),))
 $(eval $(call lbist_test,test-lbist-fail-burst,lbist_fail_burst,burst_start burst_restart burst_close))
 $(eval $(call lbist_test,test-lbist-restart-reads,lbist_restart_reads,reads_full reads_busy))
+$(eval $(call lbist_test,test-lbist-keyon-full,lbist_keyon_full,keyon_full))
 
 # ============================================================================
 # Fixture core
@@ -56,4 +57,4 @@ $(foreach seed,$(LBIST_SEEDS),test-lbist-fixture-runs/seed$(seed)): $(FAULTCOV_C
 TEST_TARGETS      += test-lbist-single test-lbist-keyon test-lbist-defect test-lbist-restart \
                      test-lbist-checkpoints test-lbist-stream-log test-lbist-abort \
                      test-lbist-handshake test-lbist-fixture test-lbist-fail-burst \
-                     test-lbist-restart-reads
+                     test-lbist-restart-reads test-lbist-keyon-full

@@ -502,6 +502,7 @@ endtask
 `include "wjr_test_lbist_fixture.svh"
 `include "wjr_test_lbist_fail_burst.svh"
 `include "wjr_test_lbist_restart_reads.svh"
+`include "wjr_test_lbist_keyon_full.svh"
 
 // Runs the named test and sets known, or leaves known low for a name that
 // belongs to another area
@@ -519,6 +520,7 @@ task automatic run_lbist_test(string name, output bit known);
     "lbist_fixture":     test_lbist_fixture();
     "lbist_fail_burst":  test_lbist_fail_burst();
     "lbist_restart_reads": test_lbist_restart_reads();
+    "lbist_keyon_full":  test_lbist_keyon_full();
     default:        known = 1'b0;
   endcase
 endtask
