@@ -361,58 +361,101 @@ Tests
 Each test draws its configuration and data from ``+SEED``, and each make
 target runs seeds 1 and 2 (``LBIST_SEEDS``) as separate jobs.
 
-===================== ========================== ==================================================
-Test                  Make target                Stimulus and checks
-===================== ========================== ==================================================
-``lbist_single``      ``test-lbist-single``      One partition, twelve patterns, reloads, fill, a
-                                                 mask entry, then a stuck-at defect.
-``lbist_keyon``       ``test-lbist-keyon``       Eight partitions at 240 MHz shift, 64 to 72
-                                                 patterns, four domains in an order other than the
-                                                 numbering with one to four pulses, reloads every 5
-                                                 to 13 patterns, twelve mask entries, fill weight 1
-                                                 to 7, functional clocks of 250 to 480 MHz. Every
-                                                 load, capture, window pulse count and signature
-                                                 against the model and the division, ``o_sm_pass``
-                                                 and ``RESULT``.
-``lbist_defect``      ``test-lbist-defect``      Good run and a run with a stuck-at cell chosen to
-                                                 show only after the first snapshot window. Every
-                                                 snapshot of both runs, the first snapshot whose
-                                                 MISR differs against the window the model
-                                                 predicts, the first fail record against the first
-                                                 failing checkpoint, the defective partition
-                                                 failing alone.
-``lbist_restart``     ``test-lbist-restart``     Uninterrupted run, then restarts from the snapshot
-                                                 of a reload pattern, from a snapshot in mid-run,
-                                                 and from a snapshot whose pattern has a mask
-                                                 entry, with entries on both sides. Later
-                                                 signatures, snapshots, checkpoint records and
-                                                 loads against the uninterrupted run.
-``lbist_checkpoints`` ``test-lbist-checkpoints`` Checkpoints of two partitions on the same pattern
-                                                 and step, defect in the second. Then sixteen
-                                                 failing checkpoints and eight failing goldens in a
-                                                 start and two restarts, 72 records, so
-                                                 ``FAIL_COUNT`` reads 64 and ``FAIL_LOST`` 8.
-``lbist_stream_log``  ``test-lbist-stream-log``  Stream session of three partitions through 2, 4 or
-                                                 8 channels with checkpoints of every partition and
-                                                 a defect in one. Full stream scoreboard and every
-                                                 fail record.
-``lbist_abort``       ``test-lbist-abort``       Grant revoked mid-shift, between the pulses of a
-                                                 double pulse on a 50 to 100 MHz domain, and in
-                                                 each of twelve cycles around the end of the run.
-                                                 Every partition clock carries exactly the edges of
-                                                 its functional clock from 64 core cycles after the
-                                                 revoking edge, scan enable and test mode are low,
-                                                 and the result is incomplete with cause
-                                                 GRANT_REVOKED and ``o_sm_pass`` low, or a normal
-                                                 end when the grant was first sampled low at the
-                                                 edge at which done rose or later. A new run then
-                                                 passes.
-``lbist_handshake``   ``test-lbist-handshake``   Grant seen one cycle before the grant timeout and
-                                                 an immediate retry, a grant after the timeout, the
-                                                 run watchdog, a reset of each functional domain
-                                                 alone in mid-run with an APB access in the first
-                                                 cycle after it ends, and a final run that passes.
-===================== ========================== ==================================================
+======================= ============================ ==================================================
+Test                    Make target                  Stimulus and checks
+======================= ============================ ==================================================
+``lbist_single``        ``test-lbist-single``        One partition, twelve patterns, reloads, fill, a
+                                                     mask entry, then a stuck-at defect.
+``lbist_keyon``         ``test-lbist-keyon``         Eight partitions at 240 MHz shift, 64 to 72
+                                                     patterns, four domains in an order other than the
+                                                     numbering with one to four pulses, reloads every 5
+                                                     to 13 patterns, twelve mask entries, fill weight 1
+                                                     to 7, functional clocks of 250 to 480 MHz. Every
+                                                     load, capture, window pulse count and signature
+                                                     against the model and the division, ``o_sm_pass``
+                                                     and ``RESULT``.
+``lbist_defect``        ``test-lbist-defect``        Good run and a run with a stuck-at cell chosen to
+                                                     show only after the first snapshot window. Every
+                                                     snapshot of both runs, the first snapshot whose
+                                                     MISR differs against the window the model
+                                                     predicts, the first fail record against the first
+                                                     failing checkpoint, the defective partition
+                                                     failing alone.
+``lbist_restart``       ``test-lbist-restart``       Uninterrupted run, then restarts from the snapshot
+                                                     of a reload pattern, from a snapshot in mid-run,
+                                                     and from a snapshot whose pattern has a mask
+                                                     entry, with entries on both sides. Later
+                                                     signatures, snapshots, checkpoint records and
+                                                     loads against the uninterrupted run.
+``lbist_checkpoints``   ``test-lbist-checkpoints``   Checkpoints of two partitions on the same pattern
+                                                     and step, defect in the second. Then sixteen
+                                                     failing checkpoints and eight failing goldens in a
+                                                     start and two restarts, 72 records, so
+                                                     ``FAIL_COUNT`` reads 64 and ``FAIL_LOST`` 8.
+``lbist_stream_log``    ``test-lbist-stream-log``    Stream session of three partitions through 2, 4 or
+                                                     8 channels with checkpoints of every partition and
+                                                     a defect in one. Full stream scoreboard and every
+                                                     fail record.
+``lbist_abort``         ``test-lbist-abort``         Grant revoked mid-shift, between the pulses of a
+                                                     double pulse on a 50 to 100 MHz domain, and in
+                                                     each of twelve cycles around the end of the run.
+                                                     Every partition clock carries exactly the edges of
+                                                     its functional clock from 64 core cycles after the
+                                                     revoking edge, scan enable and test mode are low,
+                                                     and the result is incomplete with cause
+                                                     GRANT_REVOKED and ``o_sm_pass`` low, or a normal
+                                                     end when the grant was first sampled low at the
+                                                     edge at which done rose or later. A new run then
+                                                     passes.
+``lbist_handshake``     ``test-lbist-handshake``     Grant seen one cycle before the grant timeout and
+                                                     an immediate retry, a grant after the timeout, the
+                                                     run watchdog, a reset of each functional domain
+                                                     alone in mid-run with an APB access in the first
+                                                     cycle after it ends, and a final run that passes.
+``lbist_fail_burst``    ``test-lbist-fail-burst``    A stuck-at cell in every partition. All eight
+                                                     partitions have checkpoints on one pattern and
+                                                     step and again 16 steps later, with expected
+                                                     values of the good run, so the model decides
+                                                     which compares mismatch. A start and restarts
+                                                     until the log has overflowed inside a burst:
+                                                     every record, ``FAIL_COUNT``, ``FAIL_LOST`` and
+                                                     ``ERROR.FAIL_OVERFLOW`` after each run. Then a
+                                                     table of all eight partitions with two entries 1
+                                                     to 4 steps apart: ``FAIL_COUNT`` plus
+                                                     ``FAIL_LOST`` equals the mismatches the model
+                                                     predicts, every stored record is one of them in
+                                                     the model's order, the first record of every
+                                                     partition and every golden record are stored, the
+                                                     lost second records are those of the highest
+                                                     partitions, and ``FAIL_OVERFLOW`` is set exactly
+                                                     when a record was lost.
+``lbist_restart_reads`` ``test-lbist-restart-reads`` A restart with no window reads, then one from the
+                                                     same snapshot while ``SNAP_DATA`` is read back to
+                                                     back (``PSEL`` never low) from before the command
+                                                     to 1,500 core cycles after it. Functional clocks
+                                                     at 480 MHz and a grant one cycle after the
+                                                     request keep the hand-over short. The first
+                                                     advance may come at most the read bound of the
+                                                     Snapshots section less the six free cycles (plus
+                                                     four cycles of divider phase) later than without
+                                                     reads. A read that ends within the hand-over is
+                                                     not visible at the ports, so a bound shorter than
+                                                     the hand-over is not checked. Every window read
+                                                     keeps its one wait state and shows the snapshot,
+                                                     zero once the store is emptied, then the snapshot
+                                                     taken anew. Signatures, snapshots, loads and fail
+                                                     records against the uninterrupted run.
+``lbist_keyon_full``    ``test-lbist-keyon-full``    Eight partitions at ``CHAIN_LEN`` 256 and 240
+                                                     MHz shift, 8 to 20 patterns, four domains in an
+                                                     order other than the numbering with one to four
+                                                     pulses at 480 MHz, a snapshot every 2 to 4
+                                                     patterns and a reload every one or two snapshot
+                                                     intervals, so that a reload and a snapshot fall
+                                                     on the same pattern. Loads, captures, pulses,
+                                                     snapshots, checkpoints and signatures against the
+                                                     model and the division. Its PASS line gives the
+                                                     shift cycles per pattern.
+======================= ============================ ==================================================
 
 Coverage of review findings and corner cases
 --------------------------------------------
@@ -427,12 +470,16 @@ DR-2, restart with reload and mask entries   ``lbist_restart``
 DR-8, grant one cycle before the timeout     ``lbist_handshake``
 DR-17, checkpoints of two partitions at one  ``lbist_checkpoints``
 step
-Seed reload coinciding with a snapshot       ``lbist_restart`` (restart from it), ``make
+Seed reload coinciding with a snapshot       ``lbist_restart`` (restart from it),
+                                             ``lbist_keyon_full`` (at 256 cells), ``make
                                              test-model``
 Abort written in a double pulse              ``lbist_abort`` (takes effect after the
                                              second pulse)
 Stuck-at defect located by the snapshot log  ``lbist_defect``
 Fail log in compression mode                 ``lbist_stream_log``
+Checkpoints of eight partitions failing      ``lbist_fail_burst``
+together, below the minimum spacing
+Restart under back-to-back window reads      ``lbist_restart_reads``
 Each functional reset alone in mid-run       ``lbist_handshake``
 ============================================ =====================================================
 
