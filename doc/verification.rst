@@ -192,12 +192,13 @@ Measured results
 ================
 
 The figures below come from the runs of seeds 1 to 4, in which every check
-of the tests passed and every seed measured the same figures. The
-eight-partition figures are in the Stream mode section.
+of the tests passed and every seed measured the same figures. The 256-cell
+LBIST rows come from seeds 1 and 2, which draw different capture programs.
+The eight-partition stream figures are in the Stream mode section.
 
-=================================== ============ ============== ===================
+=================================== ============ ============== ===============================
 Figure                              Target       Measured       Make target
-=================================== ============ ============== ===================
+=================================== ============ ============== ===============================
 Shift cycles per 256-cell pattern,  at most 272  270 (94.8%)    ``test-top-stream``
 one partition, 240 MHz shift,       (94%)
 60% source valid, four domains of
@@ -205,7 +206,13 @@ two pulses at 480 MHz
 Shift cycles per 200-cell LBIST     none         212            ``test-lbist-single``
 pattern, three domains of 1, 3 and
 2 pulses at 480 MHz
-=================================== ============ ============== ===================
+Shift cycles per 256-cell LBIST     at most 272  270 (94.8%)    ``test-lbist-keyon-full``, seed 1
+pattern, eight partitions, 240 MHz  (94%)
+shift, four domains of 2, 4, 1 and
+2 pulses at 480 MHz
+Same, four domains of 2, 2, 4 and   at most 272  272 (94.1%)    ``test-lbist-keyon-full``, seed 2
+4 pulses at 480 MHz                 (94%)
+=================================== ============ ============== ===============================
 
 Coverage of the requirements
 ============================
@@ -223,16 +230,20 @@ The use cases are covered as follows.
 No.   Use case                               Covering test
 ===== ====================================== ===========================================
 1     Key-on LBIST, eight partitions,        ``lbist_keyon`` (eight partitions),
-      signature against model and galois,    ``lbist_single`` and ``lbist_defect``
-      defect in one partition, window        (defect, window from the snapshot log),
-      named by the signature log             ``lbist_fixture`` (fixture core)
+      signature against model and galois,    ``lbist_keyon_full`` (eight partitions
+      defect in one partition, window        of 256-cell chains), ``lbist_single``
+      named by the signature log             and ``lbist_defect`` (defect, window
+                                             from the snapshot log),
+                                             ``lbist_fixture`` (fixture core)
 2     Streaming with random backpressure,    ``stream_eight`` with eight partitions and
       every bit in order, every response     the 94% target per pattern, and the other
       once, efficiency at 60% valid          tests of the Stream mode section
 3     Tester session on the camera build     ``cam_cubes8``, ``cam_cubes4`` and
                                              ``cam_cubes2`` (Camera build section)
-4     Diagnosis: snapshots, fail log,        ``lbist_restart``, ``lbist_checkpoints``
-      restart from a snapshot                and ``lbist_stream_log``
+4     Diagnosis: snapshots, fail log,        ``lbist_restart``, ``lbist_checkpoints``,
+      restart from a snapshot                ``lbist_fail_burst``,
+                                             ``lbist_restart_reads`` and
+                                             ``lbist_stream_log``
 5     Abort and restore within 64 core       ``stream_abort_shift``,
       cycles, scan enable low, incomplete    ``stream_abort_pulse``, ``lbist_abort``
                                              and the abort proof (``make formal``)
