@@ -77,32 +77,33 @@ task automatic reads_transfer(bit write, logic [11:0] address, logic [31:0] writ
 endtask
 
 // Window reads, CMD.RESTART, then window reads for cycles_after core
-// cycles, all back to back. Returns the time of the falling edge after the
-// command completed, and every read with its word and whether its setup
-// phase came after the command.
+// cycles, all back to back, cycling through the words of word_list. Returns
+// the time of the falling edge after the command completed, and every read
+// with its word and whether its setup phase came after the command.
 task automatic reads_burst(int unsigned reads_before, longint cycles_after,
-                           output longint command_time, ref int unsigned words[$],
-                           ref logic [31:0] values[$], ref bit after[$]);
+                           int unsigned word_list[$], output longint command_time,
+                           ref int unsigned words[$], ref logic [31:0] values[$],
+                           ref bit after[$]);
   logic   [31:0] data;
-  int unsigned   word = 0;
+  int unsigned   next = 0;
   longint        last_cycle;
   @(negedge core_clk);
   repeat (reads_before) begin
-    reads_transfer(1'b0, LB_REG_SNAP_DATA + 12'(4 * word), 32'h0, data);
-    words.push_back(word);
+    reads_transfer(1'b0, LB_REG_SNAP_DATA + 12'(4 * word_list[next]), 32'h0, data);
+    words.push_back(word_list[next]);
     values.push_back(data);
     after.push_back(1'b0);
-    word = (word + 1) % 64;
+    next = (next + 1) % word_list.size();
   end
   reads_transfer(1'b1, REG_CMD, CMD_RESTART, data);
   command_time = $time;
   last_cycle   = core_cycle + cycles_after;
   while (core_cycle < last_cycle) begin
-    reads_transfer(1'b0, LB_REG_SNAP_DATA + 12'(4 * word), 32'h0, data);
-    words.push_back(word);
+    reads_transfer(1'b0, LB_REG_SNAP_DATA + 12'(4 * word_list[next]), 32'h0, data);
+    words.push_back(word_list[next]);
     values.push_back(data);
     after.push_back(1'b1);
-    word = (word + 1) % 64;
+    next = (next + 1) % word_list.size();
   end
   u_apb.o_psel    = 1'b0;
   u_apb.o_penable = 1'b0;
@@ -111,8 +112,9 @@ endtask
 // One restart under the burst above, to the end of its clear step. The
 // delay is from the command to the first advance of the lowest active
 // partition, in picoseconds.
-task automatic reads_restart(int unsigned reads_before, longint cycles_after, string run,
-                             int unsigned first_part, output longint delay, output bit pass_seen,
+task automatic reads_restart(int unsigned reads_before, longint cycles_after,
+                             int unsigned word_list[$], string run, int unsigned first_part,
+                             output longint delay, output bit pass_seen,
                              output logic [31:0] status, ref int unsigned words[$],
                              ref logic [31:0] values[$], ref bit after[$]);
   int unsigned dones_before = u_sm.dones;
@@ -121,7 +123,7 @@ task automatic reads_restart(int unsigned reads_before, longint cycles_after, st
   values.delete();
   after.delete();
   fork
-    reads_burst(reads_before, cycles_after, command_time, words, values, after);
+    reads_burst(reads_before, cycles_after, word_list, command_time, words, values, after);
     wait (u_sm.dones == dones_before + 1);
   join
   pass_seen = u_sm.last_pass;
@@ -147,6 +149,7 @@ task automatic test_lbist_restart_reads();
   logic             [31:0] status;
   logic             [31:0] values           [$];
   int unsigned             words            [$];
+  int unsigned             word_list        [$];
   bit                      after            [$];
   bit                      pass_seen;
   logic             [ 7:0] active;
@@ -230,8 +233,11 @@ task automatic test_lbist_restart_reads();
   write_reg(LB_REG_SNAP_SELECT, index);
   u_xmon.restart_at(snapshot.pattern);
   clear_records();
-  reads_restart(0, 0, "quiet restart", first_part, quiet_delay, pass_seen, status, words, values,
-                after);
+  for (int w = 0; w < 64; w++) begin
+    if (reads_window_word(snapshot, active, w) != '0) word_list.push_back(w);
+  end
+  reads_restart(0, 0, word_list, "quiet restart", first_part, quiet_delay, pass_seen, status,
+                words, values, after);
   lbist_check_run(quiet, "quiet restart", pass_seen, status, 1'b1);
   lbist_check_states(quiet, capture_fn, capture_program, "quiet restart");
   lbist_check_snapshots(quiet, "quiet restart", stored);
@@ -241,7 +247,8 @@ task automatic test_lbist_restart_reads();
   // ==========================================================================
   // The quiet restart refilled the store from the same pattern, so slot 0
   // holds the snapshot again. Reads run from before the command to well
-  // past the bound.
+  // past the bound, over the words that are not zero in the snapshot, so
+  // that the empty store shows in every read.
   busy = full.clone();
   capture_fn.clear();
   busy.restart(snapshot, capture_fn);
@@ -252,8 +259,8 @@ task automatic test_lbist_restart_reads();
   write_reg(LB_REG_SNAP_SELECT, index);
   u_xmon.restart_at(snapshot.pattern);
   clear_records();
-  reads_restart(24, 1500, "busy restart", first_part, busy_delay, pass_seen, status, words, values,
-                after);
+  reads_restart(24, 1500, word_list, "busy restart", first_part, busy_delay, pass_seen, status,
+                words, values, after);
   lbist_check_run(busy, "busy restart", pass_seen, status, 1'b1);
   lbist_check_states(busy, capture_fn, capture_program, "busy restart");
   lbist_check_snapshots(busy, "busy restart", stored);
