@@ -441,9 +441,10 @@ Test                    Make target                  Stimulus and checks
                                                      partitions, and ``FAIL_OVERFLOW`` is set exactly
                                                      when a record was lost.
 ``lbist_restart_reads`` ``test-lbist-restart-reads`` A restart with no window reads, then one from the
-                                                     same snapshot while ``SNAP_DATA`` is read back to
-                                                     back (``PSEL`` never low) from before the command
-                                                     to 1,500 core cycles after it. Functional clocks
+                                                     same snapshot while the nonzero words of
+                                                     ``SNAP_DATA`` are read back to back (``PSEL``
+                                                     never low) from before the command to 1,500 core
+                                                     cycles after it. Functional clocks
                                                      at 480 MHz and a grant one cycle after the
                                                      request keep the hand-over short. The first
                                                      advance may come at most the read bound of the
