@@ -239,12 +239,13 @@ Measured results
 ================
 
 The figures below come from the runs of seeds 1 to 4, in which every check
-of the tests passed and every seed measured the same figures. The
-eight-partition figures are in the Stream mode section.
+of the tests passed and every seed measured the same figures. The 256-cell
+LBIST rows come from seeds 1 and 2, which draw different capture programs.
+The eight-partition stream figures are in the Stream mode section.
 
-=================================== ============ ============== ===================
+=================================== ============ ============== ===============================
 Figure                              Target       Measured       Make target
-=================================== ============ ============== ===================
+=================================== ============ ============== ===============================
 Shift cycles per 256-cell pattern,  at most 272  270 (94.8%)    ``test-top-stream``
 one partition, 240 MHz shift,       (94%)
 60% source valid, four domains of
@@ -252,7 +253,13 @@ two pulses at 480 MHz
 Shift cycles per 200-cell LBIST     none         212            ``test-lbist-single``
 pattern, three domains of 1, 3 and
 2 pulses at 480 MHz
-=================================== ============ ============== ===================
+Shift cycles per 256-cell LBIST     at most 272  270 (94.8%)    ``test-lbist-keyon-full``, seed 1
+pattern, eight partitions, 240 MHz  (94%)
+shift, four domains of 2, 4, 1 and
+2 pulses at 480 MHz
+Same, four domains of 2, 2, 4 and   at most 272  272 (94.1%)    ``test-lbist-keyon-full``, seed 2
+4 pulses at 480 MHz                 (94%)
+=================================== ============ ============== ===============================
 
 Coverage of the requirements
 ============================
@@ -270,16 +277,20 @@ The use cases are covered as follows.
 No.   Use case                               Covering test
 ===== ====================================== ===========================================
 1     Key-on LBIST, eight partitions,        ``lbist_keyon`` (eight partitions),
-      signature against model and galois,    ``lbist_single`` and ``lbist_defect``
-      defect in one partition, window        (defect, window from the snapshot log),
-      named by the signature log             ``lbist_fixture`` (fixture core)
+      signature against model and galois,    ``lbist_keyon_full`` (eight partitions
+      defect in one partition, window        of 256-cell chains), ``lbist_single``
+      named by the signature log             and ``lbist_defect`` (defect, window
+                                             from the snapshot log),
+                                             ``lbist_fixture`` (fixture core)
 2     Streaming with random backpressure,    ``stream_eight`` with eight partitions and
       every bit in order, every response     the 94% target per pattern, and the other
       once, efficiency at 60% valid          tests of the Stream mode section
 3     Tester session on the camera build     ``cam_cubes8``, ``cam_cubes4`` and
                                              ``cam_cubes2`` (Camera build section)
-4     Diagnosis: snapshots, fail log,        ``lbist_restart``, ``lbist_checkpoints``
-      restart from a snapshot                and ``lbist_stream_log``
+4     Diagnosis: snapshots, fail log,        ``lbist_restart``, ``lbist_checkpoints``,
+      restart from a snapshot                ``lbist_fail_burst``,
+                                             ``lbist_restart_reads`` and
+                                             ``lbist_stream_log``
 5     Abort and restore within 64 core       ``stream_abort_shift``,
       cycles, scan enable low, incomplete    ``stream_abort_pulse``, ``lbist_abort``
                                              and the abort proof (``make formal``)
@@ -408,58 +419,102 @@ Tests
 Each test draws its configuration and data from ``+SEED``, and each make
 target runs seeds 1 and 2 (``LBIST_SEEDS``) as separate jobs.
 
-===================== ========================== ==================================================
-Test                  Make target                Stimulus and checks
-===================== ========================== ==================================================
-``lbist_single``      ``test-lbist-single``      One partition, twelve patterns, reloads, fill, a
-                                                 mask entry, then a stuck-at defect.
-``lbist_keyon``       ``test-lbist-keyon``       Eight partitions at 240 MHz shift, 64 to 72
-                                                 patterns, four domains in an order other than the
-                                                 numbering with one to four pulses, reloads every 5
-                                                 to 13 patterns, twelve mask entries, fill weight 1
-                                                 to 7, functional clocks of 250 to 480 MHz. Every
-                                                 load, capture, window pulse count and signature
-                                                 against the model and the division, ``o_sm_pass``
-                                                 and ``RESULT``.
-``lbist_defect``      ``test-lbist-defect``      Good run and a run with a stuck-at cell chosen to
-                                                 show only after the first snapshot window. Every
-                                                 snapshot of both runs, the first snapshot whose
-                                                 MISR differs against the window the model
-                                                 predicts, the first fail record against the first
-                                                 failing checkpoint, the defective partition
-                                                 failing alone.
-``lbist_restart``     ``test-lbist-restart``     Uninterrupted run, then restarts from the snapshot
-                                                 of a reload pattern, from a snapshot in mid-run,
-                                                 and from a snapshot whose pattern has a mask
-                                                 entry, with entries on both sides. Later
-                                                 signatures, snapshots, checkpoint records and
-                                                 loads against the uninterrupted run.
-``lbist_checkpoints`` ``test-lbist-checkpoints`` Checkpoints of two partitions on the same pattern
-                                                 and step, defect in the second. Then sixteen
-                                                 failing checkpoints and eight failing goldens in a
-                                                 start and two restarts, 72 records, so
-                                                 ``FAIL_COUNT`` reads 64 and ``FAIL_LOST`` 8.
-``lbist_stream_log``  ``test-lbist-stream-log``  Stream session of three partitions through 2, 4 or
-                                                 8 channels with checkpoints of every partition and
-                                                 a defect in one. Full stream scoreboard and every
-                                                 fail record.
-``lbist_abort``       ``test-lbist-abort``       Grant revoked mid-shift, between the pulses of a
-                                                 double pulse on a 50 to 100 MHz domain, and in
-                                                 each of twelve cycles around the end of the run.
-                                                 Every partition clock carries exactly the edges of
-                                                 its functional clock from 64 core cycles after the
-                                                 revoking edge, scan enable and test mode are low,
-                                                 and the result is incomplete with cause
-                                                 GRANT_REVOKED and ``o_sm_pass`` low, or a normal
-                                                 end when the grant was first sampled low at the
-                                                 edge at which done rose or later. A new run then
-                                                 passes.
-``lbist_handshake``   ``test-lbist-handshake``   Grant seen one cycle before the grant timeout and
-                                                 an immediate retry, a grant after the timeout, the
-                                                 run watchdog, a reset of each functional domain
-                                                 alone in mid-run with an APB access in the first
-                                                 cycle after it ends, and a final run that passes.
-===================== ========================== ==================================================
+======================= ============================ ==================================================
+Test                    Make target                  Stimulus and checks
+======================= ============================ ==================================================
+``lbist_single``        ``test-lbist-single``        One partition, twelve patterns, reloads, fill, a
+                                                     mask entry, then a stuck-at defect.
+``lbist_keyon``         ``test-lbist-keyon``         Eight partitions at 240 MHz shift, 64 to 72
+                                                     patterns, four domains in an order other than the
+                                                     numbering with one to four pulses, reloads every 5
+                                                     to 13 patterns, twelve mask entries, fill weight 1
+                                                     to 7, functional clocks of 250 to 480 MHz. Every
+                                                     load, capture, window pulse count and signature
+                                                     against the model and the division, ``o_sm_pass``
+                                                     and ``RESULT``.
+``lbist_defect``        ``test-lbist-defect``        Good run and a run with a stuck-at cell chosen to
+                                                     show only after the first snapshot window. Every
+                                                     snapshot of both runs, the first snapshot whose
+                                                     MISR differs against the window the model
+                                                     predicts, the first fail record against the first
+                                                     failing checkpoint, the defective partition
+                                                     failing alone.
+``lbist_restart``       ``test-lbist-restart``       Uninterrupted run, then restarts from the snapshot
+                                                     of a reload pattern, from a snapshot in mid-run,
+                                                     and from a snapshot whose pattern has a mask
+                                                     entry, with entries on both sides. Later
+                                                     signatures, snapshots, checkpoint records and
+                                                     loads against the uninterrupted run.
+``lbist_checkpoints``   ``test-lbist-checkpoints``   Checkpoints of two partitions on the same pattern
+                                                     and step, defect in the second. Then sixteen
+                                                     failing checkpoints and eight failing goldens in a
+                                                     start and two restarts, 72 records, so
+                                                     ``FAIL_COUNT`` reads 64 and ``FAIL_LOST`` 8.
+``lbist_stream_log``    ``test-lbist-stream-log``    Stream session of three partitions through 2, 4 or
+                                                     8 channels with checkpoints of every partition and
+                                                     a defect in one. Full stream scoreboard and every
+                                                     fail record.
+``lbist_abort``         ``test-lbist-abort``         Grant revoked mid-shift, between the pulses of a
+                                                     double pulse on a 50 to 100 MHz domain, and in
+                                                     each of twelve cycles around the end of the run.
+                                                     Every partition clock carries exactly the edges of
+                                                     its functional clock from 64 core cycles after the
+                                                     revoking edge, scan enable and test mode are low,
+                                                     and the result is incomplete with cause
+                                                     GRANT_REVOKED and ``o_sm_pass`` low, or a normal
+                                                     end when the grant was first sampled low at the
+                                                     edge at which done rose or later. A new run then
+                                                     passes.
+``lbist_handshake``     ``test-lbist-handshake``     Grant seen one cycle before the grant timeout and
+                                                     an immediate retry, a grant after the timeout, the
+                                                     run watchdog, a reset of each functional domain
+                                                     alone in mid-run with an APB access in the first
+                                                     cycle after it ends, and a final run that passes.
+``lbist_fail_burst``    ``test-lbist-fail-burst``    A stuck-at cell in every partition. All eight
+                                                     partitions have checkpoints on one pattern and
+                                                     step and again 16 steps later, with expected
+                                                     values of the good run, so the model decides
+                                                     which compares mismatch. A start and restarts
+                                                     until the log has overflowed inside a burst:
+                                                     every record, ``FAIL_COUNT``, ``FAIL_LOST`` and
+                                                     ``ERROR.FAIL_OVERFLOW`` after each run. Then a
+                                                     table of all eight partitions with two entries 1
+                                                     to 4 steps apart: ``FAIL_COUNT`` plus
+                                                     ``FAIL_LOST`` equals the mismatches the model
+                                                     predicts, every stored record is one of them in
+                                                     the model's order, the first record of every
+                                                     partition and every golden record are stored, the
+                                                     lost second records are those of the highest
+                                                     partitions, and ``FAIL_OVERFLOW`` is set exactly
+                                                     when a record was lost.
+``lbist_restart_reads`` ``test-lbist-restart-reads`` A restart with no window reads, then one from the
+                                                     same snapshot while the nonzero words of
+                                                     ``SNAP_DATA`` are read back to back (``PSEL``
+                                                     never low) from before the command to 1,500 core
+                                                     cycles after it. Functional clocks
+                                                     at 480 MHz and a grant one cycle after the
+                                                     request keep the hand-over short. The first
+                                                     advance may come at most the read bound of the
+                                                     Snapshots section less the six free cycles (plus
+                                                     four cycles of divider phase) later than without
+                                                     reads. A read that ends within the hand-over is
+                                                     not visible at the ports, so a bound shorter than
+                                                     the hand-over is not checked. Every window read
+                                                     keeps its one wait state and shows the snapshot,
+                                                     zero once the store is emptied, then the snapshot
+                                                     taken anew. Signatures, snapshots, loads and fail
+                                                     records against the uninterrupted run.
+``lbist_keyon_full``    ``test-lbist-keyon-full``    Eight partitions at ``CHAIN_LEN`` 256 and 240
+                                                     MHz shift, 8 to 20 patterns, four domains in an
+                                                     order other than the numbering with one to four
+                                                     pulses at 480 MHz, a snapshot every 2 to 4
+                                                     patterns and a reload every one or two snapshot
+                                                     intervals, so that a reload and a snapshot fall
+                                                     on the same pattern. Loads, captures, pulses,
+                                                     snapshots, checkpoints and signatures against the
+                                                     model and the division. Its PASS line gives the
+                                                     shift cycles per pattern.
+======================= ============================ ==================================================
 
 Coverage of review findings and corner cases
 --------------------------------------------
@@ -474,12 +529,16 @@ DR-2, restart with reload and mask entries   ``lbist_restart``
 DR-8, grant one cycle before the timeout     ``lbist_handshake``
 DR-17, checkpoints of two partitions at one  ``lbist_checkpoints``
 step
-Seed reload coinciding with a snapshot       ``lbist_restart`` (restart from it), ``make
+Seed reload coinciding with a snapshot       ``lbist_restart`` (restart from it),
+                                             ``lbist_keyon_full`` (at 256 cells), ``make
                                              test-model``
 Abort written in a double pulse              ``lbist_abort`` (takes effect after the
                                              second pulse)
 Stuck-at defect located by the snapshot log  ``lbist_defect``
 Fail log in compression mode                 ``lbist_stream_log``
+Checkpoints of eight partitions failing      ``lbist_fail_burst``
+together, below the minimum spacing
+Restart under back-to-back window reads      ``lbist_restart_reads``
 Each functional reset alone in mid-run       ``lbist_handshake``
 ============================================ =====================================================
 

@@ -40,6 +40,9 @@ $(eval $(call lbist_test,test-lbist-checkpoints,lbist_checkpoints,checkpoints_sh
 $(eval $(call top_test,test-lbist-stream-log,lbist_stream_log,$(LBIST_SEEDS)))
 $(eval $(call top_test,test-lbist-abort,lbist_abort,$(LBIST_SEEDS)))
 $(eval $(call top_test,test-lbist-handshake,lbist_handshake,$(LBIST_SEEDS)))
+$(eval $(call lbist_test,test-lbist-fail-burst,lbist_fail_burst,burst_start burst_restart burst_close))
+$(eval $(call lbist_test,test-lbist-restart-reads,lbist_restart_reads,reads_full reads_busy))
+$(eval $(call lbist_test,test-lbist-keyon-full,lbist_keyon_full,keyon_full))
 
 # ============================================================================
 # Fixture core
