@@ -231,11 +231,13 @@ or run that covers it with its current status.
      - ``make test-ctrl`` (fail record bursts: all eight partitions every
        16 shift cycles with nothing lost, and bursts one to three shift
        cycles apart with the sum checked; flush on abort) with assertions
-       of the record count in the collector and the log. A top-level test
-       with closely spaced checkpoints and the ``make test-sig`` cases of
-       the checkpoint walkers are not part of this change. Unit tests pass.
-
-   * - DR-18
+       of the record count in the collector and the log. ``make
+       test-lbist-fail-burst`` runs all eight partitions with checkpoints
+       on one step across the 64-record limit and checks every record and
+       both counts against the reference model. ``make test-sig`` reaches
+       three pending compare groups and runs of entries already behind.
+       Pass.
+   * - DR-19
      - high
      - A take withdrawn during the hand-over and raised again a few core
        cycles later reached the session while a 50 MHz OCC still held the
@@ -253,7 +255,7 @@ or run that covers it with its current status.
        as the controller allows. Pass. Formal task ``retake`` (take free in every cycle,
        exclusion at all times) is undecided and not yet part of ``make
        formal``.
-   * - DR-19
+   * - DR-20
      - high
      - A functional clock that stopped in the middle of a session, after the
        hand-over, never completed its capture train, so with
@@ -265,7 +267,7 @@ or run that covers it with its current status.
      - ``make test-clk`` (clock stopped high and low, before and inside the
        train: late report after the limit, other domains back within 64
        cycles, late return, a later capture in that domain). Pass.
-   * - DR-20
+   * - DR-21
      - medium
      - At an abort or core reset, scan enable fell at the core edge at which
        ``clk_shift`` could give its last shift pulse, a same-edge race
@@ -278,7 +280,7 @@ or run that covers it with its current status.
        delay of one cycle after aborts, releases and core resets. ``make
        formal`` (task ``bound`` and its Verilator run) checks scan enable low
        from edge ``c + 1``. Pass.
-   * - DR-21
+   * - DR-22
      - medium
      - An abort between the two pulses of a 50 MHz double pulse was not
        exercised, so a shortened or partial second pulse would not have been
@@ -289,6 +291,31 @@ or run that covers it with its current status.
      - ``make test-clk`` aborts in the low phase after the first of two
        50 MHz pulses (second pulse whole or absent, functional clocks back
        within 64 core cycles). Pass.
+   * - DR-23
+     - medium
+     - A restart's snapshot read waited while ``SNAP_DATA`` was read in every
+       cycle, so back-to-back window reads delayed a restart without bound.
+     - The restart loader also reads in the cycles in which the register
+       file repeats the window read of the cycle before, answered from a copy
+       of the previous word. The read takes at most nine core cycles from
+       the accepted command, as the Interface Specification, section
+       Snapshots, states.
+     - ``make test-sig`` (restart under continuous window reads, assertion
+       of the bound) and ``make test-lbist-restart-reads`` (restart while
+       APB reads ``SNAP_DATA`` in every cycle, later signatures bit for bit).
+       Pass.
+   * - DR-24
+     - medium
+     - Two checkpoints of one partition a few observation steps apart. The
+       second came due before the shared port had fetched its expected
+       signature, and was compared with the expected signature of the first.
+     - An entry that comes due before its fetch is passed over without a
+       compare, as the Interface Specification allows for a table that
+       breaks the spacing rule, and is never compared with another entry's
+       expected signature.
+     - ``make test-lbist-fail-burst`` (eight partitions with two entries one
+       to four steps apart, every stored record predicted by the reference
+       model and every first record stored).
 
 Budgets
 =======

@@ -31,7 +31,7 @@ create_generated_clock -name clk_div -source [get_ports i_core_clk] \
 # The shift clock mux passes either the divided clock or the tester clock.
 # Both are declared on its output gate, and they never reach the shift
 # domain together.
-set shift_mux_pin [get_pins {u_core.u_clk_ctrl.g_tester_mux.u_shift_mux.u_out_gate/Y}]
+set shift_mux_pin [get_pins {u_core.u_clk_ctrl.g_tester_mux.u_tester.u_shift_mux.u_out_gate/Y}]
 create_generated_clock -name clk_shift_div -source $shift_div_pin \
   -master_clock clk_div -divide_by 1 $shift_mux_pin
 create_generated_clock -name clk_shift_tester -source [get_ports i_tester_clk] \
