@@ -504,6 +504,18 @@ endtask
 `include "wjr_test_lbist_restart_reads.svh"
 `include "wjr_test_lbist_keyon_full.svh"
 
-// =====================================================================`WJR_TEST("lbist_fail_burst", test_lbist_fail_burst())
+// ============================================================================
+// Dispatch
+// ============================================================================
+`WJR_TEST("lbist_single", test_lbist_single())
+`WJR_TEST("lbist_keyon", test_lbist_keyon())
+`WJR_TEST("lbist_defect", test_lbist_defect())
+`WJR_TEST("lbist_restart", test_lbist_restart())
+`WJR_TEST("lbist_checkpoints", test_lbist_checkpoints())
+`WJR_TEST("lbist_abort", test_lbist_abort())
+`WJR_TEST("lbist_handshake", test_lbist_handshake())
+`WJR_TEST("lbist_stream_log", test_lbist_stream_log())
+`WJR_TEST("lbist_fixture", test_lbist_fixture())
+`WJR_TEST("lbist_fail_burst", test_lbist_fail_burst())
 `WJR_TEST("lbist_restart_reads", test_lbist_restart_reads())
 `WJR_TEST("lbist_keyon_full", test_lbist_keyon_full())
