@@ -70,7 +70,7 @@ elab:
 # ============================================================================
 # Mutants
 # ============================================================================
-MUTANT_JOBS ?= 4
+MUTANT_JOBS ?= $(shell nproc)
 
 mutants:
 	python3 scripts/mutants.py run --jobs $(MUTANT_JOBS)

@@ -315,7 +315,7 @@ or run that covers it with its current status.
        expected signature.
      - ``make test-lbist-fail-burst`` (eight partitions with two entries one
        to four steps apart, every stored record predicted by the reference
-       model and every first record stored).
+       model and every first record stored). Pass.
 
 Budgets
 =======
