@@ -80,8 +80,18 @@ module wjr_pulse_gen
     end
   end
 
+  // The done toggle leaves on the falling edge that ends the last pulse. By
+  // then the functional gate latch holds its enable low, so the shift branch
+  // can never open behind a pulse whose clock stopped high. Such a clock
+  // never reports done, and the capture limit ends the session.
+  logic done_fall_r;
+
+  always_ff @(negedge i_clk) begin
+    done_fall_r <= done_r;
+  end
+
   assign o_pulse_en = start_go | (train_r & i_armed);
-  assign o_done     = done_r;
+  assign o_done     = done_fall_r;
 
   // ==========================================================================
   // Assertions
