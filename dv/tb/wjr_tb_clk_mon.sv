@@ -24,6 +24,11 @@ module wjr_tb_clk_mon
   int unsigned shift_high = 2083;
   int unsigned shift_low = 2083;
   int unsigned tolerance = 2;
+  int unsigned core_period = 2083;
+
+  // Rise of a source phase that a stopped clock holds high. A pulse that
+  // rises with it lasts until the clock runs again.
+  longint      stretch_rise         [   NUM_DOMAINS];
 
   // Checking starts once the clocks are defined after reset
   bit          enable = 1'b0;
@@ -32,6 +37,7 @@ module wjr_tb_clk_mon
   int unsigned program_pulses       [   NUM_DOMAINS];
   bit          program_known = 1'b0;
   int unsigned windows_checked = 0;
+  int unsigned scan_enable_changes = 0;
 
   // ==========================================================================
   // Results
@@ -51,14 +57,21 @@ module wjr_tb_clk_mon
   bit          in_window            [NUM_PARTITIONS];
   bit          shifting             [NUM_PARTITIONS];
   bit          awaiting_first       [NUM_PARTITIONS];
+  longint      last_rise            [NUM_PARTITIONS];
+  int unsigned last_rise_domain     [NUM_PARTITIONS];
+  longint      last_scan_enable     [NUM_PARTITIONS];
 
   initial begin
     for (int d = 0; d < NUM_DOMAINS; d++) begin
       func_high[d]      = 1042;
       func_low[d]       = 1041;
       program_pulses[d] = 0;
+      stretch_rise[d]   = -1;
     end
     for (int p = 0; p < NUM_PARTITIONS; p++) begin
+      last_rise[p]        = -1;
+      last_rise_domain[p] = 0;
+      last_scan_enable[p] = -1;
       in_window[p]      = 1'b0;
       shifting[p]       = 1'b0;
       awaiting_first[p] = 1'b0;
@@ -163,6 +176,20 @@ module wjr_tb_clk_mon
       awaiting_first[p] = 1'b1;
     end
 
+    // Scan enable changes only while every shift gate of the partition is
+    // closed, so no clock of the partition rises within one core period of
+    // a change.
+    always @(i_scan_en[p]) begin
+      last_scan_enable[p] = $time;
+      if (enable) scan_enable_changes++;
+      if (enable && last_rise[p] >= 0 && $time - last_rise[p] + tolerance < core_period) begin
+        $display(
+            "ERROR Clock p%0d: scan enable changed to %0b at %0t, %0d ps after a rising edge of domain %0d",
+            p, i_scan_en[p], $time, $time - last_rise[p], last_rise_domain[p]);
+        errors++;
+      end
+    end
+
     always @(negedge i_test_mode[p]) begin
       if (in_window[p]) settle_held(1'b0);
       in_window[p] = 1'b0;
@@ -182,6 +209,15 @@ module wjr_tb_clk_mon
       always @(posedge i_part_clk[p][d]) begin
         if (!enable) seen_fall = 1'b0;
         rise_time = $time;
+        if (enable && last_scan_enable[p] >= 0
+            && $time - last_scan_enable[p] + tolerance < core_period) begin
+          $display(
+              "ERROR Clock p%0d d%0d: rising edge at %0t, %0d ps after scan enable changed to %0b",
+              p, d, $time, $time - last_scan_enable[p], i_scan_en[p]);
+          errors++;
+        end
+        last_rise[p]        = $time;
+        last_rise_domain[p] = d;
         total_pulses[p][d]++;
         if (enable && seen_fall && rise_time - fall_time + tolerance < func_low[d]
             && rise_time - fall_time + tolerance < shift_low) begin
@@ -216,6 +252,8 @@ module wjr_tb_clk_mon
         seen_fall = 1'b1;
         width     = fall_time - rise_time;
         if (!enable) begin
+        end else if (stretch_rise[d] >= 0 && rise_time + tolerance >= stretch_rise[d]
+                     && rise_time <= stretch_rise[d] + tolerance) begin
         end else if (kind == 1 && !near(width, shift_high)) begin
           $display("ERROR Clock p%0d d%0d: shift pulse of %0d ps at %0t, expected %0d ps", p, d,
                    width, $time, shift_high);

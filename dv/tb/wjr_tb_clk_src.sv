@@ -26,7 +26,12 @@ module wjr_tb_clk_src
   int unsigned func_low           [NUM_DOMAINS];
   int unsigned func_phase         [NUM_DOMAINS];
   bit          func_run           [NUM_DOMAINS];
+  bit          func_hold_high     [NUM_DOMAINS];
   bit          tester_run = 1'b1;
+
+  // Last edges of every functional clock
+  longint      func_last_rise     [NUM_DOMAINS];
+  longint      func_last_fall     [NUM_DOMAINS];
 
   initial begin
     for (int d = 0; d < NUM_DOMAINS; d++) begin
@@ -34,6 +39,9 @@ module wjr_tb_clk_src
       func_low[d]   = 1041;
       func_phase[d] = 211 + 263 * d;
       func_run[d]   = 1'b1;
+      func_hold_high[d] = 1'b0;
+      func_last_rise[d] = -1;
+      func_last_fall[d] = -1;
     end
   end
 
@@ -42,6 +50,18 @@ module wjr_tb_clk_src
     func_high[domain]  = (period + 1) / 2;
     func_low[domain]   = period / 2;
     func_phase[domain] = phase;
+  endfunction
+
+  // A clock stopped high holds the high phase that it is in, or the next
+  // one. A clock stopped low completes its cycle and stays low.
+  function automatic void stop_func(int unsigned domain, bit high);
+    if (high) func_hold_high[domain] = 1'b1;
+    else func_run[domain] = 1'b0;
+  endfunction
+
+  function automatic void start_func(int unsigned domain);
+    func_hold_high[domain] = 1'b0;
+    func_run[domain]       = 1'b1;
   endfunction
 
   // ==========================================================================
@@ -64,9 +84,12 @@ module wjr_tb_clk_src
       #(func_phase[d]);
       forever begin
         if (func_run[d]) begin
-          o_func_clk[d] = 1'b1;
+          o_func_clk[d]     = 1'b1;
+          func_last_rise[d] = $time;
           #(func_high[d]);
-          o_func_clk[d] = 1'b0;
+          if (func_hold_high[d]) wait (!func_hold_high[d]);
+          o_func_clk[d]     = 1'b0;
+          func_last_fall[d] = $time;
           #(func_low[d]);
         end else begin
           #(func_low[d]);
