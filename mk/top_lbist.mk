@@ -54,3 +54,12 @@ $(foreach seed,$(LBIST_SEEDS),test-lbist-fixture-runs/seed$(seed)): $(FAULTCOV_C
 TEST_TARGETS      += test-lbist-single test-lbist-keyon test-lbist-defect test-lbist-restart \
                      test-lbist-checkpoints test-lbist-stream-log test-lbist-abort \
                      test-lbist-handshake test-lbist-fixture
+
+# ============================================================================
+# Clock control
+# ============================================================================
+$(eval $(call sim_test,test-top-clock-race,$(TOP_BIN),clock_race,$(LBIST_SEEDS),))
+$(eval $(call sim_test,test-top-clock-stop,$(TOP_BIN),clock_stop,$(LBIST_SEEDS),))
+$(eval $(call sim_test,test-top-clock-double,$(TOP_BIN),clock_double,$(LBIST_SEEDS),))
+
+TEST_KNOWN_ISSUES += test-top-clock-race test-top-clock-stop test-top-clock-double

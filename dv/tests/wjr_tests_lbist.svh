@@ -500,6 +500,7 @@ endtask
 `include "wjr_test_lbist_handshake.svh"
 `include "wjr_test_lbist_stream_log.svh"
 `include "wjr_test_lbist_fixture.svh"
+`include "wjr_test_clock.svh"
 
 // Runs the named test and sets known, or leaves known low for a name that
 // belongs to another area
@@ -515,6 +516,9 @@ task automatic run_lbist_test(string name, output bit known);
     "lbist_handshake":   test_lbist_handshake();
     "lbist_stream_log":  test_lbist_stream_log();
     "lbist_fixture":     test_lbist_fixture();
+    "clock_race":        test_clock_race();
+    "clock_stop":        test_clock_stop();
+    "clock_double":      test_clock_double();
     default:        known = 1'b0;
   endcase
 endtask
