@@ -35,7 +35,7 @@ CAM_PASSING := test-cam-cubes8 test-cam-cubes4 test-cam-cubes2 test-cam-regs tes
                test-cam-tap-reset test-cam-tester-clock test-cam-core-reset \
                test-cam-capture-miss test-cam-pin-map test-cam-lbist test-cam-trst-powerup \
                test-cam-tap-states
-CAM_FAILING :=
+CAM_FAILING := test-cam-clock-race
 
 .PHONY: test-cam
 
@@ -98,5 +98,6 @@ $(eval $(call sim_test,test-cam-capture-miss,$(CAM_BINARY),cam_capture_miss,$(CA
 $(eval $(call sim_test,test-cam-pin-map,$(CAM_BINARY),cam_pin_map,$(CAM_SEEDS),$(CAM_RUN)))
 $(eval $(call sim_test,test-cam-lbist,$(CAM_BINARY),cam_lbist,$(CAM_SEEDS),))
 $(eval $(call sim_test,test-cam-tap-states,$(CAM_BINARY),cam_tap_states,$(CAM_SEEDS),))
+$(eval $(call sim_test,test-cam-clock-race,$(CAM_BINARY),cam_clock_race,$(CAM_SEEDS),))
 
 endif

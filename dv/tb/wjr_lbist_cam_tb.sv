@@ -747,6 +747,7 @@ module wjr_lbist_cam_tb;
   `include "wjr_test_cam_trst.svh"
   `include "wjr_test_cam_pins.svh"
   `include "wjr_test_cam_tap_states.svh"
+  `include "wjr_test_cam_clock.svh"
 
   initial begin
     string name;
@@ -772,6 +773,7 @@ module wjr_lbist_cam_tb;
       "cam_trst_powerup":                       test_cam_trst_powerup();
       "cam_pin_map":                            test_cam_pin_map();
       "cam_tap_states":                         test_cam_tap_states();
+      "cam_clock_race":                         test_cam_clock_race();
       default: begin
         $display("FAIL %s: unknown test", name);
         $finish;
