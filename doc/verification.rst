@@ -31,7 +31,8 @@ The models below surround the design.
 Model                 Behaviour
 ===================== =========================================================
 ``wjr_tb_clk_src``    Core clock at 480 MHz, four functional clocks of
-                      programmable period and phase that can be stopped,
+                      programmable period and phase that can be stopped
+                      high or low,
                       tester clock at 100 MHz and TCK at 50 MHz
 ``wjr_tb_dma_src``    AXI4-Stream source with a packet queue. Valid is offered
                       at a programmable rate and held with its beat until
@@ -45,7 +46,9 @@ Model                 Behaviour
                       function, unknown flag per cell, X sources and stuck-at
                       defects
 ``wjr_tb_clk_mon``    Counts the pulses of every partition clock in every
-                      capture window and checks every pulse width
+                      capture window, checks every pulse width and checks
+                      that no partition clock rises within one core period
+                      of a change of that partition's scan enable
 ``wjr_tb_apb_master`` APB4 reads and writes with an expected ``PSLVERR``
 ===================== =========================================================
 
@@ -269,10 +272,8 @@ Corner case                              Covering test
 ======================================== =========================================
 Backpressure on the last shift before    ``stream_dry_last``
 capture
-Abort during a double pulse              ``make formal-abort-sva`` (unit level)
-                                         ``stream_abort_pulse`` cuts a four-pulse
-                                         train. No top-level test cuts a double
-                                         pulse.
+Abort during a double pulse              ``clock_double``, ``make
+                                         formal-abort-sva`` (unit level)
 Seed reload coinciding with a snapshot   ``lbist_restart``
 TAP reset mid-session                    ``cam_tap_reset``
 All-X chain group                        ``stream_xmask``
@@ -412,6 +413,43 @@ Test                  Make target                Stimulus and checks
                                                  run watchdog, a reset of each functional domain
                                                  alone in mid-run with an APB access in the first
                                                  cycle after it ends, and a final run that passes.
+``clock_race``        ``test-top-clock-race``    Aborts in the clock hand-over, each followed at
+                                                 once by a start that is retried while
+                                                 ``START_REFUSED`` is set: one to three stream
+                                                 sessions aborted in a row by ``CMD.ABORT``, and
+                                                 one or two LBIST runs revoked in a row with the
+                                                 next grant in the cycle after the request. All
+                                                 functional clocks at 480 MHz, then at 50 MHz.
+                                                 Every following session passes against the
+                                                 model, and at least one abort of each kind must
+                                                 fall after a functional edge was held back and
+                                                 before test mode rose.
+``clock_stop``        ``test-top-clock-stop``    One domain's clock stopped mid-shift and on its
+                                                 first capture pulse, in stream and LBIST mode,
+                                                 held high on odd seeds and low on even ones, with
+                                                 ``RUN_WATCHDOG`` at 0. Result INCOMPL with cause
+                                                 CAPTURE_CLOCK and ``ERROR.FUNC_CLOCK``, no abort
+                                                 before ``CAPTURE_CLOCK_LIMIT`` core cycles after
+                                                 the window opened, the other domains back within
+                                                 64 core cycles of the latest abort edge that the
+                                                 limit allows, no pulse of the stopped domain while
+                                                 stopped, and a following session that passes once
+                                                 the clock runs again.
+``clock_double``      ``test-top-clock-double``  A 50 MHz domain with two pulses in slot 0 or 1,
+                                                 the others at 480 MHz. Four software aborts in
+                                                 stream mode and four revocations in LBIST mode,
+                                                 each placed 8 core cycles before to 6 after the
+                                                 first pulse of the pair. Every pulse whole, the
+                                                 functional clocks back within 64 core cycles of
+                                                 the abort edge, result INCOMPL, at least one
+                                                 abort edge of each kind between the two pulses,
+                                                 and a final session that passes.
+``cam_clock_race``    ``test-cam-clock-race``    Camera build. LBIST runs aborted by ``CMD.ABORT``
+                                                 or revoked in the hand-over, and tester sessions
+                                                 started through the TAP and reset by TRST in the
+                                                 hand-over, each followed at once by an LBIST run
+                                                 from APB that must pass against the model, at
+                                                 480 MHz and at 50 MHz.
 ===================== ========================== ==================================================
 
 Coverage of review findings and corner cases
@@ -477,7 +515,12 @@ Monitor               Check
                       not observed, as the specification states.
 ``wjr_tb_clk_mon``    Every capture window that closes must hold exactly the
                       pulses of ``CAPTURE_CFG`` in every domain, and every
-                      pulse has the width of its source clock.
+                      pulse has the width of its source clock. No rising
+                      edge of any ``o_part_clk[p][d]`` falls within one
+                      core period before or after a change of
+                      ``o_scan_en[p]``. A test that stops a functional
+                      clock high names the held phase, whose pulse lasts
+                      until the clock runs again.
 ===================== =========================================================
 
 The option ``+UNMASK_X`` of ``stream_xmask`` clears one pattern-mask bit of
