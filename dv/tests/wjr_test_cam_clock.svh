@@ -250,6 +250,8 @@ task automatic cam_clock_sw_abort(int unsigned rounds, int unsigned max_delay, s
       event_time = $time - u_clk.core_high;
       if (cam_clock_landed(event_time, event_time)) landed++;
       aborts++;
+      note($sformatf("%s: abort %0d, take seen at %0d, test mode at %0d, abort edge at %0d", run,
+                     a, cam_clock_take_seen, cam_clock_mode_rise, event_time));
     end
     cam_clock_follow(run);
   end
@@ -272,6 +274,8 @@ task automatic cam_clock_revoke(int unsigned rounds, int unsigned max_delay, str
       event_time        = $time + u_clk.core_high + u_clk.core_low;
       if (cam_clock_landed(event_time, event_time)) landed++;
       aborts++;
+      note($sformatf("%s: revocation %0d, take seen at %0d, test mode at %0d, grant low at %0d",
+                     run, a, cam_clock_take_seen, cam_clock_mode_rise, event_time));
     end
     cam_clock_follow(run);
   end
@@ -303,6 +307,8 @@ task automatic cam_clock_tap_reset(int unsigned rounds, int unsigned max_delay, 
     if (cam_clock_landed(reset_time, reset_time + 3 * (u_clk.core_high + u_clk.core_low)))
       landed++;
     aborts++;
+    note($sformatf("%s: take seen at %0d, test mode at %0d, TRST at %0d", run,
+                   cam_clock_take_seen, cam_clock_mode_rise, reset_time));
     cam_clock_write_locked(REG_CTRL, 32'd1, run);
     cam_clock_follow(run);
     wait (ops_done == ops_posted);
@@ -326,7 +332,7 @@ task automatic test_cam_clock_race();
   int unsigned tap_landed = 0;
   int unsigned tap_aborts = 0;
 
-  if (!$test$plusargs("WATCHDOG")) watchdog_limit = 600000;
+  if (!$test$plusargs("WATCHDOG")) watchdog_limit = 200000;
   set_func_clocks(CAM_CLOCK_FAST);
   set_shift_ratio(2);
   u_sm.grant_delay   = 1;

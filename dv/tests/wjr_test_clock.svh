@@ -258,6 +258,7 @@ task automatic clock_race_lbist(wjr_tb_random generator, logic [7:0] active, int
   int unsigned             dones_before;
   bit                      pass_seen;
 
+  x_plan          = null;
   capture_program = lbist_draw_program(generator, 4);
   capture_fn      = new(capture_program);
   model = lbist_draw_model(generator, active, 24, 40, 4, 0, 0, generator.range(0, 3), capture_fn);
@@ -317,7 +318,7 @@ task automatic test_clock_race();
   int unsigned lbist_landed = 0;
   int unsigned lbist_aborts = 0;
 
-  if (!$test$plusargs("WATCHDOG")) watchdog_limit = 600000;
+  if (!$test$plusargs("WATCHDOG")) watchdog_limit = 200000;
   u_src.seed(seed_of(32'hC10C_0101));
   u_sink.seed(seed_of(32'hC10C_0102));
   u_src.valid_percent  = 60;
@@ -378,7 +379,10 @@ task automatic clock_check_capture_abort(logic [7:0] active, int unsigned domain
   longint      fall;
 
   while (|test_mode && core_cycle - start < 4 * CLOCK_CAPTURE_LIMIT + 20000) @(posedge core_clk);
-  check(!(|test_mode), {what, ": test mode still high, the session did not end"});
+  if (|test_mode) begin
+    check(1'b0, {what, ": test mode still high, the session did not end"});
+    finish_test("");
+  end
   fall = clock_mode_fall;
   foreach (counts[p]) counts[p] = clock_part_count[p][domain];
   opened       = clock_window_open[part];
@@ -459,6 +463,7 @@ task automatic clock_stop_lbist(wjr_tb_random generator, logic [7:0] active, bit
   int unsigned             dones_before;
   bit                      pass_seen;
 
+  x_plan          = null;
   capture_program = lbist_draw_program(generator, 4);
   capture_fn      = new(capture_program);
   model = lbist_draw_model(generator, active, 24, 40, 5, 0, 0, generator.range(0, 3), capture_fn);
@@ -503,7 +508,7 @@ task automatic test_clock_stop();
   real         latest;
   real         worst = 0.0;
 
-  if (!$test$plusargs("WATCHDOG")) watchdog_limit = 400000;
+  if (!$test$plusargs("WATCHDOG")) watchdog_limit = 200000;
   u_src.seed(seed_of(32'hC10C_0201));
   u_sink.seed(seed_of(32'hC10C_0202));
   u_src.valid_percent  = 60;
@@ -655,6 +660,7 @@ task automatic clock_double_lbist(wjr_tb_random generator, logic [7:0] active,
   int unsigned             periods          [NUM_DOMAINS];
   bit                      pass_seen;
 
+  x_plan          = null;
   capture_program = lbist_draw_program(generator, 4);
   capture_program = clock_double_program(generator, capture_program, domain);
   capture_fn = new(capture_program);
@@ -725,7 +731,7 @@ task automatic test_clock_double();
   int unsigned second_pulses = 0;
   real         worst;
 
-  if (!$test$plusargs("WATCHDOG")) watchdog_limit = 400000;
+  if (!$test$plusargs("WATCHDOG")) watchdog_limit = 200000;
   u_src.seed(seed_of(32'hC10C_0301));
   u_sink.seed(seed_of(32'hC10C_0302));
   u_src.valid_percent  = 60;
