@@ -560,6 +560,8 @@ task automatic clock_double_wait(int unsigned part, int unsigned domain, int uns
   opened = clock_window_open[part];
   @(posedge part_clk[part][domain]);
   delay = $time - opened;
+  note($sformatf("window %0d: first pulse of domain %0d %0d ps after the window opened", k - 1,
+                 domain, delay));
   while (loaded[part].size() < k + 1) @(posedge core_clk);
   opened = clock_window_open[part];
   if (offset >= 0) begin
@@ -568,6 +570,7 @@ task automatic clock_double_wait(int unsigned part, int unsigned domain, int uns
   end else begin
     while ($time < opened + delay + offset * longint'(core_period)) @(posedge core_clk);
   end
+  note($sformatf("window %0d opened at %0d, abort due at %0d", k, opened, $time));
 endtask
 
 // Where the abort edge fell against the pulse train in window k, and the
@@ -688,6 +691,7 @@ task automatic clock_double_lbist(wjr_tb_random generator, logic [7:0] active,
     clear_records();
     write_reg(REG_CMD, CMD_START);
     wait (sm_gnt);
+    note($sformatf("%s: granted, domain %0d at 50 MHz, partition %0d", what, domain, part));
     clock_double_wait(part, domain, 1 + r % 2, offset, opened);
     u_sm.revoke_after = 1;
     wait (!sm_gnt);
