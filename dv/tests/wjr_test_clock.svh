@@ -242,12 +242,12 @@ task automatic clock_race_stream(wjr_tb_random generator, logic [7:0] active,
   end
 endtask
 
-// LBIST runs whose grant the safety manager revokes in the hand-over, one
-// or two in a row, each followed by a new start and an immediate grant. The
-// last start runs to a pass against the model.
+// LBIST runs ended in the hand-over, one or two in a row, by a revocation of
+// the grant or by CMD.ABORT, each followed by a new start and an immediate
+// grant. The last start runs to a pass against the model.
 task automatic clock_race_lbist(wjr_tb_random generator, logic [7:0] active, int unsigned rounds,
-                                int unsigned max_delay, string tag, inout int unsigned landed,
-                                inout int unsigned aborts);
+                                int unsigned max_delay, bit by_revoke, string tag,
+                                inout int unsigned landed, inout int unsigned aborts);
   program_t                capture_program;
   wjr_lbist_capture        capture_fn;
   wjr_ref_lbist            model;
@@ -274,22 +274,32 @@ task automatic clock_race_lbist(wjr_tb_random generator, logic [7:0] active, int
 
   for (int r = 0; r < rounds; r++) begin
     string run = $sformatf("%s round %0d", tag, r);
+    read_reg(REG_ERROR, data);
+    write_reg(REG_ERROR, data);
     for (int a = 0; a <= r % 2; a++) begin
       int unsigned revoked_before = u_sm.revocations;
+      int unsigned delay = generator.range(1, max_delay);
       longint      event_time;
-      u_sm.revoke_after = generator.range(1, max_delay);
+      if (by_revoke) u_sm.revoke_after = delay;
       clock_take_arm(active);
       if (a == 0) write_reg(REG_CMD, CMD_START);
       else clock_start_retry(run, tries);
-      wait (u_sm.revocations != revoked_before);
-      u_sm.revoke_after = 0;
+      if (by_revoke) begin
+        wait (u_sm.revocations != revoked_before);
+        u_sm.revoke_after = 0;
 
-      // The grant falls at this edge and is first sampled low at the next
-      event_time = $time + u_clk.core_high + u_clk.core_low;
+        // The grant falls at this edge and is first sampled low at the next
+        event_time = $time + u_clk.core_high + u_clk.core_low;
+      end else begin
+        wait (sm_gnt);
+        repeat (delay) @(posedge core_clk);
+        stream_abort();
+        event_time = abort_time;
+      end
       if (clock_take_landed(event_time)) landed++;
       aborts++;
-      note($sformatf("%s: revocation %0d, take seen at %0d, test mode at %0d", run, a,
-                     clock_take_seen, clock_mode_rise));
+      note($sformatf("%s: abort %0d, take seen at %0d, test mode at %0d, abort edge at %0d", run,
+                     a, clock_take_seen, clock_mode_rise, event_time));
     end
 
     // The following run at once, granted in the next cycle
@@ -303,8 +313,12 @@ task automatic clock_race_lbist(wjr_tb_random generator, logic [7:0] active, int
     lbist_check_run(model, run, pass_seen, status);
     lbist_check_states(model, capture_fn, capture_program, run);
     read_reg(REG_ERROR, data);
-    check(data[CLOCK_ERROR_GRANT_REVOKED], $sformatf("%s: ERROR 0x%08h without GRANT_REVOKED",
-                                                     run, data));
+    if (by_revoke) begin
+      check(data[CLOCK_ERROR_GRANT_REVOKED], $sformatf(
+            "%s: ERROR 0x%08h without GRANT_REVOKED", run, data));
+    end else begin
+      check(data[CLOCK_ERROR_SW_ABORT], $sformatf("%s: ERROR 0x%08h without SW_ABORT", run, data));
+    end
     write_reg(REG_ERROR, data);
   end
 endtask
@@ -313,10 +327,10 @@ task automatic test_clock_race();
   wjr_tb_random generator = new(seed_of(32'hC10C_0001));
   logic [ 7:0] active;
   logic [31:0] data;
-  int unsigned stream_landed = 0;
-  int unsigned stream_aborts = 0;
-  int unsigned lbist_landed = 0;
-  int unsigned lbist_aborts = 0;
+  int unsigned abort_landed = 0;
+  int unsigned abort_count = 0;
+  int unsigned revoke_landed = 0;
+  int unsigned revoke_count = 0;
 
   if (!$test$plusargs("WATCHDOG")) watchdog_limit = 200000;
   u_src.seed(seed_of(32'hC10C_0101));
@@ -329,22 +343,28 @@ task automatic test_clock_race();
   active = clock_draw_active(generator);
 
   // 480 MHz: a take lasts a few core cycles
-  clock_race_stream(generator, active, 4, 8, "stream at 480 MHz", stream_landed, stream_aborts);
-  clock_race_lbist(generator, active, 3, 8, "LBIST at 480 MHz", lbist_landed, lbist_aborts);
+  clock_race_stream(generator, active, 4, 8, "stream at 480 MHz", abort_landed, abort_count);
+  clock_race_lbist(generator, active, 3, 8, 1'b0, "LBIST abort at 480 MHz", abort_landed,
+                   abort_count);
+  clock_race_lbist(generator, active, 3, 8, 1'b1, "LBIST revocation at 480 MHz", revoke_landed,
+                   revoke_count);
 
   // 50 MHz: a slow OCC holds the take in its synchronizer for longer
   clock_set_all(CLOCK_SLOW_PERIOD);
-  clock_race_stream(generator, active, 4, 40, "stream at 50 MHz", stream_landed, stream_aborts);
-  clock_race_lbist(generator, active, 3, 40, "LBIST at 50 MHz", lbist_landed, lbist_aborts);
+  clock_race_stream(generator, active, 4, 40, "stream at 50 MHz", abort_landed, abort_count);
+  clock_race_lbist(generator, active, 3, 40, 1'b0, "LBIST abort at 50 MHz", abort_landed,
+                   abort_count);
+  clock_race_lbist(generator, active, 3, 40, 1'b1, "LBIST revocation at 50 MHz", revoke_landed,
+                   revoke_count);
 
-  check(stream_landed != 0, $sformatf("none of %0d software aborts landed in a hand-over",
-                                      stream_aborts));
-  check(lbist_landed != 0, $sformatf("none of %0d revocations landed in a hand-over",
-                                     lbist_aborts));
+  check(abort_landed != 0, $sformatf("none of %0d software aborts landed in a hand-over",
+                                      abort_count));
+  check(revoke_landed != 0, $sformatf("none of %0d revocations landed in a hand-over",
+                                     revoke_count));
   check_func_clocks_running("after the last session");
   finish_test($sformatf(
               ", partitions 0x%02h, %0d of %0d software aborts and %0d of %0d revocations in a hand-over",
-              active, stream_landed, stream_aborts, lbist_landed, lbist_aborts));
+              active, abort_landed, abort_count, revoke_landed, revoke_count));
 endtask
 
 // ============================================================================
