@@ -176,13 +176,12 @@ module wjr_tb_clk_mon
       awaiting_first[p] = 1'b1;
     end
 
-    // Scan enable changes only while every shift gate of the partition is
-    // closed, so no clock of the partition rises within one core period of
-    // a change.
+    // No clock of the partition rises less than one core period before or
+    // after a change of its scan enable. Exactly one period is allowed.
     always @(i_scan_en[p]) begin
       last_scan_enable[p] = $time;
       if (enable) scan_enable_changes++;
-      if (enable && last_rise[p] >= 0 && $time - last_rise[p] + tolerance < core_period) begin
+      if (enable && last_rise[p] >= 0 && $time - last_rise[p] < core_period) begin
         $display(
             "ERROR Clock p%0d: scan enable changed to %0b at %0t, %0d ps after a rising edge of domain %0d",
             p, i_scan_en[p], $time, $time - last_rise[p], last_rise_domain[p]);
@@ -209,8 +208,7 @@ module wjr_tb_clk_mon
       always @(posedge i_part_clk[p][d]) begin
         if (!enable) seen_fall = 1'b0;
         rise_time = $time;
-        if (enable && last_scan_enable[p] >= 0
-            && $time - last_scan_enable[p] + tolerance < core_period) begin
+        if (enable && last_scan_enable[p] >= 0 && $time - last_scan_enable[p] < core_period) begin
           $display(
               "ERROR Clock p%0d d%0d: rising edge at %0t, %0d ps after scan enable changed to %0b",
               p, d, $time, $time - last_scan_enable[p], i_scan_en[p]);
