@@ -417,13 +417,14 @@ Test                  Make target                Stimulus and checks
                                                  once by a start that is retried while
                                                  ``START_REFUSED`` is set: one to three stream
                                                  sessions aborted in a row by ``CMD.ABORT``, and
-                                                 one or two LBIST runs revoked in a row with the
-                                                 next grant in the cycle after the request. All
+                                                 one or two LBIST runs ended in a row by
+                                                 ``CMD.ABORT`` or by a revocation, with the next
+                                                 grant in the cycle after the request. All
                                                  functional clocks at 480 MHz, then at 50 MHz.
                                                  Every following session passes against the
-                                                 model, and at least one abort of each kind must
-                                                 fall after a functional edge was held back and
-                                                 before test mode rose.
+                                                 model, and at least one software abort and one
+                                                 revocation must fall after a functional edge was
+                                                 held back and before test mode rose.
 ``clock_stop``        ``test-top-clock-stop``    One domain's clock stopped mid-shift and on its
                                                  first capture pulse, in stream and LBIST mode,
                                                  held high on odd seeds and low on even ones, with
