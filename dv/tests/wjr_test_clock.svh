@@ -38,11 +38,26 @@ longint                      clock_take_seen = -1;
 longint                      clock_mode_rise = -1;
 longint                      clock_mode_fall = -1;
 
+// Windows of one watched partition and the first capture pulse of one
+// watched domain in the latest of them
+int unsigned                 clock_watch_part = 0;
+int unsigned                 clock_watch_domain = 0;
+int unsigned                 clock_watch_windows = 0;
+longint                      clock_watch_open = -1;
+longint                      clock_watch_first = -1;
+
 for (genvar clock_p = 0; clock_p < NUM_PARTITIONS; clock_p++) begin : g_clock_part
   initial clock_window_open[clock_p] = -1;
 
   always @(negedge scan_en[clock_p]) begin
-    if (test_mode[clock_p]) clock_window_open[clock_p] = $time;
+    if (test_mode[clock_p]) begin
+      clock_window_open[clock_p] = $time;
+      if (clock_p == clock_watch_part) begin
+        clock_watch_windows++;
+        clock_watch_open  = $time;
+        clock_watch_first = -1;
+      end
+    end
   end
 
   for (genvar clock_d = 0; clock_d < NUM_DOMAINS; clock_d++) begin : g_domain
@@ -54,6 +69,10 @@ for (genvar clock_p = 0; clock_p < NUM_PARTITIONS; clock_p++) begin : g_clock_pa
     always @(posedge part_clk[clock_p][clock_d]) begin
       clock_part_rise[clock_p][clock_d] = $time;
       clock_part_count[clock_p][clock_d]++;
+      if (clock_p == clock_watch_part && clock_d == clock_watch_domain && test_mode[clock_p]
+          && !scan_en[clock_p] && clock_watch_first < 0) begin
+        clock_watch_first = $time;
+      end
     end
   end
 end
@@ -571,26 +590,40 @@ endfunction
 
 // Waits in window k for the moment to abort: offset core cycles after the
 // first pulse of the slow domain, or before it when offset is negative, as
-// predicted from its delay after the opening of window k-1
-task automatic clock_double_wait(int unsigned part, int unsigned domain, int unsigned k,
-                                 int offset, output longint opened);
-  int unsigned core_period = u_clk.core_high + u_clk.core_low;
-  longint      delay;
-  while (loaded[part].size() < k) @(posedge core_clk);
-  opened = clock_window_open[part];
-  @(posedge part_clk[part][domain]);
-  delay = $time - opened;
+// predicted from its delay after the opening of window k-1. The watch must
+// be set before the session starts.
+function automatic void clock_watch(int unsigned part, int unsigned domain);
+  clock_watch_part    = part;
+  clock_watch_domain  = domain;
+  clock_watch_windows = 0;
+  clock_watch_open    = -1;
+  clock_watch_first   = -1;
+endfunction
+
+task automatic clock_double_wait(int unsigned k, int offset, output longint opened,
+                                 output bit missed);
+  longint core_period = u_clk.core_high + u_clk.core_low;
+  longint start = core_cycle;
+  longint delay;
+  longint target;
+  missed = 1'b0;
+  while (!(clock_watch_windows == k && clock_watch_first >= 0) && core_cycle - start < 20000)
+    @(posedge core_clk);
+  delay = clock_watch_first - clock_watch_open;
   note($sformatf("window %0d: first pulse of domain %0d %0d ps after the window opened", k - 1,
-                 domain, delay));
-  while (loaded[part].size() < k + 1) @(posedge core_clk);
-  opened = clock_window_open[part];
+                 clock_watch_domain, delay));
+  while (clock_watch_windows < k + 1 && core_cycle - start < 20000) @(posedge core_clk);
+  opened = clock_watch_open;
   if (offset >= 0) begin
-    @(posedge part_clk[part][domain]);
-    repeat (offset) @(posedge core_clk);
+    while (clock_watch_first < 0 && core_cycle - start < 20000) @(posedge core_clk);
+    target = clock_watch_first + offset * core_period;
   end else begin
-    while ($time < opened + delay + offset * longint'(core_period)) @(posedge core_clk);
+    target = opened + delay + offset * core_period;
   end
-  note($sformatf("window %0d opened at %0d, abort due at %0d", k, opened, $time));
+  while ($time < target && core_cycle - start < 20000) @(posedge core_clk);
+  missed = core_cycle - start >= 20000 || clock_watch_windows != k + 1;
+  note($sformatf("window %0d opened at %0d, abort due at %0d, placed at %0d", k, opened, target,
+                 $time));
 endtask
 
 // Where the abort edge fell against the pulse train in window k, and the
@@ -649,11 +682,14 @@ task automatic clock_double_stream(wjr_tb_random generator, logic [7:0] active,
     string  what;
     int     offset = (r == rounds - 1) ? generator.range(0, 2) : generator.range(0, 14) - 8;
     longint opened;
+    bit     missed;
     what = $sformatf("stream abort %0d, %0d core cycles from the first pulse", r, offset);
+    clock_watch(part, domain);
     stream_start();
     stream_send_all(set);
     edge_log_start();
-    clock_double_wait(part, domain, 1 + r % 2, offset, opened);
+    clock_double_wait(1 + r % 2, offset, opened, missed);
+    check(!missed, {what, ": the abort could not be placed in its window"});
     stream_abort();
     check(abort_time >= 0, {what, ": abort write not seen"});
     clock_check_return(active, NUM_DOMAINS, abort_time, CLOCK_ABORT_BOUND, what, latest);
@@ -704,15 +740,18 @@ task automatic clock_double_lbist(wjr_tb_random generator, logic [7:0] active,
     string  what;
     int     offset = (r == rounds - 1) ? generator.range(0, 2) : generator.range(0, 14) - 8;
     longint opened;
+    bit     missed;
     what = $sformatf("LBIST revocation %0d, %0d core cycles from the first pulse", r, offset);
     lbist_handshake_clear();
     lbist_edges_clear();
     lbist_edge_log = 1'b1;
     clear_records();
+    clock_watch(part, domain);
     write_reg(REG_CMD, CMD_START);
     wait (sm_gnt);
     note($sformatf("%s: granted, domain %0d at 50 MHz, partition %0d", what, domain, part));
-    clock_double_wait(part, domain, 1 + r % 2, offset, opened);
+    clock_double_wait(1 + r % 2, offset, opened, missed);
+    check(!missed, {what, ": the revocation could not be placed in its window"});
     u_sm.revoke_after = 1;
     wait (!sm_gnt);
     u_sm.revoke_after = 0;
