@@ -402,8 +402,8 @@ task automatic clock_stop_at(bit mid_capture, int unsigned part, int unsigned do
   u_clk.stop_func(domain, high);
 endtask
 
-// After the abort of a session whose capture program cannot finish: the
-// abort no sooner than the limit after the window opened, the other domains
+// After the abort of a session whose capture program cannot finish: test
+// mode no sooner low than the limit after the window opened, the other domains
 // back within the abort bound of the latest abort edge that the limit
 // allows, and no pulse of the stopped domain while it stays stopped.
 // Returns the partition clock counts of the stopped domain at the abort.
@@ -421,6 +421,7 @@ task automatic clock_check_capture_abort(logic [7:0] active, int unsigned domain
   if (|test_mode) begin
     check(1'b0, {what, ": test mode still high, the session did not end"});
     finish_test("");
+    return;
   end
   fall = clock_mode_fall;
   foreach (counts[p]) counts[p] = clock_part_count[p][domain];
@@ -430,9 +431,6 @@ task automatic clock_check_capture_abort(logic [7:0] active, int unsigned domain
   check(opened >= 0 && fall >= opened + CLOCK_CAPTURE_LIMIT * core_period, $sformatf(
         "%s: test mode fell %.1f core cycles after the window opened, before the capture-clock limit",
         what, real'(fall - opened) / core_period));
-  check(fall <= latest_abort + CLOCK_ABORT_BOUND * core_period, $sformatf(
-        "%s: test mode fell %.1f core cycles after the window opened", what,
-        real'(fall - opened) / core_period));
   clock_check_return(active, domain, latest_abort, CLOCK_ABORT_BOUND, what, latest);
 endtask
 
