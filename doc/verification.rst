@@ -429,13 +429,15 @@ Test                  Make target                Stimulus and checks
                                                  first capture pulse, in stream and LBIST mode,
                                                  held high on odd seeds and low on even ones, with
                                                  ``RUN_WATCHDOG`` at 0. Result INCOMPL with cause
-                                                 CAPTURE_CLOCK and ``ERROR.FUNC_CLOCK``, no abort
-                                                 before ``CAPTURE_CLOCK_LIMIT`` core cycles after
-                                                 the window opened, the other domains back within
-                                                 64 core cycles of the latest abort edge that the
-                                                 limit allows, no pulse of the stopped domain while
-                                                 stopped, and a following session that passes once
-                                                 the clock runs again.
+                                                 CAPTURE_CLOCK and ``ERROR.FUNC_CLOCK``, test mode
+                                                 high for at least ``CAPTURE_CLOCK_LIMIT`` core
+                                                 cycles after the window opened, the other domains
+                                                 back within 64 core cycles of the latest abort
+                                                 edge that the limit allows (three shift cycles to
+                                                 the start of slot 0 and four core cycles for its
+                                                 synchronizer), no pulse of the stopped domain
+                                                 while stopped, and a following session that passes
+                                                 once the clock runs again.
 ``clock_double``      ``test-top-clock-double``  A 50 MHz domain with two pulses in slot 0 or 1,
                                                  the others at 480 MHz. Four software aborts in
                                                  stream mode and four revocations in LBIST mode,
