@@ -991,9 +991,9 @@ Cover point                Condition                             Test that aims 
 ``c_last_shift_stall``     In stream mode the sequencer holds    ``stream_dry_last``
                            the last advance of a load for want
                            of stimulus or response space.
-``c_abort_in_double``      The take request of a domain falls    ``stream_abort_pulse``,
-                           between the two pulses of a double    ``lbist_abort``
-                           pulse.
+``c_abort_in_double``      The take request of a domain falls    ``clock_double``,
+                           between the two pulses of a double    ``stream_abort_pulse``,
+                           pulse.                                ``lbist_abort``
 ``c_reload_with_snapshot`` A seed reload falls on a pattern      ``lbist_restart``
                            whose snapshot is due.
 ``c_tap_reset_in_session`` The TAP is reset while a tester       ``cam_tap_reset``

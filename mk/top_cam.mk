@@ -34,8 +34,8 @@ CAM_BINARY  := $(CAM_BUILD)/tb/Vwjr_lbist_cam_tb
 CAM_PASSING := test-cam-cubes8 test-cam-cubes4 test-cam-cubes2 test-cam-regs test-cam-windows \
                test-cam-tap-reset test-cam-tester-clock test-cam-core-reset \
                test-cam-capture-miss test-cam-pin-map test-cam-lbist test-cam-trst-powerup \
-               test-cam-tap-states
-CAM_FAILING := test-cam-clock-race
+               test-cam-tap-states test-cam-clock-race
+CAM_FAILING :=
 
 .PHONY: test-cam
 

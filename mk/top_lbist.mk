@@ -62,4 +62,5 @@ $(eval $(call sim_test,test-top-clock-race,$(TOP_BIN),clock_race,$(LBIST_SEEDS),
 $(eval $(call sim_test,test-top-clock-stop,$(TOP_BIN),clock_stop,$(LBIST_SEEDS),))
 $(eval $(call sim_test,test-top-clock-double,$(TOP_BIN),clock_double,$(LBIST_SEEDS),))
 
-TEST_KNOWN_ISSUES += test-top-clock-race test-top-clock-stop test-top-clock-double
+TEST_TARGETS      += test-top-clock-race test-top-clock-double
+TEST_KNOWN_ISSUES += test-top-clock-stop
