@@ -739,15 +739,24 @@ module wjr_lbist_cam_tb;
   // ==========================================================================
   // Tests
   // ==========================================================================
-  `include "wjr_test_cam_session.svh"
-  `include "wjr_test_cam_cubes.svh"
-  `include "wjr_test_cam_lbist.svh"
-  `include "wjr_test_cam_regs.svh"
-  `include "wjr_test_cam_abort.svh"
-  `include "wjr_test_cam_trst.svh"
-  `include "wjr_test_cam_pins.svh"
-  `include "wjr_test_cam_tap_states.svh"
-  `include "wjr_test_cam_clock.svh"
+  // Every test runs in a process of its own, started by its WJR_TEST line in
+  // wjr_tests_cam.svh, so it becomes a separate function of the model and the
+  // C++ compiler gets many moderate files instead of one huge coroutine. The
+  // process waits one time step, as the single dispatch process did, so that
+  // the test meets the clock generators in the same order and every run
+  // repeats its earlier cycle counts.
+  bit test_claimed = 1'b0;
+
+  `define WJR_TEST(NAME, CALL) \
+  initial begin \
+    #1; \
+    if (test_name == NAME) begin \
+      test_claimed = 1'b1; \
+      CALL; \
+    end \
+  end
+
+  `include "wjr_tests_cam.svh"
 
   initial begin
     string name;
@@ -760,25 +769,11 @@ module wjr_lbist_cam_tb;
     test_name = name;
     generator = new(32'h9E37_79B9 * (seed + 1));
     u_tester.seed(generator.next());
-    #1;
-    case (name)
-      "cam_cubes8", "cam_cubes4", "cam_cubes2": test_cam_cubes(name.substr(9, 9).atoi());
-      "cam_lbist":                              test_cam_lbist();
-      "cam_regs":                               test_cam_regs();
-      "cam_windows":                            test_cam_windows();
-      "cam_tap_reset":                          test_cam_tap_reset();
-      "cam_tester_clock":                       test_cam_tester_clock();
-      "cam_core_reset":                         test_cam_core_reset();
-      "cam_capture_miss":                       test_cam_capture_miss();
-      "cam_trst_powerup":                       test_cam_trst_powerup();
-      "cam_pin_map":                            test_cam_pin_map();
-      "cam_tap_states":                         test_cam_tap_states();
-      "cam_clock_race":                         test_cam_clock_race();
-      default: begin
-        $display("FAIL %s: unknown test", name);
-        $finish;
-      end
-    endcase
+    #2;
+    if (!test_claimed) begin
+      $display("FAIL %s: unknown test", name);
+      $finish;
+    end
   end
 
 endmodule
