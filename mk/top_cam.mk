@@ -102,6 +102,7 @@ $(eval $(call cam_test,test-cam-capture-miss,cam_capture_miss,$(CAM_RUN)))
 $(eval $(call cam_test,test-cam-pin-map,cam_pin_map,$(CAM_RUN)))
 $(eval $(call cam_test,test-cam-lbist,cam_lbist))
 $(eval $(call cam_test,test-cam-tap-states,cam_tap_states))
+$(eval $(call cam_test,test-cam-clock-race,cam_clock_race))
 
 test-cam: $(CAM_TARGETS)
 

@@ -55,3 +55,12 @@ FIXTURE_LBIST_PLUSARGS := +FIXTURE $(shell cat $(FAULTCOV_CASE_ARGS)) \
 $(eval $(call lbist_test,test-lbist-fixture,lbist_fixture,fixture_good,$(FIXTURE_LBIST_PLUSARGS)))
 $(foreach seed,$(LBIST_SEEDS),test-lbist-fixture-runs/seed$(seed)): $(FAULTCOV_CASE_LOADS) \
                                                                      $(FAULTCOV_CASE_CAPTURES)
+
+# ============================================================================
+# Clock control
+# ============================================================================
+$(eval $(call top_test,test-top-clock-race,clock_race,$(LBIST_SEEDS)))
+$(eval $(call sim_test,test-top-clock-stop,$(TOP_BIN),clock_stop,$(LBIST_SEEDS),))
+$(eval $(call top_test,test-top-clock-double,clock_double,$(LBIST_SEEDS)))
+
+TEST_KNOWN_ISSUES += test-top-clock-stop

@@ -10,6 +10,7 @@
 `include "wjr_test_cam_trst.svh"
 `include "wjr_test_cam_pins.svh"
 `include "wjr_test_cam_tap_states.svh"
+`include "wjr_test_cam_clock.svh"
 
 // ============================================================================
 // Dispatch
@@ -27,3 +28,4 @@
 `WJR_TEST("cam_trst_powerup", test_cam_trst_powerup())
 `WJR_TEST("cam_pin_map", test_cam_pin_map())
 `WJR_TEST("cam_tap_states", test_cam_tap_states())
+`WJR_TEST("cam_clock_race", test_cam_clock_race())

@@ -503,6 +503,7 @@ endtask
 `include "wjr_test_lbist_fail_burst.svh"
 `include "wjr_test_lbist_restart_reads.svh"
 `include "wjr_test_lbist_keyon_full.svh"
+`include "wjr_test_clock.svh"
 
 // ============================================================================
 // Dispatch
@@ -519,3 +520,6 @@ endtask
 `WJR_TEST("lbist_fail_burst", test_lbist_fail_burst())
 `WJR_TEST("lbist_restart_reads", test_lbist_restart_reads())
 `WJR_TEST("lbist_keyon_full", test_lbist_keyon_full())
+`WJR_TEST("clock_race", test_clock_race())
+`WJR_TEST("clock_stop", test_clock_stop())
+`WJR_TEST("clock_double", test_clock_double())
