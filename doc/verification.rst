@@ -1473,8 +1473,7 @@ stops, the tester-clock mux of the camera build and a core reset as the
 abort event are not part of the harness, and the abort bound is proved for
 running functional clocks only, as the specification states it. A take that
 is withdrawn during the hand-over and raised again within a few functional
-cycles is also left out of task ``bound``, and task ``retake`` below shows
-why.
+cycles is also left out of task ``bound``. Task ``retake`` below covers it.
 
 Results
 -------
@@ -1496,7 +1495,7 @@ Task       Engine                       Result                           Time
                                         a capture pulse is enabled at
                                         step 16
 ``pulse``  ``abc pdr``                  Undecided after 15 minutes       none
-``retake`` ``abc pdr``                  Fails, counterexample at step 64 15 min
+``retake`` ``abc pdr``                  Undecided after 57 minutes       none
 ========== ============================ ================================ ========
 
 Task ``pulse`` asserts the whole-pulse property from edge ``c + 2`` on. A
@@ -1504,14 +1503,19 @@ pulse that began before the abort can only end with its own source if the
 gates were exclusive before the abort, which no task proves. The whole-pulse
 and exclusion properties therefore rest on the Verilator run below.
 
-Task ``retake`` lets the take rise again at once after an abort and asserts
-the gates exclusive at all times. It fails, and is a known issue. In its
-counterexample two takes are aborted in the hand-over within a few core
-cycles, and the third reaches ``ST_SESSION`` while domains 0 and 3 have just
-left their functional branch, so their shift and functional gates are
-enabled together. ``ST_ABORT`` accepts the return as soon as the core sees
-no OCC ready, while a slow OCC may still hold the withdrawn take in its
-synchronizer, and the next take then finds that OCC ready from the old one.
+Task ``retake`` leaves the take free in every cycle, so it may rise again at
+once after an abort, and asserts the gates exclusive at all times. Its
+earlier counterexample (a take raised again while a slow OCC still held the
+withdrawn one) is closed by the take count of the Clock Controller Design:
+an answer counts only when the count that the OCC returns equals the one the
+core sends. The task carries 48 strengthening invariants. One run of
+``abc pdr`` of 57 minutes proved 19 of its 52 properties, all of them
+invariants, and left the four exclusion properties open, and k-induction at
+depth 24 failed on the exclusion property from a state that is not
+reachable. The task is therefore undecided and is not part of ``make
+formal``. Exclusion after a retake is checked in simulation by ``make
+test-clk`` and by ``make test-top-clock-race`` and ``make
+test-cam-clock-race``.
 
 Assertion run
 -------------

@@ -60,7 +60,6 @@ $(foreach seed,$(LBIST_SEEDS),test-lbist-fixture-runs/seed$(seed)): $(FAULTCOV_C
 # Clock control
 # ============================================================================
 $(eval $(call top_test,test-top-clock-race,clock_race,$(LBIST_SEEDS)))
-$(eval $(call sim_test,test-top-clock-stop,$(TOP_BIN),clock_stop,$(LBIST_SEEDS),))
+$(eval $(call top_test,test-top-clock-stop,clock_stop,$(LBIST_SEEDS)))
 $(eval $(call top_test,test-top-clock-double,clock_double,$(LBIST_SEEDS)))
 
-TEST_KNOWN_ISSUES += test-top-clock-stop
