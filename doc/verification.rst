@@ -920,18 +920,16 @@ No same-domain launch and capture   Transition faults on lines that no domain
 Undetected, structurally testable   Every other undetected fault.
 =================================== ===========================================
 
-A shift-path fault is credited in one of two ways, after a fault simulation
-of two shift cycles from 256 random cell states and scan inputs. When it
-changes the input of a cell that has another cell upstream in its chain, or a
-scan output, it corrupts the response bits that every unload carries past it,
-and it is credited. When it changes only the input of the top cell of a
-chain, whose shift source is ``i_scan_in``, it corrupts only the load of that
-chain. A stuck-at fault of this kind makes the whole chain load a constant,
-and it is credited only when the capture simulation of that faulty load
-detects it within the patterns of the run. A transition fault of this kind is
-not credited. The shift runs at 240 MHz, so a credited transition fault of
-the shift path is tested at the shift clock and not at the 480 MHz
-functional clock.
+The headline figures count a fault as detected only where the simulation of
+the capture program leaves a scan cell of an unmasked chain group different
+from the good machine. The shift-path class is reported on a separate line
+and credited by a structural rule: a fault that is blocked or constant in
+capture counts there when, in shift mode, it can reach the input of a cell
+that has another cell upstream in its chain, or a scan output, because every
+unload then carries its effect into the MISR. A fault that only changes the
+load of the first cell of a chain is not credited. The shift runs at 240 MHz,
+so a credited transition fault of the shift path is tested at the shift
+clock and not at the functional clock.
 
 Faults that the analysis finds untestable in capture are not simulated,
 because no pulse can carry their effect to a cell.
@@ -949,7 +947,6 @@ over several processes (``FAULTCOV_JOBS``, 4 by default). Before the run, 300
 sampled faults are simulated again on the first block by plain simulation of
 the whole netlist through every pulse and must give the same detection, and
 300 faults that the analysis skips must stay undetected in that simulation.
-The simulation of 300 faulty chain loads is checked in the same way.
 
 The good machine is checked against the RTL. The fixture RTL runs in
 Verilator, is loaded through its scan chains from the load file, runs the
@@ -961,52 +958,48 @@ full set before the fault simulation.
 Results
 -------
 
-The figures on the fixture core of 2,557 cells (41,633 lines) are given in
-the table below for the capture program of ``make faultcov`` (four pulses per
-domain) and for ``make faultcov FAULTCOV_PROGRAM=0:2,1:2,2:2,3:2`` (two
-pulses per domain, the capture program of the efficiency figure). The
-coverage counts every fault of the list in its denominator. The third figure
-of each model leaves out the two structurally untestable classes.
+The figures below come from one run of ``make faultcov`` on the fixture core
+with its wrapper cells and test points (2,801 cells, 44,383 lines), with the
+capture program ``0:4,1:4,2:4,3:4``. The coverage counts every fault of the
+list in its denominator. The program of two pulses per domain was not run
+again on this version of the core.
 
-========================================= ======== ============ ============
-Figure                                    Target   Four pulses  Two pulses
-========================================= ======== ============ ============
-Stuck-at coverage, capture program only   95%      87.24%       87.28%
-Stuck-at coverage with shift credit       95%      98.38%       98.74%
-Stuck-at, shift credit, testable faults   95%      98.95%       99.31%
-Transition coverage, capture program only 80%      76.63%       77.28%
-Transition coverage with shift credit     80%      85.39%       86.04%
-Transition, shift credit, testable faults 80%      95.61%       96.34%
-========================================= ======== ============ ============
+========================================= ======== ============
+Figure                                    Target   Four pulses
+========================================= ======== ============
+Stuck-at coverage from the captures       95%      86.69%
+Stuck-at, most the captures can reach     95%      86.94%
+Stuck-at coverage with shift credit       none     96.69%
+Transition coverage from the captures     80%      79.29%
+Transition, most the captures can reach   80%      79.70%
+Transition coverage with shift credit     none     87.60%
+========================================= ======== ============
 
-Both targets are met only with the shift-path class credited. Without the
-credit they are missed with either program, the stuck-at target by 7.76
-points and the transition target by 3.37 points with four pulses. The fault
-counts of each class with four pulses are listed in the table below.
+Both targets are missed from the captures. The stuck-at figure is capped by
+the shift legs of the scan multiplexers, which only the shift exercises, and
+the transition figure by the scan-enable network and by the wires between
+domains, which only inter-domain capture could test. The fault counts are
+listed in the table below.
 
 ===================================== ========== ============
 Class                                 Stuck-at   Transition
 ===================================== ========== ============
-Faults                                83,266     78,144
-Detected by the capture program       72,640     59,883
-Shift-path class, unload path         8,411      6,846
-Shift-path class, faulty load caught  868        0
-Shift-path class, not credited        743        1,134
-Constant or blocked in both modes     480        6,276
-No same-domain launch and capture     0          2,076
-Undetected, structurally testable     124        1,929
+Faults                                88,766     83,156
+Detected by the captures              76,947     65,937
+Shift path, unload                    8,885      6,904
+Shift path, chain load only           1,641      1,130
+Scan-enable network                   4          6,174
+Test-mode network                     358        556
+Reset network                         1          2
+Input pins held at zero, and fanout   344        516
+Output pins                           220        220
+Constant for another reason           80         160
+Blocked by a constant side input      64         64
+Launch and capture in two domains     0          1,152
+Undetected, structurally testable     222        341
 ===================================== ========== ============
 
-Of the 743 stuck-at faults of the shift path that are not credited, 393 sit
-on the scan inputs of domain 2 chains. Four pulses of domain 2 carry every
-loaded value of its pipeline into later stages and then overwrite it, so a
-chain that loads a constant can leave no trace in the captured state. With two
-pulses per domain 477 faults are not credited, 127 of them in domain 2.
-
-The coverage grows little beyond the first thousand patterns (stuck-at 87.21%
-after 256 patterns, transition 73.15% after 256 and 75.69% after 1,024, with
-four pulses). The run takes about five minutes with three processes. The
-report (``build/faultcov/report.txt``) groups the undetected, structurally
+The report (``build/faultcov/report.txt``) groups the undetected, structurally
 testable faults by the cells that they reach, and
 ``build/faultcov/undetected.txt`` lists every undetected fault with its
 class.
