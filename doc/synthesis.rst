@@ -95,6 +95,14 @@ Flops                         28,849          22,744          13,203
 Macros                     25      25       9       9       7       7
 ===================== ======= ======= ======= ======= ======= ======= =========
 
+The table was measured before the checkpoint walkers were reworked to share
+one fetch port. A later run of ``make synth`` on the reworked design gives
+totals of 126,874 (cc), 97,672 (cam) and 55,824 (p2c128) generic cells. In
+the cc build the signature unit falls to 30,630 cells, of which the eight
+walkers take 5,504, and the flat ASAP7 netlist has 193,346 cells. The
+signature unit is still over twice its estimate, mostly because of the
+snapshot RAMs built from flops.
+
 The parts of the larger units are measured as below, in generic cells, with
 flops in parentheses.
 

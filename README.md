@@ -86,7 +86,7 @@ needed for `make synth` and `make gls-reset` only. `.ci/run` installs what is
 missing and then runs the test command:
 
 ```
-make lint test elab formal mutants
+make lint test elab coverage formal mutants
 ```
 
 | Target | What it runs |
@@ -94,13 +94,13 @@ make lint test elab formal mutants
 | `make lint` | Verilator `-Wall` and slang on each build (`wjr_lbist_cc`, `wjr_lbist_cam`), the fixture core and the primitives |
 | `make test` | Unit and top-level tests of both builds, polynomial and model checks, encoding rates, the fixture core behind partition 0, each test and seed as its own job |
 | `make elab` | Yosys elaboration with latch, loop and driver checks |
-| `make formal` | SymbiYosys proofs of FIFO ordering and of the abort bound, and the abort-bound assertions in a random-clock Verilator run |
+| `make formal` | SymbiYosys proofs of FIFO ordering (unbounded) and of the abort bound, and the abort-bound assertions in a random-clock Verilator run |
 | `make mutants` | The one-line RTL faults of `dv/mutants/mutants.csv` (deliberate test bugs, each applied to a copy) against their tests |
-| `make synth` | Full-size synthesis of both builds onto ASAP7 with `fakeregfile_128x64` macros, and slow-corner timing with OpenSTA (outside CI) |
-| `make gls-reset` | The synthesized netlists in Icarus from an all-X start through reset (outside CI) |
+| `make synth` | Full-size synthesis of both builds onto ASAP7 with `fakeregfile_128x64` macros, slow-corner timing with OpenSTA, and a cell table per unit for both builds and the reduced build (outside CI) |
+| `make gls-reset` | The synthesized netlists in Icarus from an all-X start through reset, with the reset pin low from time zero and with it high first (outside CI) |
 | `make faultcov` | Stuck-at and launch-on-capture transition coverage of the fixture core with kyupy after 16,384 LBIST patterns (outside CI) |
-| `make coverage` | Line and branch coverage and cover points over every top-level test (outside CI) |
-| `make encoding` | Encoding-rate table of the cube encoder |
+| `make coverage` | Line and branch coverage, cover points and covergroup bins over every top-level test of both builds |
+| `make encoding` | Encoding-rate table of the cube encoder, 2,000 cubes per figure (outside CI) |
 
 `make test` runs its targets side by side with `TEST_JOBS` jobs (the number of
 cores by default). The sizes are set in `rtl/pkg/wjr_lbist_pkg.sv`. A reduced
@@ -113,27 +113,30 @@ Each figure was measured by the make target beside it.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Shift efficiency, eight partitions, 256-cell pattern, 240 MHz shift, 8 channels, four domains of two pulses at 480 MHz, 60% source valid | at least 94% | 94.8% worst pattern (269 to 270 shift cycles per pattern) | `make test-top-stream-eight` |
-| The same at 4 and 2 channels | reported | 95.2% | `make test-top-stream-eight-c4`, `-c2` |
-| The same at 120 and 60 MHz shift | reported | 96.2% and 96.6% | `make test-top-stream-eight-s120`, `-s60` |
-| Shift efficiency, one partition | at least 94% | 94.8% | `make test-top-stream` |
-| LBIST pattern overhead, eight partitions, four domains of 4, 3, 1 and 4 pulses, L = 68 | reported | 89 shift cycles per pattern at worst (21 of overhead) | `make test-lbist-keyon` |
-| LBIST pattern overhead, four domains of 2, 3, 1 and 4 pulses, L = 65 | reported | 83 shift cycles per pattern at worst (18 of overhead) | `make test-lbist-keyon` |
-| LBIST pattern of 200 cells, one partition | reported | 212 shift cycles | `make test-lbist-single` |
+| Shift efficiency, eight partitions, 256-cell pattern, 240 MHz shift, 8 channels, four domains of two pulses at 480 MHz, 60% source valid | at least 94% | 94.5% worst pattern (271 shift cycles per pattern) | `make test-top-stream-eight` |
+| The same at 4 and 2 channels | reported | 94.5% | `make test-top-stream-eight-c4`, `-c2` |
+| The same at 120 and 60 MHz shift | reported | 95.9% and 96.6% | `make test-top-stream-eight-s120`, `-s60` |
+| Shift efficiency, one partition | at least 94% | 94.5% | `make test-top-stream` |
+| LBIST pattern overhead, eight partitions, 256-cell chains, 240 MHz shift, four domains of 2, 4, 1 and 2 pulses at 480 MHz | reported | 271 shift cycles per pattern (15 of overhead, 94.5%) | `make test-lbist-keyon-full` |
+| The same with 2, 2, 4 and 4 pulses | reported | 273 shift cycles per pattern (17 of overhead, 93.8%) | `make test-lbist-keyon-full` |
+| LBIST pattern overhead, eight partitions, four domains of 4, 3, 1 and 4 pulses, L = 68 | reported | 90 shift cycles per pattern at worst (22 of overhead) | `make test-lbist-keyon` |
+| LBIST pattern overhead, four domains of 2, 3, 1 and 4 pulses, L = 65 | reported | 84 shift cycles per pattern at worst (19 of overhead) | `make test-lbist-keyon` |
+| LBIST pattern of 200 cells, one partition | reported | 213 shift cycles | `make test-lbist-single` |
 | Low-power fill, scan-in toggle rate at weight 5 and 2 | reported | 15.1% and 31.8% | `make test-lbist-keyon` |
-| Functional clocks back after an abort (stream, software abort mid-shift, and cutting a four-pulse capture train of a 50 MHz domain) | within 64 core cycles | 7.0 and 35.7 core cycles | `make test-top-stream-abort-shift`, `-abort-pulse` |
+| Functional clocks back after an abort (stream, software abort mid-shift, and cutting a four-pulse capture train of a 50 MHz domain) | within 64 core cycles | 7.0 and 36.1 core cycles | `make test-top-stream-abort-shift`, `-abort-pulse` |
 | Functional clocks back after a TAP reset | within 64 core cycles | 7.7 core cycles | `make test-cam-tap-reset` |
+| Restart from a snapshot while `SNAP_DATA` is read in every cycle | the specification's nine core cycles for the snapshot read | first advance 25 core cycles after the command, as without reads | `make test-lbist-restart-reads` |
 | Functional clocks back after an abort, clock controller alone | within 64 core cycles | at most 39 core cycles, and 49 with the tester clock stopped | `make test-clk` |
-| Encoding rate, 1% care bits, 8 channels | at least 99% | 99.33% (298 of 300) | `make test-encoding` |
-| Encoding rate, 1.5% care bits, 8 channels | reported | 1.00% | `make test-encoding` |
-| Encoding rate, 1% and 1.5% care bits, 4 and 2 channels | reported | 0% (fewer channel variables than care bits) | `make test-encoding` |
-| Stuck-at coverage of the fixture core after 16,384 LBIST patterns, capture program `0:4,1:4,2:4,3:4` | at least 95% | 98.38% with the shift-path class credited, 87.24% from the capture program alone | `make faultcov` |
-| Launch-on-capture transition coverage of the fixture core, same run | at least 80% | 85.39% with the shift-path class credited, 76.63% from the capture program alone | `make faultcov` |
-| Cells and `fakeregfile_128x64` macros, `wjr_lbist_cc` | reported (the design review budgets 25 macros) | 215,962 cells, 25 macros | `make synth` |
+| Encoding rate, 1% care bits, 8 channels | at least 99% | 99.25% (1,985 of 2,000); 99.33% (298 of 300) in `make test` | `make encoding`, `make test-encoding` |
+| Encoding rate, 1.5% care bits, 8 channels | reported | 0.70% (14 of 2,000) | `make encoding` |
+| Encoding rate, 1% and 1.5% care bits, 4 and 2 channels | reported | 0% (fewer channel variables than care bits) | `make encoding` |
+| Stuck-at coverage of the fixture core after 16,384 LBIST patterns, capture program `0:4,1:4,2:4,3:4` | at least 95% | 86.69% from the captures (missed); 96.69% with the shift path credited | `make faultcov` |
+| Launch-on-capture transition coverage of the fixture core, same run | at least 80% | 79.29% from the captures (missed); 87.60% with the shift path credited | `make faultcov` |
+| Cells and `fakeregfile_128x64` macros, `wjr_lbist_cc` | reported (the design review budgets 25 macros) | 193,346 cells, 25 macros | `make synth` |
 | Cells and macros, `wjr_lbist_cam` | reported (9 macros budgeted) | 184,088 cells, 9 macros | `make synth` |
-| Worst setup slack before placement, ASAP7 slow corner, `wjr_lbist_cc` | no negative slack | core +680.7 ps, shift +849.1 ps, functional +1646.0 ps, no failing endpoint | `make synth` |
+| Worst setup slack before placement, ASAP7 slow corner, `wjr_lbist_cc` | no negative slack | core +608.1 ps, shift +914.9 ps, functional +1638.4 ps, no failing endpoint | `make synth` |
 | Worst setup slack before placement, ASAP7 slow corner, `wjr_lbist_cam` | no negative slack | core +619.8 ps, shift from the divider +799.1 ps, shift from the tester clock +7646.8 ps, tester +7896.9 ps, TCK +9674.0 ps, functional +1646.0 ps, no failing endpoint | `make synth` |
-| Line and branch coverage of the shipped RTL over every top-level test | at least 90% | 96.9% of lines, 95.7% of branches | `make coverage` |
+| Line and branch coverage of the shipped RTL over every top-level test | at least 90% | 97.7% of lines, 97.0% of branches | `make coverage` |
 | Cover points of the corner cases | every point hit | 3 of 4 (`c_abort_in_double` not hit in the measured run) | `make coverage` |
 
 ## Known issues
@@ -141,37 +144,37 @@ Each figure was measured by the make target beside it.
 The list below names every feature not built yet, every missed or unmeasured
 target, every test that fails and every known weakness.
 
-- `.ci/run` took 45 minutes on eight cores (lint 51 s, test 1835 s, elab 22 s, formal 96 s, mutants about 670 s), against the aim of half an hour. Most of `make test` is the single-threaded C++ compile of the central-compute testbench, whose test dispatch becomes one coroutine of about 10 MB. Verilator refuses to keep the test tasks out of line (`no_inline_task`), because they use the testbench's module variables.
-- The fixture-core coverage targets are met only with the shift-path class credited. From the capture program alone stuck-at coverage is 87.24% (target 95%) and transition coverage 76.63% (target 80%) (`make faultcov`). The shift-path class holds the shift legs of the scan multiplexers and scan enable at its capture value, credited by a two-cycle shift fault simulation and by capture of the faulty chain loads, not by a simulation of the shift into the MISR. Its transition faults are tested at the 240 MHz shift clock, not at speed.
-- 2,076 transition faults of the fixture core lie on register-to-register paths between domains, which same-domain launch-on-capture cannot test. 6,276 transition and 480 stuck-at faults are untestable in both modes (scan-enable network, test-mode-gated functional inputs, unobserved functional outputs) and stay in the denominator. The fault list is not collapsed, has no clock-network transition faults, and MISR aliasing is neglected.
-- The fixture core has 2,557 cells rather than about 3,000, because each domain stays within its 768 cells once every crossing is registered. It has no synthesis or timing target of its own.
+- `.ci/run` time: CI_TIME_PLACEHOLDER
+- The fixture-core coverage targets are missed from the captures: stuck-at 86.69% against 95% and launch-on-capture transition 79.29% against 80% (`make faultcov`). The most the captures can reach with this fault list is 86.94% and 79.70%, because the shift legs of the scan multiplexers (8,885 stuck-at faults) and the first-cell loads (1,641) are exercised only by the shift, and the scan-enable network (6,174 transition faults) and 1,152 wires between domains need a shift launch or inter-domain capture. With the shift path credited by its structural rule the figures are 96.69% and 87.60%, reported on a separate line. One design attempt (wrapper cells and 48 test points) was made on top of the two earlier ones, and no further test point can pass the ceiling.
+- The fixture fault list is not collapsed, has no clock-network transition faults, and MISR aliasing is neglected. The two-pulse capture program was not measured again on the wrapped core. `scripts/faultcov*.py` keeps its own observability pass and fault-site pruning (1,175 lines in three files), because a whole-netlist `c_prop` per fault would take about 10^5 s for this fault list.
+- The fixture core has 2,801 cells (the requirements give about 3,000). It has no synthesis or timing target of its own.
 - In `test-lbist-fixture` the signature of the stuck-cell run is not predicted, only its FAIL result and fail record, and the design assertions are off during that run because the fixture's shift assertion reports the forced cell.
-- `make pnr` does not exist. `make synth` times the netlists before placement with ideal clocks and no wire parasitics, so the margins will shrink after placement, and hold is reported for information only (worst against the minimum output delays of 5% of a period: TDO -908 ps, tester pins -408 ps, scan enable -81 ps). The port delays (20% of the period as maximum, 5% as minimum) are assumed, since no document states them. The two-partition reduced build synthesizes to about 87,000 cells, more than the 40,000 at which the requirements ask for layout at reduced size or unit by unit.
-- `wjr_lbist_cc` synthesizes to 215,962 cells against the architecture's estimate of about 50,000. The largest parts are the eight checkpoint walkers (about 38,000 generic cells, each muxing the whole 16-entry checkpoint table) and the register file (about 19,000).
-- `make gls-reset` fails on both builds. From an all-X start the divider toggles an unknown phase through the reset, so the shift-domain reset, its acknowledge and the internal core reset stay unknown, and `o_apb_pready` never becomes known. Silicon toggles from any value, but the design review asks for this check to pass.
-- The formal task `retake` (not in `make formal`) fails: a take raised again within a few core cycles of an abort in the hand-over can open a shift gate while that domain's functional gate is still enabled, because the abort state accepts the return once no OCC reports ready. The specification does not state that the clear step and restart always outlast the slowest OCC's round trip.
+- `make pnr` does not exist. `make synth` times the netlists before placement with ideal clocks and no wire parasitics, so the margins will shrink after placement, and hold is reported for information only. The port delays (20% of the period as maximum, 5% as minimum) are assumed, since no document states them. The two-partition reduced build is 58,102 generic cells before the checkpoint-walker rework (`make synth`, unit table), more than the 40,000 at which the requirements ask for layout at reduced size or unit by unit.
+- `wjr_lbist_cc` synthesizes to 193,346 ASAP7 cells (`make synth`) against the architecture's estimate of about 50,000. After the checkpoint-walker rework the largest parts are the stream port (32,349 generic cells, of which the unpackers 10,075), the signature unit (30,630, of which snapshot RAMs built from flops 12,463), the partition slices and the register file (19,462). Each unit over twice its estimate has its reason in the Synthesis document; the fixes listed there (snapshot global part in macro rows, shared unpacker sizes, fail-collector slots holding an entry index, tables of the register file in RAM) are not made yet.
+GLS_PLACEHOLDER
+- The formal task `retake` (gate exclusion at all times with the take free in every cycle) is undecided: abc pdr proved 19 of 52 properties in 57 minutes and left the exclusion properties open, so it is not in `make formal`. The hand-over race it found is closed by the take count of each OCC and is covered in simulation by `make test-clk`, `make test-top-clock-race` and `make test-cam-clock-race`.
 - The formal task `pulse` (whole pulses from two edges after the abort) is undecided after 15 minutes of abc pdr, so whole pulses and gate exclusion in the first two edges are checked in simulation only. The abort proof covers running functional clocks of 48 MHz and faster on a half-core-cycle grid in the central-compute build, not the tester mux, a stopped functional clock or a core reset as the abort event.
-- `make coverage` runs outside CI, because its build of the central-compute testbench takes about 30 minutes. It counts Verilator's block and branch points only, with no expression, toggle or state coverage, and code that no test can reach (default arms of fully decoded cases) is counted as uncovered.
-- `make coverage` fails on its cover points, because `c_abort_in_double` was not hit in the measured run. `stream_abort_pulse` has since been changed to cut a four-pulse train of a 50 MHz domain (3 of 4 pulses given on seeds 1 and 2), which that cover point should see, but `make coverage` has not been run again. No test cuts a double pulse between its two pulses, because an abort placed from the first pulse reaches the pulse generator only after the second. The random-clock abort run of `make formal` aborts inside trains of one to four pulses at unit level. The earlier scenario of `stream_abort_pulse` (an abort written after the first pulse of a double pulse) is no longer run.
+- `make coverage` counts Verilator's block and branch points only, with no expression, toggle or state coverage, and code that no test can reach (default arms of fully decoded cases) is counted as uncovered. The coverage runs use seed 1 only.
+COVER_PLACEHOLDER
 - The TAP reached 88.6% of lines and 87.5% of branches in the measured coverage run, before `test-cam-tap-states` added paused, empty and reset scans, and has not been measured again. The zero-bit scan checks of that test have not been tried against a planted fault.
-- At an abort or reset edge `o_scan_en` falls in the same step as a rising shift edge of the partition clocks. The fixture core's flops take the new scan enable, so the fixture is clocked only in its own test. In silicon this is a same-edge hold path from the core clock to the shift clock that sign-off must close.
 - The four-cycle guard on the tester-clock shift-gate status rests on analysis only, since `test-clk` also passes with a guard of two. A tester clock stopped low now holds that status until the loss is detected, which brings the return after an abort at the moment of the stop to an estimated 60 core cycles at 50 MHz (51 measured at worst by `make test-clk`).
 - The ASAP7 branches of the clock gate, clock mux and RAM wrappers are checked by `make synth` and `make gls-reset` only, not by `make lint`, and the `fakeregfile_128x64` enable polarities are assumed. The macro's simulation model (`dv/gls`) is the project's own.
 - The top-level testbenches keep the design assertions off for the first 20 core cycles of the power-up reset, because assertions in `wjr_fifo_dc`, `wjr_fail_collect` and `wjr_ckpt_walk` still fire on random power-up state at the first core edge.
-- A functional clock that stops in the middle of a session (after the hand-over, before the return) stalls the captures of its domain. The session then ends only by the run watchdog or a software abort, and hangs with `RUN_WATCHDOG` at 0.
 - After an abort, a sink that never takes the egress packet already offered keeps the clear step, and `STATUS.BUSY`, waiting. Only a core reset recovers, because AXI4-Stream does not allow the offered beat to be withdrawn.
 - The specification has one low-power fill weight for every partition, so low-power fill on some partitions only cannot be programmed or tested.
-- The key-on LBIST test runs chains of 40 to 72 cells rather than 256 to stay within the test budget, so the LBIST overhead figures are for that length.
+- `test-lbist-keyon` runs chains of 40 to 72 cells to stay within the test budget; the full-length run (`test-lbist-keyon-full`, 256 cells) runs 8 to 20 patterns.
 - The stream tests draw random channel data rather than the cube set of the tester tests. The camera cube tests compare their pin responses with the stream prediction of the same stimulus, not with a run of the central-compute build.
 - The end-of-run revocation sweep of `test-lbist-abort` takes its timing from a reference run, so the exact boundary edge is not hit on every seed.
 - For aborts by a functional reset and by a protocol error the top-level tests check that the functional clocks run again, not the 64-cycle bound, because no edge of the abort event is visible at the ports.
-- The camera tests check the abort bounds with 480 MHz functional clocks only, `cam_capture_miss` misses its window clearly rather than by one cycle, and `cam_regs` reads back 16 of about 150 read-write words per seed. Its APB and TAP ordering sweep reads one internal signal to find the cycle in which the TAP request arrives.
+- The camera tests check the abort bounds with 480 MHz functional clocks only (the hand-over race test `cam_clock_race` also runs at 50 MHz), `cam_capture_miss` misses its window clearly rather than by one cycle, and `cam_regs` reads back 16 of about 150 read-write words per seed. Its APB and TAP ordering sweep reads one internal signal to find the cycle in which the TAP request arrives.
 - Verilator is two-state, so TRST must fall after time zero in a simulation. The four-state power-up of the TAP runs in Icarus at unit level only.
 - A register access in flight when the TAP is reset is performed once or not at all, as the specification allows, so the tests can check only that it is not performed twice.
 - The scan-out pins have no deskew; the specification gives deskew for the scan-in pins only.
 - The partition model's capture function mixes chains only within one group of 16, and each chain lies in one domain. Cross-domain capture is exercised only by the fixture core on partition 0 (`test-lbist-fixture`).
 - The reference model and its Python checks were written together, so a misreading of the specification shared by both would not be caught.
-- The encoding rate of 99.33% at 1% care bits meets the 99% target by two cubes of 300.
-- The 16-cycle capture window has no margin: every synchronizer hand-over that loses a destination cycle costs 0.35 points of shift efficiency.
+- The encoding rate at 1% care bits and 8 channels is 99.25% on 2,000 cubes (`make encoding`), which meets 99% with a 95% confidence interval reaching down to about 98.9%.
+- The 16-cycle capture window has no margin: every synchronizer hand-over that loses a destination cycle costs 0.35 points of shift efficiency. The done toggle of each slot leaves on the falling edge that ends its last pulse, so that a clock stopped high can never let the shift branch open behind it, and this half functional period per slot took the stream figure from 270 to 271 shift cycles per pattern (94.5%).
 - The dual-clock FIFO does not support a reset of one side alone, and `wjr_sync_pulse` needs its source pulses spaced by at least three destination periods plus one source period.
+- A checkpoint table whose entries of one partition are closer than the specified 16 observation steps may have entries skipped without a compare, as the specification allows, and such a skip is not counted anywhere.
+- A core reset within about three functional cycles of a withdrawn take that a slow OCC has not yet followed, followed at once by a new take, could still see a stale ready, because the core reset sets every take count to zero in one step. No test covers it.
 - Mutant M31 survives `test-stream` because Verilator folds its out-of-range index onto bit 0, and eqy finds it not equivalent. Mutant M38 survives `test-cam-tap` because Test-Logic-Reset clears the flag before any capture. Both stay in the table as known issues. M17 and M33 are waived with their reasons in the table.
