@@ -21,6 +21,10 @@ module wjr_reset_ctrl
   localparam int unsigned SYNC_STAGES = 2;
   localparam int unsigned STRETCH_CYCLES = 3;
   localparam int unsigned RELEASE_MAX = 16;
+  localparam int unsigned RELEASE_HOLD = 12;
+  localparam int unsigned HOLD_CNT_WIDTH = $clog2(RELEASE_HOLD + 1);
+
+  typedef logic [HOLD_CNT_WIDTH-1:0] hold_cnt_t;
 
   // ==========================================================================
   // Core pin reset
@@ -74,11 +78,29 @@ module wjr_reset_ctrl
     .o_q    (shift_rst_core_n)
   );
 
+  // Release hold
+  // The internal reset is held for RELEASE_HOLD cycles after the pin release
+  // before the acknowledge counts. From unknown register values the divider
+  // finds its phase only at the pin release, and the acknowledge is unknown
+  // until the shift domain has sampled its reset on that clock.
+  hold_cnt_t hold_cnt_r;
+  logic      hold_done;
+
+  assign hold_done = hold_cnt_r == hold_cnt_t'(RELEASE_HOLD);
+
+  always_ff @(posedge i_core_clk) begin
+    if (!core_pin_rst_n) begin
+      hold_cnt_r <= '0;
+    end else if (!hold_done) begin
+      hold_cnt_r <= hold_cnt_r + 1'b1;
+    end
+  end
+
   // Internal core reset
   always_ff @(posedge i_core_clk) begin
     if (!core_pin_rst_n) begin
       core_rst_r <= 1'b0;
-    end else if (!shift_rst_core_n) begin
+    end else if (hold_done && !shift_rst_core_n) begin
       core_rst_r <= 1'b1;
     end
   end
@@ -149,6 +171,10 @@ module wjr_reset_ctrl
   ) |-> !$past(
       shift_rst_core_n
   ));
+
+  // Not released before the hold has run out
+  a_hold_first :
+  assert property (@(posedge i_core_clk) $rose(core_rst_r) |-> $past(hold_done));
 
   // Internal reset ends within RELEASE_MAX cycles of the pin sampled high
   a_release_bound :
