@@ -90,10 +90,13 @@ $(foreach build,$(UNIT_BUILDS),$(eval $(call unit_build,$(build))))
 # Gate-level reset from unknown state
 # ============================================================================
 # Icarus runs each build's synthesized netlist with the platform's cell
-# models, starting every flop at X. Run make synth first for the netlists.
+# models, starting every flop at X, once with the core reset pin low from
+# time zero and once with the pin high first. Run make synth first for the
+# netlists.
 IVERILOG     ?= iverilog
 VVP          ?= vvp
 GLS_SOURCES  := dv/gls/wjr_gls_reset_tb.sv dv/gls/fakeregfile_128x64.sv
+GLS_STARTS   := pin_low pin_high
 GLS_DEFINES_wjr_lbist_cc  :=
 GLS_DEFINES_wjr_lbist_cam := -D WJR_GLS_CAM
 
@@ -102,9 +105,10 @@ GLS_DEFINES_wjr_lbist_cam := -D WJR_GLS_CAM
 gls-reset:
 	@$(MAKE) --no-print-directory -k $(addprefix gls-reset-,$(SYNTH_BUILDS)) \
 	  || { echo "FAIL gls-reset: see the builds above"; exit 1; }; \
-	echo "PASS gls-reset: $(words $(SYNTH_BUILDS)) builds"
+	echo "PASS gls-reset: $(words $(SYNTH_BUILDS)) builds, $(words $(GLS_STARTS)) starts each"
 
 # $(call gls_build,TOP)
+# Every start runs even when an earlier one fails
 define gls_build
 gls-reset-$(1):
 	@if [ -z "$$$$FLOW_HOME" ]; then echo "FAIL gls-reset $(1): FLOW_HOME is not set"; exit 1; fi
@@ -115,15 +119,22 @@ gls-reset-$(1):
 	$(IVERILOG) -g2012 $(GLS_DEFINES_$(1)) -s wjr_gls_reset_tb -o $$$$work/gls/sim \
 	  $(GLS_SOURCES) $$$$netlist $$$$cells/*RVT*.v $$$$cells/empty.v > $$$$work/gls/compile.log 2>&1 \
 	  || { tail -n 20 $$$$work/gls/compile.log; echo "FAIL gls-reset $(1): compile failed"; exit 1; }; \
-	$(VVP) -n $$$$work/gls/sim > $$$$work/gls/sim.log 2>&1; \
-	grep -E '^(ERROR|INFO|read)' $$$$work/gls/sim.log | head -n 20; \
-	grep -E '^checked outputs' $$$$work/gls/sim.log \
-	  || { echo "FAIL gls-reset $(1): no list of checked outputs"; exit 1; }; \
-	if grep -q '^PASS gls-reset' $$$$work/gls/sim.log; then \
-	  echo "PASS gls-reset $(1)"; \
-	else \
-	  echo "FAIL gls-reset $(1): see $$$$work/gls/sim.log"; exit 1; \
-	fi
+	failed=0; \
+	for start in $(GLS_STARTS); do \
+	  log=$$$$work/gls/sim_$$$$start.log; \
+	  echo "== gls-reset $(1), start $$$$start"; \
+	  $(VVP) -n $$$$work/gls/sim +$$$$start > $$$$log 2>&1; \
+	  grep -E '^(ERROR|INFO|read|start)' $$$$log | head -n 20; \
+	  grep -E '^checked low' $$$$log; \
+	  if ! grep -E '^checked outputs' $$$$log; then \
+	    echo "FAIL gls-reset $(1) $$$$start: no list of checked outputs"; failed=1; \
+	  elif grep -q '^PASS gls-reset' $$$$log; then \
+	    echo "PASS gls-reset $(1) $$$$start"; \
+	  else \
+	    echo "FAIL gls-reset $(1) $$$$start: see $$$$log"; failed=1; \
+	  fi; \
+	done; \
+	test $$$$failed -eq 0
 endef
 
 $(foreach build,$(SYNTH_BUILDS),$(eval $(call gls_build,$(build))))

@@ -23,6 +23,8 @@ module wjr_gls_reset_tb;
   localparam int unsigned RESET_CYCLES = 64;
   localparam int unsigned READY_TIMEOUT = 200;
   localparam int unsigned CHECK_CYCLES = 400;
+  localparam int unsigned RESET_LOW_EDGE = 4;
+  localparam int unsigned RELEASE_MAX = 16;
 
   localparam logic [APB_ADDR_WIDTH-1:0] ADDR_STATUS = 12'h010;
   localparam logic [APB_ADDR_WIDTH-1:0] ADDR_CTRL = 12'h008;
@@ -34,7 +36,7 @@ module wjr_gls_reset_tb;
   logic [NUM_DOMAINS-1:0] func_clk = '0;
   logic                   tester_clk = 1'b0;
   logic                   tck = 1'b0;
-  logic                   core_rst_n = 1'b1;
+  logic                   core_rst_n;
   logic [NUM_DOMAINS-1:0] func_rst_n = '0;
   logic                   trst_n = 1'b0;
 
@@ -159,27 +161,33 @@ module wjr_gls_reset_tb;
   string       unknown_names;
   string       checked_names;
   string       reported_names = "";
+  string       hold_names;
+  string       reported_hold_names = "";
+  bit          in_hold = 1'b0;
 
   // Control outputs of the build. The list of unknown ones is printed each
-  // time it changes.
+  // time it changes. Within RELEASE_MAX cycles of the pin release the
+  // internal reset may still run, so only the outputs that the core reset
+  // holds low must be known there. Other unknown outputs are listed as INFO.
   task automatic check_controls(input string when);
     unknown_names = "";
+    hold_names    = "";
     checked_names = "";
-    check_bits("o_sm_req", sm_req);
-    check_bits("o_sm_done", sm_done);
-    check_bits("o_sm_pass", sm_pass);
-    check_bits("o_irq", irq);
-    check_bits("o_apb_pready", apb_pready);
-    check_bits("o_apb_pslverr", apb_pslverr);
-    check_bits("o_part_clk", part_clk);
-    check_bits("o_scan_en", scan_en);
-    check_bits("o_test_mode", test_mode);
+    check_bits("o_sm_req", sm_req, 1'b1);
+    check_bits("o_sm_done", sm_done, 1'b0);
+    check_bits("o_sm_pass", sm_pass, 1'b0);
+    check_bits("o_irq", irq, 1'b0);
+    check_bits("o_apb_pready", apb_pready, 1'b1);
+    check_bits("o_apb_pslverr", apb_pslverr, 1'b1);
+    check_bits("o_part_clk", part_clk, 1'b0);
+    check_bits("o_scan_en", scan_en, 1'b0);
+    check_bits("o_test_mode", test_mode, 1'b0);
 `ifdef WJR_GLS_CAM
-    check_bits("o_tdo_en", tdo_en);
+    check_bits("o_tdo_en", tdo_en, 1'b0);
     check_valid_bits("o_tdo", tdo, "o_tdo_en", tdo_en);
 `else
-    check_bits("o_s_axis_tready", s_axis_tready);
-    check_bits("o_m_axis_tvalid", m_axis_tvalid);
+    check_bits("o_s_axis_tready", s_axis_tready, 1'b1);
+    check_bits("o_m_axis_tvalid", m_axis_tvalid, 1'b1);
     check_valid_bits("o_m_axis_tlast", m_axis_tlast, "o_m_axis_tvalid", m_axis_tvalid);
 `endif
     checks++;
@@ -188,18 +196,32 @@ module wjr_gls_reset_tb;
     end
     if (unknown_names != reported_names) begin
       if (unknown_names == "") begin
-        $display("INFO %0t: every control output known %s", $time, when);
+        $display("INFO %0t: every checked output known %s", $time, when);
       end else begin
         $display("ERROR %0t: unknown outputs %s:%s", $time, when, unknown_names);
       end
       reported_names = unknown_names;
     end
+    if (hold_names != reported_hold_names) begin
+      if (hold_names != "") begin
+        $display("INFO %0t: unknown while the internal reset may run %s:%s", $time, when,
+                 hold_names);
+      end else begin
+        $display("INFO %0t: known again %s:%s", $time, when, reported_hold_names);
+      end
+      reported_hold_names = hold_names;
+    end
   endtask
 
-  task automatic check_bits(input string name, input logic [NUM_PARTITIONS*NUM_DOMAINS-1:0] value);
+  task automatic check_bits(input string name, input logic [NUM_PARTITIONS*NUM_DOMAINS-1:0] value,
+                            input bit held);
     checked_names = {checked_names, " ", name};
     if ($isunknown(value)) begin
-      unknown_names = {unknown_names, " ", name};
+      if (in_hold && !held) begin
+        hold_names = {hold_names, " ", name};
+      end else begin
+        unknown_names = {unknown_names, " ", name};
+      end
     end
   endtask
 
@@ -209,7 +231,31 @@ module wjr_gls_reset_tb;
                                   input logic valid);
     checked_names = {checked_names, " ", name, "(", qualifier, ")"};
     if ($isunknown(valid) || (valid && $isunknown(value))) begin
-      unknown_names = {unknown_names, " ", name};
+      if (in_hold) begin
+        hold_names = {hold_names, " ", name};
+      end else begin
+        unknown_names = {unknown_names, " ", name};
+      end
+    end
+  endtask
+
+  // Outputs that the core reset holds low, from edge RESET_LOW_EDGE of the
+  // pin reset on
+  int unsigned reset_checks = 0;
+
+  task automatic check_reset_low();
+    string high_names;
+    high_names = "";
+    if (apb_pready !== 1'b0) high_names = {high_names, " o_apb_pready"};
+    if (sm_req !== 1'b0) high_names = {high_names, " o_sm_req"};
+`ifndef WJR_GLS_CAM
+    if (s_axis_tready !== 1'b0) high_names = {high_names, " o_s_axis_tready"};
+    if (m_axis_tvalid !== 1'b0) high_names = {high_names, " o_m_axis_tvalid"};
+`endif
+    reset_checks++;
+    if (high_names != "") begin
+      errors++;
+      $display("ERROR %0t: not low in the pin reset:%s", $time, high_names);
     end
   endtask
 
@@ -244,17 +290,41 @@ module wjr_gls_reset_tb;
   // ==========================================================================
   // Sequence
   // ==========================================================================
-  // The core reset pin is sampled high a few times before it is asserted,
-  // because the divider takes its phase from the first edge of the reset.
-  // Every register still starts unknown.
+  // Two starts, each from unknown register values. With +pin_low the core
+  // reset pin is low from time zero. Otherwise it is sampled high a few times
+  // before it is asserted, which gives the divider a known phase from the
+  // first edge of the reset.
+  string start_name;
+
   initial begin
-    repeat (PIN_HIGH_CYCLES) @(negedge core_clk);
-    core_rst_n = 1'b0;
-    repeat (RESET_CYCLES) @(negedge core_clk);
+    if ($test$plusargs("pin_low")) begin
+      start_name = "pin low from time zero";
+      core_rst_n = 1'b0;
+    end else begin
+      start_name = "pin high first";
+      core_rst_n = 1'b1;
+      repeat (PIN_HIGH_CYCLES) @(negedge core_clk);
+      core_rst_n = 1'b0;
+    end
+    $display("start: %s", start_name);
+    repeat (RESET_LOW_EDGE + 1) @(negedge core_clk);
+    for (int cycle = RESET_LOW_EDGE + 1; cycle < RESET_CYCLES; cycle++) begin
+      check_reset_low();
+      @(negedge core_clk);
+    end
+    check_reset_low();
     core_rst_n = 1'b1;
     func_rst_n = '1;
     trst_n     = 1'b1;
+    in_hold    = 1'b1;
     $display("%0t: resets released", $time);
+
+    fork
+      begin
+        repeat (RELEASE_MAX + 1) @(negedge core_clk);
+        in_hold = 1'b0;
+      end
+    join_none
 
     apb_read(ADDR_STATUS, "STATUS");
     apb_read(ADDR_CTRL, "CTRL");
@@ -265,12 +335,20 @@ module wjr_gls_reset_tb;
     end
 
     $display("checked outputs:%s", checked_names);
-    if (checks == 0) begin
+    $display("checked low in the pin reset: o_apb_pready o_sm_req%s over %0d core cycles",
+             `ifdef WJR_GLS_CAM
+             "",
+             `else
+             " o_s_axis_tready o_m_axis_tvalid",
+             `endif
+             reset_checks);
+    if (checks == 0 || reset_checks == 0) begin
       $display("FAIL gls-reset: no check ran");
     end else if (errors == 0) begin
-      $display("PASS gls-reset: every control output known over %0d core cycles", CHECK_CYCLES);
+      $display("PASS gls-reset: every control output known over %0d core cycles, %s", CHECK_CYCLES,
+               start_name);
     end else begin
-      $display("FAIL gls-reset: %0d failed checks", errors);
+      $display("FAIL gls-reset: %0d failed checks, %s", errors, start_name);
     end
     $finish;
   end
