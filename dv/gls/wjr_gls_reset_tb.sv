@@ -242,6 +242,11 @@ module wjr_gls_reset_tb;
   // Outputs that the core reset holds low, from edge RESET_LOW_EDGE of the
   // pin reset on
   int unsigned reset_checks = 0;
+`ifdef WJR_GLS_CAM
+  string reset_low_names = "o_apb_pready o_sm_req";
+`else
+  string reset_low_names = "o_apb_pready o_sm_req o_s_axis_tready o_m_axis_tvalid";
+`endif
 
   task automatic check_reset_low();
     string high_names;
@@ -335,12 +340,7 @@ module wjr_gls_reset_tb;
     end
 
     $display("checked outputs:%s", checked_names);
-    $display("checked low in the pin reset: o_apb_pready o_sm_req%s over %0d core cycles",
-             `ifdef WJR_GLS_CAM
-             "",
-             `else
-             " o_s_axis_tready o_m_axis_tvalid",
-             `endif
+    $display("checked low in the pin reset: %s over %0d core cycles", reset_low_names,
              reset_checks);
     if (checks == 0 || reset_checks == 0) begin
       $display("FAIL gls-reset: no check ran");
