@@ -68,7 +68,7 @@ Port                       Dir Width  Description
 ``i_func_rst_n``           in  D      Functional reset pins, raw
 ``i_tester_clk``           in  1      Tester shift clock, no load unless ``TESTER_CLOCK`` is 1
 ``i_tester_sel``           in  1      Core level, tester session, no load unless ``TESTER_CLOCK`` is 1
-``o_core_rst_n``           out 1      Internal core reset, released after the shift acknowledge
+``o_core_rst_n``           out 1      Internal core reset, released after the hold count and the shift acknowledge
 ``o_clk_shift``            out 1      Shift clock
 ``o_shift_rst_n``          out 1      Shift-domain reset
 ``i_shift_div``            in  2      Static, ``SHIFT_CFG.SHIFT_DIV``
@@ -410,7 +410,8 @@ Reset                 Effect in the clock controller
                       flop, take counts, stop, test mode and functional
                       reset report reset. The divider runs at ratio 2 and the
                       OCCs return to functional as on an abort.
-                      ``o_core_rst_n`` falls one cycle later.
+                      ``o_core_rst_n`` falls one cycle later and rises at
+                      least 12 cycles after the synchronized release.
 Shift reset           The internal core reset synchronized to ``clk_shift``.
                       Scan enable register and capture done detection reset.
 Tester-clock reset    The core reset synchronized to ``i_tester_clk`` (camera
@@ -426,20 +427,33 @@ Tester-clock reset    The core reset synchronized to ``i_tester_clk`` (camera
 ===================== =========================================================
 
 The internal core reset is released only while the core sees the shift reset
-asserted. The copy of the internal reset that feeds the shift synchronizer is
-moved only on core edges where ``clk_shift`` falls, which are the edges at
-which the phase register reads high. ``clk_shift`` is itself a core register,
-so this copy never changes on the edge that samples it.
+asserted, and only after a hold counter has run for ``RELEASE_HOLD`` (12) core
+cycles since the synchronized pin release. The counter is cleared by the
+synchronized pin reset. The copy of the internal reset that feeds the shift
+synchronizer is moved only on core edges where ``clk_shift`` falls, which are
+the edges at which the phase register reads high. ``clk_shift`` is itself a
+core register, so this copy never changes on the edge that samples it.
 
-When the shift domain is already in reset as the pin is released, which is the
-case after every reset longer than a few cycles, ``o_core_rst_n`` rises 2 core
-cycles after the pin is first sampled high. The longest case is a pin reset of
-one sample, where the shift domain has not yet seen the reset. Counted from
-the edge that samples the pin high, the internal reset falls at edge 1, the
-copy has moved and ``clk_shift`` rises at edge 5 at the latest, the second
-stage of the shift synchronizer takes the reset at edge 7, the acknowledge
-synchronizer passes it at edge 9, and ``o_core_rst_n`` rises at edge 10. The
-specification allows 16.
+The hold exists for a start from unknown register values with the pin low
+from power-up. The divider then has no known phase during the pin reset,
+because its reset edge needs a sample of the pin high first. Its phase
+becomes known only at the restart in the first cycle after the pin release.
+Without the hold, the internal reset would sample an unknown acknowledge at
+that point, and the gate-level simulation would keep ``o_apb_pready``,
+``o_apb_pslverr`` and ``o_s_axis_tready`` unknown. Counted from the edge that
+samples the pin high, the divider restarts low at edge 2, the copy takes the
+reset at edge 4, ``clk_shift`` rises at edges 5 and 7, the acknowledge
+synchronizer passes it at edge 9, and the hold runs out at edge 13. The
+internal reset rises at edge 14.
+
+After a pin reset of one sample the shift domain has not seen the reset
+before the release either, and its acknowledge arrives at edge 9 as above.
+``o_core_rst_n`` therefore rises 14 core cycles after the pin is first
+sampled high whenever the acknowledge arrives within the hold. The
+specification allows 16. In the gate-level start with the pin low from
+power-up, the partition clocks stay unknown for a few core cycles after the
+pin release, while the internal reset still holds, because the shift-gate
+latches see their first known ``clk_shift`` level only after the restart.
 
 The functional reset seen by the core is stretched by three functional cycles
 before its two-flop core synchronizer, so even a reset of one 480 MHz cycle is
@@ -625,6 +639,7 @@ Assertion                   Module                  Property
 ``a_lost_divider``          ``wjr_clk_tester``      Tester branch deselected once the clock is lost
 ``a_core_after_shift``      ``wjr_reset_ctrl``      Core released only while the shift reset is
                                                     seen
+``a_hold_first``            ``wjr_reset_ctrl``      Internal reset not released before the hold count
 ``a_release_bound``         ``wjr_reset_ctrl``      Internal reset ends within 16 cycles of the pin
 ``a_toggle_in_reset``       ``wjr_shift_div``       Divider toggles through reset
 ``a_stop_low``              ``wjr_shift_div``       Low one edge after a stop

@@ -89,14 +89,15 @@ or run that covers it with its current status.
        reset waits for the shift domain's acknowledge. Scan enable and shift
        gates are qualified by a core-domain session flop that resets to zero.
        The clock mux returns to the divided clock without a tester-clock edge.
+       After the pin release the internal reset is held for 12 core cycles
+       before the acknowledge counts, so that from unknown register values
+       the shift domain takes its reset on a divided clock of known phase.
      - ``make test-clk`` (core resets in mid-session), ``make
        test-clk-prims`` (clock mux held in reset from time zero), ``make
        test-cam-core-reset`` (core reset with the tester clock stopped) and
        ``make test-top-stream-reset-core``. Pass. ``make gls-reset`` runs
-       the synthesized netlists from X in Icarus and fails: the divider
-       toggles from an unknown phase through the reset, so the shift reset
-       and its acknowledge, and with them the internal core reset, stay
-       unknown.
+       the synthesized netlists of both builds from X in Icarus, with the
+       pin low from time zero and with the pin high first. Pass.
    * - DR-7
      - high
      - An abort left FIFOs, unpackers and packers mid-packet, so the next

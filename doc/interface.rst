@@ -217,6 +217,11 @@ is taken through a reset synchronizer in the domain it resets. The shift
 domain reset is the core reset synchronized to ``clk_shift``. The core
 domain's internal reset is held until the shift domain has acknowledged its
 own reset, so the shift domain never leaves reset before the core domain.
+After the synchronized release of ``i_core_rst_n`` the internal reset is also
+held for a fixed count of 12 core cycles before the acknowledge is taken. The
+count lets the shift domain sample its reset on ``clk_shift`` after the
+divider has restarted at a known phase, which also holds when the registers
+start from unknown values and ``i_core_rst_n`` is low from power-up.
 
 Two elements use an asynchronous reset, because their clock may not run:
 
@@ -238,11 +243,11 @@ follows ``i_core_rst_n`` through a two-stage synchronizer and one register.
 If ``i_core_rst_n`` is first sampled low at rising edge 0 of ``i_core_clk``,
 ``o_apb_pready``, ``o_s_axis_tready`` and ``o_m_axis_tvalid`` are sampled
 low from edge 3 on, and ``o_sm_req``, ``o_sm_done`` and ``o_sm_pass`` from
-edge 4 on. The internal reset ends
-at most 16 core cycles after ``i_core_rst_n`` is sampled high. Every port
-accepts a transfer in the first cycle after its reset ends, which is the first
-cycle in which ``o_apb_pready`` (for an access in its access phase) or
-``o_s_axis_tready`` reads high.
+edge 4 on. If ``i_core_rst_n`` is first sampled high at rising edge 0 and
+stays high, the internal reset ends at edge 14 at the earliest and at edge 16
+at the latest. Every port accepts a transfer in the first cycle after its
+reset ends, which is the first cycle in which ``o_apb_pready`` (for an access
+in its access phase) or ``o_s_axis_tready`` reads high.
 
 Reset of one domain alone
 -------------------------
