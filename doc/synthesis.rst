@@ -99,7 +99,7 @@ The table was measured before the checkpoint walkers were reworked to share
 one fetch port. A later run of ``make synth`` on the reworked design gives
 totals of 126,874 (cc), 97,672 (cam) and 55,824 (p2c128) generic cells. In
 the cc build the signature unit falls to 30,630 cells, of which the eight
-walkers take 5,504, and the flat ASAP7 netlist has 193,346 cells. The
+walkers take 5,504, and the flat ASAP7 netlist has 193,346 to 194,161 cells in the runs made on the last versions of the design. The
 signature unit is still over twice its estimate, mostly because of the
 snapshot RAMs built from flops.
 

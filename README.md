@@ -125,6 +125,7 @@ Each figure was measured by the make target beside it.
 | Low-power fill, scan-in toggle rate at weight 5 and 2 | reported | 15.1% and 31.8% | `make test-lbist-keyon` |
 | Functional clocks back after an abort (stream, software abort mid-shift, and cutting a four-pulse capture train of a 50 MHz domain) | within 64 core cycles | 7.0 and 36.1 core cycles | `make test-top-stream-abort-shift`, `-abort-pulse` |
 | Functional clocks back after a TAP reset | within 64 core cycles | 7.7 core cycles | `make test-cam-tap-reset` |
+| Gate-level reset from an all-X start, both builds, reset pin low from time zero and high first | every control output known after reset | pass | `make gls-reset` |
 | Restart from a snapshot while `SNAP_DATA` is read in every cycle | the specification's nine core cycles for the snapshot read | first advance 25 core cycles after the command, as without reads | `make test-lbist-restart-reads` |
 | Functional clocks back after an abort, clock controller alone | within 64 core cycles | at most 39 core cycles, and 49 with the tester clock stopped | `make test-clk` |
 | Encoding rate, 1% care bits, 8 channels | at least 99% | 99.25% (1,985 of 2,000); 99.33% (298 of 300) in `make test` | `make encoding`, `make test-encoding` |
@@ -132,10 +133,10 @@ Each figure was measured by the make target beside it.
 | Encoding rate, 1% and 1.5% care bits, 4 and 2 channels | reported | 0% (fewer channel variables than care bits) | `make encoding` |
 | Stuck-at coverage of the fixture core after 16,384 LBIST patterns, capture program `0:4,1:4,2:4,3:4` | at least 95% | 86.69% from the captures (missed); 96.69% with the shift path credited | `make faultcov` |
 | Launch-on-capture transition coverage of the fixture core, same run | at least 80% | 79.29% from the captures (missed); 87.60% with the shift path credited | `make faultcov` |
-| Cells and `fakeregfile_128x64` macros, `wjr_lbist_cc` | reported (the design review budgets 25 macros) | 193,346 cells, 25 macros | `make synth` |
-| Cells and macros, `wjr_lbist_cam` | reported (9 macros budgeted) | 184,088 cells, 9 macros | `make synth` |
-| Worst setup slack before placement, ASAP7 slow corner, `wjr_lbist_cc` | no negative slack | core +608.1 ps, shift +914.9 ps, functional +1638.4 ps, no failing endpoint | `make synth` |
-| Worst setup slack before placement, ASAP7 slow corner, `wjr_lbist_cam` | no negative slack | core +619.8 ps, shift from the divider +799.1 ps, shift from the tester clock +7646.8 ps, tester +7896.9 ps, TCK +9674.0 ps, functional +1646.0 ps, no failing endpoint | `make synth` |
+| Cells and `fakeregfile_128x64` macros, `wjr_lbist_cc` | reported (the design review budgets 25 macros) | 194,161 cells, 25 macros | `make synth` |
+| Cells and macros, `wjr_lbist_cam` | reported (9 macros budgeted) | 157,269 cells, 9 macros | `make synth` |
+| Worst setup slack before placement, ASAP7 slow corner, `wjr_lbist_cc` | no negative slack | core +614.8 ps, shift +861.7 ps, functional +1638.5 ps, no failing endpoint | `make synth` |
+| Worst setup slack before placement, ASAP7 slow corner, `wjr_lbist_cam` | no negative slack | core +485.6 ps, shift from the divider +847.6 ps, shift from the tester clock +7646.8 ps, tester +7896.9 ps, TCK +9674.0 ps, functional +1646.0 ps, no failing endpoint | `make synth` |
 | Line and branch coverage of the shipped RTL over every top-level test | at least 90% | 97.7% of lines, 97.0% of branches | `make coverage` |
 | Cover points of the corner cases | every point hit | 3 of 4 (`c_abort_in_double` not hit in the measured run) | `make coverage` |
 
@@ -150,8 +151,8 @@ target, every test that fails and every known weakness.
 - The fixture core has 2,801 cells (the requirements give about 3,000). It has no synthesis or timing target of its own.
 - In `test-lbist-fixture` the signature of the stuck-cell run is not predicted, only its FAIL result and fail record, and the design assertions are off during that run because the fixture's shift assertion reports the forced cell.
 - `make pnr` does not exist. `make synth` times the netlists before placement with ideal clocks and no wire parasitics, so the margins will shrink after placement, and hold is reported for information only. The port delays (20% of the period as maximum, 5% as minimum) are assumed, since no document states them. The two-partition reduced build is 58,102 generic cells before the checkpoint-walker rework (`make synth`, unit table), more than the 40,000 at which the requirements ask for layout at reduced size or unit by unit.
-- `wjr_lbist_cc` synthesizes to 193,346 ASAP7 cells (`make synth`) against the architecture's estimate of about 50,000. After the checkpoint-walker rework the largest parts are the stream port (32,349 generic cells, of which the unpackers 10,075), the signature unit (30,630, of which snapshot RAMs built from flops 12,463), the partition slices and the register file (19,462). Each unit over twice its estimate has its reason in the Synthesis document; the fixes listed there (snapshot global part in macro rows, shared unpacker sizes, fail-collector slots holding an entry index, tables of the register file in RAM) are not made yet.
-GLS_PLACEHOLDER
+- `wjr_lbist_cc` synthesizes to 194,161 ASAP7 cells (`make synth`) against the architecture's estimate of about 50,000. After the checkpoint-walker rework the largest parts are the stream port (32,349 generic cells, of which the unpackers 10,075), the signature unit (30,630, of which snapshot RAMs built from flops 12,463), the partition slices and the register file (19,462). Each unit over twice its estimate has its reason in the Synthesis document; the fixes listed there (snapshot global part in macro rows, shared unpacker sizes, fail-collector slots holding an entry index, tables of the register file in RAM) are not made yet.
+- In `make gls-reset` with the core reset pin low from time zero, `o_part_clk` is unknown for about 7 core cycles after the pin release, while the internal reset still holds, because in a four-state simulation the divider phase becomes known only at its restart after the release. The check therefore counts outputs other than those the reset holds low only from 17 core cycles after the release. Silicon is not affected.
 - The formal task `retake` (gate exclusion at all times with the take free in every cycle) is undecided: abc pdr proved 19 of 52 properties in 57 minutes and left the exclusion properties open, so it is not in `make formal`. The hand-over race it found is closed by the take count of each OCC and is covered in simulation by `make test-clk`, `make test-top-clock-race` and `make test-cam-clock-race`.
 - The formal task `pulse` (whole pulses from two edges after the abort) is undecided after 15 minutes of abc pdr, so whole pulses and gate exclusion in the first two edges are checked in simulation only. The abort proof covers running functional clocks of 48 MHz and faster on a half-core-cycle grid in the central-compute build, not the tester mux, a stopped functional clock or a core reset as the abort event.
 - `make coverage` counts Verilator's block and branch points only, with no expression, toggle or state coverage, and code that no test can reach (default arms of fully decoded cases) is counted as uncovered. The coverage runs use seed 1 only.
