@@ -264,8 +264,12 @@ synchronizer. A start is taken when the OCC is armed (take seen and functional
 branch closed), the shift-gate status is clear and no train is running. The
 first pulse is enabled straight from the synchronizer output, and the others
 from a train register and a counter, so a slot of ``n`` pulses holds the gate
-enable for exactly ``n`` cycles. The done toggle flips on the edge of the last
-pulse. Outside a session the generator copies the synchronized start, so a
+enable for exactly ``n`` cycles. The done toggle flips on the rising edge of
+the last pulse and leaves the generator through a flop on the following
+falling edge. By then the functional gate latch holds its enable low, so a
+clock that stops high inside its last pulse never reports done and the
+capture limit ends the session, and the shift branch can never open behind
+an unfinished pulse. Outside a session the generator copies the synchronized start, so a
 stale toggle or a change of the program between sessions never starts a
 train. The functional reset leaves the done toggle as it is, because a
 cleared toggle would start the train of the next slot's domain. A train stops at a pulse boundary when the take is withdrawn, and its
@@ -278,7 +282,7 @@ done toggle of the last enabled slot returns through a two-flop synchronizer
 in the shift domain. ``o_capture_done`` is the change of that toggle, passed
 only while a capture started in this session is outstanding.
 
-One slot of ``n`` pulses takes ``n + 1`` functional cycles plus up to one
+One slot of ``n`` pulses takes ``n + 1.5`` functional cycles plus up to one
 cycle of phase from its start toggle to its done toggle. For four slots of two
 pulses at 480 MHz and a 240 MHz shift clock this gives between 7 and 10 shift
 cycles from the cycle in which ``i_capture_start`` toggles to the cycle of

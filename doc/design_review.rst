@@ -317,6 +317,22 @@ or run that covers it with its current status.
      - ``make test-lbist-fail-burst`` (eight partitions with two entries one
        to four steps apart, every stored record predicted by the reference
        model and every first record stored). Pass.
+   * - DR-25
+     - high
+     - A functional clock stopped high during the only pulse of its capture
+       slot. The done toggle left on the rising edge of that pulse, so the
+       window ended and the next load opened the shift gate while the
+       functional gate latch, which takes a new enable only while its clock
+       is low, still held the pulse enable.
+     - The done toggle of every slot leaves on the falling edge that ends
+       its last pulse, when the functional gate latch already holds its
+       enable low. A clock stopped high never reports done, and the capture
+       limit ends the session with cause ``CAPTURE_CLOCK``. The cost is half
+       a functional period per slot (the stream figure went from 270 to 271
+       shift cycles per pattern).
+     - ``make test-top-clock-stop`` (clock stopped high and low, mid-shift
+       and on the first capture pulse, stream and LBIST mode, gate
+       exclusion asserted in the OCC). Pass.
 
 Budgets
 =======

@@ -638,7 +638,8 @@ order in which the domains pulse.
 
 The pulse generator of a domain waits for its start toggle through a
 two-flop synchronizer in its domain, gives exactly its programmed number of
-consecutive pulses and toggles its done. The start of slot 0 comes from the
+consecutive pulses and toggles its done on the falling edge of its clock
+that ends the last pulse. The start of slot 0 comes from the
 sequencer. The start of each later slot is the done toggle of the slot before
 it, taken directly into the next domain's synchronizer. The done of the last
 slot returns to the sequencer through a two-flop synchronizer in the shift
