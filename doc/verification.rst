@@ -1156,25 +1156,25 @@ code has its own target (``test-top-stream-proto1`` to ``proto7``).
 Measured results
 ----------------
 
-The figures below were measured by ``make coverage`` with four jobs
-(``COVERAGE_JOBS=4``) on the shared machine, in which all 48 runs passed and
-the target passed with the known issues below.
+The figures below were measured by the coverage step of one run of
+``.ci/run`` on a clean clone, in which all 55 runs passed and the target
+passed with the known issues below.
 
 =============================== ================= =================
 Unit (folder)                   Lines             Branches
 =============================== ================= =================
-Clock controller (``clk``)      245/245 (100%)    75/76 (98.7%)
+Clock controller (``clk``)      307/307 (100%)    91/92 (98.9%)
 Primitives (``common``)         97/97 (100%)      30/30 (100%)
-Registers, LBIST control and    773/804 (96.1%)   195/206 (94.7%)
+Registers, LBIST control and    777/813 (95.6%)   202/216 (93.5%)
 fail log (``ctrl``)
 Pin router (``pin``)            69/69 (100%)      10/10 (100%)
-Pattern sequencer (``seq``)     453/463 (97.8%)   96/104 (92.3%)
-Signature unit (``sig``)        228/234 (97.4%)   63/64 (98.4%)
+Pattern sequencer (``seq``)     481/486 (99.0%)   118/122 (96.7%)
+Signature unit (``sig``)        289/295 (98.0%)   75/76 (98.7%)
 Partition slice (``slice``)     82/82 (100%)      20/20 (100%)
 Stream port (``stream``)        489/501 (97.6%)   151/152 (99.3%)
 TAP (``tap``)                   226/229 (98.7%)   80/80 (100%)
 Top level (``top``)             7/7 (100%)        0/0
-Total                           2669/2731 (97.7%) 720/742 (97.0%)
+Total                           2824/2886 (97.9%) 777/798 (97.4%)
 =============================== ================= =================
 
 The cover points were hit as listed below. ``c_abort_in_double`` is in
@@ -1184,32 +1184,30 @@ The cover points were hit as listed below. ``c_abort_in_double`` is in
 Cover point                Hits     Note
 ========================== ======== ==========================================
 ``c_last_shift_stall``     210
-``c_abort_in_double``      0        No test cuts a double pulse between its
-                                    two pulses yet. The abort of
-                                    ``lbist_abort`` is written after the first
-                                    pulse and reaches the pulse generator
-                                    through a two-flop synchronizer of the
-                                    functional domain, so after the second.
-``c_reload_with_snapshot`` 18
-``c_tap_reset_in_session`` 1
+``c_abort_in_double``      0        The point needs the take withdrawn at the
+                                    pulse generator inside a double pulse.
+                                    ``clock_double`` puts the abort edge
+                                    between the two pulses at the ports on
+                                    every seed, but the withdrawn take reaches
+                                    the generator through its synchronizer
+                                    only after the second pulse, which is
+                                    then whole.
+``c_reload_with_snapshot`` 24
+``c_tap_reset_in_session`` 3
+``c_late_entry``           7        Checkpoint entry due before its fetch
 ========================== ======== ==========================================
 
-Of the 83 covergroup bins, the 20 in the table below were not hit. Each is in
+Of the 83 covergroup bins, the 17 in the table below were not hit. Each is in
 ``COVERAGE_KNOWN_ISSUES`` and the known issues of the README, with the test
 that would hit it.
 
 =================================== ===== ====================================
 Bins not hit                        Count Test that would hit them
 =================================== ===== ====================================
-``cg_end`` cause ``CAPTURE_CLOCK``  1     A stream test that stops a
-                                          functional clock inside a capture
-                                          pulse train
 ``cg_lbist_start`` 60 MHz shift     1     An LBIST test at ``SHIFT_DIV`` 2
 ``cg_stream_start`` 2 and 4         4     ``stream_eight`` with
 channels at 120 and 60 MHz                ``+CHANNELS`` and ``+SHIFT_DIV``
                                           together
-``cg_slot`` slots 0 and 3 with      2     More draws of ``lbist_keyon``, or a
-three pulses                              directed capture program
 ``cg_reset`` every group but idle,  12    A camera test that resets the TAP
 by TRST and by TMS, and the group         by TRST and by TMS from inside DR
 points                                    and IR scans and their pause states

@@ -28,14 +28,11 @@ COVERAGE_MAKE_ARGS := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 # each group a line of the known issues in the README. They are reported but
 # do not fail the target.
 COVERAGE_KNOWN_ISSUES := c_abort_in_double \
-                         cg_end.cp_cause.capture_clock \
                          cg_lbist_start.cp_shift.shift_60 \
                          cg_stream_start.x_chan_shift.chan_2_x_shift_120 \
                          cg_stream_start.x_chan_shift.chan_2_x_shift_60 \
                          cg_stream_start.x_chan_shift.chan_4_x_shift_120 \
                          cg_stream_start.x_chan_shift.chan_4_x_shift_60 \
-                         cg_slot.x_slot_pulses.slot?0?_x_three \
-                         cg_slot.x_slot_pulses.slot?3?_x_three \
                          cg_reset.*_scan \
                          cg_reset.*_pause
 
