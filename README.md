@@ -137,8 +137,8 @@ Each figure was measured by the make target beside it.
 | Cells and macros, `wjr_lbist_cam` | reported (9 macros budgeted) | 157,269 cells, 9 macros | `make synth` |
 | Worst setup slack before placement, ASAP7 slow corner, `wjr_lbist_cc` | no negative slack | core +614.8 ps, shift +861.7 ps, functional +1638.5 ps, no failing endpoint | `make synth` |
 | Worst setup slack before placement, ASAP7 slow corner, `wjr_lbist_cam` | no negative slack | core +485.6 ps, shift from the divider +847.6 ps, shift from the tester clock +7646.8 ps, tester +7896.9 ps, TCK +9674.0 ps, functional +1646.0 ps, no failing endpoint | `make synth` |
-| Line and branch coverage of the shipped RTL over every top-level test | at least 90% | 97.7% of lines, 97.0% of branches | `make coverage` |
-| Cover points of the corner cases | every point hit | 3 of 4 (`c_abort_in_double` not hit in the measured run) | `make coverage` |
+| Line and branch coverage of the shipped RTL over every top-level test | at least 90% | 97.9% of lines, 97.4% of branches | `make coverage` |
+| Cover points of the corner cases and the checkpoint walk | every point hit | 4 of 5 (`c_abort_in_double` not hit) | `make coverage` |
 
 ## Known issues
 
@@ -156,8 +156,8 @@ target, every test that fails and every known weakness.
 - The formal task `retake` (gate exclusion at all times with the take free in every cycle) is undecided: abc pdr proved 19 of 52 properties in 57 minutes and left the exclusion properties open, so it is not in `make formal`. The hand-over race it found is closed by the take count of each OCC and is covered in simulation by `make test-clk`, `make test-top-clock-race` and `make test-cam-clock-race`.
 - The formal task `pulse` (whole pulses from two edges after the abort) is undecided after 15 minutes of abc pdr, so whole pulses and gate exclusion in the first two edges are checked in simulation only. The abort proof covers running functional clocks of 48 MHz and faster on a half-core-cycle grid in the central-compute build, not the tester mux, a stopped functional clock or a core reset as the abort event.
 - `make coverage` counts Verilator's block and branch points only, with no expression, toggle or state coverage, and code that no test can reach (default arms of fully decoded cases) is counted as uncovered. The coverage runs use seed 1 only.
-COVER_PLACEHOLDER
-- The TAP reached 88.6% of lines and 87.5% of branches in the measured coverage run, before `test-cam-tap-states` added paused, empty and reset scans, and has not been measured again. The zero-bit scan checks of that test have not been tried against a planted fault.
+- `make coverage` does not hit the cover point `c_abort_in_double`, which needs the take withdrawn at the pulse generator inside a double pulse: `test-top-clock-double` puts the abort edge between the two pulses at the ports on every seed, but the withdrawn take reaches the generator only after the second pulse, which is then whole. Nor does it hit 16 covergroup bins: LBIST at 60 MHz shift, stream mode at 2 or 4 channels at 120 or 60 MHz (4 bins), and a TAP reset from any state group other than idle (12 bins, counting the group points). All are listed in `COVERAGE_KNOWN_ISSUES`, reported, and do not fail CI. The functional coverage model has no bins yet for abort source against the phase it lands in, for ingress FIFO empty and egress FIFO full at the last shift as separate cases, or for the mask of a stream packet, and a covergroup of protocol error codes was removed because it reported impossible counts in the camera build.
+- The zero-bit scan checks of `test-cam-tap-states` have not been tried against a planted fault.
 - The four-cycle guard on the tester-clock shift-gate status rests on analysis only, since `test-clk` also passes with a guard of two. A tester clock stopped low now holds that status until the loss is detected, which brings the return after an abort at the moment of the stop to an estimated 60 core cycles at 50 MHz (51 measured at worst by `make test-clk`).
 - The ASAP7 branches of the clock gate, clock mux and RAM wrappers are checked by `make synth` and `make gls-reset` only, not by `make lint`, and the `fakeregfile_128x64` enable polarities are assumed. The macro's simulation model (`dv/gls`) is the project's own.
 - The top-level testbenches keep the design assertions off for the first 20 core cycles of the power-up reset, because assertions in `wjr_fifo_dc`, `wjr_fail_collect` and `wjr_ckpt_walk` still fire on random power-up state at the first core edge.
