@@ -145,7 +145,7 @@ Each figure was measured by the make target beside it.
 The list below names every feature not built yet, every missed or unmeasured
 target, every test that fails and every known weakness.
 
-- `.ci/run` time: CI_TIME_PLACEHOLDER
+- `.ci/run` took 1,972 s (33 minutes) on eight cores from a clean clone with an empty HOME (lint 48 s, test 606 s, elab 29 s, coverage 281 s, formal 214 s, mutants 794 s), just over the aim of half an hour. The mutant step is the longest, because every mutant builds its unit testbench anew. On two cores the run has not been timed.
 - The fixture-core coverage targets are missed from the captures: stuck-at 86.69% against 95% and launch-on-capture transition 79.29% against 80% (`make faultcov`). The most the captures can reach with this fault list is 86.94% and 79.70%, because the shift legs of the scan multiplexers (8,885 stuck-at faults) and the first-cell loads (1,641) are exercised only by the shift, and the scan-enable network (6,174 transition faults) and 1,152 wires between domains need a shift launch or inter-domain capture. With the shift path credited by its structural rule the figures are 96.69% and 87.60%, reported on a separate line. One design attempt (wrapper cells and 48 test points) was made on top of the two earlier ones, and no further test point can pass the ceiling.
 - The fixture fault list is not collapsed, has no clock-network transition faults, and MISR aliasing is neglected. The two-pulse capture program was not measured again on the wrapped core. `scripts/faultcov*.py` keeps its own observability pass and fault-site pruning (1,175 lines in three files), because a whole-netlist `c_prop` per fault would take about 10^5 s for this fault list.
 - The fixture core has 2,801 cells (the requirements give about 3,000). It has no synthesis or timing target of its own.
