@@ -150,7 +150,7 @@ target, every test that fails and every known weakness.
 - The fixture fault list is not collapsed, has no clock-network transition faults, and MISR aliasing is neglected. The two-pulse capture program was not measured again on the wrapped core. `scripts/faultcov*.py` keeps its own observability pass and fault-site pruning (1,175 lines in three files), because a whole-netlist `c_prop` per fault would take about 10^5 s for this fault list.
 - The fixture core has 2,801 cells (the requirements give about 3,000). It has no synthesis or timing target of its own.
 - In `test-lbist-fixture` the signature of the stuck-cell run is not predicted, only its FAIL result and fail record, and the design assertions are off during that run because the fixture's shift assertion reports the forced cell.
-- `make pnr` does not exist. `make synth` times the netlists before placement with ideal clocks and no wire parasitics, so the margins will shrink after placement, and hold is reported for information only. The port delays (20% of the period as maximum, 5% as minimum) are assumed, since no document states them. The two-partition reduced build is 58,102 generic cells before the checkpoint-walker rework (`make synth`, unit table), more than the 40,000 at which the requirements ask for layout at reduced size or unit by unit.
+- `make pnr` does not exist. `make synth` times the netlists before placement with ideal clocks and no wire parasitics, so the margins will shrink after placement, and hold is reported for information only. The port delays (20% of the period as maximum, 5% as minimum) are assumed, since no document states them. The two-partition reduced build is 55,824 generic cells after the checkpoint-walker rework (`make synth`, unit table), more than the 40,000 at which the requirements ask for layout at reduced size or unit by unit.
 - `wjr_lbist_cc` synthesizes to 194,161 ASAP7 cells (`make synth`) against the architecture's estimate of about 50,000. After the checkpoint-walker rework the largest parts are the stream port (32,349 generic cells, of which the unpackers 10,075), the signature unit (30,630, of which snapshot RAMs built from flops 12,463), the partition slices and the register file (19,462). Each unit over twice its estimate has its reason in the Synthesis document; the fixes listed there (snapshot global part in macro rows, shared unpacker sizes, fail-collector slots holding an entry index, tables of the register file in RAM) are not made yet.
 - In `make gls-reset` with the core reset pin low from time zero, `o_part_clk` is unknown for about 7 core cycles after the pin release, while the internal reset still holds, because in a four-state simulation the divider phase becomes known only at its restart after the release. The check therefore counts outputs other than those the reset holds low only from 17 core cycles after the release. Silicon is not affected.
 - The formal task `retake` (gate exclusion at all times with the take free in every cycle) is undecided: abc pdr proved 19 of 52 properties in 57 minutes and left the exclusion properties open, so it is not in `make formal`. The hand-over race it found is closed by the take count of each OCC and is covered in simulation by `make test-clk`, `make test-top-clock-race` and `make test-cam-clock-race`.
@@ -177,5 +177,5 @@ target, every test that fails and every known weakness.
 - The 16-cycle capture window has no margin: every synchronizer hand-over that loses a destination cycle costs 0.35 points of shift efficiency. The done toggle of each slot leaves on the falling edge that ends its last pulse, so that a clock stopped high can never let the shift branch open behind it, and this half functional period per slot took the stream figure from 270 to 271 shift cycles per pattern (94.5%).
 - The dual-clock FIFO does not support a reset of one side alone, and `wjr_sync_pulse` needs its source pulses spaced by at least three destination periods plus one source period.
 - A checkpoint table whose entries of one partition are closer than the specified 16 observation steps may have entries skipped without a compare, as the specification allows, and such a skip is not counted anywhere.
-- A core reset within about three functional cycles of a withdrawn take that a slow OCC has not yet followed, followed at once by a new take, could still see a stale ready, because the core reset sets every take count to zero in one step. No test covers it.
+- A core reset within about three functional cycles of a withdrawn take that a slow OCC has not yet followed, followed at once by a new take, could still see a stale ready and open that domain's shift gate while its functional gate is enabled, a clock glitch, because the core reset sets every take count to zero in one step. No test covers it, and it is a release blocker.
 - Mutant M31 survives `test-stream` because Verilator folds its out-of-range index onto bit 0, and eqy finds it not equivalent. Mutant M38 survives `test-cam-tap` because Test-Logic-Reset clears the flag before any capture. Both stay in the table as known issues. M17 and M33 are waived with their reasons in the table.
