@@ -35,9 +35,13 @@ FAULTCOV_CASE_CAPTURES := $(FAULTCOV_CASE_DIR)/captures.hex
 FAULTCOV_PATTERNS ?= 16384
 FAULTCOV_RELOAD   ?= 0
 FAULTCOV_PROGRAM  ?= 0:4,1:4,2:4,3:4
-FAULTCOV_JOBS     ?= 4
+FAULTCOV_JOBS     ?= 2
 FAULTCOV_MASKED   ?= 0
 FAULTCOV_FULL_DIR := $(FAULTCOV_BUILD)/full
+
+# The shift simulation runs the windows of the first patterns only, each
+# window needing the scan inputs of its own load and of the next one
+FAULTCOV_SHIFT_PATTERNS ?= 1024
 FAULTCOV_REPORT   := $(FAULTCOV_BUILD)/report.txt
 
 .PHONY: faultcov faultcov-case faultcov-netlist faultcov-always faultcov-rtl-check \
@@ -131,7 +135,9 @@ test-faultcov-rtl: $(FAULTCOV_CHECK) $(FAULTCOV_CASE_LOADS) $(FAULTCOV_CASE_CAPT
 faultcov-always:
 
 FAULTCOV_FULL_ARGS = +PATTERNS=$(FAULTCOV_PATTERNS) +RELOAD=$(FAULTCOV_RELOAD) \
-                     +PROGRAM=$(FAULTCOV_PROGRAM) $(shell grep '^+SEEDS=' $(FAULTCOV_CASE_ARGS))
+                     +PROGRAM=$(FAULTCOV_PROGRAM) $(shell grep '^+SEEDS=' $(FAULTCOV_CASE_ARGS)) \
+                     +SHIFT=$(FAULTCOV_FULL_DIR)/shift.hex \
+                     +SHIFT_LOADS=$(shell echo $$(($(FAULTCOV_SHIFT_PATTERNS) + 1)))
 
 # Rebuilt on every run, because it depends on the make variables above
 $(FAULTCOV_FULL_DIR)/loads.hex: $(FAULTCOV_HARNESS) $(FAULTCOV_CASE_ARGS) faultcov-always
@@ -155,7 +161,9 @@ faultcov: $(FAULTCOV_NETLIST) $(FAULTCOV_FULL_DIR)/loads.hex faultcov-rtl-check
 	@$(FAULTCOV_PYTHON) $(FAULTCOV_SCRIPT) coverage --netlist $(FAULTCOV_NETLIST) \
 	  --layout $(FAULTCOV_FULL_DIR)/layout.txt --loads $(FAULTCOV_FULL_DIR)/loads.hex \
 	  --scan-in $(FAULTCOV_FULL_DIR)/scan_in.hex --patterns $(FAULTCOV_PATTERNS) \
+	  --shift $(FAULTCOV_FULL_DIR)/shift.hex --shift-patterns $(FAULTCOV_SHIFT_PATTERNS) \
 	  --program $(FAULTCOV_PROGRAM) --masked-groups $(FAULTCOV_MASKED) --jobs $(FAULTCOV_JOBS) \
+	  --cache-dir $(FAULTCOV_BUILD)/cache \
 	  --report $(FAULTCOV_REPORT) --undetected $(FAULTCOV_BUILD)/undetected.txt 2>&1 \
 	  | tee $(FAULTCOV_BUILD)/coverage.log; \
 	  status=$${PIPESTATUS[0]}; \

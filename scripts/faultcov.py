@@ -4,17 +4,22 @@
 # ============================================================================
 
 import argparse
+import hashlib
+import inspect
 import multiprocessing
+import os
 import re
 import sys
 import time
 
 import numpy as np
 
+import faultcov_netlist
+import faultcov_sim
 from faultcov_netlist import (DOMAIN_CHAINS, MODEL_NAMES, NUM_DOMAINS, SA0, SA1, SCAN_CHAINS,
                               STF, STR, UNTESTABLE_REASONS, Fixture, FlowError, Universe,
                               cone_ops)
-from faultcov_sim import FaultSim, Machine
+from faultcov_sim import FaultSim, Machine, WindowSim
 
 TARGETS = {'stuck-at': 95.0, 'transition': 80.0}
 GROUP_CHAINS = 16
@@ -33,6 +38,15 @@ def read_layout(path):
     if cells is None or len(cells) != NUM_DOMAINS:
         raise FlowError(f'{path}: no DOMAIN_CELLS line with {NUM_DOMAINS} widths')
     return cells
+
+
+def read_chain_len(path):
+    with open(path) as handle:
+        for line in handle:
+            words = line.split()
+            if len(words) == 2 and words[0] == 'CHAIN_LEN':
+                return int(words[1])
+    raise FlowError(f'{path}: no CHAIN_LEN line')
 
 
 def parse_program(text):
@@ -192,6 +206,11 @@ def check_simulator(sample, seed):
     return results
 
 
+def observed_chains(masked_groups):
+    """Chains whose group the MISR sees unmasked."""
+    return ((masked_groups >> (np.arange(SCAN_CHAINS) // GROUP_CHAINS)) & 1) == 0
+
+
 def observed_cells(fixture, masked_groups):
     """Cells whose chain group the MISR sees unmasked."""
     chains = (fixture.cell_domain * DOMAIN_CHAINS
@@ -199,32 +218,156 @@ def observed_cells(fixture, masked_groups):
     return ((masked_groups >> (chains // GROUP_CHAINS)) & 1) == 0
 
 
-# Classes of a fault that the capture program does not detect
-SHIFT, LOAD_ONLY, UNTESTABLE, UNDETECTED = 'shift', 'load-only', 'untestable', 'undetected'
+# Classes of a fault that neither simulation detects
+CAPTURE_TESTABLE, SHIFT_TESTABLE, UNTESTABLE = 'capture', 'shift', 'untestable'
+CLASS_TEXT = {CAPTURE_TESTABLE: 'undetected, structurally testable in capture',
+              SHIFT_TESTABLE: 'undetected, structurally testable in shift only',
+              UNTESTABLE: 'structurally untestable'}
 
 
 def fault_class(universe, line, model):
     if line in universe.clock_cells:
-        return SHIFT
-    if universe.testable('capture', line, model):
-        if model in (STR, STF) and not universe.at_speed[line]:
-            return UNTESTABLE
-        return UNDETECTED
-    if universe.testable('shift', line, model):
-        return SHIFT
-    if universe.testable('load', line, model):
-        return LOAD_ONLY
+        return CAPTURE_TESTABLE
+    if universe.testable('capture', line, model) and (model in (SA0, SA1)
+                                                      or universe.at_speed[line]):
+        return CAPTURE_TESTABLE
+    if universe.testable('shift', line, model) or universe.testable('load', line, model):
+        return SHIFT_TESTABLE
     return UNTESTABLE
+
+
+# ============================================================================
+# Shift simulation of the pattern windows
+# ============================================================================
+def window_blocks(windows, size):
+    return [(first, min(size, windows - first)) for first in range(0, windows, size)]
+
+
+def window_block(block):
+    """Good state before the shift of load k and the scan inputs of the
+    window of every pattern k of the block."""
+    context = CONTEXT
+    first, count = context.window_blocks[block]
+    nbytes = (count + 7) // 8
+    bits = np.zeros(nbytes * 8, dtype=np.uint8)
+    bits[:count] = 1
+    valid = np.packbits(bits, bitorder='little')
+    patterns = np.arange(first + 1, first + 1 + count)
+    shift = context.shift_rows
+    start = context.window_start[:, first // 8:first // 8 + nbytes]
+    shift_in = [pack_patterns(shift[patterns - 1, advance], nbytes)
+                for advance in range(shift.shape[1])]
+    reload_in = [pack_patterns(shift[patterns, advance], nbytes)
+                 for advance in range(shift.shape[1])]
+    capture_in = pack_patterns(context.scan_rows[patterns], nbytes)
+    window_sim = WindowSim(context.universe, context.observed_chains)
+    window_sim.load_block(start, shift_in, reload_in, capture_in, valid)
+    return window_sim, patterns
+
+
+def shift_chunk(chunk):
+    """First detecting pattern and shift of every fault of the chunk."""
+    context = CONTEXT
+    faults = context.faults[chunk]
+    first = np.full(len(faults), -1, dtype=np.int64)
+    phase = np.zeros(len(faults), dtype=np.int64)
+    remaining = np.arange(len(faults))
+    for block in range(len(context.window_blocks)):
+        if len(remaining) == 0:
+            break
+        window_sim, patterns = window_block(block)
+        still = []
+        for position in remaining:
+            line, model = faults[position]
+            detected, shift = window_sim.detect(int(line), int(model))
+            hits = np.flatnonzero(np.unpackbits(detected, bitorder='little')[:len(patterns)])
+            if len(hits):
+                first[position] = patterns[hits[0]]
+                phase[position] = shift
+            else:
+                still.append(position)
+        remaining = np.array(still, dtype=np.int64)
+    return chunk, first, phase
+
+
+def check_window(sample, seed):
+    """Stuck-at faults that the shift cannot see must be detected by the
+    window exactly where the capture simulation detects them, and the good
+    window must load the loads and capture the captures of the same
+    patterns."""
+    context = CONTEXT
+    universe = context.universe
+    window_sim, patterns = window_block(0)
+    count = len(patterns)
+    nbytes = (count + 7) // 8
+    loads = pack_patterns(context.rows[patterns], nbytes)
+    if not np.array_equal(window_sim.loaded & window_sim.valid, loads & window_sim.valid):
+        raise FlowError('the good shift of the window does not load the loads file')
+    fault_sim = FaultSim(universe, context.observed)
+    fault_sim.load_block(loads, window_sim.valid, pack_patterns(context.scan_rows[patterns],
+                                                                nbytes))
+    if not np.array_equal(window_sim.captured & window_sim.valid,
+                          fault_sim.final & window_sim.valid):
+        raise FlowError('the good capture of the window differs from the capture simulation')
+    pool = [i for i, (line, model) in enumerate(context.faults)
+            if model in (SA0, SA1) and line not in universe.clock_cells
+            and universe.testable('capture', int(line), int(model))
+            and not universe.testable('shift', int(line), int(model))
+            and not universe.testable('load', int(line), int(model))]
+    picks = np.random.default_rng(seed).choice(pool, size=min(sample, len(pool)), replace=False)
+    mismatches = []
+    detected = 0
+    for pick in picks:
+        line, model = (int(x) for x in context.faults[pick])
+        window, _ = window_sim.detect(line, model, whole=True)
+        capture = fault_sim.reference(line, model)
+        if not np.array_equal(window, capture):
+            mismatches.append((line, model))
+        detected += int(capture.any())
+    return len(picks), detected, mismatches
+
+
+def read_shift_rows(path, windows, patterns, chain_len):
+    rows = read_cells_file(path, SCAN_CHAINS)
+    if rows.shape[0] != (windows + 1) * chain_len:
+        raise FlowError(f'{path} holds {rows.shape[0]} lines, {(windows + 1) * chain_len} '
+                        f'expected for {windows + 1} loads of {chain_len} advances')
+    # Row k - 1 of the result holds the advances of load k
+    shift = np.zeros((patterns + 1, chain_len, SCAN_CHAINS), dtype=np.uint8)
+    shift[:windows + 1] = rows.reshape(windows + 1, chain_len, SCAN_CHAINS)
+    return shift
+
+
+def cache_key(args, faults, simulated):
+    """Inputs of the capture simulation: files, settings, fault list and the
+    code that simulates it."""
+    digest = hashlib.sha256()
+    for path in (args.netlist, args.loads, args.scan_in):
+        with open(path, 'rb') as handle:
+            digest.update(handle.read())
+    digest.update(inspect.getsource(faultcov_netlist).encode())
+    for part in (faultcov_sim.Machine, faultcov_sim.FaultSim):
+        digest.update(inspect.getsource(part).encode())
+    for function in (block_schedule, block_state, simulate_chunk, pack_patterns,
+                     read_cells_file):
+        digest.update(inspect.getsource(function).encode())
+    digest.update(f'{args.program} {args.masked_groups} {args.seed} {args.chunks}'.encode())
+    digest.update(faults.tobytes())
+    digest.update(simulated.tobytes())
+    return digest.hexdigest()[:16]
 
 
 def command_coverage(args):
     start = time.time()
     fixture = Fixture(args.netlist, read_layout(args.layout))
+    chain_len = read_chain_len(args.layout)
     program = parse_program(args.program)
     rows = read_cells_file(args.loads, fixture.total)
     patterns = rows.shape[0]
     if patterns == 0 or (args.patterns and patterns != args.patterns):
         raise FlowError(f'{args.loads} holds {patterns} patterns, {args.patterns} expected')
+    if not 1 <= args.shift_patterns < patterns:
+        raise FlowError(f'{args.shift_patterns} shift windows for {patterns} patterns')
     machine = Machine(fixture, program, 256)
     universe = Universe(machine)
 
@@ -242,26 +385,25 @@ def command_coverage(args):
 
     context = CONTEXT
     context.universe = universe
+    context.rows = rows
     context.words = pack_patterns(rows, (patterns + 7) // 8)
-    del rows
-    if args.scan_in:
-        scan_rows = read_cells_file(args.scan_in, SCAN_CHAINS)
-        if scan_rows.shape[0] != patterns:
-            raise FlowError(f'{args.scan_in} holds {scan_rows.shape[0]} lines, {patterns} expected')
-    else:
-        scan_rows = np.zeros((patterns, SCAN_CHAINS), dtype=np.uint8)
+    scan_rows = read_cells_file(args.scan_in, SCAN_CHAINS)
+    if scan_rows.shape[0] != patterns:
+        raise FlowError(f'{args.scan_in} holds {scan_rows.shape[0]} lines, {patterns} expected')
+    context.scan_rows = scan_rows
     context.scan_words = pack_patterns(scan_rows, (patterns + 7) // 8)
     context.patterns = patterns
     context.blocks = block_schedule(patterns)
     context.faults = faults
     context.simulated = simulated
     context.observed = observed_cells(fixture, int(args.masked_groups, 16))
+    context.observed_chains = observed_chains(int(args.masked_groups, 16))
     if not context.observed.any():
         raise FlowError('every chain group is masked')
 
     print(f'netlist: {len(fixture.circuit.lines)} lines, {len(machine.full_ops)} ops, '
           f'{fixture.total} scan cells, {int(simulated.sum())} of {len(faults)} faults to '
-          f'simulate, setup {time.time() - start:.0f} s', flush=True)
+          f'simulate in capture, setup {time.time() - start:.0f} s', flush=True)
     checks = check_simulator(args.check, args.seed)
     for label, (checked, _, mismatches) in checks.items():
         for line, model in mismatches[:10]:
@@ -269,16 +411,53 @@ def command_coverage(args):
         if mismatches:
             raise FlowError(f'self-check of {label} faults failed on {len(mismatches)} '
                             f'of {checked}')
-    print(f'self-check passed at {time.time() - start:.0f} s', flush=True)
+    print(f'capture self-check passed at {time.time() - start:.0f} s', flush=True)
 
-    order = np.random.default_rng(args.seed).permutation(np.flatnonzero(simulated))
+    # Capture simulation, kept between runs of the same inputs
+    cache = os.path.join(args.cache_dir, f'capture_{cache_key(args, faults, simulated)}.npy')
+    if os.path.exists(cache):
+        first = np.load(cache)
+        print(f'capture results from {cache}', flush=True)
+    else:
+        order = np.random.default_rng(args.seed).permutation(np.flatnonzero(simulated))
+        chunks = [order[k::args.chunks] for k in range(args.chunks)]
+        first = np.full(len(faults), -1, dtype=np.int64)
+        with multiprocessing.get_context('fork').Pool(args.jobs) as pool:
+            for done, (chunk, result) in enumerate(pool.imap_unordered(simulate_chunk, chunks)):
+                first[chunk] = result
+                print(f'capture chunk {done + 1}/{len(chunks)} at {time.time() - start:.0f} s',
+                      flush=True)
+        os.makedirs(args.cache_dir, exist_ok=True)
+        np.save(cache, first)
+
+    # Shift simulation of every fault that the captures leave undetected
+    windows = args.shift_patterns
+    context.shift_rows = read_shift_rows(args.shift, windows, patterns, chain_len)
+    state = Machine(fixture, program, windows)
+    context.window_start, _ = state.run(pack_patterns(rows[:windows], state.nbytes),
+                                        scan_in=pack_patterns(scan_rows[:windows], state.nbytes))
+    context.window_blocks = window_blocks(windows, args.window_block)
+    checked, detected, mismatches = check_window(args.check_window, args.seed)
+    for line, model in mismatches[:10]:
+        print('MISMATCH window ' + fault_name(universe, line, model))
+    if mismatches:
+        raise FlowError(f'window self-check failed on {len(mismatches)} of {checked} faults')
+    checks['window'] = (checked, detected, mismatches)
+    print(f'window self-check passed at {time.time() - start:.0f} s', flush=True)
+
+    order = np.random.default_rng(args.seed).permutation(np.flatnonzero(first < 0))
     chunks = [order[k::args.chunks] for k in range(args.chunks)]
-    first = np.full(len(faults), -1, dtype=np.int64)
+    shift_first = np.full(len(faults), -1, dtype=np.int64)
+    shift_phase = np.zeros(len(faults), dtype=np.int64)
     with multiprocessing.get_context('fork').Pool(args.jobs) as pool:
-        for done, (chunk, result) in enumerate(pool.imap_unordered(simulate_chunk, chunks)):
-            first[chunk] = result
-            print(f'chunk {done + 1}/{len(chunks)} at {time.time() - start:.0f} s', flush=True)
-    report(args, universe, faults, first, checks, time.time() - start)
+        for done, (chunk, result, phase) in enumerate(pool.imap_unordered(shift_chunk, chunks)):
+            shift_first[chunk] = result
+            shift_phase[chunk] = phase
+            print(f'shift chunk {done + 1}/{len(chunks)} at {time.time() - start:.0f} s',
+                  flush=True)
+    context.shift_simulated = len(order)
+    report(args, universe, faults, first, shift_first, shift_phase, checks,
+           time.time() - start)
 
 
 # ============================================================================
@@ -333,21 +512,38 @@ def cell_ranges(fixture, cells):
     return ' '.join(parts)
 
 
-def report(args, universe, faults, first, checks, elapsed):
+def saturation(selected, shift_first, windows):
+    """Faults first detected by the shift simulation in each doubling
+    range of window patterns."""
+    ranges = []
+    low = 1
+    high = 32
+    while low <= windows:
+        high = min(high, windows)
+        count = int((selected & (shift_first >= low) & (shift_first <= high)).sum())
+        ranges.append(f'{low}-{high}: {count}')
+        low, high = high + 1, 2 * high
+    return ', '.join(ranges)
+
+
+def report(args, universe, faults, first, shift_first, shift_phase, checks, elapsed):
     fixture = universe.machine.fixture
     context = CONTEXT
     lines = []
     out = lines.append
-    classes = np.array([fault_class(universe, int(line), int(model)) if first[i] < 0 else ''
+    undetected = (first < 0) & (shift_first < 0)
+    classes = np.array([fault_class(universe, int(line), int(model)) if undetected[i] else ''
                         for i, (line, model) in enumerate(faults)], dtype=object)
     reasons = np.array([universe.reason(int(line), int(model)) if classes[i] == UNTESTABLE
                         else '' for i, (line, model) in enumerate(faults)], dtype=object)
     stuck = np.isin(faults[:, 1], (SA0, SA1))
+    windows = args.shift_patterns
 
     out(f'Fault coverage of wjr_fixture_core ({args.netlist})')
     out(f'  patterns          {context.patterns} from {args.loads}')
     out(f'  capture program   {args.program}')
-    out(f'  capture scan-in   {args.scan_in or "zero"}')
+    out(f'  capture scan-in   {args.scan_in}')
+    out(f'  shift windows     patterns 1 to {windows}, scan inputs from {args.shift}')
     out(f'  scan cells        {fixture.total} '
         f'({" + ".join(str(n) for n in fixture.domain_cells)}), '
         f'{int(context.observed.sum())} in chain groups the MISR observes unmasked '
@@ -357,57 +553,69 @@ def report(args, universe, faults, first, checks, elapsed):
     out(f'  run time          {elapsed:.0f} s with {args.jobs} processes')
     checked, detected, _ = checks['simulated']
     out(f'  self-check        {checked} simulated faults, cone-limited equals whole-netlist '
-        f'kyupy propagation on the first block ({detected} detected)')
+        f'kyupy propagation on the first capture block ({detected} detected)')
     checked, _, _ = checks['skipped']
-    out(f'                    {checked} structurally skipped faults, none detected by '
-        f'whole-netlist propagation on the first block')
-    out('  Headline rule: a fault is detected when kyupy\'s simulation of the capture program')
-    out('  leaves a scan cell of an unmasked chain group different from the good machine.')
-    out('  Every such cell is unloaded into the MISR, whose aliasing (2^-64) is neglected.')
-    out('  Shift-path rule: a fault that is blocked or constant in capture but structurally')
-    out('  observable in shift at the input of a cell with an upstream cell, or at a scan')
-    out('  output, corrupts the unload of every pattern whose shifted data excite it. Its')
-    out('  transition faults are tested at the shift clock, not at speed. A fault that only')
-    out('  changes the load of the first cell of a chain is not credited.')
+    out(f'                    {checked} faults not simulated in capture, none detected by '
+        f'whole-netlist propagation on the first capture block')
+    checked, detected, _ = checks['window']
+    out(f'                    {checked} stuck-at faults outside the shift path, window '
+        f'detection equals capture detection on the first window block ({detected} detected)')
+    out('                    good window: the first shift loads the loads file, and the')
+    out('                    capture program leaves the captures of the capture simulation')
+    out('  Capture simulation: a fault is detected when the capture program leaves a scan')
+    out('  cell of an unmasked chain group different from the good machine.')
+    out(f'  Shift simulation: every fault that the captures leave undetected is simulated')
+    out(f'  over the window of each pattern k from 1 to {windows}, which starts from the good')
+    out('  response of pattern k - 1 and runs the shift of load k, the capture program and')
+    out('  the shift of load k + 1 with the fault present in every cycle. A fault is')
+    out('  detected when a scan output of an unmasked chain differs from the good machine')
+    out('  on an advance. Transition faults act where the good machine makes the')
+    out('  transition between two consecutive shift advances (at the shift clock) or two')
+    out('  consecutive pulses of one slot. Every scan output enters the MISR, whose')
+    out('  aliasing (2^-64) is neglected.')
     out('')
 
     results = {}
     for label, selected in (('stuck-at', stuck), ('transition', ~stuck)):
         target = TARGETS[label]
         total = int(selected.sum())
-        detected = int((selected & (first >= 0)).sum())
+        by_capture = int((selected & (first >= 0)).sum())
+        by_shift = int((selected & (shift_first >= 0)).sum())
+        in_unload = int((selected & (shift_first >= 0) & (shift_phase == WindowSim.UNLOAD)).sum())
+        in_reload = by_shift - in_unload
         count = {name: int((selected & (classes == name)).sum())
-                 for name in (SHIFT, LOAD_ONLY, UNTESTABLE, UNDETECTED)}
-        headline = percent(detected, total)
-        credited = percent(detected + count[SHIFT], total)
-        ceiling = percent(total - count[SHIFT] - count[LOAD_ONLY] - count[UNTESTABLE], total)
-        results[label] = (headline, credited, ceiling, target)
-        out(f'{label} faults                          {total:8d}')
-        out(f'  detected by the capture program          {detected:8d}')
-        out(f'  undetected, structurally testable        {count[UNDETECTED]:8d}')
-        out(f'  shift path, unload                       {count[SHIFT]:8d}')
-        out(f'  shift path, chain load only              {count[LOAD_ONLY]:8d}')
-        out(f'  untestable by the capture program        {count[UNTESTABLE]:8d}')
+                 for name in (CAPTURE_TESTABLE, SHIFT_TESTABLE, UNTESTABLE)}
+        headline = percent(by_capture + by_shift, total)
+        capture_only = percent(by_capture, total)
+        results[label] = (headline, capture_only, target)
+        out(f'{label} faults                                   {total:8d}')
+        out(f'  detected by the capture simulation                {by_capture:8d}')
+        out(f'  detected by the shift simulation                  {by_shift:8d}')
+        out(f'    first in the unload of the response before      {in_unload:8d}')
+        out(f'    first in the unload after the capture           {in_reload:8d}')
+        for name in (CAPTURE_TESTABLE, SHIFT_TESTABLE, UNTESTABLE):
+            out(f'  {CLASS_TEXT[name]:50s}{count[name]:8d}')
         for key, text in UNTESTABLE_REASONS:
             number = int((selected & (reasons == key)).sum())
             if number:
-                out(f'    {text:68s} {number:6d}')
-        out(f'  coverage from the captures               {headline:8.2f} %  target {target:.0f} % '
-            f'{"met" if headline >= target else "missed"}')
-        out(f'  highest reachable from the captures      {ceiling:8.2f} %')
-        out(f'  with the shift-path credit               {credited:8.2f} %')
+                out(f'    {text:72s} {number:6d}')
+        out(f'  coverage, capture and shift simulation            {headline:8.2f} %  '
+            f'target {target:.0f} % {"met" if headline >= target else "missed"}')
+        out(f'  coverage, capture simulation alone                {capture_only:8.2f} %')
         curve = []
         for block, (begin, size) in enumerate(context.blocks):
             end = begin + size
             if end in (256, 1024, 4096, 16384) or block == len(context.blocks) - 1:
                 hit = int((selected & (first >= 0) & (first <= block)).sum())
                 curve.append(f'{end}: {percent(hit, total):.2f}')
-        out('  captures by pattern count (%)            ' + ', '.join(curve))
+        out('  capture coverage by pattern count (%)             ' + ', '.join(curve))
+        out('  shift detections by first window pattern          '
+            + saturation(selected, shift_first, windows))
         out('')
 
-    # Undetected, structurally testable faults grouped by the cells they reach
+    # Undetected faults that some mode can reach, grouped by the cells they reach
     clusters = {}
-    for index in np.flatnonzero(classes == UNDETECTED):
+    for index in np.flatnonzero((classes == CAPTURE_TESTABLE) | (classes == SHIFT_TESTABLE)):
         cells = nearest_cells(universe, int(faults[index, 0]))
         clusters.setdefault(cell_ranges(fixture, cells) or 'no scan cell', []).append(index)
     out('Undetected, structurally testable faults by the scan cells they reach')
@@ -429,15 +637,15 @@ def report(args, universe, faults, first, checks, elapsed):
         handle.write(text + '\n')
     if args.undetected:
         with open(args.undetected, 'w') as handle:
-            for index in np.flatnonzero(first < 0):
+            for index in np.flatnonzero(undetected):
                 line, model = int(faults[index, 0]), int(faults[index, 1])
                 label = reasons[index] or classes[index]
                 handle.write(f'{label:13s} {fault_name(universe, line, model)} '
                              f'{cell_ranges(fixture, nearest_cells(universe, line)) or "-"}\n')
-    for label, (headline, credited, ceiling, target) in results.items():
-        print(f'RESULT {label} {headline:.2f} % from the captures (target {target:.0f} %, '
-              f'{"met" if headline >= target else "missed"}), at most {ceiling:.2f} % reachable '
-              f'from the captures, {credited:.2f} % with the shift-path credit')
+    for label, (headline, capture_only, target) in results.items():
+        print(f'RESULT {label} {headline:.2f} % from the capture and shift simulation '
+              f'(target {target:.0f} %, {"met" if headline >= target else "missed"}), '
+              f'{capture_only:.2f} % from the capture simulation alone')
     print(f'PASS faultcov coverage: report in {args.report}')
 
 
@@ -457,11 +665,19 @@ def main():
         command.add_argument('--args', help='plusargs file that gives +PROGRAM and +PATTERNS')
         command.add_argument('--patterns', type=int, default=0)
     capture.add_argument('--captures', required=True)
-    coverage.add_argument('--scan-in', help='scan inputs during each capture, zero without it')
+    coverage.add_argument('--scan-in', required=True, help='scan inputs during each capture')
+    coverage.add_argument('--shift', required=True,
+                          help='scan inputs of every advance of loads 1 to the windows + 1')
+    coverage.add_argument('--shift-patterns', type=int, default=1024,
+                          help='patterns whose windows the shift simulation runs')
+    coverage.add_argument('--window-block', type=int, default=1024)
+    coverage.add_argument('--check-window', type=int, default=100)
+    coverage.add_argument('--cache-dir', required=True,
+                          help='folder of the capture results of earlier runs')
     coverage.add_argument('--masked-groups', default='0',
                           help='hex mask of the chain groups the MISR does not observe')
     coverage.add_argument('--report', required=True)
-    coverage.add_argument('--jobs', type=int, default=4)
+    coverage.add_argument('--jobs', type=int, default=2)
     coverage.add_argument('--chunks', type=int, default=32)
     coverage.add_argument('--check', type=int, default=300)
     coverage.add_argument('--seed', type=int, default=1)

@@ -6,7 +6,8 @@ import numpy as np
 
 from kyupy.logic_sim import LogicSim
 
-from faultcov_netlist import NUM_DOMAINS, SA0, SA1, STR, FlowError, cone_ops, table_uses
+from faultcov_netlist import (NUM_DOMAINS, SA0, SA1, STR, FlowError, cone_ops, fanin_closure,
+                              table_uses)
 
 
 class Machine:
@@ -239,3 +240,222 @@ class FaultSim:
         frame[q_locs] = saved_q
         change = (faulty ^ frame[machine.d_loc[reached], 0]) & self.valid
         return {int(reached[p]): change[p] for p in np.flatnonzero(change.any(axis=1))}
+
+
+class WindowSim:
+    """Whole LBIST pattern windows: the shift of load k, the capture program
+    and the shift of load k + 1, with pattern k in its own bit.
+
+    kyupy's c_prop injects the fault in every cycle. As in the capture
+    simulation, each cycle propagates only the gates that the fault site or
+    a differing cell reaches, on top of the good machine's values of that
+    cycle. The window starts from the good response of pattern k - 1, and a
+    fault is detected when an observed scan output differs from the good
+    machine on an advance of either shift.
+    """
+
+    UNLOAD, RELOAD = 1, 2
+
+    def __init__(self, universe, observed_chains):
+        self.universe = universe
+        self.machine = universe.machine
+        fixture = self.machine.fixture
+        sim = self.machine.sim
+        ops = self.machine.full_ops
+        names = {node.name: i for i, node in enumerate(fixture.circuit.io_nodes)}
+        scan_out_lines = np.array([fixture.circuit.io_nodes[names[f'o_scan_out[{chain}]']]
+                                   .ins[0].index for chain in range(len(observed_chains))])
+        scan_out_ops = universe.op_of_line[scan_out_lines]
+        if (scan_out_ops < 0).any():
+            raise FlowError('a scan output is never computed')
+        self.chain_of_op = np.full(len(ops), -1, dtype=np.int64)
+        self.chain_of_op[scan_out_ops[observed_chains]] = np.flatnonzero(observed_chains)
+
+        # Gates a shift can carry to a cell or an observed scan output
+        self.shift_ops = np.zeros(len(ops), dtype=np.bool_)
+        for mask in universe.domain_ops:
+            self.shift_ops |= mask
+        fanin_closure(scan_out_ops[observed_chains], self.machine.inputs, universe.op_of_line,
+                      self.shift_ops)
+        self.stamp = np.zeros(len(ops), dtype=np.int32)
+        self.scratch = np.zeros(len(ops), dtype=np.int32)
+        self.tag = 0
+
+    def load_block(self, start, shift_in, reload_in, capture_in, valid):
+        """Good machine of one block. start holds the cell words before the
+        first shift, shift_in and reload_in the scan-input words of every
+        advance of the two shifts, capture_in those of the capture."""
+        machine = self.machine
+        sim = machine.sim
+        self.valid = valid
+        nbytes = start.shape[1]
+        c = np.zeros((sim.c_len, 1, nbytes), dtype=np.uint8)
+
+        # Cycle schedule: (phase, domain or -1 for a shift, at-speed launch
+        # cycle or -1, scan enable, scan inputs)
+        self.cycles = []
+        for advance, words in enumerate(shift_in):
+            self.cycles.append((self.UNLOAD, -1, len(self.cycles) - 1 if advance else -1, 1, words))
+        for domain, _, _ in machine.pulses:
+            previous = len(self.cycles) - 1
+            same_slot = self.cycles[previous][0] == 0 and self.cycles[previous][1] == domain
+            self.cycles.append((0, domain, previous if same_slot else -1, 0, capture_in))
+        for advance, words in enumerate(reload_in):
+            self.cycles.append((self.RELOAD, -1, len(self.cycles) - 1 if advance else -1, 1,
+                                words))
+
+        # Good machine, every line of every cycle kept
+        self.frames = []
+        self.states = []
+        state = start.copy()
+        for _, domain, _, scan_en, words in self.cycles:
+            self._set_inputs(c, scan_en, words)
+            c[machine.q_loc, 0] = state
+            self.states.append(state.copy())
+            sim.c = c
+            sim.ops = machine.full_ops
+            sim.c_prop()
+            self.frames.append(c.copy())
+            cells = slice(None) if domain < 0 else machine.domain_cells[domain]
+            state[cells] = c[machine.d_loc[cells], 0]
+        self.states.append(state)
+        self.loaded = self.states[len(shift_in)]
+        self.captured = self.states[len(shift_in) + len(machine.pulses)]
+
+    def _set_inputs(self, c, scan_en, words):
+        fixture = self.machine.fixture
+        sim = self.machine.sim
+        for i, value in fixture.input_values(scan_en).items():
+            loc = sim.c_locs[sim.ppi_offset + i]
+            if loc >= 0:
+                c[loc] = 255 if value else 0
+        used = self.machine.scan_in_loc >= 0
+        c[self.machine.scan_in_loc[used], 0] = words[used]
+
+    def _injections(self, line, model):
+        """Fault mask of every cycle, None where the fault changes nothing
+        in the good machine."""
+        loc = self.machine.sim.c_locs[line]
+        masks = []
+        for index, (_, _, launch, _, _) in enumerate(self.cycles):
+            good = self.frames[index][loc, 0]
+            if model == SA0:
+                mask = self.valid & good
+            elif model == SA1:
+                mask = self.valid & ~good
+            elif launch < 0:
+                mask = None
+            else:
+                before = self.frames[launch][loc, 0]
+                mask = self.valid & (~before & good if model == STR else before & ~good)
+            masks.append(mask if mask is not None and mask.any() else None)
+        return masks
+
+    def detect(self, line, model, whole=False):
+        """Patterns of the block that detect the fault, and the shift
+        (UNLOAD or RELOAD) whose scan outputs first show it. Without whole,
+        the run ends with the first shift that detects it."""
+        machine = self.machine
+        cell_domain = machine.fixture.cell_domain
+        hold = self.universe.clock_cells.get(line)
+        detected = np.zeros_like(self.valid)
+        first_phase = 0
+        fault_op = -1
+        fault_model = SA0
+        if hold is None:
+            excited = self._injections(line, model)
+            active = [index for index, mask in enumerate(excited) if mask is not None]
+            if not active:
+                return detected, 0
+            first, last = active[0], active[-1]
+            fault_op = self.universe.op_of_line[line]
+            fault_model = SA0 if model in (SA0, STR) else SA1
+        else:
+            first, last = 0, len(self.cycles) - 1
+        diff = {}
+        for index in range(first, len(self.cycles)):
+            phase, domain, _, _, _ = self.cycles[index]
+            if hold is not None:
+                inject = None
+            elif model in (SA0, SA1):
+                # Once the machines differ, the good values no longer tell
+                # where a stuck line changes anything
+                inject = self.valid if diff or excited[index] is not None else None
+            else:
+                inject = excited[index]
+            if index > last and not diff:
+                break
+            changed, observed = {}, {}
+            if inject is not None or diff:
+                changed, observed = self._propagate(index, diff, -1 if inject is None else fault_op,
+                                                    line, inject, fault_model)
+            if hold is not None:
+                held = hold if domain < 0 else hold[cell_domain[hold] == domain]
+                frame = self.frames[index]
+                for cell in held:
+                    value = frame[machine.q_loc[cell], 0] ^ diff.get(int(cell), 0)
+                    change = (value ^ frame[machine.d_loc[cell], 0]) & self.valid
+                    changed.pop(int(cell), None)
+                    if change.any():
+                        changed[int(cell)] = change
+            if domain < 0:
+                diff = changed
+            else:
+                diff = {cell: bits for cell, bits in diff.items() if cell_domain[cell] != domain}
+                diff.update(changed)
+            for bits in observed.values():
+                detected |= bits
+            if observed and not first_phase:
+                first_phase = phase
+            if phase and detected.any() and not whole:
+                following = self.cycles[index + 1][0] if index + 1 < len(self.cycles) else 0
+                if following != phase:
+                    return detected, phase
+        return detected, first_phase
+
+    def _propagate(self, index, diff, fault_op, line, mask, fault_model):
+        """Cells of the cycle's clocked domains whose next state differs and
+        observed scan outputs that differ, by kyupy's propagation of the
+        reached gates with the fault injected."""
+        machine = self.machine
+        universe = self.universe
+        sim = machine.sim
+        phase, domain, _, _, _ = self.cycles[index]
+        frame = self.frames[index]
+        gates = self.shift_ops if domain < 0 else universe.domain_ops[domain]
+        self.tag += 1
+        cells = np.array(list(diff), dtype=np.int64)
+        starts = universe.q_gen[cells] if len(cells) else np.zeros(0, dtype=np.int32)
+        ops = cone_ops(fault_op, starts, universe.readers_ptr, universe.readers_idx,
+                       universe.op_out, gates, self.stamp, self.tag, self.scratch)
+        if len(ops) == 0:
+            return {}, {}
+        out_locs = sim.c_locs[universe.op_out[ops]]
+        q_locs = machine.q_loc[cells]
+        saved_out = frame[out_locs].copy()
+        saved_q = frame[q_locs].copy()
+        for cell, bits in diff.items():
+            frame[machine.q_loc[cell], 0] ^= bits
+        sim.c = frame
+        sim.ops = machine.full_ops[ops]
+        if fault_op >= 0:
+            sim.c_prop(fault_line=line, fault_mask=mask, fault_model=fault_model)
+        else:
+            sim.c_prop()
+        faulty = frame[out_locs, 0] ^ saved_out[:, 0]
+        frame[out_locs] = saved_out
+        frame[q_locs] = saved_q
+        faulty &= self.valid
+        changed = {}
+        reached = universe.cell_of_d_op[ops]
+        for p in np.flatnonzero(reached >= 0):
+            cell = int(reached[p])
+            if (domain < 0 or machine.fixture.cell_domain[cell] == domain) and faulty[p].any():
+                changed[cell] = faulty[p]
+        observed = {}
+        if phase:
+            chains = self.chain_of_op[ops]
+            for p in np.flatnonzero(chains >= 0):
+                if faulty[p].any():
+                    observed[int(chains[p])] = faulty[p]
+        return changed, observed

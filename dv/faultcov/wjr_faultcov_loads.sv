@@ -14,13 +14,18 @@ class wjr_faultcov_writer extends wjr_ref_pkg::wjr_ref_capture;
   wjr_ref_pkg::wjr_ref_lbist model;
   int                        fd;
   int                        scan_in_fd;
+  int                        shift_fd;
+  int unsigned               shift_loads;
   int unsigned               lines;
 
-  function new(wjr_ref_pkg::wjr_ref_lbist model, int fd, int scan_in_fd);
-    this.model      = model;
-    this.fd         = fd;
-    this.scan_in_fd = scan_in_fd;
-    lines           = 0;
+  function new(wjr_ref_pkg::wjr_ref_lbist model, int fd, int scan_in_fd, int shift_fd,
+               int unsigned shift_loads);
+    this.model       = model;
+    this.fd          = fd;
+    this.scan_in_fd  = scan_in_fd;
+    this.shift_fd    = shift_fd;
+    this.shift_loads = shift_loads;
+    lines            = 0;
   endfunction
 
   virtual function void capture(
@@ -47,6 +52,22 @@ class wjr_faultcov_writer extends wjr_ref_pkg::wjr_ref_capture;
       if (k + 1 < model.patterns) model.slices[p].start_state(ring, toggle);
       else ring = model.slices[p].ring;
       $fdisplay(scan_in_fd, "%h", wjr_ref_pkg::phase_shift(ring, wjr_lbist_pkg::NUM_CHAINS));
+    end
+
+    // Scan inputs of every advance of load k + 1, pad advances of the
+    // shorter chains included. The ring steps once per advance as in the
+    // model's own load, which holds only with low-power fill off.
+    if (shift_fd != 0 && k < shift_loads) begin
+      logic [  wjr_lbist_pkg::RING_WIDTH-1:0] ring;
+      logic [wjr_lbist_pkg::TOGGLE_WIDTH-1:0] toggle;
+      if (model.slices[p].lp_weight != 0)
+        $fatal(1, "wjr_faultcov_loads: shift inputs need low-power fill off");
+      if (k + 1 < model.patterns) model.slices[p].start_state(ring, toggle);
+      else ring = model.slices[p].ring;
+      for (int j = 0; j < model.chain_len[p]; j++) begin
+        $fdisplay(shift_fd, "%h", wjr_ref_pkg::phase_shift(ring, wjr_lbist_pkg::NUM_CHAINS));
+        if (k + 1 < model.patterns) ring = wjr_ref_pkg::ring_step(ring, '0, 0);
+      end
     end
 
     // The response is not used, so the load is returned unchanged
@@ -116,6 +137,9 @@ module wjr_faultcov_loads;
     string                     layout_name;
     string                     scan_in_name;
     int                        scan_in_fd;
+    string                     shift_name;
+    int                        shift_fd;
+    int unsigned               shift_loads;
     logic               [63:0] seeds        [NUM_SEEDS];
     int                        lens         [       ];
     int                        fd;
@@ -161,12 +185,22 @@ module wjr_faultcov_loads;
       scan_in_fd = $fopen(scan_in_name, "w");
       if (scan_in_fd == 0) $fatal(1, "wjr_faultcov_loads: cannot write %s", scan_in_name);
     end
+    shift_fd    = 0;
+    shift_loads = 0;
+    if ($value$plusargs("SHIFT=%s", shift_name)) begin
+      if (!$value$plusargs("SHIFT_LOADS=%d", shift_loads) || shift_loads == 0 ||
+          shift_loads > patterns)
+        $fatal(1, "wjr_faultcov_loads: +SHIFT_LOADS missing or not 1 to %0d", patterns);
+      shift_fd = $fopen(shift_name, "w");
+      if (shift_fd == 0) $fatal(1, "wjr_faultcov_loads: cannot write %s", shift_name);
+    end
     fd = $fopen(loads_name, "w");
     if (fd == 0) $fatal(1, "wjr_faultcov_loads: cannot write %s", loads_name);
-    writer = new(model, fd, scan_in_fd);
+    writer = new(model, fd, scan_in_fd, shift_fd, shift_loads);
     model.run(writer);
     $fclose(fd);
     if (scan_in_fd != 0) $fclose(scan_in_fd);
+    if (shift_fd != 0) $fclose(shift_fd);
 
     if (writer.lines != patterns)
       $fatal(1, "wjr_faultcov_loads: %0d loads written for %0d patterns", writer.lines, patterns);
