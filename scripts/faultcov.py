@@ -543,7 +543,8 @@ def report(args, universe, faults, first, shift_first, shift_phase, checks, elap
     out(f'  patterns          {context.patterns} from {args.loads}')
     out(f'  capture program   {args.program}')
     out(f'  capture scan-in   {args.scan_in}')
-    out(f'  shift windows     patterns 1 to {windows}, scan inputs from {args.shift}')
+    out(f'  shift windows     patterns 1 to {windows} for {context.shift_simulated} faults, '
+        f'scan inputs from {args.shift}')
     out(f'  scan cells        {fixture.total} '
         f'({" + ".join(str(n) for n in fixture.domain_cells)}), '
         f'{int(context.observed.sum())} in chain groups the MISR observes unmasked '
@@ -564,7 +565,7 @@ def report(args, universe, faults, first, shift_first, shift_phase, checks, elap
     out('                    capture program leaves the captures of the capture simulation')
     out('  Capture simulation: a fault is detected when the capture program leaves a scan')
     out('  cell of an unmasked chain group different from the good machine.')
-    out(f'  Shift simulation: every fault that the captures leave undetected is simulated')
+    out('  Shift simulation: every fault that the captures leave undetected is simulated')
     out(f'  over the window of each pattern k from 1 to {windows}, which starts from the good')
     out('  response of pattern k - 1 and runs the shift of load k, the capture program and')
     out('  the shift of load k + 1 with the fault present in every cycle. A fault is')

@@ -188,8 +188,9 @@ module wjr_faultcov_loads;
     shift_fd    = 0;
     shift_loads = 0;
     if ($value$plusargs("SHIFT=%s", shift_name)) begin
-      if (!$value$plusargs("SHIFT_LOADS=%d", shift_loads) || shift_loads == 0 ||
-          shift_loads > patterns)
+      if (!$value$plusargs(
+              "SHIFT_LOADS=%d", shift_loads
+          ) || shift_loads == 0 || shift_loads > patterns)
         $fatal(1, "wjr_faultcov_loads: +SHIFT_LOADS missing or not 1 to %0d", patterns);
       shift_fd = $fopen(shift_name, "w");
       if (shift_fd == 0) $fatal(1, "wjr_faultcov_loads: cannot write %s", shift_name);
