@@ -839,8 +839,8 @@ own domain, or a gate reads a line that kyupy never computes. Nets that only
 alias a port bit end in forks without readers, and these are removed first,
 because kyupy never schedules a stem with an unread branch.
 
-Patterns and capture
---------------------
+Patterns
+--------
 
 A Verilator harness (``dv/faultcov``) runs ``wjr_ref_lbist`` on partition 0
 with the chain lengths of the fixture core and writes the load of every cell
@@ -850,18 +850,49 @@ schedule of the specification. The full measurement uses the seed table of
 because 16 entries reloaded every ``R`` patterns repeat after ``16R``
 patterns. Low-power fill, static masks and the mask table are off.
 
+The harness writes two further files. The first holds, for every pattern,
+the scan inputs of the capture window, which are the phase-shifter output of
+the ring holding for the first advance of the next load (of the final pass
+after the last pattern). The second holds the scan inputs of every advance of
+loads 1 to ``FAULTCOV_SHIFT_PATTERNS + 1``, pad advances of the shorter chains
+included. The ring steps once per advance as in the model's own load, which
+holds only with low-power fill off, and the harness stops otherwise.
+
+Capture simulation
+------------------
+
 The capture program of the full measurement is ``0:4,1:4,2:4,3:4``. Its
 slots run in order, and a pulse of domain ``d`` gives every cell of that
 domain its functional next state while the other domains hold. During the
 capture scan enable is 0, test mode is 1, ``i_rst_n`` is 1 and the
-functional inputs are 0. ``i_scan_in`` carries the phase-shifter output of
-the ring, which holds through the window after any seed reload, so the
-harness also writes for every pattern the scan-in bits of the first advance
-of the next load (of the final pass after the last pattern). They matter only
-to faults that let a cell take its shift input during the capture. A fault
-is detected by a pattern when any cell differs from the good machine after
-the whole program. Every cell is unloaded into the MISR, whose aliasing
-probability of 2^-64 is neglected.
+functional inputs are 0. Every pattern starts from its load, and a fault is
+detected by a pattern when a cell of an unmasked chain group differs from the
+good machine after the whole program. All 16,384 patterns are simulated.
+
+Shift simulation
+----------------
+
+Every fault that the capture simulation leaves undetected, whatever its
+class, is then simulated over whole pattern windows. The window of pattern
+``k`` starts from the good machine's response of pattern ``k-1`` and runs, on
+the same netlist, the ``L`` advances of load ``k`` with the session's scan
+inputs, the capture program, and the ``L`` advances of load ``k+1``
+(``L = 7``). During the advances scan enable is 1, test mode is 1,
+``i_rst_n`` is 1 and the functional inputs are 0, and every domain is
+clocked. The fault is present in every cycle of the window, so a fault that
+changes only the load of a chain's first cell, or a fault of the scan-enable
+network, reaches the capture with its faulty load. A fault is detected by a
+pattern when an ``o_scan_out`` bit of an unmasked chain differs from the
+good machine on an advance of either shift, because the scan-out register
+takes every such bit into the compactor and the MISR. MISR aliasing (2^-64)
+is neglected.
+
+The windows of patterns 1 to ``FAULTCOV_SHIFT_PATTERNS`` (1,024 by default)
+are simulated, each pattern in its own bit. Pattern 0 has no window, because
+its unload is masked. The report counts the faults that the shift simulation
+first detects in each doubling range of window patterns, so that the last
+ranges show whether the detection has saturated. A fault is counted at the
+first detecting pattern of the first shift that detects it.
 
 Fault models
 ------------
@@ -872,24 +903,26 @@ the fault models in the table below. The list is not collapsed.
 =========================== ===================================================
 Model                       Simulation
 =========================== ===================================================
-Stuck-at 0 and 1            On every line, in every pulse of the program. A
-                            stuck clock pin or clock net holds its flops on the
-                            pulses of their domain.
-Slow-to-rise, slow-to-fall  On every line except the clock network. The
-                            transition is launched by pulse ``i`` and captured
-                            by pulse ``i+1`` only where both are consecutive
-                            pulses of one slot. The line keeps its launch value
-                            in the capture frame in the patterns where it makes
-                            the transition, and the later pulses run fault-free
-                            on the faulty state. A fault is detected when any
-                            launch and capture pair detects it.
+Stuck-at 0 and 1            On every line, in every cycle. A stuck clock pin or
+                            clock net holds its flops on every edge of their
+                            domain.
+Slow-to-rise, slow-to-fall  On every line except the clock network. The line
+                            keeps its launch value in a cycle in the patterns
+                            where the good machine makes the transition. In
+                            capture the launch and capture cycles are
+                            consecutive pulses of one slot. In the shift they
+                            are consecutive advances of one load, so the
+                            transition is tested at the shift clock. The
+                            capture simulation runs each launch and capture
+                            pair on its own, with the later pulses fault-free,
+                            and the window applies every pair in one run.
 =========================== ===================================================
 
 Fault classes
 -------------
 
-Every fault that the capture program does not detect falls in one of the
-classes below. The classes come from a three-valued analysis of the netlist
+Every fault that neither simulation detects is given one of the classes below
+in the report. The classes come from a three-valued analysis of the netlist
 in which flop outputs and ``i_scan_in`` are unknown and every other input
 takes its session value, with scan enable at 0 (capture) or at 1 (shift). A
 line is observable in a mode when some path leads from it to a flop input
@@ -897,56 +930,65 @@ line is observable in a mode when some path leads from it to a flop input
 ``o_scan_out``, on which every gate can pass it for some value of its other
 inputs. A stuck-at fault is testable in a mode when its line is observable
 and is not constant at the stuck value, and a transition fault when its line
-is observable and not constant.
+is observable and not constant. The classes name the undetected faults and
+change no figure, because every fault of the list stays in the denominator.
 
 =================================== ===========================================
 Class                               Rule
 =================================== ===========================================
-Shift-path class                    Not testable in capture and testable in
-                                    shift, or a clock fault that the capture
-                                    program misses. This holds the shift leg of
-                                    every scan multiplexer, scan enable stuck
-                                    at its capture value and the branches to
-                                    ``o_scan_out``.
-Constant or blocked in both modes   Testable in neither mode: the scan-enable
-                                    network for transitions, functional inputs
-                                    gated by test mode, and the functional
-                                    outputs, which LBIST does not observe.
-No same-domain launch and capture   Transition faults on lines that no domain
-                                    with two pulses or more both launches (one
-                                    of its flops reaches the line) and captures
-                                    (the line reaches one of its flop inputs).
-                                    These are the paths between domains.
-Undetected, structurally testable   Every other undetected fault.
+Testable in capture                 Testable in capture, and for a transition
+                                    fault launched and captured by one domain
+                                    with two pulses or more. Clock faults are
+                                    counted here.
+Testable in shift only              Not in the class above, and testable in
+                                    shift at a cell input or scan output, or
+                                    at the load of a chain's first cell.
+Untestable                          Testable in neither mode. The report gives
+                                    the constant that holds it: the
+                                    scan-enable network (constant within the
+                                    shift and within the capture, so none of
+                                    its transitions is launched and captured
+                                    at speed), the test-mode and reset
+                                    networks, the functional inputs held at
+                                    zero, the functional outputs, another
+                                    constant, a blocking side input, or
+                                    launch and capture in two domains.
 =================================== ===========================================
-
-The headline figures count a fault as detected only where the simulation of
-the capture program leaves a scan cell of an unmasked chain group different
-from the good machine. The shift-path class is reported on a separate line
-and credited by a structural rule: a fault that is blocked or constant in
-capture counts there when, in shift mode, it can reach the input of a cell
-that has another cell upstream in its chain, or a scan output, because every
-unload then carries its effect into the MISR. A fault that only changes the
-load of the first cell of a chain is not credited. The shift runs at 240 MHz,
-so a credited transition fault of the shift path is tested at the shift
-clock and not at the functional clock.
-
-Faults that the analysis finds untestable in capture are not simulated,
-because no pulse can carry their effect to a cell.
 
 Simulation
 ----------
 
 kyupy's two-valued ``LogicSim`` simulates the good machine with every pattern
-of a block in its own bit. Faults are simulated one at a time on all patterns
-of a block, with the fault injected through ``c_prop`` (``fault_line``,
-``fault_mask`` and ``fault_model``) and only the gates of the pulsing domain
-that the fault line or a differing flop reaches evaluated. A detected fault is
-dropped. The blocks grow from 256 to 2,048 patterns, and the faults are spread
-over several processes (``FAULTCOV_JOBS``, 4 by default). Before the run, 300
-sampled faults are simulated again on the first block by plain simulation of
-the whole netlist through every pulse and must give the same detection, and
-300 faults that the analysis skips must stay undetected in that simulation.
+of a block in its own bit and keeps the value of every line in every cycle.
+Faults are simulated one at a time on all patterns of a block, with the fault
+injected by ``c_prop`` (``fault_line``, ``fault_mask`` and ``fault_model``).
+Each cycle propagates only the gates of the clocked domains that the fault
+line or a differing flop reaches, on top of the good values of that cycle,
+because a whole-netlist ``c_prop`` takes about 9 ms per cycle at 256
+patterns on this netlist and the list has 171,922 faults. A fault that leaves
+the good machine unchanged in every cycle of a window (a stuck-at fault whose
+line always carries the stuck value, a transition fault whose line never
+makes its transition in a launch and capture pair) is not propagated, since
+its faulty machine equals the good one. The capture simulation drops a
+detected fault and runs blocks that grow from 256 to 2,048 patterns. The
+shift simulation runs its windows in blocks of 1,024 patterns. Both spread
+the faults over ``FAULTCOV_JOBS`` processes (2 by default), and the capture
+results are kept in ``build/faultcov/cache`` for a later run with the same
+inputs and simulation code.
+
+The checks below run before the fault simulation, and each stops the run
+with a ``FAIL`` line when it fails.
+
+* On the first capture block, 300 sampled faults are simulated again by
+  whole-netlist propagation through every pulse and must give the same
+  detection, and 300 faults that the capture simulation skips as untestable
+  in capture must stay undetected.
+* On the first window block, the good shift must load exactly the cells of
+  the load file, and the good capture must equal that of the capture
+  simulation.
+* On the same block, 100 sampled stuck-at faults that are testable in
+  capture and in no shift mode must be detected by exactly the patterns that
+  detect them in whole-netlist capture simulation.
 
 The good machine is checked against the RTL. The fixture RTL runs in
 Verilator, is loaded through its scan chains from the load file, runs the
@@ -958,49 +1000,57 @@ full set before the fault simulation.
 Results
 -------
 
-The figures below come from one run of ``make faultcov`` on the fixture core
-with its wrapper cells and test points (2,801 cells, 44,383 lines), with the
-capture program ``0:4,1:4,2:4,3:4``. The coverage counts every fault of the
-list in its denominator. The program of two pulses per domain was not run
-again on this version of the core.
+The figures below come from ``make faultcov`` on the fixture core with its
+wrapper cells and test points (2,801 cells, 44,383 lines), with the default
+capture program ``0:4,1:4,2:4,3:4`` and with
+``make faultcov FAULTCOV_PROGRAM=0:2,1:2,2:2,3:2``. The coverage counts every
+fault of the list in its denominator, and both runs simulate the shift
+windows of patterns 1 to 1,024.
 
-========================================= ======== ============
-Figure                                    Target   Four pulses
-========================================= ======== ============
-Stuck-at coverage from the captures       95%      86.69%
-Stuck-at, most the captures can reach     95%      86.94%
-Stuck-at coverage with shift credit       none     96.69%
-Transition coverage from the captures     80%      79.29%
-Transition, most the captures can reach   80%      79.70%
-Transition coverage with shift credit     none     87.60%
-========================================= ======== ============
+========================================= ======== ============ ============
+Figure                                    Target   Four pulses  Two pulses
+========================================= ======== ============ ============
+Stuck-at, capture and shift simulation    95%      98.63%       98.71%
+Stuck-at, capture simulation alone        none     86.69%       86.84%
+Transition, capture and shift simulation  80%      89.81%       90.05%
+Transition, capture simulation alone      none     79.29%       79.47%
+Run time, two processes on a shared host  none     659 s        334 s
+========================================= ======== ============ ============
 
-Both targets are missed from the captures. The stuck-at figure is capped by
-the shift legs of the scan multiplexers, which only the shift exercises, and
-the transition figure by the scan-enable network and by the wires between
-domains, which only inter-domain capture could test. The fault counts are
-listed in the table below.
+Both targets are met with either program. The faults of the four-pulse run
+are counted in the table below. A fault found by the shift simulation is
+counted under the first unload that shows it.
 
-===================================== ========== ============
-Class                                 Stuck-at   Transition
-===================================== ========== ============
-Faults                                88,766     83,156
-Detected by the captures              76,947     65,937
-Shift path, unload                    8,885      6,904
-Shift path, chain load only           1,641      1,130
-Scan-enable network                   4          6,174
-Test-mode network                     358        556
-Reset network                         1          2
-Input pins held at zero, and fanout   344        516
-Output pins                           220        220
-Constant for another reason           80         160
-Blocked by a constant side input      64         64
-Launch and capture in two domains     0          1,152
-Undetected, structurally testable     222        341
-===================================== ========== ============
+======================================= ========== ============
+Class                                   Stuck-at   Transition
+======================================= ========== ============
+Faults                                  88,766     83,156
+Detected by the capture simulation      76,947     65,937
+Shift, unload of the response before    10,195     7,748
+Shift, unload after the capture         404        994
+Undetected, testable in capture         149        286
+Undetected, testable in shift only      0          99
+Scan-enable network                     4          6,174
+Test-mode network                       358        556
+Reset network                           1          2
+Input pins held at zero, and fanout     344        516
+Output pins                             220        220
+Constant for another reason             80         160
+Blocked by a constant side input        64         64
+Launch and capture in two domains       0          400
+======================================= ========== ============
 
-The report (``build/faultcov/report.txt``) groups the undetected, structurally
-testable faults by the cells that they reach, and
+The shift simulation has saturated. Of its 10,599 stuck-at detections,
+10,586 come first in patterns 1 to 32, 8 in patterns 33 to 64 and 5 in
+patterns 129 to 256, and all 8,742 transition detections come in patterns 1
+to 32. No fault is first detected after pattern 256. In the two-pulse run
+one stuck-at fault is first detected in patterns 257 to 512 and none later.
+The capture coverage of the four-pulse run after 256, 1,024, 4,096 and
+16,384 patterns is 86.64%, 86.67%, 86.69% and 86.69% for stuck-at faults
+and 77.49%, 78.71%, 79.22% and 79.29% for transition faults.
+
+The report (``build/faultcov/report.txt``) also groups the undetected faults
+that are testable in some mode by the cells that they reach, and
 ``build/faultcov/undetected.txt`` lists every undetected fault with its
 class.
 
