@@ -19,7 +19,7 @@ import faultcov_sim
 from faultcov_netlist import (DOMAIN_CHAINS, MODEL_NAMES, NUM_DOMAINS, SA0, SA1, SCAN_CHAINS,
                               STF, STR, UNTESTABLE_REASONS, Fixture, FlowError, Universe,
                               cone_ops)
-from faultcov_sim import FaultSim, Machine, WindowSim
+from faultcov_sim import FaultSim, Machine
 
 TARGETS = {'stuck-at': 95.0, 'transition': 80.0}
 GROUP_CHAINS = 16
@@ -156,7 +156,7 @@ def block_state(block):
     scan_in = context.scan_words[:, first // 8:first // 8 + nbytes].copy()
     bits = np.zeros(nbytes * 8, dtype=np.uint8)
     bits[:count] = 1
-    return state, np.packbits(bits, bitorder='little'), scan_in
+    return state, scan_in, np.packbits(bits, bitorder='little')
 
 
 def simulate_chunk(chunk):
@@ -173,7 +173,7 @@ def simulate_chunk(chunk):
         still = []
         for position in remaining:
             line, model = faults[position]
-            if fault_sim.detect(int(line), int(model)).any():
+            if fault_sim.detect_capture(int(line), int(model)).any():
                 first[position] = block
             else:
                 still.append(position)
@@ -198,17 +198,12 @@ def check_simulator(sample, seed):
         for pick in picks:
             line, model = (int(x) for x in context.faults[pick])
             full = fault_sim.reference(line, model).any()
-            fast = fault_sim.detect(line, model).any() if label == 'simulated' else False
+            fast = fault_sim.detect_capture(line, model).any() if label == 'simulated' else False
             if fast != full:
                 mismatches.append((line, model))
             detected += int(full)
         results[label] = (len(picks), detected, mismatches)
     return results
-
-
-def observed_chains(masked_groups):
-    """Chains whose group the MISR sees unmasked."""
-    return ((masked_groups >> (np.arange(SCAN_CHAINS) // GROUP_CHAINS)) & 1) == 0
 
 
 def observed_cells(fixture, masked_groups):
@@ -260,8 +255,8 @@ def window_block(block):
     reload_in = [pack_patterns(shift[patterns, advance], nbytes)
                  for advance in range(shift.shape[1])]
     capture_in = pack_patterns(context.scan_rows[patterns], nbytes)
-    window_sim = WindowSim(context.universe, context.observed_chains)
-    window_sim.load_block(start, shift_in, reload_in, capture_in, valid)
+    window_sim = FaultSim(context.universe, context.observed)
+    window_sim.load_block(start, capture_in, valid, shift_in, reload_in)
     return window_sim, patterns
 
 
@@ -304,8 +299,8 @@ def check_window(sample, seed):
     if not np.array_equal(window_sim.loaded & window_sim.valid, loads & window_sim.valid):
         raise FlowError('the good shift of the window does not load the loads file')
     fault_sim = FaultSim(universe, context.observed)
-    fault_sim.load_block(loads, window_sim.valid, pack_patterns(context.scan_rows[patterns],
-                                                                nbytes))
+    fault_sim.load_block(loads, pack_patterns(context.scan_rows[patterns], nbytes),
+                         window_sim.valid)
     if not np.array_equal(window_sim.captured & window_sim.valid,
                           fault_sim.final & window_sim.valid):
         raise FlowError('the good capture of the window differs from the capture simulation')
@@ -397,7 +392,6 @@ def command_coverage(args):
     context.faults = faults
     context.simulated = simulated
     context.observed = observed_cells(fixture, int(args.masked_groups, 16))
-    context.observed_chains = observed_chains(int(args.masked_groups, 16))
     if not context.observed.any():
         raise FlowError('every chain group is masked')
 
@@ -582,7 +576,7 @@ def report(args, universe, faults, first, shift_first, shift_phase, checks, elap
         total = int(selected.sum())
         by_capture = int((selected & (first >= 0)).sum())
         by_shift = int((selected & (shift_first >= 0)).sum())
-        in_unload = int((selected & (shift_first >= 0) & (shift_phase == WindowSim.UNLOAD)).sum())
+        in_unload = int((selected & (shift_first >= 0) & (shift_phase == FaultSim.UNLOAD)).sum())
         in_reload = by_shift - in_unload
         count = {name: int((selected & (classes == name)).sum())
                  for name in (CAPTURE_TESTABLE, SHIFT_TESTABLE, UNTESTABLE)}

@@ -73,201 +73,39 @@ class Machine:
 
 
 class FaultSim:
-    """Serial faults and bit-parallel patterns on the frames of one block.
+    """Serial faults and bit-parallel patterns over the cycles of one block.
 
-    kyupy's c_prop injects the fault. Each pulse propagates only the ops of
-    the pulsed domain that the fault site or a differing cell reaches, and a
-    fault is detected when an observed cell differs after the program.
+    A block is the capture program alone, or a window of the shift of load
+    k, the capture program and the shift of load k + 1. kyupy's c_prop
+    injects the fault in every cycle. Each cycle propagates only the gates
+    of the clocked domains that the fault site or a differing cell reaches,
+    on top of the good machine's values of that cycle.
     """
+
+    CAPTURE, UNLOAD, RELOAD = 0, 1, 2
 
     def __init__(self, universe, observed):
         self.universe = universe
         self.machine = universe.machine
         self.observed = observed
-        self.stamp = np.zeros(len(self.machine.full_ops), dtype=np.int32)
-        self.scratch = np.zeros(len(self.machine.full_ops), dtype=np.int32)
-        self.tag = 0
-        self.frames = None
-
-    def load_block(self, state, valid, scan_in):
-        self.valid = valid
-        self.final, self.frames = self.machine.run(state, keep_frames=True, scan_in=scan_in)
-
-    def transitions(self, line, model):
-        """Capture frame and excited patterns of every launch and capture
-        pair of consecutive pulses of one slot."""
-        pairs = []
-        loc = self.machine.sim.c_locs[line]
-        pulses = self.machine.pulses
-        for launch in range(len(pulses) - 1):
-            capture = launch + 1
-            if pulses[capture][1] != pulses[launch][1]:
-                continue
-            before = self.frames[launch][loc, 0]
-            after = self.frames[capture][loc, 0]
-            if model == STR:
-                mask = ~before & after & self.valid
-            else:
-                mask = before & ~after & self.valid
-            if mask.any():
-                pairs.append((capture, mask))
-        return pairs
-
-    def detect(self, line, model):
-        """Mask of the patterns of the block that detect the fault."""
-        hold = self.universe.clock_cells.get(line)
-        if hold is not None:
-            return self._run(line, model, None, hold=hold)
-        if model in (SA0, SA1):
-            return self._run(line, model, None)
-        detected = np.zeros_like(self.valid)
-        for pair in self.transitions(line, model):
-            detected |= self._run(line, model, pair)
-            if detected.any():
-                break
-        return detected
-
-    def reference(self, line, model):
-        """The same detection by kyupy's propagation of the whole netlist on
-        every pulse of the faulty machine."""
         machine = self.machine
-        sim = machine.sim
-        hold = self.universe.clock_cells.get(line)
-        runs = [None] if hold is not None or model in (SA0, SA1) else self.transitions(line, model)
-        detected = np.zeros_like(self.valid)
-        for run in runs:
-            # Before its capture frame a transition fault has had no effect
-            start = 0 if run is None else run[0]
-            state = self.frames[start][machine.q_loc, 0].copy()
-            for frame_index in range(start, len(machine.pulses)):
-                domain = machine.pulses[frame_index][0]
-                c = self.frames[frame_index].copy()
-                c[machine.q_loc, 0] = state
-                fault_line, mask, fault_model = -1, self.valid, SA0
-                if hold is None and run is None:
-                    fault_line, fault_model = line, model
-                elif hold is None and frame_index == run[0]:
-                    fault_line, mask, fault_model = line, run[1], SA0 if model == STR else SA1
-                sim.c = c
-                sim.ops = machine.full_ops
-                sim.c_prop(fault_line=fault_line, fault_mask=mask, fault_model=fault_model)
-                cells = machine.domain_cells[domain]
-                if hold is not None:
-                    cells = np.setdiff1d(cells, hold)
-                state[cells] = c[machine.d_loc[cells], 0]
-            differ = (state ^ self.final) & self.valid
-            detected |= np.bitwise_or.reduce(differ[self.observed], axis=0)
-        return detected
-
-    def _run(self, line, model, transition, hold=None):
-        machine = self.machine
-        universe = self.universe
-        sim = machine.sim
-        c_locs = sim.c_locs
-        cell_domain = machine.fixture.cell_domain
-        fault_op = universe.op_of_line[line] if hold is None else -1
-        fault_loc = c_locs[line]
-        detected = np.zeros_like(self.valid)
-        diff = {}
-        first = 0 if transition is None else transition[0]
-        for frame_index in range(first, len(machine.pulses)):
-            domain, _, last = machine.pulses[frame_index]
-            frame = self.frames[frame_index]
-            if transition is None:
-                active = hold is None
-                mask = self.valid
-                fault_model = model
-            else:
-                active = frame_index == transition[0]
-                mask = transition[1]
-                fault_model = SA0 if model == STR else SA1
-            if not active and not diff and hold is None:
-                break
-            if active and not diff:
-                good = frame[fault_loc, 0] & mask
-                if (fault_model == SA0 and not good.any()) or \
-                        (fault_model == SA1 and np.array_equal(good, mask)):
-                    active = False
-            new_diff = {}
-            if active or diff:
-                new_diff = self._propagate(frame, domain, diff, line if active else -1,
-                                           fault_op if active else -1, mask, fault_model)
-            if hold is not None:
-                # Held cells keep their faulty state instead of their good next state
-                for cell in hold[cell_domain[hold] == domain]:
-                    held = frame[machine.q_loc[cell], 0] ^ diff.get(int(cell), 0)
-                    change = (held ^ frame[machine.d_loc[cell], 0]) & self.valid
-                    new_diff.pop(int(cell), None)
-                    if change.any():
-                        new_diff[int(cell)] = change
-            diff = {cell: bits for cell, bits in diff.items() if cell_domain[cell] != domain}
-            diff.update(new_diff)
-            if last:
-                for cell, bits in diff.items():
-                    if cell_domain[cell] == domain and self.observed[cell]:
-                        detected |= bits
-                if detected.any():
-                    return detected
-        return detected
-
-    def _propagate(self, frame, domain, diff, fault_line, fault_op, mask, fault_model):
-        """Cells of the domain whose next state differs, by kyupy's
-        propagation of the reached ops with the fault injected."""
-        machine = self.machine
-        universe = self.universe
-        sim = machine.sim
-        self.tag += 1
-        starts = universe.q_gen[list(diff)] if diff else np.zeros(0, dtype=np.int32)
-        ops = cone_ops(fault_op, starts, universe.readers_ptr, universe.readers_idx,
-                       universe.op_out, universe.domain_ops[domain], self.stamp, self.tag,
-                       self.scratch)
-        if len(ops) == 0:
-            return {}
-        out_locs = sim.c_locs[universe.op_out[ops]]
-        q_locs = machine.q_loc[np.array(list(diff), dtype=np.int64)]
-        saved_out = frame[out_locs].copy()
-        saved_q = frame[q_locs].copy()
-        for cell, bits in diff.items():
-            frame[machine.q_loc[cell], 0] ^= bits
-        sim.c = frame
-        sim.ops = machine.full_ops[ops]
-        sim.c_prop(fault_line=fault_line, fault_mask=mask, fault_model=fault_model)
-        reached = universe.cell_of_d_op[ops]
-        reached = reached[reached >= 0]
-        reached = reached[machine.fixture.cell_domain[reached] == domain]
-        faulty = frame[machine.d_loc[reached], 0].copy()
-        frame[out_locs] = saved_out
-        frame[q_locs] = saved_q
-        change = (faulty ^ frame[machine.d_loc[reached], 0]) & self.valid
-        return {int(reached[p]): change[p] for p in np.flatnonzero(change.any(axis=1))}
-
-
-class WindowSim:
-    """Whole LBIST pattern windows: the shift of load k, the capture program
-    and the shift of load k + 1, with pattern k in its own bit.
-
-    kyupy's c_prop injects the fault in every cycle. As in the capture
-    simulation, each cycle propagates only the gates that the fault site or
-    a differing cell reaches, on top of the good machine's values of that
-    cycle. The window starts from the good response of pattern k - 1, and a
-    fault is detected when an observed scan output differs from the good
-    machine on an advance of either shift.
-    """
-
-    UNLOAD, RELOAD = 1, 2
-
-    def __init__(self, universe, observed_chains):
-        self.universe = universe
-        self.machine = universe.machine
-        fixture = self.machine.fixture
-        sim = self.machine.sim
-        ops = self.machine.full_ops
+        fixture = machine.fixture
+        ops = machine.full_ops
+        chains = len(fixture.scan_out)
         names = {node.name: i for i, node in enumerate(fixture.circuit.io_nodes)}
         scan_out_lines = np.array([fixture.circuit.io_nodes[names[f'o_scan_out[{chain}]']]
-                                   .ins[0].index for chain in range(len(observed_chains))])
+                                   .ins[0].index for chain in range(chains)])
         scan_out_ops = universe.op_of_line[scan_out_lines]
         if (scan_out_ops < 0).any():
             raise FlowError('a scan output is never computed')
+
+        # Chain of every scan-output gate whose chain group the MISR observes
+        per_domain = chains // NUM_DOMAINS
+        chain_of_cell = (fixture.cell_domain * per_domain
+                         + (np.arange(fixture.total) - fixture.offsets[fixture.cell_domain])
+                         % per_domain)
+        observed_chains = np.zeros(chains, dtype=np.bool_)
+        observed_chains[chain_of_cell[observed]] = True
         self.chain_of_op = np.full(len(ops), -1, dtype=np.int64)
         self.chain_of_op[scan_out_ops[observed_chains]] = np.flatnonzero(observed_chains)
 
@@ -275,21 +113,20 @@ class WindowSim:
         self.shift_ops = np.zeros(len(ops), dtype=np.bool_)
         for mask in universe.domain_ops:
             self.shift_ops |= mask
-        fanin_closure(scan_out_ops[observed_chains], self.machine.inputs, universe.op_of_line,
+        fanin_closure(scan_out_ops[observed_chains], machine.inputs, universe.op_of_line,
                       self.shift_ops)
         self.stamp = np.zeros(len(ops), dtype=np.int32)
         self.scratch = np.zeros(len(ops), dtype=np.int32)
         self.tag = 0
 
-    def load_block(self, start, shift_in, reload_in, capture_in, valid):
+    def load_block(self, start, capture_in, valid, shift_in=(), reload_in=()):
         """Good machine of one block. start holds the cell words before the
-        first shift, shift_in and reload_in the scan-input words of every
-        advance of the two shifts, capture_in those of the capture."""
+        first cycle, capture_in the scan-input words of the capture, and
+        shift_in and reload_in those of every advance of the two shifts."""
         machine = self.machine
         sim = machine.sim
         self.valid = valid
-        nbytes = start.shape[1]
-        c = np.zeros((sim.c_len, 1, nbytes), dtype=np.uint8)
+        c = np.zeros((sim.c_len, 1, start.shape[1]), dtype=np.uint8)
 
         # Cycle schedule: (phase, domain or -1 for a shift, at-speed launch
         # cycle or -1, scan enable, scan inputs)
@@ -298,8 +135,10 @@ class WindowSim:
             self.cycles.append((self.UNLOAD, -1, len(self.cycles) - 1 if advance else -1, 1, words))
         for domain, _, _ in machine.pulses:
             previous = len(self.cycles) - 1
-            same_slot = self.cycles[previous][0] == 0 and self.cycles[previous][1] == domain
-            self.cycles.append((0, domain, previous if same_slot else -1, 0, capture_in))
+            same_slot = (previous >= 0 and self.cycles[previous][0] == self.CAPTURE
+                         and self.cycles[previous][1] == domain)
+            self.cycles.append((self.CAPTURE, domain, previous if same_slot else -1, 0,
+                                capture_in))
         for advance, words in enumerate(reload_in):
             self.cycles.append((self.RELOAD, -1, len(self.cycles) - 1 if advance else -1, 1,
                                 words))
@@ -321,6 +160,7 @@ class WindowSim:
         self.states.append(state)
         self.loaded = self.states[len(shift_in)]
         self.captured = self.states[len(shift_in) + len(machine.pulses)]
+        self.final = state
 
     def _set_inputs(self, c, scan_en, words):
         fixture = self.machine.fixture
@@ -332,9 +172,10 @@ class WindowSim:
         used = self.machine.scan_in_loc >= 0
         c[self.machine.scan_in_loc[used], 0] = words[used]
 
-    def _injections(self, line, model):
-        """Fault mask of every cycle, None where the fault changes nothing
-        in the good machine."""
+    def excitation(self, line, model):
+        """Patterns of every cycle where the fault changes the good value,
+        None where it changes nothing. A transition fault acts only in the
+        capture cycle of a launch and capture pair."""
         loc = self.machine.sim.c_locs[line]
         masks = []
         for index, (_, _, launch, _, _) in enumerate(self.cycles):
@@ -351,10 +192,34 @@ class WindowSim:
             masks.append(mask if mask is not None and mask.any() else None)
         return masks
 
+    def detect_capture(self, line, model):
+        """Patterns whose capture leaves an observed cell different. Each
+        launch and capture pair of a transition fault runs on its own, with
+        the later pulses fault-free."""
+        if model in (SA0, SA1) or line in self.universe.clock_cells:
+            return self._simulate(line, model, settled=True)[1]
+        detected = np.zeros_like(self.valid)
+        for index, mask in enumerate(self.excitation(line, model)):
+            if mask is not None:
+                only = [None] * len(self.cycles)
+                only[index] = mask
+                detected |= self._simulate(line, model, only, settled=True)[1]
+                if detected.any():
+                    break
+        return detected
+
     def detect(self, line, model, whole=False):
-        """Patterns of the block that detect the fault, and the shift
-        (UNLOAD or RELOAD) whose scan outputs first show it. Without whole,
-        the run ends with the first shift that detects it."""
+        """Patterns of a window that detect the fault at a scan output, and
+        the shift (UNLOAD or RELOAD) that first shows it. Without whole, the
+        run ends with the first shift that detects it."""
+        detected, _, phase = self._simulate(line, model, None, whole)
+        return detected, phase
+
+    def _simulate(self, line, model, excited=None, whole=True, settled=False):
+        """Scan-output detection, final cell detection and the phase of the
+        first scan-output detection. With settled, the run ends at the last
+        pulse of the first domain whose observed cells differ, because no
+        later pulse changes them."""
         machine = self.machine
         cell_domain = machine.fixture.cell_domain
         hold = self.universe.clock_cells.get(line)
@@ -363,10 +228,11 @@ class WindowSim:
         fault_op = -1
         fault_model = SA0
         if hold is None:
-            excited = self._injections(line, model)
+            if excited is None:
+                excited = self.excitation(line, model)
             active = [index for index, mask in enumerate(excited) if mask is not None]
             if not active:
-                return detected, 0
+                return detected, detected.copy(), 0
             first, last = active[0], active[-1]
             fault_op = self.universe.op_of_line[line]
             fault_model = SA0 if model in (SA0, STR) else SA1
@@ -375,6 +241,8 @@ class WindowSim:
         diff = {}
         for index in range(first, len(self.cycles)):
             phase, domain, _, _, _ = self.cycles[index]
+            if index > last and not diff:
+                break
             if hold is not None:
                 inject = None
             elif model in (SA0, SA1):
@@ -383,8 +251,6 @@ class WindowSim:
                 inject = self.valid if diff or excited[index] is not None else None
             else:
                 inject = excited[index]
-            if index > last and not diff:
-                break
             changed, observed = {}, {}
             if inject is not None or diff:
                 changed, observed = self._propagate(index, diff, -1 if inject is None else fault_op,
@@ -407,11 +273,18 @@ class WindowSim:
                 detected |= bits
             if observed and not first_phase:
                 first_phase = phase
+            following = self.cycles[index + 1] if index + 1 < len(self.cycles) else None
             if phase and detected.any() and not whole:
-                following = self.cycles[index + 1][0] if index + 1 < len(self.cycles) else 0
-                if following != phase:
-                    return detected, phase
-        return detected, first_phase
+                if following is None or following[0] != phase:
+                    break
+            if settled and changed and (following is None or following[1] != domain):
+                if any(self.observed[cell] for cell in changed):
+                    break
+        cells = np.zeros_like(self.valid)
+        for cell, bits in diff.items():
+            if self.observed[cell]:
+                cells |= bits
+        return detected, cells, first_phase
 
     def _propagate(self, index, diff, fault_op, line, mask, fault_model):
         """Cells of the cycle's clocked domains whose next state differs and
@@ -442,20 +315,53 @@ class WindowSim:
             sim.c_prop(fault_line=line, fault_mask=mask, fault_model=fault_model)
         else:
             sim.c_prop()
-        faulty = frame[out_locs, 0] ^ saved_out[:, 0]
+        reached = universe.cell_of_d_op[ops]
+        keep = reached >= 0
+        if domain >= 0:
+            keep[keep] = machine.fixture.cell_domain[reached[keep]] == domain
+        chains = self.chain_of_op[ops] if phase != self.CAPTURE else np.full(len(ops), -1)
+        watch = keep | (chains >= 0)
+        faulty = (frame[out_locs[watch], 0] ^ saved_out[watch, 0]) & self.valid
         frame[out_locs] = saved_out
         frame[q_locs] = saved_q
-        faulty &= self.valid
-        changed = {}
-        reached = universe.cell_of_d_op[ops]
-        for p in np.flatnonzero(reached >= 0):
-            cell = int(reached[p])
-            if (domain < 0 or machine.fixture.cell_domain[cell] == domain) and faulty[p].any():
-                changed[cell] = faulty[p]
-        observed = {}
-        if phase:
-            chains = self.chain_of_op[ops]
-            for p in np.flatnonzero(chains >= 0):
-                if faulty[p].any():
-                    observed[int(chains[p])] = faulty[p]
+        hits = np.flatnonzero(watch)
+        differ = faulty.any(axis=1)
+        changed = {int(reached[hits[p]]): faulty[p] for p in np.flatnonzero(differ & keep[hits])}
+        observed = {int(chains[hits[p]]): faulty[p]
+                    for p in np.flatnonzero(differ & (chains[hits] >= 0))}
         return changed, observed
+
+    def reference(self, line, model):
+        """Capture detection of a capture-only block by kyupy's propagation
+        of the whole netlist on every pulse of the faulty machine."""
+        machine = self.machine
+        sim = machine.sim
+        hold = self.universe.clock_cells.get(line)
+        runs = [None]
+        if hold is None and model not in (SA0, SA1):
+            runs = [(index, mask) for index, mask in enumerate(self.excitation(line, model))
+                    if mask is not None]
+        detected = np.zeros_like(self.valid)
+        for run in runs:
+            # Before its capture cycle a transition fault has had no effect
+            start = 0 if run is None else run[0]
+            state = self.states[start].copy()
+            for index in range(start, len(self.cycles)):
+                domain = self.cycles[index][1]
+                c = self.frames[index].copy()
+                c[machine.q_loc, 0] = state
+                fault_line, mask, fault_model = -1, self.valid, SA0
+                if hold is None and run is None:
+                    fault_line, fault_model = line, model
+                elif hold is None and index == run[0]:
+                    fault_line, mask, fault_model = line, run[1], SA0 if model == STR else SA1
+                sim.c = c
+                sim.ops = machine.full_ops
+                sim.c_prop(fault_line=fault_line, fault_mask=mask, fault_model=fault_model)
+                cells = machine.domain_cells[domain]
+                if hold is not None:
+                    cells = np.setdiff1d(cells, hold)
+                state[cells] = c[machine.d_loc[cells], 0]
+            differ = (state ^ self.final) & self.valid
+            detected |= np.bitwise_or.reduce(differ[self.observed], axis=0)
+        return detected
