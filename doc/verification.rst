@@ -958,8 +958,9 @@ Untestable                          Testable in neither mode. The report gives
 Simulation
 ----------
 
-kyupy's two-valued ``LogicSim`` simulates the good machine with every pattern
-of a block in its own bit and keeps the value of every line in every cycle.
+One simulator serves the capture and the shift simulation. kyupy's
+two-valued ``LogicSim`` simulates the good machine with every pattern of a
+block in its own bit and keeps the value of every line in every cycle.
 Faults are simulated one at a time on all patterns of a block, with the fault
 injected by ``c_prop`` (``fault_line``, ``fault_mask`` and ``fault_model``).
 Each cycle propagates only the gates of the clocked domains that the fault
@@ -1014,7 +1015,7 @@ Stuck-at, capture and shift simulation    95%      98.63%       98.71%
 Stuck-at, capture simulation alone        none     86.69%       86.84%
 Transition, capture and shift simulation  80%      89.81%       90.05%
 Transition, capture simulation alone      none     79.29%       79.47%
-Run time, two processes on a shared host  none     659 s        334 s
+Run time, two processes on a shared host  none     594 s        275 s
 ========================================= ======== ============ ============
 
 Both targets are met with either program. The faults of the four-pulse run

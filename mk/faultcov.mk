@@ -38,11 +38,11 @@ FAULTCOV_PROGRAM  ?= 0:4,1:4,2:4,3:4
 FAULTCOV_JOBS     ?= 2
 FAULTCOV_MASKED   ?= 0
 FAULTCOV_FULL_DIR := $(FAULTCOV_BUILD)/full
+FAULTCOV_REPORT   := $(FAULTCOV_BUILD)/report.txt
 
 # The shift simulation runs the windows of the first patterns only, each
 # window needing the scan inputs of its own load and of the next one
 FAULTCOV_SHIFT_PATTERNS ?= 1024
-FAULTCOV_REPORT   := $(FAULTCOV_BUILD)/report.txt
 
 .PHONY: faultcov faultcov-case faultcov-netlist faultcov-always faultcov-rtl-check \
         test-faultcov-rtl
