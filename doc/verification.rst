@@ -978,7 +978,8 @@ results are kept in ``build/faultcov/cache`` for a later run with the same
 inputs and simulation code.
 
 The checks below run before the fault simulation, and each stops the run
-with a ``FAIL`` line when it fails.
+with a ``FAIL`` line when it fails. The last one takes its expected values
+from the good machine alone.
 
 * On the first capture block, 300 sampled faults are simulated again by
   whole-netlist propagation through every pulse and must give the same
@@ -990,6 +991,11 @@ with a ``FAIL`` line when it fails.
 * On the same block, 100 sampled stuck-at faults that are testable in
   capture and in no shift mode must be detected by exactly the patterns that
   detect them in whole-netlist capture simulation.
+* On the same block, the four faults of 100 sampled branches that feed only
+  ``o_scan_out`` must be detected by exactly the patterns in which the good
+  scan output carries the other value on an advance (stuck-at) or makes the
+  transition between two advances of one shift (slow-to-rise and
+  slow-to-fall).
 
 The good machine is checked against the RTL. The fixture RTL runs in
 Verilator, is loaded through its scan chains from the load file, runs the

@@ -319,7 +319,41 @@ def check_window(sample, seed):
         if not np.array_equal(window, capture):
             mismatches.append((line, model))
         detected += int(capture.any())
-    return len(picks), detected, mismatches
+
+    # A fault on a branch that only feeds o_scan_out changes that bit alone,
+    # so the good scan outputs give its detecting patterns
+    circuit = universe.machine.fixture.circuit
+    branches = [line.index for line in circuit.lines
+                if line.reader is not None and line.reader.kind == 'output'
+                and line.reader.name.startswith('o_scan_out[')
+                and line.driver.kind == '__fork__']
+    picks = np.random.default_rng(seed).choice(branches, size=min(sample, len(branches)),
+                                               replace=False)
+    loc = universe.machine.sim.c_locs
+    shifts = 0
+    for line in picks:
+        chain = int(re.search(r'\[([0-9]+)\]', circuit.lines[line].reader.name).group(1))
+        if not context.observed_chains[chain]:
+            continue
+        for model in (SA0, SA1, STR, STF):
+            expected = np.zeros_like(window_sim.valid)
+            for index, (phase, _, launch, _, _) in enumerate(window_sim.cycles):
+                good = window_sim.frames[index][loc[line], 0]
+                if phase == FaultSim.CAPTURE:
+                    continue
+                if model == SA0:
+                    expected |= good
+                elif model == SA1:
+                    expected |= ~good
+                elif launch >= 0:
+                    before = window_sim.frames[launch][loc[line], 0]
+                    expected |= ~before & good if model == STR else before & ~good
+            expected &= window_sim.valid
+            window, _ = window_sim.detect(int(line), model, whole=True)
+            if not np.array_equal(window, expected):
+                mismatches.append((int(line), model))
+            shifts += 1
+    return len(picks), detected, shifts, mismatches
 
 
 def read_shift_rows(path, windows, patterns, chain_len):
@@ -392,6 +426,8 @@ def command_coverage(args):
     context.faults = faults
     context.simulated = simulated
     context.observed = observed_cells(fixture, int(args.masked_groups, 16))
+    context.observed_chains = ((int(args.masked_groups, 16) >> (np.arange(SCAN_CHAINS)
+                                                                // GROUP_CHAINS)) & 1) == 0
     if not context.observed.any():
         raise FlowError('every chain group is masked')
 
@@ -431,12 +467,13 @@ def command_coverage(args):
     context.window_start, _ = state.run(pack_patterns(rows[:windows], state.nbytes),
                                         scan_in=pack_patterns(scan_rows[:windows], state.nbytes))
     context.window_blocks = window_blocks(windows, args.window_block)
-    checked, detected, mismatches = check_window(args.check_window, args.seed)
+    checked, detected, shifts, mismatches = check_window(args.check_window, args.seed)
     for line, model in mismatches[:10]:
         print('MISMATCH window ' + fault_name(universe, line, model))
     if mismatches:
-        raise FlowError(f'window self-check failed on {len(mismatches)} of {checked} faults')
-    checks['window'] = (checked, detected, mismatches)
+        raise FlowError(f'window self-check failed on {len(mismatches)} of '
+                        f'{checked + shifts} faults')
+    checks['window'] = (checked, detected, shifts)
     print(f'window self-check passed at {time.time() - start:.0f} s', flush=True)
 
     order = np.random.default_rng(args.seed).permutation(np.flatnonzero(first < 0))
@@ -552,9 +589,11 @@ def report(args, universe, faults, first, shift_first, shift_phase, checks, elap
     checked, _, _ = checks['skipped']
     out(f'                    {checked} faults not simulated in capture, none detected by '
         f'whole-netlist propagation on the first capture block')
-    checked, detected, _ = checks['window']
+    checked, detected, shifts = checks['window']
     out(f'                    {checked} stuck-at faults outside the shift path, window '
         f'detection equals capture detection on the first window block ({detected} detected)')
+    out(f'                    {shifts} faults on branches to o_scan_out, window detection '
+        f'equals the good scan outputs at the stuck value or in the transition')
     out('                    good window: the first shift loads the loads file, and the')
     out('                    capture program leaves the captures of the capture simulation')
     out('  Capture simulation: a fault is detected when the capture program leaves a scan')
