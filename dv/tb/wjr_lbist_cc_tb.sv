@@ -551,22 +551,9 @@ module wjr_lbist_cc_tb;
   // ==========================================================================
   // Tests
   // ==========================================================================
-  // Every test runs in a process of its own, started by one WJR_TEST line of
-  // its area's file, so it becomes a separate function of the model and the
-  // C++ compiler gets many moderate files instead of one huge coroutine. The
-  // process waits one time step, as the single dispatch process did, so that
-  // the test meets the clock generators in the same order and every run
-  // repeats its earlier cycle counts.
   bit test_claimed = 1'b0;
 
-  `define WJR_TEST(NAME, CALL) \
-  initial begin \
-    #1; \
-    if (test_name == NAME) begin \
-      test_claimed = 1'b1; \
-      CALL; \
-    end \
-  end
+  `include "wjr_test_dispatch.svh"
 
   `include "wjr_tests_stream.svh"
   `include "wjr_tests_lbist.svh"
