@@ -1109,19 +1109,24 @@ Cover point                Condition                             Test that aims 
                            session runs.
 ========================== ===================================== ======================
 
-The all-X chain group has no cover point, because unknown values exist only
-in the partition models of the testbench. ``stream_xmask`` and the X monitor
-cover it.
+The all-X chain group has no cover point in the RTL, because unknown values
+exist only in the partition models of the testbench. The covergroup
+``cg_mask_step`` below covers it at the X monitor.
 
 Covergroups
 -----------
 
-The covergroups below form the functional coverage model. They are bound
-into the register file (``wjr_cov_regfile``) and the TAP controller
-(``wjr_cov_tap_fsm``) of the coverage build only and sample the ports of
-those units, so they see the configuration and status that the design holds
-rather than what a test meant to program. A bin counts as hit when any
-instance hit it, and every bin must be hit or be excluded with its reason.
+The covergroups below form the functional coverage model. Those of the
+register file (``wjr_cov_regfile``) and the TAP controller
+(``wjr_cov_tap_fsm``) are bound into those units and sample their ports, so
+they see the configuration and status that the design holds rather than what
+a test meant to program. The others sample the ports of the block and the
+monitors of the testbench: ``wjr_cov_session`` follows the phase of a session
+at the partition ports, ``wjr_cov_stream`` watches the stream port and the
+APB reads, ``wjr_cov_tester`` the TAP and tester-clock pins, and
+``wjr_cov_mask`` the observation steps of the X monitor. Every cover module is
+compiled into the coverage build only. A bin counts as hit when any instance
+hit it, and every bin must be hit or be excluded with its reason.
 
 =================== =============================== ===========================
 Covergroup          Sampled                         Bins
@@ -1140,18 +1145,69 @@ Covergroup          Sampled                         Bins
 ``cg_end``          Rise of ``STATUS.DONE``         Every cause of the
                                                     specification, ``NONE``
                                                     included
+``cg_abort``        Rise of ``STATUS.DONE`` with    Every abort cause by the
+                    result ``INCOMPL``              phase it landed in
+                                                    (hand-over, shift, settle,
+                                                    pulse 1 to 4, clear), 80
+                                                    crosses
 ``cg_reset``        Reset of the TAP controller     TRST or TMS by the state
                                                     group it left (idle, DR
                                                     scan, DR pause, IR scan,
                                                     IR pause), 10 crosses
+``cg_proto``        APB read of ``PROTO_INFO``      Protocol error codes 1
+                    after ``STATUS`` showed the     to 7
+                    end with cause ``PROTOCOL``,
+                    once per session
+``cg_last_stall``   A stall of 16 core cycles at    Ingress empty, egress full
+                    the final advance of a load
+                    before a capture (stream mode)
+``cg_mask_step``    Every observation step of the   Static mask and pattern
+                    X monitor                       mask in use in each mode,
+                                                    an all-X chain group held
+                                                    by the static mask and one
+                                                    held by the pattern mask
+                                                    alone
 =================== =============================== ===========================
 
-The model does not yet hold the abort source against the phase it lands in,
-the ingress FIFO empty and the egress FIFO full as two separate cases of the
-stalled last shift (``c_last_shift_stall`` covers both together), or the
-per-pattern mask of a stream packet. Each needs signals inside the sequencer
-and the clock controller. The protocol error codes have no bins, and each
-code has its own target (``test-top-stream-proto1`` to ``proto7``).
+``cg_proto`` is bound into the central-compute testbench only. The camera
+build has no stream port, so its ``PROTO_INFO`` never holds a code, and a
+session that ended with another cause leaves the code of an earlier one.
+``cg_last_stall`` counts a stall as ingress empty when the sink held back no
+response beat during it, so only stimulus can be missing, and as egress full
+when the sink held back a response beat in every cycle of it and the ingress
+took no beat. A stall that fits neither is not counted.
+``c_last_shift_stall`` still covers both together inside the sequencer. An
+all-X chain group is a group whose 16 chains all present an unknown bit at
+the same observation step.
+
+Session phase
+-------------
+
+``wjr_cov_session`` follows the lowest partition in test mode. A session is
+in the hand-over from ``CMD.START`` until scan enable first rises, in shift
+while scan enable is high, and in settle from the end of a load of ``L``
+advances until its first capture pulse. Pulse ``k`` means that the latest
+capture pulse was the ``k``-th of its train. The pulses are matched against
+the capture program in ``CAPTURE_CFG``, slot by slot, and each pulse of a
+train must come on the functional edge after the one before. After the last
+train the window is in settle again, and the window after the final pass is
+clear.
+
+An abort that the ports show is counted in the phase of that moment. These
+events are ``CMD.ABORT`` written over APB, the grant falling before
+``o_sm_done``, a functional reset, ``i_trst_n`` falling or the TAP entering
+Test-Logic-Reset on TMS, no tester-clock edge for ``TESTER_CLOCK_LIMIT`` (12)
+core cycles in test mode, a capture program still running
+``CAPTURE_CLOCK_LIMIT`` (512) core cycles after its window opened, and a
+tester window of ``WINDOW_MIN`` cycles that ended with the program still
+running. Other aborts (a protocol error, the run watchdog) are counted in the
+phase in which the activity stopped: a load shorter than ``L``, or a pulse
+that does not fit the program. A functional clock that misses its limit
+after the hand-over has missed the return, which counts as clear. The
+functional clocks that come back after an abort can look like the first
+pulse of a train, so a train of one pulse that is followed by a pulse out of
+order counts as not started, and the abort is then counted in the phase
+before that pulse.
 
 Measured results
 ----------------

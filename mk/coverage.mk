@@ -13,10 +13,13 @@ COVERAGE_SCRIPT  := dv/coverage/coverage_report.py
 COVERAGE_MERGED  := $(COVERAGE_DIR)/merged.dat
 COVERAGE_REPORT  := $(COVERAGE_DIR)/report.txt
 COVERAGE_LISTS   := rtl/wjr_lbist_cc.f rtl/wjr_lbist_cam.f
-COVERAGE_POINTS  := $(sort $(wildcard dv/coverage/wjr_cov_*.sv))
+COVERAGE_PKG     := dv/coverage/wjr_cov_pkg.sv
+COVERAGE_POINTS  := $(COVERAGE_PKG) $(filter-out $(COVERAGE_PKG),$(sort $(wildcard dv/coverage/wjr_cov_*.sv)))
 
-# Cover modules of units that only the camera build holds
-COVERAGE_CAM_ONLY := dv/coverage/wjr_cov_tap_fsm.sv
+# Cover modules of units and testbenches that only one build holds
+COVERAGE_CAM_ONLY := dv/coverage/wjr_cov_tap_fsm.sv dv/coverage/wjr_cov_tb_cam.sv \
+                     dv/coverage/wjr_cov_tester.sv
+COVERAGE_CC_ONLY  := dv/coverage/wjr_cov_tb_cc.sv dv/coverage/wjr_cov_stream.sv
 
 # Block and branch points of the RTL, and the cover points bound into it. The
 # C++ is built at low optimization, because the build takes far longer than
@@ -73,7 +76,7 @@ endef
 $(COVERAGE_DIR)/%: TOP_VFLAGS += $(COVERAGE_VFLAGS)
 $(COVERAGE_DIR)/%: CAM_VFLAGS += $(COVERAGE_VFLAGS)
 $(COVERAGE_DIR)/%: TOP_EXTRA_SRC += $(filter-out $(COVERAGE_CAM_ONLY),$(COVERAGE_POINTS))
-$(COVERAGE_DIR)/%: CAM_EXTRA_SRC += $(COVERAGE_POINTS)
+$(COVERAGE_DIR)/%: CAM_EXTRA_SRC += $(filter-out $(COVERAGE_CC_ONLY),$(COVERAGE_POINTS))
 $(COVERAGE_DIR)/%: TOP_MAKE_ARGS += $(COVERAGE_MAKE_ARGS)
 $(COVERAGE_DIR)/%: CAM_MAKE_ARGS += $(COVERAGE_MAKE_ARGS)
 

@@ -93,6 +93,10 @@ $(eval $(call top_test,test-top-stream-eight-c2,stream_eight,$(TOP_STREAM_SEEDS)
 $(eval $(call top_test,test-top-stream-eight-s120,stream_eight,$(TOP_STREAM_SEEDS),+SHIFT_DIV=1))
 $(eval $(call top_test,test-top-stream-eight-s60,stream_eight,$(TOP_STREAM_SEEDS),+SHIFT_DIV=2))
 
+# Four partitions at 2 and 4 channels, one session at each shift ratio
+$(eval $(call top_test,test-top-stream-modes-c2,stream_modes,1,+CHANNELS=2 +SHIFT_DIVS=012))
+$(eval $(call top_test,test-top-stream-modes-c4,stream_modes,2,+CHANNELS=4 +SHIFT_DIVS=012))
+
 # Directed stream tests, each on its own seeds
 TOP_STREAM_TESTS := reorder mask_queue dry_last egress_full empty_start drain_end xmask \
                     abort_shift abort_pulse abort_discard reset_core reset_func func_clock_stop

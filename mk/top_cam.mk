@@ -105,6 +105,10 @@ $(eval $(call cam_test,test-cam-lbist,cam_lbist))
 $(eval $(call cam_test,test-cam-tap-states,cam_tap_states))
 $(eval $(call cam_test,test-cam-clock-race,cam_clock_race))
 
+# TAP reset from each state group in mid-session
+$(eval $(call cam_test,test-cam-tap-groups,cam_tap_groups,$(CAM_RUN)))
+$(foreach seed,$(CAM_SEEDS),$(eval test-cam-tap-groups/seed$(seed): $(CAM_PATTERNS)/seed$(seed)/patterns_c8.txt))
+
 test-cam: $(CAM_TARGETS)
 
 endif

@@ -109,14 +109,72 @@ module wjr_cov_regfile
 
   cg_end end_cov = new();
 
-  logic  done_r;
+  // Abort cause against the phase of the session it landed in. The phase
+  // comes from the partition ports (wjr_cov_session) at the abort event
+  // where the ports show one, otherwise where the activity stopped.
+  covergroup cg_abort with function sample (cause_e cause, wjr_cov_pkg::phase_e phase);
+    cp_cause: coverpoint cause {
+      bins sw_abort = {CAUSE_SW_ABORT};
+      bins grant_revoked = {CAUSE_GRANT_REVOKED};
+      bins protocol = {CAUSE_PROTOCOL};
+      bins capture_miss = {CAUSE_CAPTURE_MISS};
+      bins run_timeout = {CAUSE_RUN_TIMEOUT};
+      bins func_reset = {CAUSE_FUNC_RESET};
+      bins tap_reset = {CAUSE_TAP_RESET};
+      bins tester_clock = {CAUSE_TESTER_CLOCK};
+      bins func_clock = {CAUSE_FUNC_CLOCK};
+      bins capture_clock = {CAUSE_CAPTURE_CLOCK};
+    }
+    cp_phase: coverpoint phase {
+      bins handover = {wjr_cov_pkg::PHASE_HANDOVER};
+      bins shift = {wjr_cov_pkg::PHASE_SHIFT};
+      bins settle = {wjr_cov_pkg::PHASE_SETTLE};
+      bins pulse_1 = {wjr_cov_pkg::PHASE_PULSE_1};
+      bins pulse_2 = {wjr_cov_pkg::PHASE_PULSE_2};
+      bins pulse_3 = {wjr_cov_pkg::PHASE_PULSE_3};
+      bins pulse_4 = {wjr_cov_pkg::PHASE_PULSE_4};
+      bins clear = {wjr_cov_pkg::PHASE_CLEAR};
+    }
+    x_cause_phase : cross cp_cause, cp_phase;
+  endgroup
+
+  cg_abort abort_cov = new();
+
+  logic    done_r;
+
+  // Session figures for the testbench cover module
+  function automatic void publish_start();
+    int unsigned longest = 0;
+    wjr_cov_pkg::session_begin();
+    for (int p = 0; p < NUM_PARTITIONS; p++) begin
+      if (i_cfg.part_en[p] && i_cfg.chain_len[p] > longest) longest = i_cfg.chain_len[p];
+    end
+    wjr_cov_pkg::session_len        = longest;
+    wjr_cov_pkg::session_patterns   = (i_cfg.mode == MODE_STREAM) ? 0 : i_cfg.pattern_count;
+    wjr_cov_pkg::session_window_min = i_cfg.window_min;
+    wjr_cov_pkg::program_slots      = 0;
+    for (int s = 0; s < NUM_CAPTURE_SLOTS; s++) begin
+      if (!i_cfg.capture[s].enable) continue;
+      wjr_cov_pkg::program_domain[wjr_cov_pkg::program_slots] = i_cfg.capture[s].domain;
+      wjr_cov_pkg::program_pulses[wjr_cov_pkg::program_slots] = i_cfg.capture[s].pulses_m1 + 1;
+      wjr_cov_pkg::program_slots++;
+    end
+  endfunction
 
   always @(posedge i_clk) begin
     if (!i_rst_n) begin
       done_r <= 1'b0;
+      wjr_cov_pkg::session_active = 1'b0;
     end else begin
       done_r <= i_status.done;
-      if (i_status.done && !done_r) end_cov.sample(i_status.cause);
+      if (i_cmd_start) publish_start();
+      if (i_status.done && !done_r) begin
+        end_cov.sample(i_status.cause);
+        if (i_status.result == RESULT_INCOMPLETE) begin
+          abort_cov.sample(i_status.cause, wjr_cov_pkg::abort_phase(i_status.cause));
+        end
+        wjr_cov_pkg::session_active = 1'b0;
+      end
     end
   end
 

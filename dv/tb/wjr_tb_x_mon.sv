@@ -53,12 +53,20 @@ module wjr_tb_x_mon
   int unsigned                  load_index         [NUM_PARTITIONS];
   int unsigned                  advance            [NUM_PARTITIONS];
 
+  // Masks and unknown flags of the latest observation step of each
+  // partition, for the coverage model
+  logic        [NUM_GROUPS-1:0] step_static        [NUM_PARTITIONS];
+  logic        [NUM_GROUPS-1:0] step_pattern       [NUM_PARTITIONS];
+  logic        [NUM_CHAINS-1:0] step_unknown       [NUM_PARTITIONS];
+  int unsigned                  step_count         [NUM_PARTITIONS];
+
   initial begin
     for (int p = 0; p < NUM_PARTITIONS; p++) begin
       chain_len[p]   = 0;
       static_mask[p] = '0;
       load_index[p]  = 0;
       advance[p]     = 0;
+      step_count[p]  = 0;
     end
     for (int e = 0; e < 16; e++) begin
       table_pattern[e] = '0;
@@ -168,6 +176,10 @@ module wjr_tb_x_mon
     bit                           folded_unknown;
 
     observed_steps++;
+    step_static[p]  = static_mask[p];
+    step_pattern[p] = pattern_mask(p, pattern);
+    step_unknown[p] = unknown;
+    step_count[p]++;
     for (int c = 0; c < NUM_CHAINS; c++) begin
       kept[c] = unknown[c] && !mask[c/16];
       if (unknown[c] && mask[c/16]) unknown_masked++;

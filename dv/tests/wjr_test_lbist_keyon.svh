@@ -43,6 +43,8 @@ task automatic test_lbist_keyon();
   int unsigned             forced           [$];
   int unsigned             worst = 0;
   int unsigned             shift_period;
+  int unsigned             shift_div = 0;
+  string                   label = "keyon";
   longint                  toggles = 0;
   longint                  samples = 0;
   string                   measured;
@@ -50,14 +52,19 @@ task automatic test_lbist_keyon();
   // ==========================================================================
   // Configuration of this seed
   // ==========================================================================
+  // +SHIFT_DIV=1 or 2 runs the same key-on at 120 or 60 MHz shift
   watchdog_limit = 200000;
+  if ($value$plusargs("SHIFT_DIV=%d", shift_div) && shift_div != 0) begin
+    label          = $sformatf("keyon_s%0d", 240 >> shift_div);
+    watchdog_limit = 200000 << shift_div;
+  end
   for (int d = 0; d < NUM_DOMAINS; d++) begin
     int unsigned period = generator.range(2083, 4000);
     u_clk.set_func(d, period, generator.range(1, 2000));
     u_mon.func_high[d] = (period + 1) / 2;
     u_mon.func_low[d]  = period / 2;
   end
-  set_shift_ratio(2);
+  set_shift_ratio(2 << shift_div);
   u_sm.grant_delay   = generator.range(2, 40);
   u_sm.release_delay = generator.range(1, 8);
 
@@ -83,7 +90,7 @@ task automatic test_lbist_keyon();
   // ==========================================================================
   clear_records();
   apply_reset(20);
-  lbist_program(model, capture_program, 0, {
+  lbist_program(model, capture_program, shift_div, {
                 18'd0, 6'd0, 1'b0, 3'(generator.range(0, 2)), 1'b0, 3'(generator.range(0, 2))});
   lbist_toggle_enable = 1'b1;
   lbist_go(1'b0, "key-on run", pass_seen, status);
@@ -91,14 +98,14 @@ task automatic test_lbist_keyon();
 
   lbist_check_run(model, "key-on run", pass_seen, status);
   lbist_check_states(model, capture_fn, capture_program, "key-on run");
-  lbist_write_dumps(model, "keyon");
+  lbist_write_dumps(model, label);
 
   // ==========================================================================
   // Measurements
   // ==========================================================================
   // Shift cycles from the first advance of one load to the next, and the
   // scan-in toggle rate under low-power fill
-  shift_period = (u_clk.core_high + u_clk.core_low) * 2;
+  shift_period = (u_clk.core_high + u_clk.core_low) * (2 << shift_div);
   for (int k = 0; k + 1 < u_mon.first_shift_edge[0].size() && k + 1 < patterns; k++) begin
     longint      delta = u_mon.first_shift_edge[0][k+1] - u_mon.first_shift_edge[0][k];
     int unsigned cycles = int'((delta + shift_period / 2) / shift_period);
@@ -111,8 +118,8 @@ task automatic test_lbist_keyon();
   end
   check(samples != 0, "no scan-in toggles sampled");
   measured = $sformatf(
-      ", L=%0d: %0d shift cycles per pattern at worst with pulses %0d%0d%0d%0d in domains %0d%0d%0d%0d; fill weight %0d: scan-in toggle rate %0.1f%%",
-      model.session_len(), worst, capture_program[0].pulses, capture_program[1].pulses,
+      ", shift core/%0d, L=%0d: %0d shift cycles per pattern at worst with pulses %0d%0d%0d%0d in domains %0d%0d%0d%0d; fill weight %0d: scan-in toggle rate %0.1f%%",
+      2 << shift_div, model.session_len(), worst, capture_program[0].pulses, capture_program[1].pulses,
       capture_program[2].pulses, capture_program[3].pulses, capture_program[0].domain,
       capture_program[1].domain, capture_program[2].domain, capture_program[3].domain, weight,
       100.0 * real'(toggles) / real'(samples > 0 ? samples : 1));

@@ -11,6 +11,7 @@
 `include "wjr_test_stream_proto.svh"
 `include "wjr_test_stream_abort.svh"
 `include "wjr_test_stream_reset.svh"
+`include "wjr_test_stream_modes.svh"
 
 // ============================================================================
 // Dispatch
@@ -31,3 +32,4 @@
 `WJR_TEST("stream_reset_core", test_stream_reset_core())
 `WJR_TEST("stream_reset_func", test_stream_reset_func())
 `WJR_TEST("stream_func_clock_stop", test_stream_func_clock_stop())
+`WJR_TEST("stream_modes", test_stream_modes())
