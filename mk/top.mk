@@ -102,6 +102,9 @@ TOP_STREAM_TESTS := reorder mask_queue dry_last egress_full empty_start drain_en
                     abort_shift abort_pulse abort_discard reset_core reset_func func_clock_stop
 $(foreach test,$(TOP_STREAM_TESTS),$(eval $(call top_test,test-top-stream-$(subst _,-,$(test)),stream_$(test),$(TOP_STREAM_SEEDS))))
 
+# Egress full at the last advance of a load, one seed
+$(eval $(call top_test,test-top-stream-egress-last,stream_egress_last,1))
+
 # One target per protocol error code
 TOP_PROTO_CODES := 1 2 3 4 5 6 7
 $(foreach code,$(TOP_PROTO_CODES),$(eval $(call top_test,test-top-stream-proto$(code),stream_proto,$(TOP_STREAM_SEEDS),+CODE=$(code))))

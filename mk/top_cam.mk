@@ -109,6 +109,10 @@ $(eval $(call cam_test,test-cam-clock-race,cam_clock_race))
 $(eval $(call cam_test,test-cam-tap-groups,cam_tap_groups,$(CAM_RUN)))
 $(foreach seed,$(CAM_SEEDS),$(eval test-cam-tap-groups/seed$(seed): $(CAM_PATTERNS)/seed$(seed)/patterns_c8.txt))
 
+# TAP reset and tester-clock loss at every phase of a session
+$(eval $(call cam_test,test-cam-abort-phases,cam_abort_phases,$(CAM_RUN)))
+$(foreach seed,$(CAM_SEEDS),$(eval test-cam-abort-phases/seed$(seed): $(CAM_PATTERNS)/seed$(seed)/patterns_c8.txt))
+
 test-cam: $(CAM_TARGETS)
 
 endif

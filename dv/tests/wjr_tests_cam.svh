@@ -12,6 +12,7 @@
 `include "wjr_test_cam_tap_states.svh"
 `include "wjr_test_cam_clock.svh"
 `include "wjr_test_cam_tap_groups.svh"
+`include "wjr_test_cam_abort_phases.svh"
 
 // ============================================================================
 // Dispatch
@@ -31,3 +32,4 @@
 `WJR_TEST("cam_tap_states", test_cam_tap_states())
 `WJR_TEST("cam_clock_race", test_cam_clock_race())
 `WJR_TEST("cam_tap_groups", test_cam_tap_groups())
+`WJR_TEST("cam_abort_phases", test_cam_abort_phases())

@@ -12,6 +12,7 @@
 `include "wjr_test_stream_abort.svh"
 `include "wjr_test_stream_reset.svh"
 `include "wjr_test_stream_modes.svh"
+`include "wjr_test_stream_egress_last.svh"
 
 // ============================================================================
 // Dispatch
@@ -33,3 +34,4 @@
 `WJR_TEST("stream_reset_func", test_stream_reset_func())
 `WJR_TEST("stream_func_clock_stop", test_stream_func_clock_stop())
 `WJR_TEST("stream_modes", test_stream_modes())
+`WJR_TEST("stream_egress_last", test_stream_egress_last())
