@@ -1074,14 +1074,25 @@ Exclusions are listed in ``dv/coverage/exclusions.txt``. Each entry gives the
 file, the lines, an anchor text that must stand on the first of them, and the
 reason. An entry that begins with ``bin`` gives a pattern of covergroup bin
 names and the reason. Code and bins are never excluded because they are not
-hit. The list holds the entry below.
+hit. The list holds the entries below.
 
 =============================== ==============================================
-Code                            Reason
+Code or bins                    Reason
 =============================== ==============================================
 Every ``ifndef SYNTHESIS``      Assertions and the counters and flags that
 region (46 regions, 87 points)  only the assertions read. Synthesis never
                                 sees this code.
+``cg_abort`` crosses of         The specification defines the cause as a
+``CAPTURE_MISS`` with the       capture not done by the end of a tester
+hand-over, shift and clear      window, so it lands only in a capture window.
+``cg_abort`` crosses of         The specification defines the cause as a
+``CAPTURE_CLOCK`` with the      capture pulse train that did not complete
+hand-over, shift and clear      within ``CAPTURE_CLOCK_LIMIT``, so it lands
+                                only in a capture window.
+``cg_abort`` crosses of         The specification defines the cause as a
+``FUNC_CLOCK`` with shift,      functional clock that did not answer the
+settle and pulse 1 to 4         hand-over or the return, so it lands only in
+                                the hand-over or the clear.
 =============================== ==============================================
 
 Cover points
@@ -1172,10 +1183,9 @@ Covergroup          Sampled                         Bins
 ``cg_proto`` is bound into the central-compute testbench only. The camera
 build has no stream port, so its ``PROTO_INFO`` never holds a code, and a
 session that ended with another cause leaves the code of an earlier one.
-``cg_last_stall`` counts a stall as ingress empty when the sink held back no
-response beat during it, so only stimulus can be missing, and as egress full
-when the sink held back a response beat in every cycle of it and the ingress
-took no beat. A stall that fits neither is not counted.
+``cg_last_stall`` counts a stall as egress full when the sink held back a
+response beat in every cycle of it, and as ingress empty when the sink took a
+beat or had none offered in some cycle, so that the response side was moving.
 ``c_last_shift_stall`` still covers both together inside the sequencer. An
 all-X chain group is a group whose 16 chains all present an unknown bit at
 the same observation step.

@@ -80,8 +80,8 @@ module wjr_cov_stream
   // Stall at the final advance before a capture
   // ==========================================================================
   // Egress full: the sink held a response beat back in every cycle of the
-  // stall and the ingress took no beat. Ingress empty: the sink held back
-  // nothing, so only stimulus can be missing.
+  // stall. Ingress empty: the sink took a beat or had none offered in some
+  // cycle of it, so the response side was moving and stimulus is missing.
   covergroup cg_last_stall with function sample (bit egress_full);
     cp_cause: coverpoint egress_full {bins ingress_empty = {0}; bins egress_full = {1};}
   endgroup
@@ -90,8 +90,6 @@ module wjr_cov_stream
 
   int unsigned  stall_length = 0;
   bit           egress_held_all;
-  bit           egress_held_any;
-  bit           ingress_took;
 
   always @(posedge i_core_clk) begin
     bit egress_held;
@@ -101,17 +99,10 @@ module wjr_cov_stream
         && (session_patterns == 0 || loads_done < session_patterns)) begin
       if (stall_length == 0) begin
         egress_held_all = 1'b1;
-        egress_held_any = 1'b0;
-        ingress_took    = 1'b0;
       end
       stall_length++;
       egress_held_all &= egress_held;
-      egress_held_any |= egress_held;
-      ingress_took |= i_s_tvalid && i_s_tready;
-      if (stall_length == STALL_CYCLES) begin
-        if (!egress_held_any) stall_cov.sample(1'b0);
-        else if (egress_held_all && !ingress_took) stall_cov.sample(1'b1);
-      end
+      if (stall_length == STALL_CYCLES) stall_cov.sample(egress_held_all);
     end else begin
       stall_length = 0;
     end

@@ -46,7 +46,10 @@ task automatic cam_phase_wait(cam_point_e point, int unsigned part);
       @(posedge core_clk);
     end
     CAM_AT_CLEAR: begin
-      wait (loaded[part].size() == session_set.patterns + 1);
+      // A class handle in a wait expression is evaluated before the test
+      // starts, so the count is copied first
+      int unsigned loads = session_set.patterns + 1;
+      wait (loaded[part].size() == loads);
       wait (!test_mode[part]);
       @(posedge core_clk);
     end

@@ -91,8 +91,10 @@ task automatic phase_abort(abort_source_e source, int unsigned domain, output in
       error_bit = PHASE_ERROR_GRANT_REVOKED;
     end
     default: begin
+      // The reset is synchronous in its own domain, so it is held for three
+      // edges of that clock
       func_rst_n[domain] = 1'b0;
-      repeat (6) @(posedge core_clk);
+      repeat (3) @(posedge func_clk[domain]);
       func_rst_n[domain] = 1'b1;
       cause     = LB_CAUSE_FUNC_RESET;
       error_bit = PHASE_ERROR_FUNC_RESET;

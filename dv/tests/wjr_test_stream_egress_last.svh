@@ -3,8 +3,8 @@
 // ============================================================================
 
 // One partition at 8 channels with the sink held off, for every chain
-// length from 176 to 256 in steps of 8, so that the egress FIFO fills at a
-// different advance of a load in each session and some of them stop at the
+// length from 248 to 256, so that the egress FIFO fills at a different
+// advance of a load in each session. Around L = 253 the FIFO fills at the
 // last advance before a capture. Each session must stop, then complete bit
 // for bit once the sink runs again.
 task automatic test_stream_egress_last();
@@ -29,7 +29,7 @@ task automatic test_stream_egress_last();
   apply_reset(20);
   read_reg(REG_ID, data);
 
-  for (int unsigned length = 176; length <= 256; length += 8) begin
+  for (int unsigned length = 248; length <= 256; length++) begin
     bit stalled;
     set = new(NUM_PARTITIONS, PATTERNS, 8, 8, active);
     set.chain_len[part] = length;
@@ -54,6 +54,6 @@ task automatic test_stream_egress_last();
     stream_wait_end(120000, status);
     stream_check_complete(set, status);
   end
-  finish_test($sformatf(", %0d of 11 sessions stopped at the last advance (L:load/advance)%s",
+  finish_test($sformatf(", %0d of 9 sessions stopped at the last advance (L:load/advance)%s",
                         at_last, stops));
 endtask
