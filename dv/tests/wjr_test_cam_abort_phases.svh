@@ -121,8 +121,14 @@ task automatic test_cam_abort_phases();
       end
 
       // The abort
+      // A shift pulse that rises with a tester clock stopped high lasts
+      // until the tester branch is forced off, as for a stopped functional
+      // clock
       if (by_clock) begin
         u_clk.tester_run = 1'b0;
+        if (tester_clk) begin
+          for (int d = 0; d < NUM_DOMAINS; d++) u_mon.stretch_rise[d] = last_tester_rise;
+        end
         repeat (40) @(posedge core_clk);
       end else begin
         u_tap.pulse_trst(generator.range(2000, 40000));
@@ -144,6 +150,7 @@ task automatic test_cam_abort_phases();
       if (by_clock) begin
         u_clk.tester_run = 1'b1;
         repeat (200) @(posedge core_clk);
+        for (int d = 0; d < NUM_DOMAINS; d++) u_mon.stretch_rise[d] = -1;
       end
       tap_status(status);
       check(!status[ST_STARTED] && !status[ST_START_READY] && !status[ST_BUSY], $sformatf(
