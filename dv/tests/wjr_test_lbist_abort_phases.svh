@@ -92,9 +92,12 @@ task automatic phase_abort(abort_source_e source, int unsigned domain, output in
     end
     default: begin
       // The reset is synchronous in its own domain, so it is held for three
-      // edges of that clock
+      // edges of that clock. Both of its edges fall between core edges, and
+      // never on an edge of its own clock.
+      @(negedge core_clk);
       func_rst_n[domain] = 1'b0;
       repeat (3) @(posedge func_clk[domain]);
+      @(negedge core_clk);
       func_rst_n[domain] = 1'b1;
       cause     = LB_CAUSE_FUNC_RESET;
       error_bit = PHASE_ERROR_FUNC_RESET;
