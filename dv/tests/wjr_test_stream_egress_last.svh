@@ -2,11 +2,11 @@
 // wjr_test_stream_egress_last.svh : Egress full at the last advance of a load
 // ============================================================================
 
-// One partition at 8 channels with the sink held off, for every chain
-// length from 248 to 256, so that the egress FIFO fills at a different
-// advance of a load in each session. Around L = 253 the FIFO fills at the
-// last advance before a capture. Each session must stop, then complete bit
-// for bit once the sink runs again.
+// One partition at 8 channels with the sink held off, for every even chain
+// length from 160 to 176, so that the egress FIFO fills at a different
+// advance of a load in each session, around the last advance of load 6.
+// Each session must stop, then complete bit for bit once the sink runs
+// again.
 task automatic test_stream_egress_last();
   localparam int unsigned PATTERNS = 8;
   wjr_tb_random     generator = new(seed_of(32'hD270_0005));
@@ -29,7 +29,7 @@ task automatic test_stream_egress_last();
   apply_reset(20);
   read_reg(REG_ID, data);
 
-  for (int unsigned length = 248; length <= 256; length++) begin
+  for (int unsigned length = 160; length <= 176; length += 2) begin
     bit stalled;
     set = new(NUM_PARTITIONS, PATTERNS, 8, 8, active);
     set.chain_len[part] = length;
