@@ -121,13 +121,12 @@ task automatic test_cam_abort_phases();
       end
 
       // The abort
-      // A shift pulse that rises with a tester clock stopped high lasts
-      // until the tester branch is forced off, as for a stopped functional
-      // clock
+      // A shift pulse that is high when the tester clock stops lasts until
+      // the tester branch is forced off, as for a stopped functional clock
       if (by_clock) begin
         u_clk.tester_run = 1'b0;
-        if (tester_clk) begin
-          for (int d = 0; d < NUM_DOMAINS; d++) u_mon.stretch_rise[d] = last_tester_rise;
+        if (point == CAM_AT_SHIFT) begin
+          for (int d = 0; d < NUM_DOMAINS; d++) u_mon.stretch_rise[d] = $time;
         end
         repeat (40) @(posedge core_clk);
       end else begin
