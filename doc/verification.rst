@@ -1080,7 +1080,7 @@ hit. The list holds the entries below.
 Code or bins                    Reason
 =============================== ==============================================
 Every ``ifndef SYNTHESIS``      Assertions and the counters and flags that
-region (46 regions, 87 points)  only the assertions read. Synthesis never
+region (57 regions, 121 points) only the assertions read. Synthesis never
                                 sees this code.
 ``cg_abort`` crosses of         The specification defines the cause as a
 ``CAPTURE_MISS`` with the       capture not done by the end of a tester
@@ -1222,16 +1222,17 @@ before that pulse.
 Measured results
 ----------------
 
-The figures below were measured by the coverage step of one run of
-``.ci/run`` on a clean clone, in which all 55 runs passed and the target
-passed with the known issues below.
+The figures below were measured by ``make coverage-report`` over the 63
+passing runs of the coverage build (every top-level target of ``make test``
+on one seed, ``TEST_JOBS=3`` on the shared machine). The target passed with
+the known issues below.
 
 =============================== ================= =================
 Unit (folder)                   Lines             Branches
 =============================== ================= =================
 Clock controller (``clk``)      307/307 (100%)    91/92 (98.9%)
 Primitives (``common``)         97/97 (100%)      30/30 (100%)
-Registers, LBIST control and    777/813 (95.6%)   202/216 (93.5%)
+Registers, LBIST control and    782/813 (96.2%)   203/216 (94.0%)
 fail log (``ctrl``)
 Pin router (``pin``)            69/69 (100%)      10/10 (100%)
 Pattern sequencer (``seq``)     481/486 (99.0%)   118/122 (96.7%)
@@ -1240,7 +1241,7 @@ Partition slice (``slice``)     82/82 (100%)      20/20 (100%)
 Stream port (``stream``)        489/501 (97.6%)   151/152 (99.3%)
 TAP (``tap``)                   226/229 (98.7%)   80/80 (100%)
 Top level (``top``)             7/7 (100%)        0/0
-Total                           2824/2886 (97.9%) 777/798 (97.4%)
+Total                           2829/2886 (98.0%) 778/798 (97.5%)
 =============================== ================= =================
 
 The cover points were hit as listed below. ``c_abort_in_double`` is in
@@ -1259,30 +1260,44 @@ Cover point                Hits     Note
                                     only after the second pulse, which is
                                     then whole.
 ``c_reload_with_snapshot`` 24
-``c_tap_reset_in_session`` 3
+``c_tap_reset_in_session`` 22
 ``c_late_entry``           7        Checkpoint entry due before its fetch
 ========================== ======== ==========================================
 
-Of the 83 covergroup bins, the 17 in the table below were not hit. Each is in
+Of the 198 covergroup bins, 162 were hit and 12 are excluded with the
+reasons above. The 24 in the table below were not hit. Each is in
 ``COVERAGE_KNOWN_ISSUES`` and the known issues of the README, with the test
 that would hit it.
 
 =================================== ===== ====================================
 Bins not hit                        Count Test that would hit them
 =================================== ===== ====================================
-``cg_lbist_start`` 60 MHz shift     1     An LBIST test at ``SHIFT_DIV`` 2
-``cg_stream_start`` 2 and 4         4     ``stream_eight`` with
-channels at 120 and 60 MHz                ``+CHANNELS`` and ``+SHIFT_DIV``
-                                          together
-``cg_reset`` every group but idle,  12    A camera test that resets the TAP
-by TRST and by TMS, and the group         by TRST and by TMS from inside DR
-points                                    and IR scans and their pause states
+``cg_abort`` ``PROTOCOL`` in the    7     ``stream_proto`` with the faulty
+hand-over, settle, pulse 1 to 4           packet placed in each phase
+and clear
+``cg_abort`` ``RUN_TIMEOUT`` in     7     A watchdog sweep whose limit ends
+every phase but pulse 4                   in each phase
+``cg_abort`` ``CAPTURE_MISS`` in    4     A tester window too short for a
+settle and pulse 1, 3 and 4               program of four slow pulses, in
+                                          several lengths
+``cg_abort`` ``CAPTURE_CLOCK`` in   3     ``clock_stop`` with the clock
+settle and pulse 3 and 4                  stopped before the first pulse and
+                                          inside a four-pulse train
+``cg_abort`` ``TESTER_CLOCK`` in    1     ``cam_abort_phases`` with a second
+pulse 4                                   slot that starts later than the loss
+                                          is reported
+``cg_abort`` ``FUNC_RESET`` in      1     None yet. ``lbist_abort_phases``
+clear                                     resets a functional domain after
+                                          test mode falls and before
+                                          ``o_sm_done``, and the run then
+                                          passes, which the specification
+                                          neither requires nor forbids.
+``cg_last_stall`` egress full       1     None yet. ``stream_egress_last``
+                                          holds the sink off for chain
+                                          lengths of 160 to 176, and every
+                                          session stops inside a load or at
+                                          the first advance after a window.
 =================================== ===== ====================================
-
-The target took 748 s of wall time on the shared machine (load average 11
-to 13 on eight cores) and 1,299 s of CPU time for both coverage builds, the
-48 runs and the report. Verilator took 76 s of CPU time on the
-central-compute testbench and 39 s on the camera testbench.
 
 Uncovered behaviour
 -------------------
@@ -1293,10 +1308,6 @@ the test that would reach it.
 =========================================== ==================================
 Behaviour not reached                       Test that would reach it
 =========================================== ==================================
-Pause-DR, Pause-IR and both Exit2 states,   A camera test whose TAP host
-a DR scan of zero bits, and Select-IR-Scan  pauses inside DR and IR scans,
-to Test-Logic-Reset                         scans zero bits and resets by TMS
-                                            from Select-IR-Scan
 Abort while the start waits for the grant   ``lbist_abort`` and
 to fall, in the pin-map check, in the       ``stream_abort_shift`` with an
 release of the clocks and in the end        abort placed in each of these

@@ -31,13 +31,30 @@ COVERAGE_MAKE_ARGS := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 # each group a line of the known issues in the README. They are reported but
 # do not fail the target.
 COVERAGE_KNOWN_ISSUES := c_abort_in_double \
-                         cg_lbist_start.cp_shift.shift_60 \
-                         cg_stream_start.x_chan_shift.chan_2_x_shift_120 \
-                         cg_stream_start.x_chan_shift.chan_2_x_shift_60 \
-                         cg_stream_start.x_chan_shift.chan_4_x_shift_120 \
-                         cg_stream_start.x_chan_shift.chan_4_x_shift_60 \
-                         cg_reset.*_scan \
-                         cg_reset.*_pause
+                         cg_last_stall.cp_cause.egress_full \
+                         cg_abort.x_cause_phase.protocol_x_handover \
+                         cg_abort.x_cause_phase.protocol_x_settle \
+                         cg_abort.x_cause_phase.protocol_x_pulse_1 \
+                         cg_abort.x_cause_phase.protocol_x_pulse_2 \
+                         cg_abort.x_cause_phase.protocol_x_pulse_3 \
+                         cg_abort.x_cause_phase.protocol_x_pulse_4 \
+                         cg_abort.x_cause_phase.protocol_x_clear \
+                         cg_abort.x_cause_phase.run_timeout_x_handover \
+                         cg_abort.x_cause_phase.run_timeout_x_shift \
+                         cg_abort.x_cause_phase.run_timeout_x_settle \
+                         cg_abort.x_cause_phase.run_timeout_x_pulse_1 \
+                         cg_abort.x_cause_phase.run_timeout_x_pulse_2 \
+                         cg_abort.x_cause_phase.run_timeout_x_pulse_3 \
+                         cg_abort.x_cause_phase.run_timeout_x_clear \
+                         cg_abort.x_cause_phase.capture_miss_x_settle \
+                         cg_abort.x_cause_phase.capture_miss_x_pulse_1 \
+                         cg_abort.x_cause_phase.capture_miss_x_pulse_3 \
+                         cg_abort.x_cause_phase.capture_miss_x_pulse_4 \
+                         cg_abort.x_cause_phase.capture_clock_x_settle \
+                         cg_abort.x_cause_phase.capture_clock_x_pulse_3 \
+                         cg_abort.x_cause_phase.capture_clock_x_pulse_4 \
+                         cg_abort.x_cause_phase.tester_clock_x_pulse_4 \
+                         cg_abort.x_cause_phase.func_reset_x_clear
 
 # The testbench rules do not know the files above, so a binary older than
 # any of them is removed before the runs
