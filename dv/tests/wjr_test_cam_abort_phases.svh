@@ -33,8 +33,10 @@ end
 
 // Waits for the point of the session in partition part. The hand-over of a
 // tester session lasts until the marker, so that point is taken before the
-// marker is placed.
-task automatic cam_phase_wait(cam_point_e point, int unsigned part);
+// marker is placed. A loss of the tester clock is reported 12 core cycles
+// after its last edge, which is more than one pulse of the slow domain, so
+// for pulse k from the second on that stop waits for pulse k - 1.
+task automatic cam_phase_wait(cam_point_e point, int unsigned part, bit early);
   case (point)
     CAM_AT_HANDOVER: ;
     CAM_AT_SHIFT: begin
@@ -56,6 +58,7 @@ task automatic cam_phase_wait(cam_point_e point, int unsigned part);
     default: begin
       int unsigned pulses = int'(point) - int'(CAM_AT_PULSE_1) + 1;
       int unsigned first_count;
+      if (early && pulses > 1) pulses--;
       wait (loaded[part].size() >= 2);
       first_count = cam_phase_pulses;
       wait (cam_phase_pulses == first_count + pulses);
@@ -64,9 +67,8 @@ task automatic cam_phase_wait(cam_point_e point, int unsigned part);
 endtask
 
 // Tester sessions of two partitions, each ended at one point by TRST or by
-// the tester clock stopping. The capture program is four pulses of a 50 MHz
-// domain, so that each pulse lasts ten core cycles and the loss of the
-// tester clock, reported after 12 core cycles, still meets the same pulse.
+// the tester clock stopping. The capture program starts with four pulses of
+// a 50 MHz domain, so that each pulse lasts ten core cycles.
 // Every session must read incomplete with its cause, except at the clear
 // step, where the session may also complete. The scan-out pins read zero
 // and test mode is low after every session.
@@ -83,9 +85,11 @@ task automatic test_cam_abort_phases();
   setup_tester(8);
   two_sessions(first, second);
 
-  // Four pulses of one slow domain in the longest window
+  // Four pulses of one slow domain, then one pulse of another, in the
+  // longest window
   slow = generator.range(0, NUM_DOMAINS - 1);
   for (int s = 0; s < 4; s++) sweep_program[s] = '{s == 0, slow, 4};
+  sweep_program[1] = '{1'b1, (slow + 1) % NUM_DOMAINS, 1};
   tap_write(REG_CAPTURE_CFG, capture_cfg_word(sweep_program));
   session_window_min = 63;
   tap_write(REG_WINDOW_CFG, 32'(session_window_min) << 8);
@@ -117,7 +121,7 @@ task automatic test_cam_abort_phases();
         tap_wait_status(ST_START_READY, 1'b1, 200, status);
       end else begin
         begin_tester_session();
-        cam_phase_wait(point, cam_phase_part);
+        cam_phase_wait(point, cam_phase_part, by_clock);
       end
 
       // The abort
