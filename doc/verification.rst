@@ -1131,14 +1131,25 @@ Exclusions are listed in ``dv/coverage/exclusions.txt``. Each entry gives the
 file, the lines, an anchor text that must stand on the first of them, and the
 reason. An entry that begins with ``bin`` gives a pattern of covergroup bin
 names and the reason. Code and bins are never excluded because they are not
-hit. The list holds the entry below.
+hit. The list holds the entries below.
 
 =============================== ==============================================
-Code                            Reason
+Code or bins                    Reason
 =============================== ==============================================
 Every ``ifndef SYNTHESIS``      Assertions and the counters and flags that
-region (46 regions, 87 points)  only the assertions read. Synthesis never
+region (57 regions, 121 points) only the assertions read. Synthesis never
                                 sees this code.
+``cg_abort`` crosses of         The specification defines the cause as a
+``CAPTURE_MISS`` with the       capture not done by the end of a tester
+hand-over, shift and clear      window, so it lands only in a capture window.
+``cg_abort`` crosses of         The specification defines the cause as a
+``CAPTURE_CLOCK`` with the      capture pulse train that did not complete
+hand-over, shift and clear      within ``CAPTURE_CLOCK_LIMIT``, so it lands
+                                only in a capture window.
+``cg_abort`` crosses of         The specification defines the cause as a
+``FUNC_CLOCK`` with shift,      functional clock that did not answer the
+settle and pulse 1 to 4         hand-over or the return, so it lands only in
+                                the hand-over or the clear.
 =============================== ==============================================
 
 Cover points
@@ -1166,19 +1177,24 @@ Cover point                Condition                             Test that aims 
                            session runs.
 ========================== ===================================== ======================
 
-The all-X chain group has no cover point, because unknown values exist only
-in the partition models of the testbench. ``stream_xmask`` and the X monitor
-cover it.
+The all-X chain group has no cover point in the RTL, because unknown values
+exist only in the partition models of the testbench. The covergroup
+``cg_mask_step`` below covers it at the X monitor.
 
 Covergroups
 -----------
 
-The covergroups below form the functional coverage model. They are bound
-into the register file (``wjr_cov_regfile``) and the TAP controller
-(``wjr_cov_tap_fsm``) of the coverage build only and sample the ports of
-those units, so they see the configuration and status that the design holds
-rather than what a test meant to program. A bin counts as hit when any
-instance hit it, and every bin must be hit or be excluded with its reason.
+The covergroups below form the functional coverage model. Those of the
+register file (``wjr_cov_regfile``) and the TAP controller
+(``wjr_cov_tap_fsm``) are bound into those units and sample their ports, so
+they see the configuration and status that the design holds rather than what
+a test meant to program. The others sample the ports of the block and the
+monitors of the testbench: ``wjr_cov_session`` follows the phase of a session
+at the partition ports, ``wjr_cov_stream`` watches the stream port and the
+APB reads, ``wjr_cov_tester`` the TAP and tester-clock pins, and
+``wjr_cov_mask`` the observation steps of the X monitor. Every cover module is
+compiled into the coverage build only. A bin counts as hit when any instance
+hit it, and every bin must be hit or be excluded with its reason.
 
 =================== =============================== ===========================
 Covergroup          Sampled                         Bins
@@ -1197,32 +1213,83 @@ Covergroup          Sampled                         Bins
 ``cg_end``          Rise of ``STATUS.DONE``         Every cause of the
                                                     specification, ``NONE``
                                                     included
+``cg_abort``        Rise of ``STATUS.DONE`` with    Every abort cause by the
+                    result ``INCOMPL``              phase it landed in
+                                                    (hand-over, shift, settle,
+                                                    pulse 1 to 4, clear), 80
+                                                    crosses
 ``cg_reset``        Reset of the TAP controller     TRST or TMS by the state
                                                     group it left (idle, DR
                                                     scan, DR pause, IR scan,
                                                     IR pause), 10 crosses
+``cg_proto``        APB read of ``PROTO_INFO``      Protocol error codes 1
+                    after ``STATUS`` showed the     to 7
+                    end with cause ``PROTOCOL``,
+                    once per session
+``cg_last_stall``   A stall of 16 core cycles at    Ingress empty, egress full
+                    the final advance of a load
+                    before a capture (stream mode)
+``cg_mask_step``    Every observation step of the   Static mask and pattern
+                    X monitor                       mask in use in each mode,
+                                                    an all-X chain group held
+                                                    by the static mask and one
+                                                    held by the pattern mask
+                                                    alone
 =================== =============================== ===========================
 
-The model does not yet hold the abort source against the phase it lands in,
-the ingress FIFO empty and the egress FIFO full as two separate cases of the
-stalled last shift (``c_last_shift_stall`` covers both together), or the
-per-pattern mask of a stream packet. Each needs signals inside the sequencer
-and the clock controller. The protocol error codes have no bins, and each
-code has its own target (``test-top-stream-proto1`` to ``proto7``).
+``cg_proto`` is bound into the central-compute testbench only. The camera
+build has no stream port, so its ``PROTO_INFO`` never holds a code, and a
+session that ended with another cause leaves the code of an earlier one.
+``cg_last_stall`` counts a stall as egress full when the sink held back a
+response beat in every cycle of it, and as ingress empty when the sink took a
+beat or had none offered in some cycle, so that the response side was moving.
+``c_last_shift_stall`` still covers both together inside the sequencer. An
+all-X chain group is a group whose 16 chains all present an unknown bit at
+the same observation step.
+
+Session phase
+-------------
+
+``wjr_cov_session`` follows the lowest partition in test mode. A session is
+in the hand-over from ``CMD.START`` until scan enable first rises, in shift
+while scan enable is high, and in settle from the end of a load of ``L``
+advances until its first capture pulse. Pulse ``k`` means that the latest
+capture pulse was the ``k``-th of its train. The pulses are matched against
+the capture program in ``CAPTURE_CFG``, slot by slot, and each pulse of a
+train must come on the functional edge after the one before. After the last
+train the window is in settle again, and the window after the final pass is
+clear.
+
+An abort that the ports show is counted in the phase of that moment. These
+events are ``CMD.ABORT`` written over APB, the grant falling before
+``o_sm_done``, a functional reset, ``i_trst_n`` falling or the TAP entering
+Test-Logic-Reset on TMS, no tester-clock edge for ``TESTER_CLOCK_LIMIT`` (12)
+core cycles in test mode, a capture program still running
+``CAPTURE_CLOCK_LIMIT`` (512) core cycles after its window opened, and a
+tester window of ``WINDOW_MIN`` cycles that ended with the program still
+running. Other aborts (a protocol error, the run watchdog) are counted in the
+phase in which the activity stopped: a load shorter than ``L``, or a pulse
+that does not fit the program. A functional clock that misses its limit
+after the hand-over has missed the return, which counts as clear. The
+functional clocks that come back after an abort can look like the first
+pulse of a train, so a train of one pulse that is followed by a pulse out of
+order counts as not started, and the abort is then counted in the phase
+before that pulse.
 
 Measured results
 ----------------
 
-The figures below were measured by the coverage step of one run of
-``.ci/run`` on a clean clone, in which all 55 runs passed and the target
-passed with the known issues below.
+The figures below were measured by ``make coverage-report`` over the 63
+passing runs of the coverage build (every top-level target of ``make test``
+on one seed, ``TEST_JOBS=3`` on the shared machine). The target passed with
+the known issues below.
 
 =============================== ================= =================
 Unit (folder)                   Lines             Branches
 =============================== ================= =================
 Clock controller (``clk``)      307/307 (100%)    91/92 (98.9%)
 Primitives (``common``)         97/97 (100%)      30/30 (100%)
-Registers, LBIST control and    777/813 (95.6%)   202/216 (93.5%)
+Registers, LBIST control and    782/813 (96.2%)   203/216 (94.0%)
 fail log (``ctrl``)
 Pin router (``pin``)            69/69 (100%)      10/10 (100%)
 Pattern sequencer (``seq``)     481/486 (99.0%)   118/122 (96.7%)
@@ -1231,7 +1298,7 @@ Partition slice (``slice``)     82/82 (100%)      20/20 (100%)
 Stream port (``stream``)        489/501 (97.6%)   151/152 (99.3%)
 TAP (``tap``)                   226/229 (98.7%)   80/80 (100%)
 Top level (``top``)             7/7 (100%)        0/0
-Total                           2824/2886 (97.9%) 777/798 (97.4%)
+Total                           2829/2886 (98.0%) 778/798 (97.5%)
 =============================== ================= =================
 
 The cover points were hit as listed below. ``c_abort_in_double`` is in
@@ -1250,30 +1317,44 @@ Cover point                Hits     Note
                                     only after the second pulse, which is
                                     then whole.
 ``c_reload_with_snapshot`` 24
-``c_tap_reset_in_session`` 3
+``c_tap_reset_in_session`` 22
 ``c_late_entry``           7        Checkpoint entry due before its fetch
 ========================== ======== ==========================================
 
-Of the 83 covergroup bins, the 17 in the table below were not hit. Each is in
+Of the 198 covergroup bins, 162 were hit and 12 are excluded with the
+reasons above. The 24 in the table below were not hit. Each is in
 ``COVERAGE_KNOWN_ISSUES`` and the known issues of the README, with the test
 that would hit it.
 
 =================================== ===== ====================================
 Bins not hit                        Count Test that would hit them
 =================================== ===== ====================================
-``cg_lbist_start`` 60 MHz shift     1     An LBIST test at ``SHIFT_DIV`` 2
-``cg_stream_start`` 2 and 4         4     ``stream_eight`` with
-channels at 120 and 60 MHz                ``+CHANNELS`` and ``+SHIFT_DIV``
-                                          together
-``cg_reset`` every group but idle,  12    A camera test that resets the TAP
-by TRST and by TMS, and the group         by TRST and by TMS from inside DR
-points                                    and IR scans and their pause states
+``cg_abort`` ``PROTOCOL`` in the    7     ``stream_proto`` with the faulty
+hand-over, settle, pulse 1 to 4           packet placed in each phase
+and clear
+``cg_abort`` ``RUN_TIMEOUT`` in     7     A watchdog sweep whose limit ends
+every phase but pulse 4                   in each phase
+``cg_abort`` ``CAPTURE_MISS`` in    4     A tester window too short for a
+settle and pulse 1, 3 and 4               program of four slow pulses, in
+                                          several lengths
+``cg_abort`` ``CAPTURE_CLOCK`` in   3     ``clock_stop`` with the clock
+settle and pulse 3 and 4                  stopped before the first pulse and
+                                          inside a four-pulse train
+``cg_abort`` ``TESTER_CLOCK`` in    1     ``cam_abort_phases`` with a second
+pulse 4                                   slot that starts later than the loss
+                                          is reported
+``cg_abort`` ``FUNC_RESET`` in      1     None yet. ``lbist_abort_phases``
+clear                                     resets a functional domain after
+                                          test mode falls and before
+                                          ``o_sm_done``, and the run then
+                                          passes, which the specification
+                                          neither requires nor forbids.
+``cg_last_stall`` egress full       1     None yet. ``stream_egress_last``
+                                          holds the sink off for chain
+                                          lengths of 160 to 176, and every
+                                          session stops inside a load or at
+                                          the first advance after a window.
 =================================== ===== ====================================
-
-The target took 748 s of wall time on the shared machine (load average 11
-to 13 on eight cores) and 1,299 s of CPU time for both coverage builds, the
-48 runs and the report. Verilator took 76 s of CPU time on the
-central-compute testbench and 39 s on the camera testbench.
 
 Uncovered behaviour
 -------------------
@@ -1284,10 +1365,6 @@ the test that would reach it.
 =========================================== ==================================
 Behaviour not reached                       Test that would reach it
 =========================================== ==================================
-Pause-DR, Pause-IR and both Exit2 states,   A camera test whose TAP host
-a DR scan of zero bits, and Select-IR-Scan  pauses inside DR and IR scans,
-to Test-Logic-Reset                         scans zero bits and resets by TMS
-                                            from Select-IR-Scan
 Abort while the start waits for the grant   ``lbist_abort`` and
 to fall, in the pin-map check, in the       ``stream_abort_shift`` with an
 release of the clocks and in the end        abort placed in each of these

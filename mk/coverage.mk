@@ -13,10 +13,13 @@ COVERAGE_SCRIPT  := dv/coverage/coverage_report.py
 COVERAGE_MERGED  := $(COVERAGE_DIR)/merged.dat
 COVERAGE_REPORT  := $(COVERAGE_DIR)/report.txt
 COVERAGE_LISTS   := rtl/wjr_lbist_cc.f rtl/wjr_lbist_cam.f
-COVERAGE_POINTS  := $(sort $(wildcard dv/coverage/wjr_cov_*.sv))
+COVERAGE_PKG     := dv/coverage/wjr_cov_pkg.sv
+COVERAGE_POINTS  := $(COVERAGE_PKG) $(filter-out $(COVERAGE_PKG),$(sort $(wildcard dv/coverage/wjr_cov_*.sv)))
 
-# Cover modules of units that only the camera build holds
-COVERAGE_CAM_ONLY := dv/coverage/wjr_cov_tap_fsm.sv
+# Cover modules of units and testbenches that only one build holds
+COVERAGE_CAM_ONLY := dv/coverage/wjr_cov_tap_fsm.sv dv/coverage/wjr_cov_tb_cam.sv \
+                     dv/coverage/wjr_cov_tester.sv
+COVERAGE_CC_ONLY  := dv/coverage/wjr_cov_tb_cc.sv dv/coverage/wjr_cov_stream.sv
 
 # Block and branch points of the RTL, and the cover points bound into it. The
 # C++ is built at low optimization, because the build takes far longer than
@@ -28,13 +31,30 @@ COVERAGE_MAKE_ARGS := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 # each group a line of the known issues in the README. They are reported but
 # do not fail the target.
 COVERAGE_KNOWN_ISSUES := c_abort_in_double \
-                         cg_lbist_start.cp_shift.shift_60 \
-                         cg_stream_start.x_chan_shift.chan_2_x_shift_120 \
-                         cg_stream_start.x_chan_shift.chan_2_x_shift_60 \
-                         cg_stream_start.x_chan_shift.chan_4_x_shift_120 \
-                         cg_stream_start.x_chan_shift.chan_4_x_shift_60 \
-                         cg_reset.*_scan \
-                         cg_reset.*_pause
+                         cg_last_stall.cp_cause.egress_full \
+                         cg_abort.x_cause_phase.protocol_x_handover \
+                         cg_abort.x_cause_phase.protocol_x_settle \
+                         cg_abort.x_cause_phase.protocol_x_pulse_1 \
+                         cg_abort.x_cause_phase.protocol_x_pulse_2 \
+                         cg_abort.x_cause_phase.protocol_x_pulse_3 \
+                         cg_abort.x_cause_phase.protocol_x_pulse_4 \
+                         cg_abort.x_cause_phase.protocol_x_clear \
+                         cg_abort.x_cause_phase.run_timeout_x_handover \
+                         cg_abort.x_cause_phase.run_timeout_x_shift \
+                         cg_abort.x_cause_phase.run_timeout_x_settle \
+                         cg_abort.x_cause_phase.run_timeout_x_pulse_1 \
+                         cg_abort.x_cause_phase.run_timeout_x_pulse_2 \
+                         cg_abort.x_cause_phase.run_timeout_x_pulse_3 \
+                         cg_abort.x_cause_phase.run_timeout_x_clear \
+                         cg_abort.x_cause_phase.capture_miss_x_settle \
+                         cg_abort.x_cause_phase.capture_miss_x_pulse_1 \
+                         cg_abort.x_cause_phase.capture_miss_x_pulse_3 \
+                         cg_abort.x_cause_phase.capture_miss_x_pulse_4 \
+                         cg_abort.x_cause_phase.capture_clock_x_settle \
+                         cg_abort.x_cause_phase.capture_clock_x_pulse_3 \
+                         cg_abort.x_cause_phase.capture_clock_x_pulse_4 \
+                         cg_abort.x_cause_phase.tester_clock_x_pulse_4 \
+                         cg_abort.x_cause_phase.func_reset_x_clear
 
 # The testbench rules do not know the files above, so a binary older than
 # any of them is removed before the runs
@@ -73,7 +93,7 @@ endef
 $(COVERAGE_DIR)/%: TOP_VFLAGS += $(COVERAGE_VFLAGS)
 $(COVERAGE_DIR)/%: CAM_VFLAGS += $(COVERAGE_VFLAGS)
 $(COVERAGE_DIR)/%: TOP_EXTRA_SRC += $(filter-out $(COVERAGE_CAM_ONLY),$(COVERAGE_POINTS))
-$(COVERAGE_DIR)/%: CAM_EXTRA_SRC += $(COVERAGE_POINTS)
+$(COVERAGE_DIR)/%: CAM_EXTRA_SRC += $(filter-out $(COVERAGE_CC_ONLY),$(COVERAGE_POINTS))
 $(COVERAGE_DIR)/%: TOP_MAKE_ARGS += $(COVERAGE_MAKE_ARGS)
 $(COVERAGE_DIR)/%: CAM_MAKE_ARGS += $(COVERAGE_MAKE_ARGS)
 

@@ -29,7 +29,8 @@ CAM_TB_MODELS := dv/tb/wjr_tb_pkg.sv \
                  dv/tb/wjr_tb_tester.sv
 
 CAM_MODEL   := dv/model/wjr_ref_pkg.sv dv/tb/wjr_tb_predict_pkg.sv
-CAM_TESTS   := $(wildcard dv/tests/wjr_test_cam_*.svh) dv/tests/wjr_tests_cam.svh
+CAM_TESTS   := $(wildcard dv/tests/wjr_test_cam_*.svh) dv/tests/wjr_tests_cam.svh \
+               dv/tests/wjr_test_dispatch.svh
 CAM_RTL_SRC := $(shell grep -hv '^\s*//' $(CAM_RTL_F) 2>/dev/null | grep '\.sv')
 CAM_BINARY  := $(CAM_BUILD)/tb/Vwjr_lbist_cam_tb
 
@@ -103,6 +104,14 @@ $(eval $(call cam_test,test-cam-pin-map,cam_pin_map,$(CAM_RUN)))
 $(eval $(call cam_test,test-cam-lbist,cam_lbist))
 $(eval $(call cam_test,test-cam-tap-states,cam_tap_states))
 $(eval $(call cam_test,test-cam-clock-race,cam_clock_race))
+
+# TAP reset from each state group in mid-session
+$(eval $(call cam_test,test-cam-tap-groups,cam_tap_groups,$(CAM_RUN)))
+$(foreach seed,$(CAM_SEEDS),$(eval test-cam-tap-groups/seed$(seed): $(CAM_PATTERNS)/seed$(seed)/patterns_c8.txt))
+
+# TAP reset and tester-clock loss at every phase of a session
+$(eval $(call cam_test,test-cam-abort-phases,cam_abort_phases,$(CAM_RUN)))
+$(foreach seed,$(CAM_SEEDS),$(eval test-cam-abort-phases/seed$(seed): $(CAM_PATTERNS)/seed$(seed)/patterns_c8.txt))
 
 test-cam: $(CAM_TARGETS)
 
