@@ -6,7 +6,8 @@
 
 draw N   appends N new rows (half control, half data logic) to the table,
          drawing lines with shuf from a fixed random source.
-run      applies each row to a copy of the tracked tree and runs its test.
+run      applies each row to a copy of the tracked tree and runs its test,
+         or, for a row with an eqy setup, proves the copy equivalent.
 """
 
 import argparse
@@ -25,6 +26,7 @@ from pathlib import Path
 ROOT = Path(__file__).resolve().parent.parent
 TABLE_PATH = "dv/mutants/mutants.csv"
 TABLE = ROOT / TABLE_PATH
+EQY_DIR = ROOT / "dv" / "mutants" / "eqy"
 FIELDS = ["id", "unit", "kind", "file", "line", "old", "new", "test", "waiver", "known_issue"]
 
 # Unit folders and the test that must catch a fault in them
@@ -133,7 +135,9 @@ def write_table(rows):
     TABLE.parent.mkdir(parents=True, exist_ok=True)
     with TABLE.open("w", newline="") as handle:
         handle.write("# Deliberate test bugs: one-line RTL faults, each applied to a copy of the\n")
-        handle.write("# tree and run against the named test. Rows are only ever added.\n")
+        handle.write("# tree and run against the named test. A row with a setup in\n")
+        handle.write("# dv/mutants/eqy is proved equivalent by eqy instead, with its reason in\n")
+        handle.write("# the waiver column. Rows are only ever added.\n")
         writer = csv.DictWriter(handle, fieldnames=FIELDS)
         writer.writeheader()
         writer.writerows(rows)
@@ -224,7 +228,8 @@ def locate(lines, row):
     return matches[0] if len(matches) == 1 else None
 
 
-def run_one(row, work, timeout):
+def make_copy(row, work):
+    """Copy of the tracked tree with the row applied, or None if its line is gone."""
     copy = work / row["id"]
     if copy.exists():
         shutil.rmtree(copy)
@@ -234,14 +239,50 @@ def run_one(row, work, timeout):
         shutil.copy2(ROOT / name, target)
     path = copy / row["file"]
     if not path.exists():
-        return row, "line gone", ""
+        return None
     lines = path.read_text().splitlines(keepends=True)
     index = locate(lines, row)
     if index is None:
-        return row, "line gone", ""
+        return None
     indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"] + "\n"
     path.write_text("".join(lines))
+    return copy
+
+
+def prove_one(row, work, jobs, timeout):
+    """Equivalence of the tracked tree (gold) and the mutated copy (gate)."""
+    copy = make_copy(row, work)
+    if copy is None:
+        return row, "line gone", ""
+    config = (EQY_DIR / f"{row['id']}.eqy").read_text()
+    config = config.replace("{gold}", str(ROOT)).replace("{gate}", str(copy))
+    config_path = work / f"{row['id']}.eqy"
+    config_path.write_text(config)
+    env = dict(os.environ, TMPDIR="/tmp")
+    try:
+        result = subprocess.run(
+            ["eqy", "-f", "-j", str(jobs), "-d", str(work / f"{row['id']}_eqy"), str(config_path)],
+            capture_output=True,
+            text=True,
+            timeout=timeout,
+            env=env,
+        )
+    except subprocess.TimeoutExpired:
+        return row, "eqy timeout", ""
+    log = result.stdout + result.stderr
+    (work / f"{row['id']}_eqy.log").write_text(log)
+    if result.returncode == 0 and "DONE (PASS" in log:
+        return row, "equivalent", log
+    if "DONE (FAIL" in log:
+        return row, "not equivalent", log
+    return row, "eqy error", log
+
+
+def run_one(row, work, timeout):
+    copy = make_copy(row, work)
+    if copy is None:
+        return row, "line gone", ""
     try:
         result = subprocess.run(
             ["make", "-C", str(copy), row["test"]],
@@ -271,18 +312,36 @@ def run(ids, units, jobs, timeout):
         return 1
     work = ROOT / "build" / "mutants"
     work.mkdir(parents=True, exist_ok=True)
+    # A row with an eqy setup is proved rather than run, one proof at a time
+    # with all job slots, after the test runs.
+    proved = [row for row in rows if (EQY_DIR / f"{row['id']}.eqy").exists()]
+    tested = [row for row in rows if row not in proved]
+    counts = {}
     failures = 0
+
+    def report(row, verdict):
+        nonlocal failures
+        waived = bool(row["waiver"]) and row not in proved
+        known = bool(row.get("known_issue"))
+        ok = verdict in ("killed", "equivalent") or (verdict == "survived" and waived)
+        failures += 0 if ok or known else 1
+        status = "waived" if ok and verdict == "survived" else verdict
+        counts[status] = counts.get(status, 0) + 1
+        note = f" (waived: {row['waiver']})" if waived and ok else ""
+        if known and not ok:
+            note = f" (known issue: {row['known_issue']})"
+        test = "eqy" if row in proved else row["test"]
+        print(f"{row['id']} {row['unit']:7s} {test:14s} {verdict}{note}", flush=True)
+
     with ThreadPoolExecutor(max_workers=jobs) as pool:
-        for row, verdict, _ in pool.map(lambda r: run_one(r, work, timeout), rows):
-            waived = bool(row["waiver"])
-            known = bool(row.get("known_issue"))
-            ok = verdict == "killed" or (verdict == "survived" and waived)
-            failures += 0 if ok or known else 1
-            note = f" (waived: {row['waiver']})" if waived else ""
-            if known and not ok:
-                note = f" (known issue: {row['known_issue']})"
-            print(f"{row['id']} {row['unit']:7s} {row['test']:14s} {verdict}{note}")
-    print(f"{failures} of {len(rows)} mutants neither killed, waived nor listed as known issues")
+        for row, verdict, _ in pool.map(lambda r: run_one(r, work, timeout), tested):
+            report(row, verdict)
+    for row in proved:
+        row, verdict, _ = prove_one(row, work, jobs, timeout)
+        report(row, verdict)
+    print("mutants: " + ", ".join(f"{counts[key]} {key}" for key in sorted(counts)))
+    print(f"{failures} of {len(rows)} mutants neither killed, proved equivalent, waived nor"
+          " listed as known issues")
     return 1 if failures else 0
 
 
