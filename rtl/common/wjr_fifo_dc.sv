@@ -291,14 +291,35 @@ module wjr_fifo_dc #(
     a_reset_overlap_rd : assert (!wr_side_stale);
   end
 
+  // Each side is checked from its own first reset, because the state
+  // before it is random
+  bit   wr_reset_seen;
+  bit   rd_reset_seen;
+  logic wr_check_off;
+  logic rd_check_off;
   logic wr_pointer_check_off;
   logic rd_pointer_check_off;
   ptr_t wr_gray_check;
   ptr_t rd_gray_check;
   ptr_t rd_gray_change;
 
-  assign wr_pointer_check_off = !i_wr_rst_n || wr_side_stale;
-  assign rd_pointer_check_off = !i_rd_rst_n || rd_side_stale;
+  initial begin
+    wr_reset_seen = 1'b0;
+    rd_reset_seen = 1'b0;
+  end
+
+  always @(posedge i_wr_clk) begin
+    if (!i_wr_rst_n) wr_reset_seen <= 1'b1;
+  end
+
+  always @(posedge i_rd_clk) begin
+    if (!i_rd_rst_n) rd_reset_seen <= 1'b1;
+  end
+
+  assign wr_check_off         = !i_wr_rst_n || !wr_reset_seen;
+  assign rd_check_off         = !i_rd_rst_n || !rd_reset_seen;
+  assign wr_pointer_check_off = wr_check_off || wr_side_stale;
+  assign rd_pointer_check_off = rd_check_off || rd_side_stale;
   assign wr_gray_check        = bin_to_gray(wr_bin_r);
   assign rd_gray_check        = bin_to_gray(rd_bin_r);
   assign rd_gray_change       = bin_to_gray(rd_bin_nxt) ^ rd_gray_r;
@@ -308,10 +329,12 @@ module wjr_fifo_dc #(
   assert property (@(posedge i_wr_clk) disable iff (wr_pointer_check_off) wr_level_r <= LEVEL_FULL);
 
   a_wr_gray_step :
-  assert property (@(posedge i_wr_clk) disable iff (!i_wr_rst_n) $onehot0(wr_gray_nxt ^ wr_gray_r));
+  assert property (@(posedge i_wr_clk) disable iff (wr_check_off) $onehot0(
+      wr_gray_nxt ^ wr_gray_r
+  ));
 
   a_wr_gray_code :
-  assert property (@(posedge i_wr_clk) disable iff (!i_wr_rst_n) wr_gray_r == wr_gray_check);
+  assert property (@(posedge i_wr_clk) disable iff (wr_check_off) wr_gray_r == wr_gray_check);
 
   a_no_write_full :
   assert property (@(posedge i_wr_clk) disable iff (wr_pointer_check_off)
@@ -319,17 +342,17 @@ module wjr_fifo_dc #(
 
   // Read pointer and level
   a_rd_gray_step :
-  assert property (@(posedge i_rd_clk) disable iff (!i_rd_rst_n) $onehot0(rd_gray_change));
+  assert property (@(posedge i_rd_clk) disable iff (rd_check_off) $onehot0(rd_gray_change));
 
   a_rd_gray_code :
-  assert property (@(posedge i_rd_clk) disable iff (!i_rd_rst_n) rd_gray_r == rd_gray_check);
+  assert property (@(posedge i_rd_clk) disable iff (rd_check_off) rd_gray_r == rd_gray_check);
 
   a_no_read_empty :
-  assert property (@(posedge i_rd_clk) disable iff (!i_rd_rst_n)
+  assert property (@(posedge i_rd_clk) disable iff (rd_check_off)
     fetch_en |-> fetch_bin_r != wr_bin_rd_r);
 
   a_fetch_ahead :
-  assert property (@(posedge i_rd_clk) disable iff (!i_rd_rst_n)
+  assert property (@(posedge i_rd_clk) disable iff (rd_check_off)
     fetch_bin_r == rd_bin_r + (out_valid_r ? PTR_ONE : PTR_ZERO));
 
   a_rd_within_wr :
@@ -342,7 +365,7 @@ module wjr_fifo_dc #(
   // Output word held until taken
   // verilog_format: off
   a_rd_hold :
-  assert property (@(posedge i_rd_clk) disable iff (!i_rd_rst_n)
+  assert property (@(posedge i_rd_clk) disable iff (rd_check_off)
     o_rd_valid && !i_rd_ready ##1 !i_rd_flush |-> o_rd_valid && $stable(o_rd_data));
   // verilog_format: on
 `endif

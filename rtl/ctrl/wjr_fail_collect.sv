@@ -342,6 +342,18 @@ module wjr_fail_collect
   // Assertions
   // ==========================================================================
 `ifndef SYNTHESIS
+  // Checks start at the first reset, because the state before it is random
+  logic check_off;
+  bit   reset_seen;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge i_clk) begin
+    if (!i_rst_n) reset_seen <= 1'b1;
+  end
+
+  assign check_off = !i_rst_n || !reset_seen;
+
   // Mismatches since reset equal the records passed on, those still
   // queued and those counted as lost
   logic [          31:0] sva_mismatches;
@@ -376,31 +388,31 @@ module wjr_fail_collect
   end
 
   a_records_conserved :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) sva_mismatches == sva_passed + sva_held);
+  assert property (@(posedge i_clk) disable iff (check_off) sva_mismatches == sva_passed + sva_held);
 
   // The lost count never saturates
   a_drop_counted :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !lost_sum[LOST_WIDTH]);
+  assert property (@(posedge i_clk) disable iff (check_off) !lost_sum[LOST_WIDTH]);
 
   // The group queue never overflows
   a_group_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (check_off)
     group_push |-> (group_wr_r - group_rd_r) < (GROUP_PTR_WIDTH + 1)'(NUM_SLOTS));
 
   // Every record of the current group is still pending
   a_current_pending :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (current_r & ~pending_r) == '0);
+  assert property (@(posedge i_clk) disable iff (check_off) (current_r & ~pending_r) == '0);
 
   // A loaded record is held until the FIFO takes it
   a_out_hold :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (check_off)
     out_valid_r && !wr_ready |=> out_valid_r && $stable(
       out_rec_r
   ));
 
   // The acknowledge is given only with nothing left on the shift side
   a_ack_empty :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) clear_ack_r |-> $past(
+  assert property (@(posedge i_clk) disable iff (check_off) clear_ack_r |-> $past(
       ~|pending_r && !out_valid_r && (lost_r == '0)
   ));
 `endif

@@ -223,22 +223,34 @@ module wjr_ckpt_walk
   // Assertions
   // ==========================================================================
 `ifndef SYNTHESIS
+  // Checks start at the first reset, because the state before it is random
+  logic check_off;
+  bit   reset_seen;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge i_clk) begin
+    if (!i_rst_n) reset_seen <= 1'b1;
+  end
+
+  assign check_off = !i_rst_n || !reset_seen;
+
   // The pointer rests only on an entry of this partition
   a_ptr_on_own :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !used_r && $past(
+  assert property (@(posedge i_clk) disable iff (check_off) !used_r && $past(
       running_r && !i_start && (hit || late || behind)
   ) |-> i_own[ptr_r]);
 
   a_used_ptr_zero :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) used_r |-> (ptr_r == '0));
+  assert property (@(posedge i_clk) disable iff (check_off) used_r |-> (ptr_r == '0));
 
   // Conforming tables never come due before their fetch
   c_late_entry :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) late);
+  cover property (@(posedge i_clk) disable iff (check_off) late);
 
   // A hit entry is the landing entry
   a_hit_lands :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) hit_due |-> !land_none && (land == ptr_r));
+  assert property (@(posedge i_clk) disable iff (check_off) hit_due |-> !land_none && (land == ptr_r));
 `endif
 
 endmodule
