@@ -50,6 +50,10 @@ read_slang \
 prep -top wjr_clk_ctrl
 blackbox * wjr_clk_ctrl %d
 
+# One partition for the whole design, so that a single proof covers it
+[collect *]
+group *
+
 [strategy pdr]
 use sby
 engine abc pdr

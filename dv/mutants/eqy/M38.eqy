@@ -29,6 +29,10 @@ gold-nomatch state
 gold-nomatch in_reset
 gold-nomatch tap_rst_n
 
+# One partition for the whole design, so that a single proof covers it
+[collect *]
+group *
+
 [strategy pdr]
 use sby
 engine abc pdr
