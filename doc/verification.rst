@@ -1536,6 +1536,134 @@ Target                     Seeds  Aborts (hand-over, shift,    Functional
                                   72, 64 to 70)                at most
 ========================== ====== ============================ ==============
 
+Mutants
+=======
+
+``make mutants`` runs the rows of ``dv/mutants/mutants.csv``. Every row is a
+deliberate test bug, a one-line fault of the RTL given by its file, line, old
+text and new text, and names the test that must catch it. The script
+``scripts/mutants.py`` copies the tracked tree for each row, applies the row
+to the copy and runs the row's test there, several rows side by side. A row
+is killed when its test fails through one of its checks, an assertion or its
+cycle watchdog. A failed build and a run past the wall-clock limit are
+reported as such and count as neither kill nor survival. The options
+``--ids`` and ``--units`` of ``scripts/mutants.py run`` select rows.
+
+A row that has a setup ``dv/mutants/eqy/<id>.eqy`` is proved instead of run.
+The script writes the setup with the tracked tree as the gold design and the
+mutated copy as the gate design, runs eqy on it after the test runs, and the
+row passes only when eqy reports the two designs equivalent. Its reason
+stands in the waiver column of the table.
+
+Four-state run of the ingress parser
+------------------------------------
+
+M31 lets the partition loop of the ingress parser run to index 8. The extra
+iteration compares the 3-bit partition field with 8, which truncates to zero,
+and then reads ``credit_ok_r[8]`` outside the vector. Verilator reads that
+bit as bit 0, so no two-state run tells M31 from the original, while Yosys
+leaves the value undefined and a synthesized netlist may take either value.
+
+``test-stream-x``, which ``test-stream`` runs before its Verilator runs,
+elaborates ``wjr_stream_ingress`` at the shipped size with ``read_slang`` and
+``proc`` only, writes it as a Verilog netlist and runs it in Icarus. The
+unknown value of an out-of-range read therefore stays unknown in the
+simulation. The testbench starts the parser from unknown state, sends three
+pattern packets to each of the eight partitions in pattern order with random
+gaps between beats, and ends the set. It checks the items below, on seeds 1
+and 2.
+
+=========================== ===================================================
+Check                       Expected
+=========================== ===================================================
+Outputs known               ``tready``, every FIFO valid, the protocol error,
+                            the end of set and the stray flag are known in
+                            every cycle from the start of reset
+FIFO words                  Each partition's FIFO receives, per packet, its
+                            mask word (mask and last-pattern flag) and then
+                            its payload beats unchanged and in order
+Protocol                    No protocol error, and the end of set once
+Progress                    Every word written within 4,000 cycles
+=========================== ===================================================
+
+With M31 ``tready`` and every FIFO valid become unknown at the first header
+of partition 0, and the run fails its first check and then its watchdog.
+
+Equivalence proofs
+------------------
+
+Three rows change a value that no output can show, so no test can kill them.
+Each is proved equivalent by eqy's ``sby`` strategy with the ``abc pdr``
+engine, which gives an unbounded proof. eqy starts the gold design in an
+unknown state and accepts any gate value where the gold value is unknown, so
+a register without reset is compared only from its first load. Nets that
+eqy matches by name between the two designs become cut points with shared
+values. The register that the row changes, and every net that decides
+whether its value reaches an output, are therefore left unmatched, so that
+the difference can only be hidden by the logic itself. The setups are listed
+in the table below.
+
+====== ================================ =========================================
+Row    Fault                            Setup
+====== ================================ =========================================
+M17    The capture-chain loop of        ``wjr_clk_ctrl`` with every submodule a
+       ``wjr_clk_ctrl`` runs to slot 4  black box, one partition. The extra
+       of four                          iteration writes outside the array of
+                                        previous domains, which changes nothing.
+M33    Reset value of ``stored_r`` in   ``wjr_snap_read``, with ``stored_r`` and
+       ``wjr_snap_read`` inverted       ``sel_r`` unmatched. Every use of
+                                        ``stored_r`` is gated by a hit flag of
+                                        ``sel_r``, which resets to no hit, and a
+                                        read loads both.
+M38    Reset value of ``overrun_r`` in  Harness ``wjr_tap_network_eqy``: the
+       ``wjr_tap_network`` inverted     network under the TAP's own reset
+                                        synchronizer and controller, every other
+                                        input free, no internal net matched, one
+                                        partition. The controller leaves reset
+                                        in Test-Logic-Reset, whose first TCK edge
+                                        clears ``overrun_r`` before any capture.
+====== ================================ =========================================
+
+Each setup was also run once against a change that an output does show, and
+eqy reported each not equivalent: slot ``s`` in place of ``s-1`` on the next
+line of M17, ``stored_r`` loaded with one on every read for M33, and
+``overrun_r`` set instead of cleared in Test-Logic-Reset for M38. These
+controls are not rows of the table. eqy's ``sat`` strategy reported the
+partition of ``overrun_r`` equivalent although its two reset values differ,
+so no setup uses that strategy.
+
+Results
+-------
+
+The rows changed for the results above were run with ``scripts/mutants.py
+run --ids M17 M31 M33 M38`` on a shared host, with the outcomes below. The
+other rows were not run again for this table.
+
+====== ================ ================================ ========
+Row    Test or proof    Result                           Time
+====== ================ ================================ ========
+M17    eqy              Equivalent                       4 s
+M31    ``test-stream``  Killed by ``test-stream-x``      2 s
+M33    eqy              Equivalent                       462 s
+M38    eqy              Equivalent                       111 s
+====== ================ ================================ ========
+
+Faults planted for single checks
+--------------------------------
+
+The zero-bit DR scans of ``test-cam-tap-states`` (Capture-DR, Exit1-DR and
+Update-DR with no Shift-DR) check that such a scan starts no register access
+and keeps every SIB setting. To see whether these checks catch a fault,
+``wjr_tap_network`` was changed on a copy so that Capture-DR loads zeros into
+the SIB shift cells instead of the SIB settings. A scan that shifts the whole
+chain replaces the captured zeros, so only a scan without shift takes them
+into the SIB settings. ``make test-cam-tap-states`` on the camera testbench
+built from the copy failed on seeds 1 and 2, each with 77 of 301 checks
+failed. Both checks of the access segment after the empty scans failed (both
+SIBs open, and every SIB setting). The check of the captured SIB bits that
+every network scan makes failed first, from the first network scan of the
+test, so the empty scans are not the only check that catches this fault.
+
 Continuous integration
 ======================
 

@@ -24,10 +24,6 @@ prep -top wjr_snap_read
 gold-nomatch stored_r
 gold-nomatch sel_r
 
-# One partition for the whole design, so that a single proof covers it
-[collect *]
-group *
-
 [strategy pdr]
 use sby
 engine abc pdr
