@@ -1218,6 +1218,29 @@ to 13 on eight cores) and 1,299 s of CPU time for both coverage builds, the
 48 runs and the report. Verilator took 76 s of CPU time on the
 central-compute testbench and 39 s on the camera testbench.
 
+The TAP is instantiated in the camera build only, so its figures come from
+the camera tests alone. They were measured again with ``make coverage
+COVERAGE_TESTS='$(CAM_TARGETS)'``, which builds the camera testbench with
+coverage and runs its 14 targets on seed 1. All 14 runs passed, and the TAP
+figures are in the table below. The totals of that run cover the camera
+tests only and are not a figure of the target.
+
+=============================== ================= =================
+Module                          Lines             Branches
+=============================== ================= =================
+``wjr_tap``                     49/49 (100%)      10/10 (100%)
+``wjr_tap_access``              42/42 (100%)      14/14 (100%)
+``wjr_tap_fsm``                 89/90 (98.9%)     34/34 (100%)
+``wjr_tap_network``             39/41 (95.1%)     20/20 (100%)
+``wjr_tap_rst_sync``            7/7 (100%)        2/2 (100%)
+TAP (``tap``)                   226/229 (98.7%)   80/80 (100%)
+=============================== ================= =================
+
+The line of ``wjr_tap_fsm`` not reached is the default arm of the next-state
+case, which no state reaches because the case names all 16 states. The two
+lines of ``wjr_tap_network`` set ``OVERRUN`` when an access is started while
+the previous one is still busy, which no camera test does.
+
 Uncovered behaviour
 -------------------
 
@@ -1227,10 +1250,8 @@ the test that would reach it.
 =========================================== ==================================
 Behaviour not reached                       Test that would reach it
 =========================================== ==================================
-Pause-DR, Pause-IR and both Exit2 states,   A camera test whose TAP host
-a DR scan of zero bits, and Select-IR-Scan  pauses inside DR and IR scans,
-to Test-Logic-Reset                         scans zero bits and resets by TMS
-                                            from Select-IR-Scan
+A TAP access started while the previous     A camera test that starts a TAP
+one is still busy (``OVERRUN`` set)         access before the last one ends
 Abort while the start waits for the grant   ``lbist_abort`` and
 to fall, in the pin-map check, in the       ``stream_abort_shift`` with an
 release of the clocks and in the end        abort placed in each of these
