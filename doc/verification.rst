@@ -1665,7 +1665,7 @@ Row    Test or proof    Result                           Time
 ====== ================ ================================ ========
 M17    eqy              Equivalent                       4 s
 M31    ``test-stream``  Killed by ``test-stream-x``      2 s
-M33    eqy              Equivalent                       462 s
+M33    eqy              Equivalent                       106 s
 M38    eqy              Equivalent                       111 s
 ====== ================ ================================ ========
 
