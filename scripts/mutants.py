@@ -270,6 +270,8 @@ def prove_one(row, work, jobs, timeout):
         )
     except subprocess.TimeoutExpired:
         return row, "eqy timeout", ""
+    except OSError as error:
+        return row, f"eqy error ({error})", ""
     log = result.stdout + result.stderr
     (work / f"{row['id']}_eqy.log").write_text(log)
     if result.returncode == 0 and "DONE (PASS" in log:
