@@ -1657,17 +1657,32 @@ Results
 -------
 
 The rows changed for the results above were run with ``scripts/mutants.py
-run --ids M17 M31 M33 M38`` on a shared host, with the outcomes below. The
-other rows were not run again for this table.
+run --ids M17 M31 M33 M38`` on a shared host, and every stream row with
+``--units stream``, because ``test-stream`` starts with ``test-stream-x``.
+The outcomes are in the table below. The other rows were not run for this
+table.
 
-====== ================ ================================ ========
-Row    Test or proof    Result                           Time
-====== ================ ================================ ========
-M17    eqy              Equivalent                       4 s
-M31    ``test-stream``  Killed by ``test-stream-x``      2 s
-M33    eqy              Equivalent                       106 s
-M38    eqy              Equivalent                       111 s
-====== ================ ================================ ========
+====== ================ =================================================
+Row    Test or proof    Result
+====== ================ =================================================
+M06    ``test-stream``  Killed by the stimulus check (stall inside a
+                        window) and the watchdog
+M10    ``test-stream``  Killed by assertion ``a_follow_needs_packet``
+M11    ``test-stream``  Killed by assertion ``a_no_valid_in_reset``
+M15    ``test-stream``  Killed by assertion ``a_out_bound``
+M17    eqy              Equivalent
+M19    ``test-stream``  Killed by ``test-stream-x`` (end of set seen six
+                        times)
+M24    ``test-stream``  Killed by assertion ``a_payload_present``
+M25    ``test-stream``  Killed by ``test-stream-x`` (no FIFO word for
+                        partition 0)
+M31    ``test-stream``  Killed by ``test-stream-x`` (unknown outputs)
+M33    eqy              Equivalent
+M38    eqy              Equivalent
+====== ================ =================================================
+
+The proofs took 4 s (M17), 106 s (M33) and 111 s (M38), and the eight
+stream rows 11 minutes with two rows at a time.
 
 Faults planted for single checks
 --------------------------------
