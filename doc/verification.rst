@@ -1567,7 +1567,7 @@ text and new text, and names the test that must catch it. The script
 to the copy and runs the row's test there, several rows side by side. A row
 is killed when its test fails through one of its checks, an assertion or its
 cycle watchdog. A failed build and a run past the wall-clock limit are
-reported as such and count as neither kill nor survival. The options
+reported as such, are no kill, and fail the target. The options
 ``--ids`` and ``--units`` of ``scripts/mutants.py run`` select rows.
 
 A row that has a setup ``dv/mutants/eqy/<id>.eqy`` is proved instead of run.
