@@ -1356,6 +1356,29 @@ clear                                     resets a functional domain after
                                           the first advance after a window.
 =================================== ===== ====================================
 
+The TAP is instantiated in the camera build only, so its figures come from
+the camera tests alone. They were measured again with ``make coverage
+COVERAGE_TESTS='$(CAM_TARGETS)'``, which builds the camera testbench with
+coverage and runs its 14 targets on seed 1. All 14 runs passed, and the TAP
+figures are in the table below. The totals of that run cover the camera
+tests only and are not a figure of the target.
+
+=============================== ================= =================
+Module                          Lines             Branches
+=============================== ================= =================
+``wjr_tap``                     49/49 (100%)      10/10 (100%)
+``wjr_tap_access``              42/42 (100%)      14/14 (100%)
+``wjr_tap_fsm``                 89/90 (98.9%)     34/34 (100%)
+``wjr_tap_network``             39/41 (95.1%)     20/20 (100%)
+``wjr_tap_rst_sync``            7/7 (100%)        2/2 (100%)
+TAP (``tap``)                   226/229 (98.7%)   80/80 (100%)
+=============================== ================= =================
+
+The line of ``wjr_tap_fsm`` not reached is the default arm of the next-state
+case, which no state reaches because the case names all 16 states. The two
+lines of ``wjr_tap_network`` set ``OVERRUN`` when an access is started while
+the previous one is still busy, which no camera test does.
+
 Uncovered behaviour
 -------------------
 
@@ -1365,6 +1388,8 @@ the test that would reach it.
 =========================================== ==================================
 Behaviour not reached                       Test that would reach it
 =========================================== ==================================
+A TAP access started while the previous     A camera test that starts a TAP
+one is still busy (``OVERRUN`` set)         access before the last one ends
 Abort while the start waits for the grant   ``lbist_abort`` and
 to fall, in the pin-map check, in the       ``stream_abort_shift`` with an
 release of the clocks and in the end        abort placed in each of these
@@ -1669,6 +1694,149 @@ Target                     Seeds  Aborts (hand-over, shift,    Functional
 ``formal-abort-sva-reset`` 5 to 8 203 to 209 (49 to 63, 63 to  41 core cycles
                                   72, 64 to 70)                at most
 ========================== ====== ============================ ==============
+
+Mutants
+=======
+
+``make mutants`` runs the rows of ``dv/mutants/mutants.csv``. Every row is a
+deliberate test bug, a one-line fault of the RTL given by its file, line, old
+text and new text, and names the test that must catch it. The script
+``scripts/mutants.py`` copies the tracked tree for each row, applies the row
+to the copy and runs the row's test there, several rows side by side. A row
+is killed when its test fails through one of its checks, an assertion or its
+cycle watchdog. A failed build and a run past the wall-clock limit are
+reported as such, are no kill, and fail the target. The options
+``--ids`` and ``--units`` of ``scripts/mutants.py run`` select rows.
+
+A row that has a setup ``dv/mutants/eqy/<id>.eqy`` is proved instead of run.
+The script writes the setup with the tracked tree as the gold design and the
+mutated copy as the gate design, runs eqy on it after the test runs, and the
+row passes only when eqy reports the two designs equivalent. Its reason
+stands in the waiver column of the table.
+
+Four-state run of the ingress parser
+------------------------------------
+
+M31 lets the partition loop of the ingress parser run to index 8. The extra
+iteration compares the 3-bit partition field with 8, which truncates to zero,
+and then reads ``credit_ok_r[8]`` outside the vector. Verilator reads that
+bit as bit 0, so no two-state run tells M31 from the original, while Yosys
+leaves the value undefined and a synthesized netlist may take either value.
+
+``test-stream-x``, which ``test-stream`` runs before its Verilator runs,
+elaborates ``wjr_stream_ingress`` at the shipped size with ``read_slang`` and
+``proc`` only, writes it as a Verilog netlist and runs it in Icarus. The
+unknown value of an out-of-range read therefore stays unknown in the
+simulation. The testbench starts the parser from unknown state, sends three
+pattern packets to each of the eight partitions in pattern order with random
+gaps between beats, and ends the set. It checks the items below, on seeds 1
+and 2.
+
+=========================== ===================================================
+Check                       Expected
+=========================== ===================================================
+Outputs known               ``tready``, every FIFO valid, the protocol error,
+                            the end of set and the stray flag are known in
+                            every cycle from the start of reset
+FIFO words                  Each partition's FIFO receives, per packet, its
+                            mask word (mask and last-pattern flag) and then
+                            its payload beats unchanged and in order
+Protocol                    No protocol error, and the end of set once
+Progress                    Every word written within 4,000 cycles
+=========================== ===================================================
+
+With M31 ``tready`` and every FIFO valid become unknown at the first header
+of partition 0, and the run fails its first check and then its watchdog.
+
+Equivalence proofs
+------------------
+
+Three rows change a value that no output can show, so no test can kill them.
+Each is proved equivalent by eqy's ``sby`` strategy with the ``abc pdr``
+engine, which gives an unbounded proof. eqy starts the gold design in an
+unknown state and accepts any gate value where the gold value is unknown, so
+a register without reset is compared only from its first load. Nets that
+eqy matches by name between the two designs become cut points with shared
+values. The register that the row changes, and every net that decides
+whether its value reaches an output, are therefore left unmatched, so that
+the difference can only be hidden by the logic itself. The setups are listed
+in the table below.
+
+====== ================================ =========================================
+Row    Fault                            Setup
+====== ================================ =========================================
+M17    The capture-chain loop of        ``wjr_clk_ctrl`` with every submodule a
+       ``wjr_clk_ctrl`` runs to slot 4  black box, one partition. The extra
+       of four                          iteration writes outside the array of
+                                        previous domains, which changes nothing.
+M33    Reset value of ``stored_r`` in   ``wjr_snap_read``, with ``stored_r`` and
+       ``wjr_snap_read`` inverted       ``sel_r`` unmatched. Every use of
+                                        ``stored_r`` is gated by a hit flag of
+                                        ``sel_r``, which resets to no hit, and a
+                                        read loads both.
+M38    Reset value of ``overrun_r`` in  Harness ``wjr_tap_network_eqy``: the
+       ``wjr_tap_network`` inverted     network under the TAP's own reset
+                                        synchronizer and controller, every other
+                                        input free, no internal net matched, one
+                                        partition. The controller leaves reset
+                                        in Test-Logic-Reset, whose first TCK edge
+                                        clears ``overrun_r`` before any capture.
+====== ================================ =========================================
+
+Each setup was also run once against a change that an output does show, and
+eqy reported each not equivalent: slot ``s`` in place of ``s-1`` on the next
+line of M17, ``stored_r`` loaded with one on every read for M33, and
+``overrun_r`` set instead of cleared in Test-Logic-Reset for M38. These
+controls are not rows of the table. eqy's ``sat`` strategy reported the
+partition of ``overrun_r`` equivalent although its two reset values differ,
+so no setup uses that strategy.
+
+Results
+-------
+
+The rows changed for the results above were run with ``scripts/mutants.py
+run --ids M17 M31 M33 M38`` on a shared host, and every stream row with
+``--units stream``, because ``test-stream`` starts with ``test-stream-x``.
+The outcomes are in the table below. The other rows were not run for this
+table.
+
+====== ================ =================================================
+Row    Test or proof    Result
+====== ================ =================================================
+M06    ``test-stream``  Killed by the stimulus check (stall inside a
+                        window) and the watchdog
+M10    ``test-stream``  Killed by assertion ``a_follow_needs_packet``
+M11    ``test-stream``  Killed by assertion ``a_no_valid_in_reset``
+M15    ``test-stream``  Killed by assertion ``a_out_bound``
+M17    eqy              Equivalent
+M19    ``test-stream``  Killed by ``test-stream-x`` (end of set seen six
+                        times)
+M24    ``test-stream``  Killed by assertion ``a_payload_present``
+M25    ``test-stream``  Killed by ``test-stream-x`` (no FIFO word for
+                        partition 0)
+M31    ``test-stream``  Killed by ``test-stream-x`` (unknown outputs)
+M33    eqy              Equivalent
+M38    eqy              Equivalent
+====== ================ =================================================
+
+The proofs took 4 s (M17), 106 s (M33) and 111 s (M38), and the eight
+stream rows 11 minutes with two rows at a time.
+
+Faults planted for single checks
+--------------------------------
+
+The zero-bit DR scans of ``test-cam-tap-states`` (Capture-DR, Exit1-DR and
+Update-DR with no Shift-DR) check that such a scan starts no register access
+and keeps every SIB setting. To see whether these checks catch a fault,
+``wjr_tap_network`` was changed on a copy so that Capture-DR loads zeros into
+the SIB shift cells instead of the SIB settings. A scan that shifts the whole
+chain replaces the captured zeros, so only a scan without shift takes them
+into the SIB settings. ``make test-cam-tap-states`` on the camera testbench
+built from the copy failed on seeds 1 and 2, each with 77 of 301 checks
+failed. Both checks of the access segment after the empty scans failed (both
+SIBs open, and every SIB setting). The check of the captured SIB bits that
+every network scan makes failed first, from the first network scan of the
+test, so the empty scans are not the only check that catches this fault.
 
 Continuous integration
 ======================
