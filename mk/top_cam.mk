@@ -103,6 +103,7 @@ $(eval $(call cam_test,test-cam-pin-map,cam_pin_map,$(CAM_RUN)))
 $(eval $(call cam_test,test-cam-lbist,cam_lbist))
 $(eval $(call cam_test,test-cam-tap-states,cam_tap_states))
 $(eval $(call cam_test,test-cam-clock-race,cam_clock_race))
+$(eval $(call cam_test,test-cam-clock-reset,cam_clock_reset))
 
 test-cam: $(CAM_TARGETS)
 

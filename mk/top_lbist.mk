@@ -62,4 +62,5 @@ $(foreach seed,$(LBIST_SEEDS),test-lbist-fixture-runs/seed$(seed)): $(FAULTCOV_C
 $(eval $(call top_test,test-top-clock-race,clock_race,$(LBIST_SEEDS)))
 $(eval $(call top_test,test-top-clock-stop,clock_stop,$(LBIST_SEEDS)))
 $(eval $(call top_test,test-top-clock-double,clock_double,$(LBIST_SEEDS)))
+$(eval $(call top_test,test-top-clock-reset,clock_reset,$(LBIST_SEEDS)))
 

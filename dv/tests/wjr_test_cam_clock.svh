@@ -70,10 +70,16 @@ int unsigned                          cam_clock_len      [CAM_CLOCK_ACTIVE];
 logic            [              63:0] cam_clock_misr     [CAM_CLOCK_ACTIVE];
 logic            [NUM_PARTITIONS-1:0] cam_clock_enable = '0;
 program_t                             cam_clock_program;
+logic            [              63:0] cam_clock_seed;
+int unsigned                          cam_clock_reload;
+int unsigned                          cam_clock_group    [CAM_CLOCK_ACTIVE];
+logic            [              31:0] cam_clock_pin_map;
 
 // Three partitions of 24 to 40 cells, X sources under a static mask, no
-// mask table, predicted from the model's PRPG and the capture function
-task automatic cam_clock_setup();
+// mask table, predicted from the model's PRPG and the capture function.
+// With single_seed there is no reload, and every seed entry but the first
+// is zero, its reset value.
+task automatic cam_clock_setup(bit single_seed = 1'b0);
   logic        [63:0] seeds       [16];
   logic        [31:0] no_mask     [];
   int unsigned        group       [CAM_CLOCK_ACTIVE];
@@ -81,6 +87,8 @@ task automatic cam_clock_setup();
   int unsigned        reload = generator.range(0, 2);
   int unsigned        unknown_bits = 0;
   logic        [31:0] pin_map = '0;
+
+  if (single_seed) reload = 0;
 
   cam_clock_enable = '0;
   for (int a = 0; a < CAM_CLOCK_ACTIVE; a++) begin
@@ -93,6 +101,9 @@ task automatic cam_clock_setup();
   end
   cam_clock_program = random_program();
   for (int e = 0; e < 16; e++) seeds[e] = {generator.next(), generator.next()};
+  if (single_seed) for (int e = 1; e < 16; e++) seeds[e] = '0;
+  cam_clock_seed = seeds[0];
+  cam_clock_reload = reload;
   no_mask = new[CAM_CLOCK_PATTERNS];
   foreach (no_mask[k]) no_mask[k] = '0;
 
@@ -137,10 +148,12 @@ task automatic cam_clock_setup();
     write_reg(REG_STATIC_MASK + 12'(4 * cam_clock_part[a]), 32'(1) << group[a]);
     write_reg64(REG_GOLDEN + 12'(8 * cam_clock_part[a]), cam_clock_misr[a]);
     pin_map[4*cam_clock_part[a]+:4] = 4'(2 * a);
+    cam_clock_group[a] = group[a];
   end
   for (int e = 0; e < 16; e++) write_reg64(REG_SEED + 12'(8 * e), seeds[e]);
   write_reg(REG_MASK_TABLE + 12'h4, 32'h0);
   write_reg(REG_PIN_MAP, pin_map);
+  cam_clock_pin_map = pin_map;
 endtask
 
 // A completed run: pass, signatures, loads, captures and window pulses

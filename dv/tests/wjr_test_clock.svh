@@ -34,6 +34,7 @@ int unsigned                 clock_part_count [NUM_PARTITIONS] [NUM_DOMAINS];
 longint                      clock_window_open[NUM_PARTITIONS];
 bit                          clock_take_armed = 1'b0;
 logic   [NUM_PARTITIONS-1:0] clock_take_parts = '0;
+logic   [   NUM_DOMAINS-1:0] clock_take_domains = '1;
 longint                      clock_take_seen = -1;
 longint                      clock_mode_rise = -1;
 longint                      clock_mode_fall = -1;
@@ -46,6 +47,10 @@ int unsigned                 clock_watch_windows = 0;
 longint                      clock_watch_open = -1;
 longint                      clock_watch_first = -1;
 
+// High time of every pulse of the watched partition and domain since the
+// latest window opening
+longint                      clock_watch_widths[$];
+
 for (genvar clock_p = 0; clock_p < NUM_PARTITIONS; clock_p++) begin : g_clock_part
   initial clock_window_open[clock_p] = -1;
 
@@ -56,6 +61,7 @@ for (genvar clock_p = 0; clock_p < NUM_PARTITIONS; clock_p++) begin : g_clock_pa
         clock_watch_windows++;
         clock_watch_open  = $time;
         clock_watch_first = -1;
+        clock_watch_widths.delete();
       end
     end
   end
@@ -64,6 +70,13 @@ for (genvar clock_p = 0; clock_p < NUM_PARTITIONS; clock_p++) begin : g_clock_pa
     initial begin
       clock_part_rise[clock_p][clock_d]  = -1;
       clock_part_count[clock_p][clock_d] = 0;
+    end
+
+    always @(negedge part_clk[clock_p][clock_d]) begin
+      if (clock_p == clock_watch_part && clock_d == clock_watch_domain && clock_watch_open >= 0
+          && clock_part_rise[clock_p][clock_d] >= clock_watch_open) begin
+        clock_watch_widths.push_back($time - clock_part_rise[clock_p][clock_d]);
+      end
     end
 
     always @(posedge part_clk[clock_p][clock_d]) begin
@@ -84,7 +97,7 @@ for (genvar clock_d = 0; clock_d < NUM_DOMAINS; clock_d++) begin : g_clock_take
     longint rise;
     rise = $time;
     #1;
-    if (clock_take_armed && clock_take_seen < 0) begin
+    if (clock_take_armed && clock_take_domains[clock_d] && clock_take_seen < 0) begin
       for (int p = 0; p < NUM_PARTITIONS; p++) begin
         if (clock_take_parts[p] && clock_part_rise[p][clock_d] != rise) clock_take_seen = rise;
       end
@@ -97,11 +110,13 @@ always @(test_mode) begin
   if (!(|test_mode)) clock_mode_fall = $time;
 end
 
-function automatic void clock_take_arm(logic [NUM_PARTITIONS-1:0] parts);
-  clock_take_parts = parts;
-  clock_take_seen  = -1;
-  clock_mode_rise  = -1;
-  clock_take_armed = 1'b1;
+function automatic void clock_take_arm(logic [NUM_PARTITIONS-1:0] parts,
+                                       logic [NUM_DOMAINS-1:0] domains = '1);
+  clock_take_parts   = parts;
+  clock_take_domains = domains;
+  clock_take_seen    = -1;
+  clock_mode_rise    = -1;
+  clock_take_armed   = 1'b1;
 endfunction
 
 // An abort seen at event_time lands in the hand-over when the take had
@@ -596,6 +611,7 @@ function automatic void clock_watch(int unsigned part, int unsigned domain);
   clock_watch_windows = 0;
   clock_watch_open    = -1;
   clock_watch_first   = -1;
+  clock_watch_widths.delete();
 endfunction
 
 task automatic clock_double_wait(int unsigned k, int offset, output longint opened,
@@ -628,8 +644,19 @@ endtask
 // second pulse: returns 1 when the edge lies between the two pulses
 function automatic bit clock_double_classify(longint opened, longint event_time,
                                              int unsigned part, int unsigned domain,
-                                             bit lbist_log, inout int unsigned second_pulses);
+                                             bit lbist_log, string what,
+                                             inout int unsigned second_pulses);
   longint rises[$];
+  int     short_pulses = 0;
+  foreach (clock_watch_widths[n]) begin
+    if (clock_watch_widths[n] + 2 < u_clk.func_high[domain]
+        || clock_watch_widths[n] > u_clk.func_high[domain] + 2) begin
+      short_pulses++;
+    end
+  end
+  check(short_pulses == 0, $sformatf(
+        "%s: %0d of the %0d pulses of partition %0d domain %0d since the window opened are not %0d ps high",
+        what, short_pulses, clock_watch_widths.size(), part, domain, u_clk.func_high[domain]));
   clock_rises_after(opened, part, domain, lbist_log, rises);
   if (rises.size() == 0) return 1'b0;
   if (rises.size() > 1 && rises[1] - rises[0] <= CLOCK_SLOW_PERIOD + 2
@@ -637,6 +664,20 @@ function automatic bit clock_double_classify(longint opened, longint event_time,
     second_pulses++;
   end
   return event_time > rises[0] && event_time < rises[0] + CLOCK_SLOW_PERIOD;
+endfunction
+
+// Abort offset of round r from the first pulse, in core cycles. The rounds
+// split the range from three functional periods of the slow domain before
+// the first pulse to six core cycles after it into equal bins and draw one
+// offset in each, so that some withdrawals reach the pulse generator
+// between the two pulses, which takes about two functional cycles.
+function automatic int clock_double_offset(wjr_tb_random generator, int unsigned r,
+                                           int unsigned rounds);
+  int first = -((3 * CLOCK_SLOW_PERIOD + CLOCK_FAST_PERIOD - 1) / CLOCK_FAST_PERIOD);
+  int span = 6 - first + 1;
+  int low = first + int'(r) * span / int'(rounds);
+  int high = first + (int'(r) + 1) * span / int'(rounds) - 1;
+  return low + int'(generator.range(0, high - low));
 endfunction
 
 // Capture program with the slow domain's double pulse in slot 0 or 1
@@ -678,7 +719,7 @@ task automatic clock_double_stream(wjr_tb_random generator, logic [7:0] active,
 
   for (int r = 0; r < rounds; r++) begin
     string  what;
-    int     offset = (r == rounds - 1) ? generator.range(0, 2) : generator.range(0, 14) - 8;
+    int     offset = clock_double_offset(generator, r, rounds);
     longint opened;
     bit     missed;
     what = $sformatf("stream abort %0d, %0d core cycles from the first pulse", r, offset);
@@ -692,7 +733,7 @@ task automatic clock_double_stream(wjr_tb_random generator, logic [7:0] active,
     check(abort_time >= 0, {what, ": abort write not seen"});
     clock_check_return(active, NUM_DOMAINS, abort_time, CLOCK_ABORT_BOUND, what, latest);
     if (latest > worst) worst = latest;
-    if (clock_double_classify(opened, abort_time, part, domain, 1'b0, second_pulses))
+    if (clock_double_classify(opened, abort_time, part, domain, 1'b0, what, second_pulses))
       between++;
     stream_check_aborted(set, CLOCK_CAUSE_SW_ABORT, delivered);
     read_reg(REG_ERROR, data);
@@ -736,7 +777,7 @@ task automatic clock_double_lbist(wjr_tb_random generator, logic [7:0] active,
 
   for (int r = 0; r < rounds; r++) begin
     string  what;
-    int     offset = (r == rounds - 1) ? generator.range(0, 2) : generator.range(0, 14) - 8;
+    int     offset = clock_double_offset(generator, r, rounds);
     longint opened;
     bit     missed;
     what = $sformatf("LBIST revocation %0d, %0d core cycles from the first pulse", r, offset);
@@ -757,7 +798,8 @@ task automatic clock_double_lbist(wjr_tb_random generator, logic [7:0] active,
     wait_idle(16, status);
     lbist_check_clocks_back(lbist_time_gnt_low, what);
     lbist_edge_log = 1'b0;
-    if (clock_double_classify(opened, lbist_time_gnt_low, part, domain, 1'b1, second_pulses))
+    if (clock_double_classify(opened, lbist_time_gnt_low, part, domain, 1'b1, what,
+                              second_pulses))
     begin
       between++;
     end
@@ -779,11 +821,12 @@ task automatic clock_double_lbist(wjr_tb_random generator, logic [7:0] active,
 endtask
 
 // A 50 MHz domain with two pulses in a slot, the others at 480 MHz. Aborts
-// are placed from the first pulse of the double pulse, swept over a few core
-// cycles on both sides, so that some fall between its two pulses: software
-// aborts in stream mode and revocations in LBIST mode.
+// are placed from three functional periods before the first pulse of the
+// double pulse to six core cycles after it: software aborts in stream mode
+// and revocations in LBIST mode. Every pulse of that domain from the window
+// opening on must be whole.
 task automatic test_clock_double();
-  localparam int unsigned ROUNDS = 4;
+  localparam int unsigned ROUNDS = 6;
   wjr_tb_random generator = new(seed_of(32'hC10C_0003));
   logic [ 7:0] active;
   logic [31:0] data;

@@ -11,6 +11,7 @@
 `include "wjr_test_cam_pins.svh"
 `include "wjr_test_cam_tap_states.svh"
 `include "wjr_test_cam_clock.svh"
+`include "wjr_test_cam_clock_reset.svh"
 
 // ============================================================================
 // Dispatch
@@ -29,3 +30,4 @@
 `WJR_TEST("cam_pin_map", test_cam_pin_map())
 `WJR_TEST("cam_tap_states", test_cam_tap_states())
 `WJR_TEST("cam_clock_race", test_cam_clock_race())
+`WJR_TEST("cam_clock_reset", test_cam_clock_reset())

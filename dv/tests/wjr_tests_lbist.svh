@@ -504,6 +504,7 @@ endtask
 `include "wjr_test_lbist_restart_reads.svh"
 `include "wjr_test_lbist_keyon_full.svh"
 `include "wjr_test_clock.svh"
+`include "wjr_test_clock_reset.svh"
 
 // ============================================================================
 // Dispatch
@@ -523,3 +524,4 @@ endtask
 `WJR_TEST("clock_race", test_clock_race())
 `WJR_TEST("clock_stop", test_clock_stop())
 `WJR_TEST("clock_double", test_clock_double())
+`WJR_TEST("clock_reset", test_clock_reset())
