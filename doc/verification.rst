@@ -541,20 +541,57 @@ Test                    Make target                  Stimulus and checks
                                                      while stopped, and a following session that passes
                                                      once the clock runs again.
 ``clock_double``        ``test-top-clock-double``    A 50 MHz domain with two pulses in slot 0 or 1,
-                                                     the others at 480 MHz. Four software aborts in
-                                                     stream mode and four revocations in LBIST mode,
-                                                     each placed 8 core cycles before to 6 after the
-                                                     first pulse of the pair. Every pulse whole, the
-                                                     functional clocks back within 64 core cycles of
-                                                     the abort edge, result INCOMPL, at least one
-                                                     abort edge of each kind between the two pulses,
-                                                     and a final session that passes.
+                                                     the others at 480 MHz. Six software aborts in
+                                                     stream mode and six revocations in LBIST mode,
+                                                     one drawn in each sixth of the range from 29
+                                                     core cycles (three functional periods) before
+                                                     to 6 after the first pulse of the pair, so that
+                                                     some withdrawals reach the pulse generator
+                                                     between the two pulses. Every pulse of that
+                                                     domain from the window opening on is exactly
+                                                     one high phase of its clock, the functional
+                                                     clocks are back within 64 core cycles of the
+                                                     abort edge, the result is INCOMPL, at least one
+                                                     abort edge of each kind falls between the two
+                                                     pulses, and a final session passes.
+``clock_reset``         ``test-top-clock-reset``     Sessions aborted in the clock hand-over, zero or
+                                                     one core cycle after a functional gate of the
+                                                     slow domain was seen closed, then
+                                                     ``i_core_rst_n`` low for one to three core
+                                                     cycles, then a new session started as soon as
+                                                     the register port answers, with only the
+                                                     registers written that differ from their reset
+                                                     value. The reset follows the abort edge by 0 to
+                                                     5 core cycles with every functional clock at
+                                                     480 MHz, and by 0 to 29 core cycles with one
+                                                     domain at 50 MHz and with all four at 50 MHz,
+                                                     each seed taking every second offset. LBIST
+                                                     runs are aborted by ``CMD.ABORT`` and by a
+                                                     revocation, stream sessions by ``CMD.ABORT``.
+                                                     In three more sweeps a 50 MHz or 480 MHz domain
+                                                     stops low 0 to 29 (or 0 to 5) core cycles after
+                                                     its gate closed, the abort follows at once, the
+                                                     reset one to four cycles later, and the clock
+                                                     runs again 20 to 160 core cycles after the new
+                                                     start. Every following session passes against
+                                                     the model, and the clock monitor sees no pulse
+                                                     or low phase that no source clock explains.
 ``cam_clock_race``      ``test-cam-clock-race``      Camera build. LBIST runs aborted by ``CMD.ABORT``
                                                      or revoked in the hand-over, and tester sessions
                                                      started through the TAP and reset by TRST in the
                                                      hand-over, each followed at once by an LBIST run
                                                      from APB that must pass against the model, at
                                                      480 MHz and at 50 MHz.
+``cam_clock_reset``     ``test-cam-clock-reset``     Camera build, as ``clock_reset``. LBIST runs
+                                                     from APB and tester sessions started through the
+                                                     TAP are aborted by ``CMD.ABORT`` in the
+                                                     hand-over, the core reset follows the abort edge
+                                                     by 0 to 5 core cycles at 480 MHz and by 0 to 29
+                                                     at 50 MHz (every second offset per seed, every
+                                                     fourth for tester sessions), and one sweep stops
+                                                     a 50 MHz domain in the reset window. Each is
+                                                     followed at once by an LBIST run from APB that
+                                                     must pass against the model.
 ======================= ============================ ==================================================
 
 Coverage of review findings and corner cases

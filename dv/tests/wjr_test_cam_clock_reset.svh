@@ -153,15 +153,20 @@ endtask
 // run at once that must pass against the model. All functional clocks at
 // 480 MHz, then at 50 MHz, and a 50 MHz domain that stops in the reset
 // window and runs again while the next take waits. At 50 MHz each seed takes
-// every second offset, starting at seed % 2, so two seeds cover them all.
+// every STEP-th offset (+RESET_STEP, 2 unless given, twice that for tester
+// sessions), starting at seed % STEP, so that STEP seeds cover them all.
 task automatic test_cam_clock_reset();
   localparam int unsigned FAST_LAST = 5;
   localparam int unsigned SLOW_LAST = 29;
   logic [31:0] data;
   int unsigned landed = 0;
   int unsigned points = 0;
-  int unsigned phase = seed % 2;
+  int unsigned step;
+  int unsigned phase;
   string       failed_text = "";
+
+  if (!$value$plusargs("RESET_STEP=%d", step) || step == 0) step = 2;
+  phase = seed % step;
 
   if (!$test$plusargs("WATCHDOG")) watchdog_limit = 2000000;
   set_func_clocks(CAM_CLOCK_FAST);
@@ -177,9 +182,10 @@ task automatic test_cam_clock_reset();
   cam_reset_sweep(1'b1, 1'b0, 0, FAST_LAST, 1, "tester session at 480 MHz", landed, points);
 
   change_func_clocks(CAM_CLOCK_SLOW);
-  cam_reset_sweep(1'b0, 1'b0, phase, SLOW_LAST, 2, "LBIST at 50 MHz", landed, points);
-  cam_reset_sweep(1'b1, 1'b0, phase, SLOW_LAST, 4, "tester session at 50 MHz", landed, points);
-  cam_reset_sweep(1'b0, 1'b1, phase, SLOW_LAST, 2, "LBIST at 50 MHz", landed, points);
+  cam_reset_sweep(1'b0, 1'b0, phase, SLOW_LAST, step, "LBIST at 50 MHz", landed, points);
+  cam_reset_sweep(1'b1, 1'b0, phase, SLOW_LAST, 2 * step, "tester session at 50 MHz", landed,
+                  points);
+  cam_reset_sweep(1'b0, 1'b1, phase, SLOW_LAST, step, "LBIST at 50 MHz", landed, points);
 
   check(landed != 0, $sformatf("none of %0d aborts landed in a hand-over", points));
   foreach (cam_reset_failed[n]) $display("INFO %s: failed point: %s", test_name, cam_reset_failed[n]);

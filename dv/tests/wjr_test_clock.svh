@@ -822,12 +822,13 @@ endtask
 
 // A 50 MHz domain with two pulses in a slot, the others at 480 MHz. Aborts
 // are placed from three functional periods before the first pulse of the
-// double pulse to six core cycles after it: software aborts in stream mode
-// and revocations in LBIST mode. Every pulse of that domain from the window
-// opening on must be whole.
+// double pulse to six core cycles after it, one in each of +DOUBLE_ROUNDS
+// bins (six unless given): software aborts in stream mode and revocations in
+// LBIST mode. Every pulse of that domain from the window opening on must be
+// whole.
 task automatic test_clock_double();
-  localparam int unsigned ROUNDS = 6;
   wjr_tb_random generator = new(seed_of(32'hC10C_0003));
+  int unsigned rounds;
   logic [ 7:0] active;
   logic [31:0] data;
   int unsigned stream_between = 0;
@@ -835,7 +836,8 @@ task automatic test_clock_double();
   int unsigned second_pulses = 0;
   real         worst;
 
-  if (!$test$plusargs("WATCHDOG")) watchdog_limit = 200000;
+  if (!$value$plusargs("DOUBLE_ROUNDS=%d", rounds) || rounds == 0) rounds = 6;
+  if (!$test$plusargs("WATCHDOG")) watchdog_limit = 400000;
   u_src.seed(seed_of(32'hC10C_0301));
   u_sink.seed(seed_of(32'hC10C_0302));
   u_src.valid_percent  = 60;
@@ -845,11 +847,11 @@ task automatic test_clock_double();
   read_reg(REG_ID, data);
   active = clock_draw_active(generator);
 
-  clock_double_stream(generator, active, ROUNDS, stream_between, second_pulses, worst);
-  clock_double_lbist(generator, active, ROUNDS, lbist_between, second_pulses);
+  clock_double_stream(generator, active, rounds, stream_between, second_pulses, worst);
+  clock_double_lbist(generator, active, rounds, lbist_between, second_pulses);
   check(stream_between != 0, "no software abort fell between the two pulses");
   check(lbist_between != 0, "no revocation fell between the two pulses");
   finish_test($sformatf(
               ", partitions 0x%02h, between the pulses: %0d of %0d aborts, %0d of %0d revocations, second pulse given %0d times, clocks back after %.1f core cycles",
-              active, stream_between, ROUNDS, lbist_between, ROUNDS, second_pulses, worst));
+              active, stream_between, rounds, lbist_between, rounds, second_pulses, worst));
 endtask

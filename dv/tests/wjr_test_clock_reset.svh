@@ -198,7 +198,7 @@ task automatic reset_point(wjr_tb_random generator, reset_sweep_t sweep, int uns
     check(u_sm.dones != dones_before, {what, ": no o_sm_done from the following run"});
     pass_seen = u_sm.last_pass;
     while (sm_req && core_cycle - start < RESET_SESSION_LIMIT) @(posedge core_clk);
-    wait_idle(32, status);
+    stream_wait_end(RESET_SESSION_LIMIT, status);
     lbist_check_run(model, what, pass_seen, status);
     lbist_check_states(model, capture_fn, capture_program, what);
   end else begin
@@ -270,8 +270,9 @@ endtask
 // core-cycle steps, then a new session at once that must pass bit for bit.
 // All clocks at 480 MHz, one domain at 50 MHz, every domain at 50 MHz, and
 // a 50 MHz or 480 MHz domain that stops in the reset window and runs again
-// while the next take waits. Each seed takes every second offset of the
-// 50 MHz sweeps, starting at offset seed % 2, so two seeds cover them all.
+// while the next take waits. The 50 MHz sweeps take every STEP-th offset
+// (+RESET_STEP, 2 unless given), starting at offset seed % STEP, so that
+// STEP seeds cover them all.
 task automatic test_clock_reset();
   localparam int unsigned FAST_LAST = 5;
   localparam int unsigned SLOW_LAST = 29;
@@ -280,8 +281,12 @@ task automatic test_clock_reset();
   logic [31:0] data;
   int unsigned landed = 0;
   int unsigned points = 0;
-  int unsigned phase = test_seed % 2;
+  int unsigned step;
+  int unsigned phase;
   string       failed_text = "";
+
+  if (!$value$plusargs("RESET_STEP=%d", step) || step == 0) step = 2;
+  phase = test_seed % step;
 
   if (!$test$plusargs("WATCHDOG")) watchdog_limit = 2000000;
   u_src.seed(seed_of(32'hC10C_0401));
@@ -302,23 +307,23 @@ task automatic test_clock_reset();
               "stream abort at 480 MHz", landed, points);
 
   // One domain at 50 MHz
-  reset_sweep(generator, active, '{1, 0, CLOCK_SLOW_PERIOD, 0, 0, phase, SLOW_LAST, 2},
+  reset_sweep(generator, active, '{1, 0, CLOCK_SLOW_PERIOD, 0, 0, phase, SLOW_LAST, step},
               "LBIST abort, one domain at 50 MHz", landed, points);
-  reset_sweep(generator, active, '{1, 1, CLOCK_SLOW_PERIOD, 0, 0, phase, SLOW_LAST, 2},
+  reset_sweep(generator, active, '{1, 1, CLOCK_SLOW_PERIOD, 0, 0, phase, SLOW_LAST, step},
               "LBIST revocation, one domain at 50 MHz", landed, points);
-  reset_sweep(generator, active, '{0, 0, CLOCK_SLOW_PERIOD, 0, 0, phase, SLOW_LAST, 2},
+  reset_sweep(generator, active, '{0, 0, CLOCK_SLOW_PERIOD, 0, 0, phase, SLOW_LAST, step},
               "stream abort, one domain at 50 MHz", landed, points);
 
   // Every domain at 50 MHz
-  reset_sweep(generator, active, '{1, 0, CLOCK_SLOW_PERIOD, 1, 0, phase, SLOW_LAST, 2},
+  reset_sweep(generator, active, '{1, 0, CLOCK_SLOW_PERIOD, 1, 0, phase, SLOW_LAST, step},
               "LBIST abort at 50 MHz", landed, points);
-  reset_sweep(generator, active, '{0, 0, CLOCK_SLOW_PERIOD, 1, 0, phase, SLOW_LAST, 2},
+  reset_sweep(generator, active, '{0, 0, CLOCK_SLOW_PERIOD, 1, 0, phase, SLOW_LAST, step},
               "stream abort at 50 MHz", landed, points);
 
   // A domain stopped in the reset window
-  reset_sweep(generator, active, '{1, 0, CLOCK_SLOW_PERIOD, 0, 1, phase, SLOW_LAST, 2},
+  reset_sweep(generator, active, '{1, 0, CLOCK_SLOW_PERIOD, 0, 1, phase, SLOW_LAST, step},
               "LBIST abort, 50 MHz domain stopped", landed, points);
-  reset_sweep(generator, active, '{0, 0, CLOCK_SLOW_PERIOD, 0, 1, phase, SLOW_LAST, 2},
+  reset_sweep(generator, active, '{0, 0, CLOCK_SLOW_PERIOD, 0, 1, phase, SLOW_LAST, step},
               "stream abort, 50 MHz domain stopped", landed, points);
   reset_sweep(generator, active, '{1, 1, CLOCK_FAST_PERIOD, 0, 1, 0, FAST_LAST, 1},
               "LBIST revocation, 480 MHz domain stopped", landed, points);
