@@ -557,7 +557,7 @@ Test                    Make target                  Stimulus and checks
 ``clock_reset``         ``test-top-clock-reset``     Sessions aborted in the clock hand-over, zero or
                                                      one core cycle after a functional gate of the
                                                      slow domain was seen closed, then
-                                                     ``i_core_rst_n`` low for one to three core
+                                                     ``i_core_rst_n`` low for four to six core
                                                      cycles, then a new session started as soon as
                                                      the register port answers, with only the
                                                      registers written that differ from their reset

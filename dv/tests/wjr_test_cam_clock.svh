@@ -9,6 +9,7 @@ localparam int unsigned CAM_CLOCK_SLOW = 20000;
 localparam int unsigned CAM_CLOCK_WINDOW_MIN = 16;
 localparam int unsigned CAM_CLOCK_ERROR_START_REFUSED = 12;
 localparam int unsigned CAM_CLOCK_ERROR_CONFIG = 13;
+localparam int unsigned CAM_CLOCK_RUN_LIMIT = 40000;
 
 // ============================================================================
 // Take tracker
@@ -229,18 +230,28 @@ task automatic cam_clock_write_locked(logic [11:0] address, logic [31:0] value, 
   check(!slave_error, $sformatf("%s: write to 0x%03h refused %0d times", what, address, tries));
 endtask
 
-// The following LBIST run, started at once and granted in the next cycle
+// The following LBIST run, started at once and granted in the next cycle.
+// A run that does not end within CAM_CLOCK_RUN_LIMIT core cycles fails.
 task automatic cam_clock_follow(string run);
   logic [31:0] status;
   int unsigned dones_before;
   bit          pass_seen;
+  longint      start;
   cam_clock_start_retry(run);
   dones_before = u_sm.dones;
   clear_records();
-  wait (u_sm.dones == dones_before + 1);
+  start = core_cycle;
+  while (u_sm.dones == dones_before && core_cycle - start < CAM_CLOCK_RUN_LIMIT)
+    @(posedge core_clk);
+  check(u_sm.dones == dones_before + 1, $sformatf("%s: %0d o_sm_done pulses", run,
+                                                  u_sm.dones - dones_before));
   pass_seen = u_sm.last_pass;
-  wait (!sm_req);
-  wait_idle(32, status);
+  while (sm_req && core_cycle - start < CAM_CLOCK_RUN_LIMIT) @(posedge core_clk);
+  do begin
+    read_reg(REG_STATUS, status);
+    if (status[0]) repeat (32) @(posedge core_clk);
+  end while (status[0] && core_cycle - start < CAM_CLOCK_RUN_LIMIT);
+  check(!status[0], $sformatf("%s: still busy after %0d core cycles", run, CAM_CLOCK_RUN_LIMIT));
   cam_clock_check_run(run, pass_seen, status);
   write_reg(REG_ERROR, 32'hFFFF_FFFF);
 endtask

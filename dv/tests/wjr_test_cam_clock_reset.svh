@@ -2,8 +2,6 @@
 // wjr_test_cam_clock_reset.svh : Core reset in the clock hand-over, camera build
 // ============================================================================
 
-localparam int unsigned CAM_RESET_SESSION_LIMIT = 40000;
-
 string cam_reset_failed[$];
 
 // Writes only the registers that differ from zero, because every
@@ -77,12 +75,14 @@ task automatic cam_reset_point(bit tap_start, bit stop, int unsigned domain, int
   event_time = $time - u_clk.core_high;
   if (cam_clock_landed(event_time, event_time)) landed++;
 
-  // Core reset pulse of one to three cycles
+  // Core reset of four to six cycles. The safety-manager model shares the
+  // reset, so the pulse lasts until the request reads low, which takes four
+  // cycles, and the model never grants a request of the aborted run.
   reset_at = event_time + longint'(stop ? generator.range(1, 4) : offset) * core_period;
   while ($time < reset_at) @(posedge core_clk);
   @(negedge core_clk);
   core_rst_n = 1'b0;
-  repeat (generator.range(1, 3)) @(negedge core_clk);
+  repeat (generator.range(4, 6)) @(negedge core_clk);
   core_rst_n = 1'b1;
 
   // Following run at once
@@ -178,14 +178,17 @@ task automatic test_cam_clock_reset();
   read_reg(REG_ID, data);
   cam_clock_setup(1'b1);
 
-  cam_reset_sweep(1'b0, 1'b0, 0, FAST_LAST, 1, "LBIST at 480 MHz", landed, points);
-  cam_reset_sweep(1'b1, 1'b0, 0, FAST_LAST, 1, "tester session at 480 MHz", landed, points);
-
-  change_func_clocks(CAM_CLOCK_SLOW);
-  cam_reset_sweep(1'b0, 1'b0, phase, SLOW_LAST, step, "LBIST at 50 MHz", landed, points);
-  cam_reset_sweep(1'b1, 1'b0, phase, SLOW_LAST, 2 * step, "tester session at 50 MHz", landed,
-                  points);
-  cam_reset_sweep(1'b0, 1'b1, phase, SLOW_LAST, step, "LBIST at 50 MHz", landed, points);
+  // All at 480 MHz, then at 50 MHz. The sweeps share one call site, because
+  // the simulator copies a task into its caller at every call site.
+  for (int n = 0; n < 5; n++) begin
+    bit    tap_start = n == 1 || n == 3;
+    bit    slow = n >= 2;
+    string tag = $sformatf("%s at %s", tap_start ? "tester session" : "LBIST",
+                           slow ? "50 MHz" : "480 MHz");
+    if (n == 2) change_func_clocks(CAM_CLOCK_SLOW);
+    cam_reset_sweep(tap_start, n == 4, slow ? phase : 0, slow ? SLOW_LAST : FAST_LAST,
+                    (n == 3) ? 2 * step : (slow ? step : 1), tag, landed, points);
+  end
 
   check(landed != 0, $sformatf("none of %0d aborts landed in a hand-over", points));
   foreach (cam_reset_failed[n]) $display("INFO %s: failed point: %s", test_name, cam_reset_failed[n]);

@@ -166,14 +166,16 @@ task automatic reset_point(wjr_tb_random generator, reset_sweep_t sweep, int uns
   end
   if (clock_take_landed(event_time)) landed++;
 
-  // Core reset pulse of one to three cycles, offset core cycles after the
-  // abort edge, or one to four after it when the clock stopped at the offset
+  // Core reset offset core cycles after the abort edge, or one to four after
+  // it when the clock stopped at the offset. The safety-manager model shares
+  // the reset, so the pulse lasts four to six cycles until the request reads
+  // low, and the model never grants a request of the aborted run.
   reset_at = event_time + longint'(sweep.stop ? generator.range(1, 4) : offset) * core_period;
   while ($time < reset_at) @(posedge core_clk);
   @(negedge core_clk);
   core_rst_n = 1'b0;
   u_src.flush();
-  repeat (generator.range(1, 3)) @(negedge core_clk);
+  repeat (generator.range(4, 6)) @(negedge core_clk);
   core_rst_n = 1'b1;
   u_sink.packets.delete();
   u_sink.current.delete();
@@ -284,6 +286,8 @@ task automatic test_clock_reset();
   int unsigned step;
   int unsigned phase;
   string       failed_text = "";
+  reset_sweep_t sweeps     [$];
+  string        tags       [$];
 
   if (!$value$plusargs("RESET_STEP=%d", step) || step == 0) step = 2;
   phase = test_seed % step;
@@ -298,35 +302,32 @@ task automatic test_clock_reset();
   read_reg(REG_ID, data);
   while ($countones(active) < 2) active[generator.range(0, NUM_PARTITIONS - 1)] = 1'b1;
 
-  // All at 480 MHz
-  reset_sweep(generator, active, '{1, 0, CLOCK_FAST_PERIOD, 1, 0, 0, FAST_LAST, 1},
-              "LBIST abort at 480 MHz", landed, points);
-  reset_sweep(generator, active, '{1, 1, CLOCK_FAST_PERIOD, 1, 0, 0, FAST_LAST, 1},
-              "LBIST revocation at 480 MHz", landed, points);
-  reset_sweep(generator, active, '{0, 0, CLOCK_FAST_PERIOD, 1, 0, 0, FAST_LAST, 1},
-              "stream abort at 480 MHz", landed, points);
-
-  // One domain at 50 MHz
-  reset_sweep(generator, active, '{1, 0, CLOCK_SLOW_PERIOD, 0, 0, phase, SLOW_LAST, step},
-              "LBIST abort, one domain at 50 MHz", landed, points);
-  reset_sweep(generator, active, '{1, 1, CLOCK_SLOW_PERIOD, 0, 0, phase, SLOW_LAST, step},
-              "LBIST revocation, one domain at 50 MHz", landed, points);
-  reset_sweep(generator, active, '{0, 0, CLOCK_SLOW_PERIOD, 0, 0, phase, SLOW_LAST, step},
-              "stream abort, one domain at 50 MHz", landed, points);
-
-  // Every domain at 50 MHz
-  reset_sweep(generator, active, '{1, 0, CLOCK_SLOW_PERIOD, 1, 0, phase, SLOW_LAST, step},
-              "LBIST abort at 50 MHz", landed, points);
-  reset_sweep(generator, active, '{0, 0, CLOCK_SLOW_PERIOD, 1, 0, phase, SLOW_LAST, step},
-              "stream abort at 50 MHz", landed, points);
-
-  // A domain stopped in the reset window
-  reset_sweep(generator, active, '{1, 0, CLOCK_SLOW_PERIOD, 0, 1, phase, SLOW_LAST, step},
-              "LBIST abort, 50 MHz domain stopped", landed, points);
-  reset_sweep(generator, active, '{0, 0, CLOCK_SLOW_PERIOD, 0, 1, phase, SLOW_LAST, step},
-              "stream abort, 50 MHz domain stopped", landed, points);
-  reset_sweep(generator, active, '{1, 1, CLOCK_FAST_PERIOD, 0, 1, 0, FAST_LAST, 1},
-              "LBIST revocation, 480 MHz domain stopped", landed, points);
+  // All at 480 MHz, one domain at 50 MHz, all at 50 MHz, then a domain that
+  // stops in the reset window. The sweeps share one call site, because the
+  // simulator copies a task into its caller at every call site.
+  sweeps.push_back('{1, 0, CLOCK_FAST_PERIOD, 1, 0, 0, FAST_LAST, 1});
+  tags.push_back("LBIST abort at 480 MHz");
+  sweeps.push_back('{1, 1, CLOCK_FAST_PERIOD, 1, 0, 0, FAST_LAST, 1});
+  tags.push_back("LBIST revocation at 480 MHz");
+  sweeps.push_back('{0, 0, CLOCK_FAST_PERIOD, 1, 0, 0, FAST_LAST, 1});
+  tags.push_back("stream abort at 480 MHz");
+  sweeps.push_back('{1, 0, CLOCK_SLOW_PERIOD, 0, 0, phase, SLOW_LAST, step});
+  tags.push_back("LBIST abort, one domain at 50 MHz");
+  sweeps.push_back('{1, 1, CLOCK_SLOW_PERIOD, 0, 0, phase, SLOW_LAST, step});
+  tags.push_back("LBIST revocation, one domain at 50 MHz");
+  sweeps.push_back('{0, 0, CLOCK_SLOW_PERIOD, 0, 0, phase, SLOW_LAST, step});
+  tags.push_back("stream abort, one domain at 50 MHz");
+  sweeps.push_back('{1, 0, CLOCK_SLOW_PERIOD, 1, 0, phase, SLOW_LAST, step});
+  tags.push_back("LBIST abort at 50 MHz");
+  sweeps.push_back('{0, 0, CLOCK_SLOW_PERIOD, 1, 0, phase, SLOW_LAST, step});
+  tags.push_back("stream abort at 50 MHz");
+  sweeps.push_back('{1, 0, CLOCK_SLOW_PERIOD, 0, 1, phase, SLOW_LAST, step});
+  tags.push_back("LBIST abort, 50 MHz domain stopped");
+  sweeps.push_back('{0, 0, CLOCK_SLOW_PERIOD, 0, 1, phase, SLOW_LAST, step});
+  tags.push_back("stream abort, 50 MHz domain stopped");
+  sweeps.push_back('{1, 1, CLOCK_FAST_PERIOD, 0, 1, 0, FAST_LAST, 1});
+  tags.push_back("LBIST revocation, 480 MHz domain stopped");
+  foreach (sweeps[n]) reset_sweep(generator, active, sweeps[n], tags[n], landed, points);
 
   check(landed != 0, $sformatf("none of %0d aborts landed in a hand-over", points));
   foreach (reset_failed[n]) $display("INFO %s: failed point: %s", test_name, reset_failed[n]);
