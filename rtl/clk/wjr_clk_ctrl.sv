@@ -136,6 +136,7 @@ module wjr_clk_ctrl
   logic [NUM_DOMAINS-1:0][TAKE_CODE_WIDTH-1:0] take_code;
   logic [NUM_DOMAINS-1:0][TAKE_CODE_WIDTH-1:0] take_echo;
   logic [NUM_DOMAINS-1:0]                      shift_ready;
+  logic [NUM_DOMAINS-1:0]                      heartbeat;
   logic [NUM_DOMAINS-1:0]                      ready_core;
   logic [NUM_DOMAINS-1:0]                      late;
 
@@ -160,6 +161,7 @@ module wjr_clk_ctrl
     .o_stop             (stop),
     .i_shift_ready      (shift_ready),
     .i_take_echo        (take_echo),
+    .i_heartbeat        (heartbeat),
     .i_func_rst_core_n  (func_rst_core_n),
     .o_take_code        (take_code),
     .o_ready            (ready_core),
@@ -278,6 +280,7 @@ module wjr_clk_ctrl
       .o_done       (domain_done[d]),
       .o_shift_ready(shift_ready[d]),
       .o_take_echo  (take_echo[d]),
+      .o_heartbeat  (heartbeat[d]),
       .o_part_clk   (occ_part_clk[d])
     );
 

@@ -28,6 +28,7 @@ module wjr_clk_handover
   // OCCs
   input  logic [ NUM_DOMAINS-1:0]                      i_shift_ready,
   input  logic [ NUM_DOMAINS-1:0][TAKE_CODE_WIDTH-1:0] i_take_echo,
+  input  logic [ NUM_DOMAINS-1:0]                      i_heartbeat,
   input  logic [ NUM_DOMAINS-1:0]                      i_func_rst_core_n,
   output logic [ NUM_DOMAINS-1:0][TAKE_CODE_WIDTH-1:0] o_take_code,
   output logic [ NUM_DOMAINS-1:0]                      o_ready,
@@ -43,6 +44,8 @@ module wjr_clk_handover
   localparam int unsigned SETTLE_CNT_WIDTH = 2;
   localparam int unsigned FUNC_CLOCK_LIMIT = 512;
   localparam int unsigned LIMIT_CNT_WIDTH = $clog2(FUNC_CLOCK_LIMIT);
+  localparam int unsigned HEARTBEAT_COUNT = 6;
+  localparam int unsigned HEARTBEAT_CNT_WIDTH = $clog2(HEARTBEAT_COUNT + 1);
 
   typedef enum logic [2:0] {
     ST_RELEASE,
@@ -72,6 +75,47 @@ module wjr_clk_handover
     .i_d    ({i_take_echo, i_shift_ready}),
     .o_q    ({echo_core, ready_core})
   );
+
+  // ==========================================================================
+  // Heartbeat counts
+  // ==========================================================================
+  // Changes of each OCC's heartbeat since the core reset, held at
+  // HEARTBEAT_COUNT. The first change may only be the synchronizer leaving
+  // its reset value. The other five were made by the OCC after the reset,
+  // the last of them no earlier than its sixth functional edge, by which
+  // every stage from the take code to the echo holds a count sent after the
+  // reset.
+  logic [NUM_DOMAINS-1:0]                          heartbeat_core;
+  logic [NUM_DOMAINS-1:0]                          heartbeat_prev_r;
+  logic [NUM_DOMAINS-1:0][HEARTBEAT_CNT_WIDTH-1:0] heartbeat_cnt_r;
+  logic [NUM_DOMAINS-1:0]                          heartbeat_done;
+
+  wjr_sync_bit #(
+    .WIDTH      (NUM_DOMAINS),
+    .STAGES     (SYNC_STAGES),
+    .RESET_VALUE('0)
+  ) u_heartbeat_sync (
+    .i_clk  (i_clk),
+    .i_rst_n(i_rst_n),
+    .i_d    (i_heartbeat),
+    .o_q    (heartbeat_core)
+  );
+
+  for (genvar d = 0; d < NUM_DOMAINS; d++) begin : g_heartbeat
+    assign heartbeat_done[d] = (heartbeat_cnt_r[d] == HEARTBEAT_CNT_WIDTH'(HEARTBEAT_COUNT));
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        heartbeat_prev_r[d] <= 1'b0;
+        heartbeat_cnt_r[d]  <= '0;
+      end else begin
+        heartbeat_prev_r[d] <= heartbeat_core[d];
+        if ((heartbeat_core[d] != heartbeat_prev_r[d]) && !heartbeat_done[d]) begin
+          heartbeat_cnt_r[d] <= heartbeat_cnt_r[d] + 1'b1;
+        end
+      end
+    end
+  end
 
   function automatic logic [NUM_DOMAINS-1:0] take_parity(
       input logic [NUM_DOMAINS-1:0][TAKE_CODE_WIDTH-1:0] code);
@@ -106,6 +150,7 @@ module wjr_clk_handover
   logic                                               settle_tick;
   logic   [     NUM_DOMAINS-1:0][TAKE_CODE_WIDTH-1:0] code_r;
   logic   [     NUM_DOMAINS-1:0][TAKE_CODE_WIDTH-1:0] code_nxt;
+  logic   [     NUM_DOMAINS-1:0]                      code_take;
   logic   [     NUM_DOMAINS-1:0]                      late_r;
   logic   [     NUM_DOMAINS-1:0]                      caught;
   logic   [     NUM_DOMAINS-1:0]                      ready_ok;
@@ -124,9 +169,12 @@ module wjr_clk_handover
 
   // An answer counts only when the OCC's echo shows the take state that the
   // core holds now. A ready that answers a withdrawn take, or a functional
-  // branch that still has a newer take in flight, never passes. A domain
-  // that missed a return is left out until it is seen functional again.
-  assign caught = take_caught(echo_core, code_r);
+  // branch that still has a newer take in flight, never passes. After a core
+  // reset the echo counts only once the heartbeat count is reached, because
+  // a take code sent before the reset can still be on its way to the echo.
+  // A domain that missed a return is left out until it is seen functional
+  // again.
+  assign caught = take_caught(echo_core, code_r) & heartbeat_done;
   assign ready_ok = caught & ready_core;
   assign func_ok = caught & ~ready_core;
   assign all_ready = &(ready_ok & ~late_r);
@@ -239,8 +287,9 @@ module wjr_clk_handover
   // older one.
   always_comb begin
     for (int d = 0; d < NUM_DOMAINS; d++) begin
-      code_nxt[d] = code_r[d];
-      if ((take_step && !late_r[d] && !(^code_r[d])) || (drop_step && (^code_r[d]))) begin
+      code_take[d] = take_step && !late_r[d] && !(^code_r[d]);
+      code_nxt[d]  = code_r[d];
+      if (code_take[d] || (drop_step && (^code_r[d]))) begin
         code_nxt[d] = {code_r[d][0], ~code_r[d][1]};
       end
     end
@@ -400,6 +449,18 @@ module wjr_clk_handover
   // The session never runs with a functional branch open
   a_session_ready :
   assert property (@(posedge i_clk) disable iff (check_off) session_r |-> all_ready);
+
+  // A take never steps a domain whose heartbeat count is short
+  a_take_heartbeat :
+  assert property (@(posedge i_clk) disable iff (check_off) (code_take & ~heartbeat_done) == '0);
+`endif
+
+  // One-expression form of a_take_heartbeat for SymbiYosys. It holds in every
+  // state, so it needs no reset qualifier.
+`ifdef FORMAL
+  always_comb begin
+    a_take_heartbeat_formal : assert ((code_take & ~heartbeat_done) == '0);
+  end
 `endif
 
 endmodule

@@ -20,6 +20,7 @@ module wjr_occ
   output logic                       o_done,
   output logic                       o_shift_ready,
   output logic [TAKE_CODE_WIDTH-1:0] o_take_echo,
+  output logic                       o_heartbeat,
   output logic [ NUM_PARTITIONS-1:0] o_part_clk
 );
 
@@ -67,6 +68,28 @@ module wjr_occ
   assign armed         = take_sync & shift_ready_r;
   assign o_shift_ready = shift_ready_r;
   assign o_take_echo   = code_ready_r;
+
+  // ==========================================================================
+  // Heartbeat
+  // ==========================================================================
+  // Toggles on every second edge, so that the core sees every change even
+  // with the functional clock at the core frequency. The functional reset
+  // gives it a known value, and its changes show the core that the
+  // interlock above has been clocked since a core reset.
+  logic heartbeat_phase_r;
+  logic heartbeat_r;
+
+  always_ff @(posedge i_func_clk) begin
+    if (!i_func_rst_n) begin
+      heartbeat_phase_r <= 1'b0;
+      heartbeat_r       <= 1'b0;
+    end else begin
+      heartbeat_phase_r <= ~heartbeat_phase_r;
+      heartbeat_r       <= heartbeat_r ^ heartbeat_phase_r;
+    end
+  end
+
+  assign o_heartbeat = heartbeat_r;
 
   // ==========================================================================
   // Capture pulses
