@@ -23,7 +23,7 @@ task automatic cam_reset_program(bit tester);
 endtask
 
 // One sweep point. An LBIST run started from APB, or a tester session
-// started through the TAP, is aborted by CMD.ABORT zero or one core cycle
+// started through the TAP from its reset state, is aborted by CMD.ABORT zero or one core cycle
 // after a functional gate was seen closed, i_core_rst_n is pulsed low
 // offset core cycles after the abort edge, and an LBIST run is programmed
 // and started from APB as soon as the register port answers. With stop, the
@@ -44,6 +44,8 @@ task automatic cam_reset_point(bit tap_start, bit stop, int unsigned domain, int
   write_reg(REG_ERROR, 32'hFFFF_FFFF);
   clear_records();
   if (tap_start) begin
+    u_tap.pulse_trst(4000);
+    tap_forget();
     write_reg(REG_CTRL, 32'd3);
     write_reg(REG_PIN_MAP, cam_clock_pin_map);
     tap_go_idle();
