@@ -26,10 +26,10 @@ endtask
 // started through the TAP from its reset state, is aborted by CMD.ABORT zero or one core cycle
 // after a functional gate was seen closed, i_core_rst_n is pulsed low
 // offset core cycles after the abort edge, and an LBIST run is programmed
-// and started from APB as soon as the register port answers. With stop, the
-// clock of domain instead stops low offset core cycles after the gate
-// closed, the abort follows at once and the reset one to four cycles later,
-// and the clock runs again while the next take waits.
+// and started from APB as soon as the register port answers. With stop, an
+// LBIST run is started and the clock of domain instead stops low offset core
+// cycles after the grant, the abort follows within a cycle and the reset one
+// to four cycles later, and the clock runs again while the next take waits.
 task automatic cam_reset_point(bit tap_start, bit stop, int unsigned domain, int unsigned offset,
                                string what, inout int unsigned landed);
   int unsigned core_period = u_clk.core_high + u_clk.core_low;
@@ -58,17 +58,21 @@ task automatic cam_reset_point(bit tap_start, bit stop, int unsigned domain, int
     cam_clock_arm();
     write_reg(REG_CMD, CMD_START);
   end
-  while (cam_clock_take_seen < 0 && core_cycle - start < 4000) @(posedge core_clk);
-  if (cam_clock_take_seen < 0) begin
-    check(1'b0, {what, ": the take never closed a functional gate"});
-    cam_clock_armed = 1'b0;
-    wait (ops_done == ops_posted);
-    return;
-  end
   if (stop) begin
-    while ($time < cam_clock_take_seen + longint'(offset) * core_period) @(posedge core_clk);
+    longint raised;
+    while (!sm_gnt && core_cycle - start < 4000) @(posedge core_clk);
+    raised = $time;
+    while ($time < raised + longint'(offset) * core_period) @(posedge core_clk);
     u_clk.stop_func(domain, 1'b0);
+    repeat (generator.range(0, 1)) @(posedge core_clk);
   end else begin
+    while (cam_clock_take_seen < 0 && core_cycle - start < 4000) @(posedge core_clk);
+    if (cam_clock_take_seen < 0) begin
+      check(1'b0, {what, ": the take never closed a functional gate"});
+      cam_clock_armed = 1'b0;
+      wait (ops_done == ops_posted);
+      return;
+    end
     repeat (generator.range(0, 1)) @(posedge core_clk);
   end
   write_reg(REG_CMD, CMD_ABORT);
@@ -119,7 +123,7 @@ task automatic cam_reset_sweep(bit tap_start, bit stop, int unsigned first, int 
   for (int unsigned offset = first; offset <= last; offset += step) begin
     string what = $sformatf("%s, %s %0d core cycles after the %s", tag,
                             stop ? $sformatf("domain %0d stopped", domain) : "reset", offset,
-                            stop ? "gate closed" : "abort");
+                            stop ? "grant" : "abort");
     cam_reset_point(tap_start, stop, domain, offset, what, landed);
     points++;
   end

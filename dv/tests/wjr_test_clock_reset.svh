@@ -110,8 +110,10 @@ endtask
 // pulsed low offset core cycles after the abort edge, and the next session
 // is programmed and started as soon as the register port answers. With
 // sweep.stop the slow domain's clock instead stops low offset core cycles
-// after its gate closed, the abort follows at once and the reset one to four
-// cycles later, and the clock runs again while the next take waits.
+// after the take is raised (the START write of a stream session, the grant
+// of an LBIST run), so that its OCC holds the take anywhere between its
+// input and its answer. The abort follows within a cycle, the reset one to
+// four cycles later, and the clock runs again while the next take waits.
 task automatic reset_point(wjr_tb_random generator, reset_sweep_t sweep, int unsigned slow,
                            int unsigned offset, wjr_tb_stream_set set, wjr_ref_lbist model,
                            program_t capture_program, wjr_lbist_capture capture_fn, string what,
@@ -140,16 +142,18 @@ task automatic reset_point(wjr_tb_random generator, reset_sweep_t sweep, int uns
   if (sweep.lbist) begin
     while (!sm_gnt && core_cycle - start < 2000) @(posedge core_clk);
   end
-  while (clock_take_seen < 0 && core_cycle - start < 2000) @(posedge core_clk);
-  if (clock_take_seen < 0) begin
-    check(1'b0, {what, ": the take never closed a functional gate"});
-    clock_take_armed = 1'b0;
-    return;
-  end
   if (sweep.stop) begin
-    while ($time < clock_take_seen + longint'(offset) * core_period) @(posedge core_clk);
+    longint raised = $time;
+    while ($time < raised + longint'(offset) * core_period) @(posedge core_clk);
     u_clk.stop_func(slow, 1'b0);
+    repeat (generator.range(0, 1)) @(posedge core_clk);
   end else begin
+    while (clock_take_seen < 0 && core_cycle - start < 2000) @(posedge core_clk);
+    if (clock_take_seen < 0) begin
+      check(1'b0, {what, ": the take never closed a functional gate"});
+      clock_take_armed = 1'b0;
+      return;
+    end
     repeat (generator.range(0, 1)) @(posedge core_clk);
   end
   if (sweep.by_revoke) begin
@@ -256,7 +260,7 @@ task automatic reset_sweep(wjr_tb_random generator, logic [7:0] active, reset_sw
   for (int unsigned offset = sweep.first; offset <= sweep.last; offset += sweep.step) begin
     string what = $sformatf("%s, domain %0d, %s %0d core cycles after the %s", tag, slow,
                             sweep.stop ? "stopped" : "reset", offset,
-                            sweep.stop ? "gate closed" : "abort");
+                            sweep.stop ? "take" : "abort");
     reset_point(generator, sweep, slow, offset, set, model, capture_program, capture_fn, what,
                 landed);
     points++;
