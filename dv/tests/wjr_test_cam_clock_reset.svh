@@ -81,9 +81,10 @@ task automatic cam_reset_point(bit tap_start, bit stop, int unsigned domain, int
   event_time = $time - u_clk.core_high;
   if (cam_clock_landed(event_time, event_time)) landed++;
 
-  // Core reset of four to six cycles. The safety-manager model shares the
-  // reset, so the pulse lasts until the request reads low, which takes four
-  // cycles, and the model never grants a request of the aborted run.
+  // Core reset offset core cycles after the abort edge, or one to four after
+  // it when the clock stopped. The safety-manager model shares the reset, so
+  // the pulse lasts four to six cycles until the request reads low, and the
+  // model never grants a request of the aborted run.
   reset_at = event_time + longint'(stop ? generator.range(1, 4) : offset) * core_period;
   while ($time < reset_at) @(posedge core_clk);
   @(negedge core_clk);
