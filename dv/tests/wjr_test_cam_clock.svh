@@ -202,11 +202,11 @@ endtask
 // Starts and aborts
 // ============================================================================
 // CMD.START until it is not refused, clearing START_REFUSED after every
-// refusal
-task automatic cam_clock_start_retry(string what);
+// refusal. Returns the count of writes.
+task automatic cam_clock_start_retry(string what, output int unsigned tries);
   logic [31:0] data;
   bit          refused = 1'b1;
-  int unsigned tries = 0;
+  tries = 0;
   while (refused && tries < 500) begin
     write_reg(REG_CMD, CMD_START);
     read_reg(REG_ERROR, data);
@@ -231,13 +231,16 @@ task automatic cam_clock_write_locked(logic [11:0] address, logic [31:0] value, 
 endtask
 
 // The following LBIST run, started at once and granted in the next cycle.
-// A run that does not end within CAM_CLOCK_RUN_LIMIT core cycles fails.
-task automatic cam_clock_follow(string run);
+// A run that does not end within CAM_CLOCK_RUN_LIMIT core cycles fails, and
+// with first_start a start that is refused fails.
+task automatic cam_clock_follow(string run, bit first_start = 1'b0);
   logic [31:0] status;
   int unsigned dones_before;
+  int unsigned tries;
   bit          pass_seen;
   longint      start;
-  cam_clock_start_retry(run);
+  cam_clock_start_retry(run, tries);
+  check(!first_start || tries == 1, $sformatf("%s: start refused %0d times", run, tries - 1));
   dones_before = u_sm.dones;
   clear_records();
   start = core_cycle;
@@ -262,10 +265,11 @@ task automatic cam_clock_sw_abort(int unsigned rounds, int unsigned max_delay, s
   for (int r = 0; r < rounds; r++) begin
     string run = $sformatf("%s, software abort round %0d", tag, r);
     for (int a = 0; a <= r % 2; a++) begin
-      longint event_time;
+      longint      event_time;
+      int unsigned tries;
       cam_clock_arm();
       if (a == 0) write_reg(REG_CMD, CMD_START);
-      else cam_clock_start_retry(run);
+      else cam_clock_start_retry(run, tries);
       wait (sm_gnt);
       repeat (generator.range(0, max_delay)) @(posedge core_clk);
       write_reg(REG_CMD, CMD_ABORT);
@@ -288,11 +292,12 @@ task automatic cam_clock_revoke(int unsigned rounds, int unsigned max_delay, str
     string run = $sformatf("%s, revocation round %0d", tag, r);
     for (int a = 0; a <= r % 2; a++) begin
       int unsigned revoked_before = u_sm.revocations;
+      int unsigned tries;
       longint      event_time;
       u_sm.revoke_after = generator.range(1, max_delay);
       cam_clock_arm();
       if (a == 0) write_reg(REG_CMD, CMD_START);
-      else cam_clock_start_retry(run);
+      else cam_clock_start_retry(run, tries);
       wait (u_sm.revocations != revoked_before);
       u_sm.revoke_after = 0;
       event_time        = $time + u_clk.core_high + u_clk.core_low;

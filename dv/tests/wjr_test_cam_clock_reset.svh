@@ -26,7 +26,8 @@ endtask
 // started through the TAP from its reset state, is aborted by CMD.ABORT zero or one core cycle
 // after a functional gate was seen closed, i_core_rst_n is pulsed low
 // offset core cycles after the abort edge, and an LBIST run is programmed
-// and started from APB as soon as the register port answers. With stop, an
+// and started from APB as soon as the register port answers, which must be
+// accepted at the first write. With stop, an
 // LBIST run is started and the clock of domain instead stops low offset core
 // cycles after the grant, the abort follows within a cycle and the reset one
 // to four cycles later, and the clock runs again while the next take waits.
@@ -103,7 +104,7 @@ task automatic cam_reset_point(bit tap_start, bit stop, int unsigned domain, int
       end
     join_none
   end
-  cam_clock_follow(what);
+  cam_clock_follow(what, 1'b1);
   if (tap_start) begin
     wait (ops_done == ops_posted);
     tap_forget();

@@ -108,7 +108,8 @@ endtask
 // A session is started and aborted in its hand-over, zero or one core cycle
 // after the slow domain's functional gate was seen closed. i_core_rst_n is
 // pulsed low offset core cycles after the abort edge, and the next session
-// is programmed and started as soon as the register port answers. With
+// is programmed and started as soon as the register port answers, which
+// must be accepted at the first write. With
 // sweep.stop the slow domain's clock instead stops low offset core cycles
 // after the take is raised (the START write of a stream session, the grant
 // of an LBIST run), so that its OCC holds the take anywhere between its
@@ -191,7 +192,8 @@ task automatic reset_point(wjr_tb_random generator, reset_sweep_t sweep, int uns
   u_sm.grant_delay = 1;
   dones_before     = u_sm.dones;
   clock_start_retry(what, tries);
-  if (tries > 1) note($sformatf("%s: start refused %0d times after the reset", what, tries - 1));
+  check(tries == 1, $sformatf("%s: start refused %0d times after the core reset", what,
+                             tries - 1));
   if (sweep.stop) begin
     repeat (restart_delay) @(posedge core_clk);
     u_clk.start_func(slow);
