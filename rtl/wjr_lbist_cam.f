@@ -24,6 +24,7 @@ rtl/sig/wjr_ckpt_walk.sv
 rtl/sig/wjr_snap_write.sv
 rtl/sig/wjr_snap_read.sv
 rtl/sig/wjr_sig.sv
+rtl/clk/wjr_assert_off.sv
 rtl/clk/wjr_reset_ctrl.sv
 rtl/clk/wjr_shift_div.sv
 rtl/clk/wjr_pulse_gen.sv

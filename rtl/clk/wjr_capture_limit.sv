@@ -90,15 +90,12 @@ module wjr_capture_limit (
   // ==========================================================================
 `ifndef SYNTHESIS
   logic check_off;
-  bit   reset_seen;
 
-  initial reset_seen = 1'b0;
-
-  always @(posedge i_clk) begin
-    if (!i_rst_n) reset_seen <= 1'b1;
-  end
-
-  assign check_off = !i_rst_n || !reset_seen;
+  wjr_assert_off u_assert_off (
+    .i_clk  (i_clk),
+    .i_rst_n(i_rst_n),
+    .o_off  (check_off)
+  );
 
   // Reported once, at the limit of a running program
   a_capture_late_limit :

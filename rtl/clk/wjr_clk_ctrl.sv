@@ -348,16 +348,12 @@ module wjr_clk_ctrl
   // ==========================================================================
 `ifndef SYNTHESIS
   logic check_off;
-  bit   reset_seen;
 
-  assign check_off = !core_pin_rst_n || !reset_seen;
-
-  // Checked once the core has been reset, not on power-up values
-  initial reset_seen = 1'b0;
-
-  always @(posedge i_core_clk) begin
-    if (!core_pin_rst_n) reset_seen <= 1'b1;
-  end
+  wjr_assert_off u_assert_off (
+    .i_clk  (i_core_clk),
+    .i_rst_n(core_pin_rst_n),
+    .o_off  (check_off)
+  );
 
   // Divider low one edge later and held until every OCC is back
   a_abort_divider :

@@ -403,20 +403,17 @@ module wjr_clk_handover
   logic in_abort;
   logic was_abort_r;
   logic check_off;
-  bit   reset_seen;
 
-  assign in_abort  = (state_r == ST_ABORT);
-  assign check_off = !i_rst_n || !reset_seen;
+  wjr_assert_off u_assert_off (
+    .i_clk  (i_clk),
+    .i_rst_n(i_rst_n),
+    .o_off  (check_off)
+  );
+
+  assign in_abort = (state_r == ST_ABORT);
 
   always_ff @(posedge i_clk) begin
     was_abort_r <= in_abort;
-  end
-
-  // Checked once the core has been reset, not on power-up values
-  initial reset_seen = 1'b0;
-
-  always @(posedge i_clk) begin
-    if (!i_rst_n) reset_seen <= 1'b1;
   end
 
   // Session flop clears at the edge that sees the abort

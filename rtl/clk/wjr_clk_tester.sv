@@ -186,15 +186,12 @@ module wjr_clk_tester (
   // ==========================================================================
 `ifndef SYNTHESIS
   logic check_off;
-  bit   reset_seen;
 
-  initial reset_seen = 1'b0;
-
-  always @(posedge i_core_clk) begin
-    if (!i_rst_n) reset_seen <= 1'b1;
-  end
-
-  assign check_off = !i_rst_n || !reset_seen;
+  wjr_assert_off u_assert_off (
+    .i_clk  (i_core_clk),
+    .i_rst_n(i_rst_n),
+    .o_off  (check_off)
+  );
 
   // The tester branch is left as soon as the tester clock is lost
   a_lost_divider :

@@ -99,16 +99,12 @@ module wjr_pulse_gen
 `ifndef SYNTHESIS
   logic [PULSE_CNT_WIDTH:0] enabled_cycles_r;
   logic                     check_off;
-  bit                       reset_seen;
 
-  // Checked once the domain has been reset, not on power-up values
-  initial reset_seen = 1'b0;
-
-  always @(posedge i_clk) begin
-    if (!i_rst_n) reset_seen <= 1'b1;
-  end
-
-  assign check_off = !i_rst_n || !reset_seen;
+  wjr_assert_off u_assert_off (
+    .i_clk  (i_clk),
+    .i_rst_n(i_rst_n),
+    .o_off  (check_off)
+  );
 
   logic done_prev_r;
   logic rst_prev_r;
