@@ -27,7 +27,7 @@ module wjr_clk_ctrl_tb #(
   localparam int unsigned RELEASE_LIMIT = 16;
   localparam int unsigned WAIT_LIMIT = 4000;
   localparam int unsigned CAPTURE_LIMIT = 200;
-  localparam longint WATCHDOG_CYCLES = 200_000;
+  localparam longint WATCHDOG_CYCLES = 400_000;
   localparam int unsigned BUDGET_ROUNDS = 240;
   // A functional run this long cannot be a capture train
   localparam int unsigned RUN_MIN = MAX_PULSES + 2;
@@ -223,6 +223,10 @@ module wjr_clk_ctrl_tb #(
   int unsigned double_aborts;
   int unsigned second_pulses;
   int unsigned retakes;
+  int unsigned reset_sweeps;
+  int unsigned reset_stops;
+  int unsigned reset_take_480;
+  int unsigned reset_take_50;
   int unsigned reset_return_max;
   int unsigned release_return_max;
   int unsigned reset_release_max;
@@ -1596,6 +1600,215 @@ module wjr_clk_ctrl_tb #(
   endtask
 
   // ==========================================================================
+  // Core reset across a withdrawn take
+  // ==========================================================================
+  // Core cycles in the given number of functional periods, rounded up
+  function automatic int unsigned func_cycles(int unsigned half, int unsigned periods);
+    return (periods * 2 * half + CORE_PERIOD - 1) / CORE_PERIOD;
+  endfunction
+
+  // Every domain at one frequency, restored by set_default_clocks
+  function automatic void set_all_func(int unsigned half);
+    for (int d = 0; d < NUM_DOMAINS; d++) set_func(d, half);
+  endfunction
+
+  function automatic void set_default_clocks();
+    set_func(0, HALF_480);
+    set_func(1, HALF_200);
+    set_func(2, HALF_50);
+    set_func(3, HALF_480 + 3);
+  endfunction
+
+  // Take raised and withdrawn once the OCCs hold it in their synchronizers
+  task automatic withdrawn_take(int unsigned hold_cycles);
+    @(posedge core_clk);
+    clk_take <= 1'b1;
+    core_wait(hold_cycles);
+    clk_take <= 1'b0;
+  endtask
+
+  // A take withdrawn and completed moves the Gray take count by two steps.
+  // The take that a reset cuts short then starts once from each of the two
+  // even counts, and only the one that is not zero makes the reset a jump.
+  task automatic completed_take(int unsigned hold_cycles);
+    withdrawn_take(hold_cycles);
+    core_wait(2);
+    wait_released();
+  endtask
+
+  // Core reset pin low for one sample, with the take raised again in the
+  // cycle of the pin release. Returns the edge that samples the pin high.
+  task automatic reset_and_retake(output longint release_t);
+    core_rst_n <= 1'b0;
+    int_reset_seen = 1'b0;
+    @(posedge core_clk);
+    core_rst_n <= 1'b1;
+    clk_take   <= 1'b1;
+    @(posedge core_clk);
+    release_t = $time;
+    core_resets++;
+    seq_abandon = 1'b1;
+    seq_reset();
+  endtask
+
+  // Core cycles from the edge that samples the pin high to the first cycle
+  // in which the controller can accept a take
+  task automatic wait_first_take(string tag, longint release_t, output int unsigned cycles);
+    // The controller enters its reset only two edges after the pin sample
+    core_wait(2);
+    cycles = 0;
+    while (!clk_released && !clk_taken) begin
+      @(posedge core_clk);
+      if (++cycles > WAIT_LIMIT) begin
+        fail($sformatf("%s: clocks never released after the core reset", tag));
+        return;
+      end
+    end
+    if ($time > release_t) cycles = int'(($time - release_t) / CORE_PERIOD);
+  endtask
+
+  task automatic wait_taken(string tag);
+    int unsigned n = 0;
+    while (!clk_taken) begin
+      @(posedge core_clk);
+      if (++n > WAIT_LIMIT) begin
+        fail($sformatf("%s: take never completed", tag));
+        return;
+      end
+    end
+    @(posedge core_clk);
+    if (test_mode != part_en)
+      fail($sformatf("%s: test mode %b, expected %b", tag, test_mode, part_en));
+    sessions++;
+  endtask
+
+  // The sequencer model asks to shift before the session starts, so every
+  // shift gate opens in the first clk_shift low phase of the session. The
+  // scan enable monitor is off until then, because the sequencer of the
+  // block never advances before it has seen the session.
+  task automatic advance_until_taken();
+    int unsigned n = 0;
+    scan_mon_off = 1'b1;
+    while (!clk_taken && n < WAIT_LIMIT) begin
+      @(posedge clk_shift);
+      advance <= 1'b1;
+      n++;
+    end
+    @(posedge clk_shift);
+    advance <= 1'b0;
+    repeat (2) @(posedge clk_shift);
+    scan_mon_off = 1'b0;
+  endtask
+
+  // One session right after the take, then the release
+  task automatic short_session(string tag);
+    int unsigned latency;
+    seq_abandon = 1'b0;
+    seq_load(12, 10);
+    seq_window(latency);
+    seq_load(4, 0);
+    release_clocks();
+    check_functional(tag, $time);
+  endtask
+
+  // The core reset pin is sampled low at every core cycle of three
+  // functional periods after a withdrawn take, while the OCCs still carry
+  // the take, and the take rises again at once. Each offset runs from both
+  // even take counts. Every domain runs at the given frequency. Each new
+  // session must shift and capture exactly its program, with the gate
+  // assertions of every OCC and the monitor on.
+  task automatic reset_retake_sweep(int unsigned half, ref int unsigned release_max);
+    int unsigned hold = (3 * half + CORE_PERIOD - 1) / CORE_PERIOD;
+    int unsigned window = func_cycles(half, 3);
+    scenario = $sformatf("reset_retake_sweep %0d ps", 2 * half);
+    set_all_func(half);
+    for (int unsigned run = 0; run < 2 * (window + 1); run++) begin
+      int unsigned offset = run / 2;
+      longint      release_t;
+      int unsigned cycles;
+      configure(SHIFT_DIV_2, random_parts(), random_prog($urandom_range(1, NUM_CAPTURE_SLOTS), 2));
+      shuffle_phases();
+      if (run % 2 == 1) completed_take(hold);
+      withdrawn_take(hold);
+      core_wait(offset);
+      reset_and_retake(release_t);
+      fork
+        wait_first_take("reset sweep", release_t, cycles);
+        advance_until_taken();
+      join
+      if (cycles > release_max) release_max = cycles;
+      wait_taken("reset sweep");
+      short_session("reset sweep");
+      reset_sweeps++;
+    end
+    set_default_clocks();
+    core_wait(8);
+  endtask
+
+  // The 50 MHz clock of one domain stops within the window of a core reset
+  // that follows a withdrawn take, and the take rises again at once. The
+  // take must wait for that domain. If late is clear the clock runs again
+  // well inside FUNC_CLOCK_LIMIT and the session runs with a capture in the
+  // domain. Otherwise it runs again after the return limit, the hand-over is
+  // reported late and aborted, and the next session captures in the domain.
+  // An extra completed take first moves the take count by two steps.
+  task automatic reset_retake_stopped(bit high, bit late, bit extra_take);
+    int unsigned   domain = 2;
+    int unsigned   hold = (3 * HALF_50 + CORE_PERIOD - 1) / CORE_PERIOD;
+    int unsigned   reports_at;
+    longint        release_t;
+    longint        seen_t;
+    longint        pulses;
+    capture_prog_t prog;
+    scenario = "reset_retake_stopped";
+    prog     = '0;
+    prog[0]  = '{enable: 1'b1, domain: DOMAIN_WIDTH'(domain), pulses_m1: 2'd1};
+    prog[1]  = '{enable: 1'b1, domain: DOMAIN_WIDTH'(0), pulses_m1: 2'd0};
+    configure(SHIFT_DIV_2, random_parts(), prog);
+    shuffle_phases();
+    if (extra_take) completed_take(hold);
+    withdrawn_take(hold);
+    core_wait($urandom_range(func_cycles(HALF_50, 1)));
+    stop_func(domain, high);
+    core_wait($urandom_range(func_cycles(HALF_50, 1)));
+    if (late) begin
+      expect_return_late = 1'b1;
+      reports_at         = return_late_seen;
+    end
+    reset_and_retake(release_t);
+    pulses = domain_pulses(domain);
+
+    if (!late) begin
+      core_wait($urandom_range(100, 300));
+      if (clk_taken) fail("stopped in a core reset: clocks taken with a clock stopped");
+      if (domain_pulses(domain) != pulses) fail("stopped in a core reset: pulse while stopped");
+      func_stop[domain] = 1'b0;
+      wait_taken("stopped in a core reset");
+      short_session("stopped in a core reset, clock back");
+    end else begin
+      wait_late("stopped in a core reset", return_late_seen, reports_at, release_t, return_late_t);
+      expect_return_late = 1'b0;
+      expect_take_late   = 1'b1;
+      reports_at         = take_late_seen;
+      core_wait($urandom_range(20, 200));
+      if (clk_taken) fail("stopped in a core reset: clocks taken with a late domain");
+      if (domain_pulses(domain) != pulses) fail("stopped in a core reset: pulse while stopped");
+      func_stop[domain] = 1'b0;
+      wait_late("take after a core reset", take_late_seen, reports_at, return_late_t, take_late_t);
+      expect_take_late = 1'b0;
+      if (clk_taken) fail("stopped in a core reset: clocks taken after a late hand-over");
+      pulse_abort(seen_t);
+      clk_take <= 1'b0;
+      wait_released();
+      core_wait(8);
+      take_clocks();
+      seq_reset();
+      short_session("stopped in a core reset, next session");
+    end
+    reset_stops++;
+  endtask
+
+  // ==========================================================================
   // Tester clock
   // ==========================================================================
   // clk_shift runs from the divider at the configured ratio
@@ -1743,6 +1956,10 @@ module wjr_clk_ctrl_tb #(
     double_aborts       = 0;
     second_pulses       = 0;
     retakes             = 0;
+    reset_sweeps        = 0;
+    reset_stops         = 0;
+    reset_take_480      = 0;
+    reset_take_50       = 0;
     capture_late_seen   = 0;
     expect_capture_late = 1'b0;
     reset_return_max    = 0;
@@ -1767,10 +1984,7 @@ module wjr_clk_ctrl_tb #(
         returned_t[p][d]          = -2;
       end
     end
-    set_func(0, HALF_480);
-    set_func(1, HALF_200);
-    set_func(2, HALF_50);
-    set_func(3, HALF_480 + 3);
+    set_default_clocks();
     shift_div     = SHIFT_DIV_2;
     part_en       = '1;
     capture_prog  = '0;
@@ -1833,6 +2047,14 @@ module wjr_clk_ctrl_tb #(
       core_reset_session(SHIFT_DIV_2, 1'b0, 1'b1, $urandom_range(3, 6));
     end
 
+    reset_retake_sweep(HALF_480, reset_take_480);
+    reset_retake_sweep(HALF_50, reset_take_50);
+    for (int n = 0; n < 2; n++) begin
+      reset_retake_stopped(n[0], 1'b0, 1'b0);
+      reset_retake_stopped(n[0], 1'b0, 1'b1);
+      reset_retake_stopped(~n[0], 1'b1, n[0]);
+    end
+
     for (int n = 0; n < 2; n++) begin
       stopped_at_take(n[0]);
       stopped_in_session(n[0], 1'b0);
@@ -1872,6 +2094,12 @@ module wjr_clk_ctrl_tb #(
     $display("Stopped capture clock: %0d scenarios, %0d late capture programs", capture_stops,
              capture_late_seen);
     $display("Abort or release in the hand-over and a new take at once: %0d sessions", retakes);
+    $display(
+        "Core reset across a withdrawn take and a new take at once: %0d offsets, %0d with a clock stopped",
+        reset_sweeps, reset_stops);
+    $display(
+        "First take possible after the core reset pin release: at most %0d core cycles at 480 MHz, %0d at 50 MHz",
+        reset_take_480, reset_take_50);
     $display(
         "Functional clocks back after a core reset, from the pin sampled low: at most %0d core cycles",
         reset_return_max);
