@@ -40,6 +40,7 @@ Module                Contents
 ``wjr_occ``           One OCC: branch interlock, shift and functional branch
                       gates, one gate per partition
 ``wjr_pulse_gen``     Capture pulse train of one domain, inside its OCC
+``wjr_assert_off``    Assertion disable until the first reset, simulation only
 ===================== ============================================================
 
 Shared primitives are used only through their wrappers: ``wjr_clk_gate``,
@@ -288,6 +289,25 @@ pulses at 480 MHz and a 240 MHz shift clock this gives between 7 and 10 shift
 cycles from the cycle in which ``i_capture_start`` toggles to the cycle of
 ``o_capture_done``. The measured figures are in `Verification`_.
 
+A withdrawal can reach the pulse generator between the two pulses of a
+double pulse. With the first pulse rising at functional edge ``e0``, the
+generator enables it from ``start_go`` in the cycle before ``e0``, and at
+``e0`` sets the train register with no pulses remaining, so the second pulse
+is enabled by ``train_r`` AND ``armed`` in the cycle from ``e0`` to ``e1``.
+``armed`` is the take from ``code_sync`` AND ``shift_ready_r``. An abort
+seen at core edge ``c`` steps the take count at ``c``, the first functional
+edge after ``c`` loads it into the first synchronizer stage (or the second
+edge, for a metastable sample), and the next edge loads ``code_sync``, after
+which ``armed`` is low. If that edge is ``e0``, the second pulse is not
+enabled, the train ends at ``e1`` without a done toggle, ``func_branch``
+sets at ``e1`` and the functional clock returns from ``e2``. The first pulse
+is whole, because its enable was latched before ``e0``. This is the event of
+cover point ``c_abort_in_double``, and it needs an abort edge one to two
+functional periods before the first pulse rises. An abort edge less than
+one functional period before the first pulse, as in a sweep that starts 8
+core cycles before it at 50 MHz (9.6 core cycles per period), reaches
+``armed`` at ``e1`` or later and so after the second pulse has been enabled.
+
 Hand-over
 =========
 
@@ -333,9 +353,9 @@ raised only when every OCC has caught up, so an OCC lags the core by at most
 two steps and an echo is never taken for one four steps older. A slow OCC
 that misses a take shorter than its clock period sees the two steps as one
 and returns the count of the withdrawal directly, so the release does not
-wait for it. The core reset returns every count to zero. An OCC that is still
-more than one step behind at that moment can show an echo of zero from before
-the reset (see `Limitations`_).
+wait for it. The core reset returns every count to zero in one step, which
+the echo alone cannot tell apart from an old answer, so after a core reset an
+answer counts only once the OCC's heartbeat has been seen (see `Heartbeat`_).
 
 A release (``i_clk_take`` low) steps every odd take count, clears the session
 flop at the next edge and enters ``ST_RELEASE``. The shift gates close at the end
@@ -343,6 +363,107 @@ of any high phase in progress, ``shift_busy`` clears, and in every domain
 ``func_branch`` sets three functional edges after the later of the two
 changes. ``o_clk_released`` rises when the core sees every OCC functional
 with the count of the withdrawal.
+
+Heartbeat
+=========
+
+The failing case without the heartbeat is a take withdrawn while a slow OCC
+holds it in its synchronizer, followed within a few functional cycles by a
+core reset and a new take. The reset sets every take count to zero, so that
+OCC's interlock holds, in order, the old odd code (``01``) and the zero
+sampled during the reset. Right after the reset the core sees the OCC's
+older answer (echo ``00``, not ready), counts the domain as functional and
+steps its count to ``01``. The old ``01`` then reaches the echo with its
+ready, the core takes it as the answer to the new take and opens the shift
+branch, and one functional cycle later the OCC follows the zero and opens its
+functional branch. A functional clock that stops within a cycle or two of the
+reset and runs again while the new take waits gives the same sequence.
+
+Each OCC therefore sends a heartbeat. A phase flop toggles on every edge of
+``i_func_clk[d]`` and the heartbeat flop toggles when the phase flop is one,
+so the heartbeat changes on every second edge and each level lasts two
+functional cycles. The core samples every level even with the functional
+clock at 480 MHz. The synchronized functional reset clears both flops, so
+the heartbeat is known after a functional reset in a four-state simulation.
+The hand-over takes the heartbeats through a two-flop synchronizer and a
+compare register, all reset by the core reset to zero, and counts the
+changes of each domain in a three-bit counter that holds at
+``HEARTBEAT_COUNT`` (6). Until the count of a domain is reached its echo is
+not taken as caught up, so the domain is neither ready nor functional for
+the core. ``ST_RELEASE`` after the reset waits for it, ``ST_FUNC`` accepts
+no take, and a take never steps its count.
+
+The count follows from the stages between the take count and the core's copy
+of the echo. Edge ``R`` is the core edge at which the reset loads the take
+counts with zero, and ``f1``, ``f2``, ... are the edges of ``i_func_clk[d]`` after
+it. No count changes again before the heartbeat count is reached, because no
+take is accepted before then. The stages take a count sent after the reset
+at the edges below.
+
+================================== ======================================== ================
+Stage                              Registers                                Post-reset from
+================================== ======================================== ================
+OCC synchronizer, first stage      ``u_core_sync`` stage 0                  ``f2``
+OCC synchronizer, second stage     ``code_sync`` (take)                     ``f3``
+Branch flops                       ``code_branch_r``, ``func_branch_r``     ``f4``
+Answer flops                       ``code_ready_r``, ``shift_ready_r``      ``f5``
+================================== ======================================== ================
+
+``f1`` can still sample the count from before the reset, which is the
+synchronizer uncertainty on the functional side. The echo and the
+heartbeat reach the core through synchronizers of equal depth. A heartbeat
+change made at ``f6`` or later is sampled by a core edge at which the answer
+flops have held their post-reset value for at least one functional cycle,
+so when the core counts that change its own copy of echo and ready holds a
+post-reset answer. This one edge of separation is the uncertainty on the
+core side. The counted change must therefore have been made at ``f6`` or
+later, which is the interlock depth of four plus one edge on each side.
+
+Without a functional reset the heartbeat changes every second edge. A
+functional reset clears it, and a reset that follows a toggle by one edge
+gives two changes one edge apart, but after every change made by a reset the
+next change needs at least two edges. The first five changes after ``R``
+therefore come no earlier than ``f1``, ``f2``, ``f4``, ``f5`` and ``f7``,
+and the fifth is always at ``f6`` or later. The synchronizer and compare
+register of the core restart from zero, so the first change that the core
+counts may be only the synchronizer taking up a heartbeat of one, made before
+the reset. Five changes of the OCC plus that one give ``HEARTBEAT_COUNT`` = 6.
+Each change the core counts after the first is a distinct change of the
+heartbeat after ``R``, because the synchronizer is in reset at ``R``, and a
+change that the core misses at a fast clock only delays the count.
+
+With every functional clock at 48 MHz or faster (``T_f`` at most 10 core
+cycles) the first take after a core reset is accepted at the latest at core
+edge 127, counted from edge 0 that first samples ``i_core_rst_n`` high. The
+hand-over leaves its reset at edge 2 and samples the heartbeat first there.
+If the heartbeat changed just before that sample, the sixth counted change
+comes up to ``6 x 2 T_f`` = 120 cycles later. It is sampled by edge 122, or
+by edge 123 if that sample is metastable, passes the second synchronizer
+stage and the compare register and reaches the count at edge 125.
+``ST_FUNC`` follows at edge 126 with ``o_clk_released`` high, and a take
+sampled at edge 127 steps the take counts. In general the bound is
+``7 + 12 T_f`` core cycles, rounded up. By then every OCC has also returned
+to its functional branch, which takes at most ``4 T_f`` plus 4 core cycles
+after the reset (see `Abort`_). ``make test-clk`` measured the first core
+edge with ``o_clk_released`` high at most 121 core cycles after edge 0 with
+every clock at 50 MHz, and 18 with every clock at 480 MHz.
+
+A domain whose clock is stopped, or whose functional reset is held, gives no
+heartbeat. ``ST_RELEASE`` then waits ``FUNC_CLOCK_LIMIT`` cycles, pulses
+``o_return_late`` and marks the domain late, and a take then passes over it,
+so the hand-over is reported late after another ``FUNC_CLOCK_LIMIT`` cycles
+(or, with a functional reset held, reports the functional reset as soon as
+the take is raised). If the clock runs again within the first limit, the
+count completes and the take proceeds. No setting makes the hand-over wait
+for a heartbeat without bound. The count restarts only with a core reset.
+
+The hazard does not arise after a functional reset of one domain, because
+that reset clears the pulse generator and the heartbeat but neither the
+interlock nor the take counts, so the count still moves in single Gray
+steps. A TAP reset reaches the clock controller only as an abort through
+the session control, which also steps the counts. The camera build's clock
+mux takes the raw ``i_core_rst_n`` as its asynchronous reset, which is a
+core reset and so covered by the count.
 
 Abort
 =====
@@ -411,9 +532,10 @@ Each reset has the effects below.
 Reset                 Effect in the clock controller
 ===================== =========================================================
 ``i_core_rst_n``      Synchronized in two stages. The state machine, session
-                      flop, take counts, stop, test mode and functional
-                      reset report reset. The divider runs at ratio 2 and the
-                      OCCs return to functional as on an abort.
+                      flop, take counts, heartbeat counts, stop, test mode
+                      and functional reset report reset. The divider runs at
+                      ratio 2 and the OCCs return to functional as on an
+                      abort.
                       ``o_core_rst_n`` falls one cycle later and rises at
                       least 12 cycles after the synchronized release.
 Shift reset           The internal core reset synchronized to ``clk_shift``.
@@ -422,8 +544,9 @@ Tester-clock reset    The core reset synchronized to ``i_tester_clk`` (camera
                       build). Clears the toggle register of the tester clock
                       detector.
 ``i_func_rst_n[d]``   Synchronized in domain ``d``. The pulse generator
-                      returns to idle. The interlock flops are not reset, so
-                      the functional branch does not open during a session.
+                      returns to idle and the heartbeat clears. The
+                      interlock flops are not reset, so the functional
+                      branch does not open during a session.
                       During ``ST_TAKE``, ``ST_SETTLE`` and ``ST_SESSION`` the
                       reset is reported once on ``o_func_reset`` with the
                       lowest domain in reset, and the session controller
@@ -483,6 +606,9 @@ The notes below concern paths that need care in synthesis and timing.
   crossing from the asynchronous tester clock into a two-flop synchronizer.
 * The capture routing selects from ``CAPTURE_CFG`` ahead of each start
   synchronizer. The select is static during a session.
+* Each heartbeat is a functional-domain register that reaches the core only
+  through its two-flop synchronizer, an asynchronous crossing like the
+  echo.
 * The interlock synchronizers and ``func_branch`` carry no reset. In a
   simulation that starts from unknown values they become known two to three
   cycles after their sources, which are reset.
@@ -495,7 +621,8 @@ test-clk`` (Verilator, random initial state, fixed seed), built once for
 the divider and once for the camera build with the tester mux. Assertions are
 on from time zero, because every assertion of the unit and of the wrappers is
 qualified by its own reset. The first failed check ends the run, and a cycle
-watchdog of 200,000 core cycles (a passing run takes about 60,000) ends a hang.
+watchdog of 400,000 core cycles (a passing run takes about 106,000) ends a
+hang.
 The testbench drives the controller with a model of the sequencer in the shift
 domain and of the session controller in the core domain. The core clock runs
 at 480 MHz, and the functional clocks at 480, 200, 50 and 480 MHz, with their
@@ -543,6 +670,27 @@ Core reset                     In a load and in a window, with the pin low for
                                toggling, release within 16 cycles, shift after
                                core, functional runs within 64 cycles, and a take
                                in the first cycle after the internal reset ends
+Core reset after a withdrawn   Every domain at 480 MHz, then at 50 MHz. A take
+take                           withdrawn 1.5 functional periods after it rose,
+                               and the pin sampled low for one cycle at every
+                               core cycle of the next three functional periods,
+                               each offset once from each of the two even take
+                               counts. The take rises again in the cycle of the
+                               pin release while the sequencer model already
+                               asks to shift. The new session shifts and
+                               captures exactly its program with every pulse
+                               whole and the gate assertions on. The time from
+                               the pin release to ``o_clk_released`` is
+                               recorded.
+Stopped clock in a core reset  The 50 MHz clock of domain 2 stopped high or low
+                               between the withdrawn take and the reset, and the
+                               take raised again at once. The clocks are not
+                               taken while it is stopped. Restarted after 100
+                               to 300 core cycles: the take completes and the
+                               session captures in that domain. Restarted after
+                               the late return: late return after 512 cycles,
+                               late hand-over 512 cycles later, abort, then a
+                               session that captures in the domain.
 Capture budget                 Four slots of two pulses at 480 MHz, ratio 2, 240
                                captures
 Stopped functional clock       A clock stopped high or low before the take: the
@@ -576,19 +724,19 @@ Tester clock (camera variant)  Sessions on the 100 MHz tester clock, then
 ============================== ==================================================
 
 The results of ``make test-clk`` (divider variant) with its default seed are
-listed below. Both variants also passed with seeds 1 and 2.
+listed below. The camera variant's figures differ only where noted.
 
 ================================================== ===================================
 Measurement                                        Result
 ================================================== ===================================
-Capture start to done, 4 slots of 2 pulses         8 to 9 shift cycles, mean 8.42
+Capture start to done, 4 slots of 2 pulses         9 to 10 shift cycles, mean 9.12
 at 480 MHz, 240 MHz shift
-Capture start to done, random programs at          3 to 32 shift cycles
+Capture start to done, random programs at          3 to 41 shift cycles
 480/200/50/480 MHz
-Functional clocks back after an abort              at most 38 core cycles
+Functional clocks back after an abort              at most 39 core cycles
 Functional clocks back after a core reset,         at most 41 core cycles
 from the pin sampled low
-Functional clocks back after a release during      at most 44 core cycles
+Functional clocks back after a release during      at most 43 core cycles
 shift
 Functional clocks back after an abort, camera      at most 49 core cycles
 variant with tester-clock stops
@@ -597,21 +745,36 @@ Abort between the two pulses of a 50 MHz double    4 aborts, second pulse whole 
 pulse                                              all 4
 Take aborted or withdrawn in the hand-over and     18 sessions, each capturing its
 raised again at once                               program
-Internal core reset after the pin is sampled high  at most 10 core cycles
+Core reset after a withdrawn take, new take at     68 runs (34 offsets) and 6 runs
+once                                               with a stopped clock, each new
+                                                   session capturing its program
+Core reset pin release to the first                at most 121 core cycles at 50 MHz,
+``o_clk_released``                                 18 at 480 MHz
+Internal core reset after the pin is sampled high  at most 14 core cycles
 ================================================== ===================================
 
+The sweep of a core reset after a withdrawn take and the stopped clock in a
+core reset were also run on a copy of the RTL before the heartbeat count.
+The 50 MHz sweep failed ``a_exclusive_shift`` (both gates of one OCC
+enabled), the 480 MHz sweep failed ``a_released_caught_up``, and a clock
+stopped high failed ``a_exclusive_shift``.
+
 The abort proof (``make formal``, tasks ``timing``, ``bound`` and ``cover``)
-passes with the take counts, and its assertion run in Verilator passes on
-seeds 1 to 8. Task ``retake`` of the same proof lets the take rise and fall
-in any core cycle, asserts the exclusion of the shift and functional gates of
-every domain at all times, and adds 48 invariants of the take counts, the
-synchronizer stages and the session state that strengthen it. It is not yet
-decided. One run of ``abc pdr`` of 57 minutes on a shared host
-proved 19 of its 52 properties, all of them invariants, and left the
-exclusion open, so the task is not part of ``make formal``.
+passed with the take counts, and its assertion run in Verilator passed on
+seeds 1 to 8, both before the heartbeat count was added. Task ``retake`` of
+the same proof lets the take rise and fall in any core cycle, asserts the
+exclusion of the shift and functional gates of every domain at all times,
+and adds 48 invariants of the take counts, the synchronizer stages and the
+session state that strengthen it. Before the heartbeat count it was not
+decided: one run of ``abc pdr`` of 57 minutes on a shared host proved 19 of
+its 52 properties, all of them invariants, and left the exclusion open, so
+the task is not part of ``make formal``. The RTL gives ``a_take_heartbeat``
+in a one-expression form under ``FORMAL`` for the proof.
 
 The assertions below are in the RTL. Each one is checked from the first reset
-of its domain on. The gate wrapper also asserts that each latch enable
+of its domain on. ``wjr_clk_ctrl``, ``wjr_clk_handover``, ``wjr_capture_limit``,
+``wjr_clk_tester`` and ``wjr_pulse_gen`` take this qualifier from one
+``wjr_assert_off``, which exists only outside synthesis. The gate wrapper also asserts that each latch enable
 changes only while its clock is low.
 
 =========================== ======================= ================================================
@@ -635,6 +798,9 @@ Assertion                   Module                  Property
                                                     functional, or late
 ``a_late_no_take``          ``wjr_clk_handover``    A late domain holds a withdrawn take count
 ``a_session_ready``         ``wjr_clk_handover``    No session with a functional branch open
+``a_take_heartbeat``        ``wjr_clk_handover``    A take never steps a domain whose heartbeat
+                                                    count is short. A one-expression form is
+                                                    asserted under ``FORMAL``.
 ``a_late_shift_closed``     ``wjr_clk_part_out``    No shift-gate status on a late domain
 ``a_scan_gate_after_shift`` ``wjr_clk_part_out``    Scan enable closes one cycle after the session
                                                     flop and the shift-gate enables
@@ -654,15 +820,10 @@ Assertion                   Module                  Property
 Limitations
 ===========
 
-* The core reset returns every take count to zero in one step. If a take
-  was withdrawn less than about three functional cycles before the reset and
-  a slow OCC had not yet caught up, that OCC can return an echo of zero from
-  before the reset while the withdrawn take is still in its synchronizer. A
-  take raised within the next three functional cycles could then see a stale
-  ready. The count is reset rather than stepped, because a count that is not
-  reset would stay unknown in a simulation of the netlist from unknown
-  values. The case needs a core reset and a new take within a few functional
-  cycles of each other, and it is not covered by a test.
+* After a core reset, a domain whose clock is stopped or whose functional
+  reset is held for ``FUNC_CLOCK_LIMIT`` cycles pulses ``o_return_late``
+  outside a session, because it gives no heartbeat. The session control
+  ignores the pulse outside its release step, so no error is recorded.
 * After an abort a capture train continues for up to two functional cycles
   until the withdrawn take reaches its domain, and it stops at a pulse
   boundary. The functional clock follows within two more cycles.

@@ -333,6 +333,34 @@ or run that covers it with its current status.
      - ``make test-top-clock-stop`` (clock stopped high and low, mid-shift
        and on the first capture pulse, stream and LBIST mode, gate
        exclusion asserted in the OCC). Pass.
+   * - DR-26
+     - high
+     - A take withdrawn while a slow OCC held it in its synchronizer, then a
+       core reset within a few functional cycles and a new take at once.
+       The reset set the take count to zero, the core took the OCC's older
+       answer (echo ``00``, not ready) as functional and stepped the count
+       to ``01``, and the old ``01`` then came back with its ready. The
+       shift branch opened, and one functional cycle later the OCC followed
+       the zero and opened its functional branch. A functional clock stopped
+       within the reset window and restarted while the take waited did the
+       same.
+     - Each OCC sends a heartbeat that changes on every second functional
+       edge and is cleared by the functional reset. After a core reset the
+       core counts an OCC's answer only after six changes, which cover the
+       interlock from the take count to the echo and the synchronizer
+       uncertainty on both sides. Until then no take steps the domain, and a
+       stopped clock is bounded by ``FUNC_CLOCK_LIMIT``. The take counts
+       still reset to zero. First take at most 127 core cycles after the
+       pin release with clocks of 48 MHz and faster.
+     - ``make test-clk`` (core reset at every core cycle of three functional
+       periods after a withdrawn take, from both even take counts, new take
+       at once, 480 and 50 MHz, and a 50 MHz clock stopped in the reset
+       window and restarted while the take waits, before and after the
+       return limit). Pass, and the same test fails on the RTL before the
+       fix. The case through the ports of both builds (``make
+       test-top-clock-race``, ``make test-cam-clock-race``) and the gate
+       exclusion proof (``make formal``, task ``retake``) have not yet been
+       run with this fix.
 
 Budgets
 =======

@@ -265,7 +265,8 @@ core                Every register, the session control, the stream port and the
                     shift domain has seen its reset. The AXI4-Stream ports accept nothing until
                     both domains are out of reset. ``o_sm_req``, ``o_sm_done`` and
                     ``o_sm_pass`` are low. The status reads idle with result none, because the
-                    status registers were reset with the rest.
+                    status registers were reset with the rest. The clocks are taken again only
+                    after the heartbeat of every OCC has been seen (see `Branch switching`_).
 functional ``d``    The OCC pulse generator of domain ``d`` returns to its idle state. The
                     branch interlock of the OCC is not reset by this reset, so the functional
                     branch never opens while the shift branch is enabled. Outside a session
@@ -620,6 +621,33 @@ OCC that missed a short take returns the count of the withdrawal directly.
 A stale ready from a withdrawn take, or a functional branch with a newer take
 still in its synchronizer, never passes. An OCC that has not answered within
 ``FUNC_CLOCK_LIMIT`` core cycles is late (see `Stopped functional clock`_).
+
+A core reset returns every take count to zero at once, while counts sent
+before the reset may still be on their way through an OCC. Each OCC
+therefore sends a heartbeat to the core, a signal that changes on every
+second rising edge of ``i_func_clk[d]`` and is cleared by the functional
+reset of its domain. From a core reset the core counts the changes of each
+heartbeat, and it counts the answer of an OCC, ready or functional, only
+after six changes. Until then the domain is not caught up. The return after
+the reset waits for it, no take is accepted while it is not caught up and
+not late, and a take never switches it to the shift branch. By the sixth
+change every register between the take count and the returned answer holds
+a count sent after the reset.
+
+With every functional clock at 48 MHz or faster, a take is accepted at the
+latest at core edge 127 (265 ns) when ``i_core_rst_n`` is first sampled high
+at rising edge 0 of ``i_core_clk`` and stays high. The bound is
+``7 + 12 T_f`` core cycles, rounded up, for a slowest functional period of
+``T_f`` core cycles. A start written earlier is accepted and its take waits.
+A domain whose clock is stopped or whose functional reset is held gives no
+heartbeat. The return after the reset then ends after ``FUNC_CLOCK_LIMIT``
+core cycles with that domain late, and a session started before its clock
+runs again ends at its hand-over with cause ``FUNC_CLOCK`` (or, while the
+functional reset is held, with cause ``FUNC_RESET``), as under `Stopped
+functional clock`_. If the clock runs again within the limit, the count
+completes and the take proceeds. A functional reset and a TAP reset leave
+the take counts as they are, so the heartbeat count restarts only with a
+core reset.
 
 The time from the core edge that sees an abort to the first core edge at
 which a new take can be raised is at most 70 core cycles when every
