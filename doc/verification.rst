@@ -561,21 +561,27 @@ Test                    Make target                  Stimulus and checks
                                                      cycles, then a new session started as soon as
                                                      the register port answers, with only the
                                                      registers written that differ from their reset
-                                                     value. The reset follows the abort edge by 0 to
+                                                     value. The start must be accepted at its first
+                                                     write. The reset follows the abort edge by 0 to
                                                      5 core cycles with every functional clock at
                                                      480 MHz, and by 0 to 29 core cycles with one
                                                      domain at 50 MHz and with all four at 50 MHz,
-                                                     each seed taking every second offset. LBIST
-                                                     runs are aborted by ``CMD.ABORT`` and by a
-                                                     revocation, stream sessions by ``CMD.ABORT``.
-                                                     In three more sweeps a 50 MHz or 480 MHz domain
-                                                     stops low 0 to 29 (or 0 to 5) core cycles after
-                                                     its gate closed, the abort follows at once, the
-                                                     reset one to four cycles later, and the clock
-                                                     runs again 20 to 160 core cycles after the new
-                                                     start. Every following session passes against
-                                                     the model, and the clock monitor sees no pulse
-                                                     or low phase that no source clock explains.
+                                                     each seed taking every second offset
+                                                     (``+RESET_STEP``). LBIST runs are aborted by
+                                                     ``CMD.ABORT`` and by a revocation, stream
+                                                     sessions by ``CMD.ABORT``. In three more sweeps
+                                                     one domain (50 MHz, or 480 MHz with 0 to 5
+                                                     cycles) stops low 0 to 29 core cycles after
+                                                     the take is raised (the ``CMD.START`` write of a
+                                                     stream session, the grant of an LBIST run), so
+                                                     that its OCC holds the take anywhere between its
+                                                     input and its answer. The abort follows within a
+                                                     cycle, the reset one to four cycles later, and
+                                                     the clock runs again 20 to 160 core cycles after
+                                                     the new start. Every following session passes
+                                                     against the model, and the clock monitor sees no
+                                                     pulse or low phase that no source clock
+                                                     explains.
 ``cam_clock_race``      ``test-cam-clock-race``      Camera build. LBIST runs aborted by ``CMD.ABORT``
                                                      or revoked in the hand-over, and tester sessions
                                                      started through the TAP and reset by TRST in the
@@ -583,15 +589,18 @@ Test                    Make target                  Stimulus and checks
                                                      from APB that must pass against the model, at
                                                      480 MHz and at 50 MHz.
 ``cam_clock_reset``     ``test-cam-clock-reset``     Camera build, as ``clock_reset``. LBIST runs
-                                                     from APB and tester sessions started through the
-                                                     TAP are aborted by ``CMD.ABORT`` in the
-                                                     hand-over, the core reset follows the abort edge
-                                                     by 0 to 5 core cycles at 480 MHz and by 0 to 29
-                                                     at 50 MHz (every second offset per seed, every
-                                                     fourth for tester sessions), and one sweep stops
-                                                     a 50 MHz domain in the reset window. Each is
-                                                     followed at once by an LBIST run from APB that
-                                                     must pass against the model.
+                                                     from APB, and tester sessions started through the
+                                                     TAP from its reset state, are aborted by
+                                                     ``CMD.ABORT`` in the hand-over. The core reset
+                                                     follows the abort edge by 0 to 5 core cycles at
+                                                     480 MHz and by 0 to 29 at 50 MHz (every second
+                                                     offset per seed, every fourth for tester
+                                                     sessions), and one sweep stops a 50 MHz domain 0
+                                                     to 29 core cycles after the grant of the aborted
+                                                     run. Each is followed at once by an LBIST run
+                                                     from APB whose start must be accepted at its
+                                                     first write and which must pass against the
+                                                     model.
 ======================= ============================ ==================================================
 
 Coverage of review findings and corner cases
