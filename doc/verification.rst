@@ -581,7 +581,14 @@ Test                    Make target                  Stimulus and checks
                                                      the new start. Every following session passes
                                                      against the model, and the clock monitor sees no
                                                      pulse or low phase that no source clock
-                                                     explains.
+                                                     explains. Neither sweep recreates in an OCC a
+                                                     take sampled before the reset followed by the
+                                                     zero of the reset, the order that the heartbeat
+                                                     count guards against. With a running clock the
+                                                     new take comes after the internal reset hold and
+                                                     the register writes, when the OCC has long
+                                                     flushed, and the stopped clock stops before the
+                                                     OCC samples the zero.
 ``cam_clock_race``      ``test-cam-clock-race``      Camera build. LBIST runs aborted by ``CMD.ABORT``
                                                      or revoked in the hand-over, and tester sessions
                                                      started through the TAP and reset by TRST in the
