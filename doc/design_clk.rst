@@ -214,7 +214,7 @@ A forced release clears the tester branch of the mux at once, so
 ``clk_shift`` and every shift-gate output fall without a tester edge, and the
 divider branch takes over on its own edges. In ``make test-clk`` the camera
 variant stops the tester clock high and low, alone and in the cycle of an
-abort, and the functional clocks came back within 49 core cycles of the abort
+abort, and the functional clocks came back within 48 core cycles of the abort
 edge.
 
 OCC
@@ -303,7 +303,9 @@ enabled, the train ends at ``e1`` without a done toggle, ``func_branch``
 sets at ``e1`` and the functional clock returns from ``e2``. The first pulse
 is whole, because its enable was latched before ``e0``. This is the event of
 cover point ``c_abort_in_double``, and it needs an abort edge one to two
-functional periods before the first pulse rises. An abort edge less than
+functional periods before the first pulse rises. In ``make test-clk`` an
+abort swept over four functional periods after the capture start of a
+50 MHz double pulse withdrew the second pulse in 10 of 40 runs. An abort edge less than
 one functional period before the first pulse, as in a sweep that starts 8
 core cycles before it at 50 MHz (9.6 core cycles per period), reaches
 ``armed`` at ``e1`` or later and so after the second pulse has been enabled.
@@ -445,7 +447,7 @@ sampled at edge 127 steps the take counts. In general the bound is
 ``7 + 12 T_f`` core cycles, rounded up. By then every OCC has also returned
 to its functional branch, which takes at most ``4 T_f`` plus 4 core cycles
 after the reset (see `Abort`_). ``make test-clk`` measured the first core
-edge with ``o_clk_released`` high at most 121 core cycles after edge 0 with
+edge with ``o_clk_released`` high at most 122 core cycles after edge 0 with
 every clock at 50 MHz, and 18 with every clock at 480 MHz.
 
 A domain whose clock is stopped, or whose functional reset is held, gives no
@@ -621,7 +623,7 @@ test-clk`` (Verilator, random initial state, fixed seed), built once for
 the divider and once for the camera build with the tester mux. Assertions are
 on from time zero, because every assertion of the unit and of the wrappers is
 qualified by its own reset. The first failed check ends the run, and a cycle
-watchdog of 400,000 core cycles (a passing run takes about 106,000) ends a
+watchdog of 400,000 core cycles (a passing run takes about 112,000) ends a
 hang.
 The testbench drives the controller with a model of the sequencer in the shift
 domain and of the session controller in the core domain. The core clock runs
@@ -659,6 +661,12 @@ Abort                          During shift, during a train of 2 to 4 pulses at
                                enable low exactly one core edge after the abort
                                edge, functional runs on every partition clock
                                within 64 core cycles
+Abort before a double pulse    Abort edge at every core cycle of four
+                               functional periods after the capture start of a
+                               50 MHz double pulse. The pulses of one partition
+                               clock are sorted by their first gap: second
+                               pulse withdrawn, both pulses given, or abort
+                               before the train. The first outcome must occur.
 Functional reset               During shift, reported with its domain, then
                                aborted. Two domains held in reset across a take,
                                reported once with the lower domain. While idle,
@@ -729,26 +737,29 @@ listed below. The camera variant's figures differ only where noted.
 ================================================== ===================================
 Measurement                                        Result
 ================================================== ===================================
-Capture start to done, 4 slots of 2 pulses         9 to 10 shift cycles, mean 9.12
+Capture start to done, 4 slots of 2 pulses         9 to 10 shift cycles, mean 9.13
 at 480 MHz, 240 MHz shift
-Capture start to done, random programs at          3 to 41 shift cycles
+Capture start to done, random programs at          3 to 33 shift cycles
 480/200/50/480 MHz
 Functional clocks back after an abort              at most 39 core cycles
-Functional clocks back after a core reset,         at most 41 core cycles
+Functional clocks back after a core reset,         at most 40 core cycles
 from the pin sampled low
 Functional clocks back after a release during      at most 43 core cycles
 shift
-Functional clocks back after an abort, camera      at most 49 core cycles
+Functional clocks back after an abort, camera      at most 48 core cycles
 variant with tester-clock stops
 Scan enable low after the abort or release edge    exactly 1 core edge
 Abort between the two pulses of a 50 MHz double    4 aborts, second pulse whole in
 pulse                                              all 4
+Abort swept over four functional periods after     40 aborts: second pulse withdrawn
+the capture start of a 50 MHz double pulse         in 10, both pulses in 29, abort
+                                                   before the train in 1
 Take aborted or withdrawn in the hand-over and     18 sessions, each capturing its
 raised again at once                               program
 Core reset after a withdrawn take, new take at     68 runs (34 offsets) and 6 runs
 once                                               with a stopped clock, each new
                                                    session capturing its program
-Core reset pin release to the first                at most 121 core cycles at 50 MHz,
+Core reset pin release to the first                at most 122 core cycles at 50 MHz,
 ``o_clk_released``                                 18 at 480 MHz
 Internal core reset after the pin is sampled high  at most 14 core cycles
 ================================================== ===================================

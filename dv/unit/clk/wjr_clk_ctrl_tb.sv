@@ -224,6 +224,9 @@ module wjr_clk_ctrl_tb #(
   int unsigned second_pulses;
   int unsigned retakes;
   int unsigned reset_sweeps;
+  int unsigned double_before;
+  int unsigned double_withdrawn;
+  int unsigned double_both;
   int unsigned reset_stops;
   int unsigned reset_take_480;
   int unsigned reset_take_50;
@@ -311,6 +314,12 @@ module wjr_clk_ctrl_tb #(
   always @(posedge clk_shift) shift_rise_t = $time;
   always @(negedge clk_shift) shift_fall_t = $time;
 
+  // Rising edges of the functional pulses of one watched partition clock
+  bit          watch_on;
+  int unsigned watch_part;
+  int unsigned watch_domain;
+  longint      watch_rises  [$];
+
   task automatic classify_pulse(int unsigned p, int unsigned d, longint rise, longint fall);
     bit from_func;
     bit from_shift;
@@ -325,6 +334,7 @@ module wjr_clk_ctrl_tb #(
     pulses_checked++;
     if (from_func) begin
       func_cnt[p][d]++;
+      if (watch_on && p == int'(watch_part) && d == int'(watch_domain)) watch_rises.push_back(rise);
       if (last_part_func_rise[p][d] == func_prev_rise_t[d]) begin
         run_len[p][d]++;
       end else begin
@@ -1111,6 +1121,72 @@ module wjr_clk_ctrl_tb #(
       check_functional("retake", $time);
       retakes++;
     end
+  endtask
+
+  // The abort edge is swept over every core cycle of four functional
+  // periods after the capture start of a 50 MHz double pulse. The pulses of
+  // the slow domain on one partition are sorted by their first gap of more
+  // than one period. A gap after the first capture pulse means that the
+  // second was withdrawn, a gap after the second that both were given, and
+  // no gap that the abort came before the train. The first case must occur.
+  task automatic abort_double_sweep();
+    int unsigned slow = 2;
+    int unsigned window = func_cycles(HALF_50, 4);
+    longint      period = 2 * longint'(HALF_50);
+    scenario = "abort_double_sweep";
+    for (int unsigned offset = 0; offset <= window; offset++) begin
+      capture_prog_t                      prog;
+      logic          [NUM_PARTITIONS-1:0] parts;
+      longint                             seen_t;
+      int                                 gap;
+      prog       = '0;
+      prog[0]    = '{enable: 1'b1, domain: DOMAIN_WIDTH'(slow), pulses_m1: 2'd1};
+      parts      = random_parts();
+      watch_part = 0;
+      while (!parts[watch_part]) watch_part++;
+      watch_domain = slow;
+      configure(SHIFT_DIV_2, parts, prog);
+      shuffle_phases();
+      take_clocks();
+      seq_reset();
+      seq_load(8, 0);
+
+      // Window whose done is not awaited
+      window_phase = 1'b1;
+      @(posedge clk_shift);
+      scan_en_seq <= 1'b0;
+      repeat (2) @(posedge clk_shift);
+      watch_rises.delete();
+      watch_on = 1'b1;
+      capture_start <= ~capture_start;
+      core_wait(offset);
+      pulse_abort(seen_t);
+      window_phase = 1'b0;
+      check_abort_return("abort before a double pulse", seen_t, 1'b1);
+      watch_on = 1'b0;
+
+      gap      = -1;
+      for (int k = 1; k < watch_rises.size(); k++) begin
+        if (watch_rises[k] - watch_rises[k-1] > period + period / 2) begin
+          gap = k;
+          break;
+        end
+      end
+      case (gap)
+        -1:      double_before++;
+        1:       double_withdrawn++;
+        2:       double_both++;
+        default: fail($sformatf("abort before a double pulse: %0d pulses before the return", gap));
+      endcase
+
+      wait_released();
+      @(posedge core_clk);
+      clk_take <= 1'b0;
+      seq_reset();
+      if ($urandom_range(1)) capture_start <= 1'b0;
+      core_wait(8);
+    end
+    if (double_withdrawn == 0) fail("abort before a double pulse: second pulse never withdrawn");
   endtask
 
   // Functional reset of one domain during shift: reported, then aborted
@@ -1957,6 +2033,10 @@ module wjr_clk_ctrl_tb #(
     second_pulses       = 0;
     retakes             = 0;
     reset_sweeps        = 0;
+    double_before       = 0;
+    double_withdrawn    = 0;
+    double_both         = 0;
+    watch_on            = 1'b0;
     reset_stops         = 0;
     reset_take_480      = 0;
     reset_take_50       = 0;
@@ -2012,6 +2092,7 @@ module wjr_clk_ctrl_tb #(
     for (int n = 0; n < 4; n++) begin
       abort_session(AT_BETWEEN_PULSES, n[0] ? SHIFT_DIV_4 : SHIFT_DIV_2);
     end
+    abort_double_sweep();
     abort_session(AT_SHIFT, SHIFT_DIV_8);
     abort_session(AT_DOUBLE_PULSE, SHIFT_DIV_8);
     abort_session(AT_SHIFT, SHIFT_DIV_4);
@@ -2091,6 +2172,9 @@ module wjr_clk_ctrl_tb #(
              scan_en_fall_min, scan_en_fall_max, SCAN_EN_DELAY);
     $display("Abort between two slow pulses: %0d aborts, %0d with the second pulse", double_aborts,
              second_pulses);
+    $display(
+        "Abort swept across a 50 MHz double pulse: %0d before the train, %0d with the second pulse withdrawn, %0d with both pulses",
+        double_before, double_withdrawn, double_both);
     $display("Stopped capture clock: %0d scenarios, %0d late capture programs", capture_stops,
              capture_late_seen);
     $display("Abort or release in the hand-over and a new take at once: %0d sessions", retakes);
