@@ -732,7 +732,8 @@ Tester clock (camera variant)  Sessions on the 100 MHz tester clock, then
 ============================== ==================================================
 
 The results of ``make test-clk`` (divider variant) with its default seed are
-listed below. The camera variant's figures differ only where noted.
+listed below, with one figure of the camera variant. Both variants also
+passed with seeds 1 and 2.
 
 ================================================== ===================================
 Measurement                                        Result
