@@ -9,6 +9,7 @@ localparam int unsigned CAM_CLOCK_SLOW = 20000;
 localparam int unsigned CAM_CLOCK_WINDOW_MIN = 16;
 localparam int unsigned CAM_CLOCK_ERROR_START_REFUSED = 12;
 localparam int unsigned CAM_CLOCK_ERROR_CONFIG = 13;
+localparam int unsigned CAM_CLOCK_RUN_LIMIT = 40000;
 
 // ============================================================================
 // Take tracker
@@ -70,10 +71,16 @@ int unsigned                          cam_clock_len      [CAM_CLOCK_ACTIVE];
 logic            [              63:0] cam_clock_misr     [CAM_CLOCK_ACTIVE];
 logic            [NUM_PARTITIONS-1:0] cam_clock_enable = '0;
 program_t                             cam_clock_program;
+logic            [              63:0] cam_clock_seed;
+int unsigned                          cam_clock_reload;
+int unsigned                          cam_clock_group    [CAM_CLOCK_ACTIVE];
+logic            [              31:0] cam_clock_pin_map;
 
 // Three partitions of 24 to 40 cells, X sources under a static mask, no
-// mask table, predicted from the model's PRPG and the capture function
-task automatic cam_clock_setup();
+// mask table, predicted from the model's PRPG and the capture function.
+// With single_seed there is no reload, and every seed entry but the first
+// is zero, its reset value.
+task automatic cam_clock_setup(bit single_seed = 1'b0);
   logic        [63:0] seeds       [16];
   logic        [31:0] no_mask     [];
   int unsigned        group       [CAM_CLOCK_ACTIVE];
@@ -81,6 +88,8 @@ task automatic cam_clock_setup();
   int unsigned        reload = generator.range(0, 2);
   int unsigned        unknown_bits = 0;
   logic        [31:0] pin_map = '0;
+
+  if (single_seed) reload = 0;
 
   cam_clock_enable = '0;
   for (int a = 0; a < CAM_CLOCK_ACTIVE; a++) begin
@@ -93,6 +102,9 @@ task automatic cam_clock_setup();
   end
   cam_clock_program = random_program();
   for (int e = 0; e < 16; e++) seeds[e] = {generator.next(), generator.next()};
+  if (single_seed) for (int e = 1; e < 16; e++) seeds[e] = '0;
+  cam_clock_seed = seeds[0];
+  cam_clock_reload = reload;
   no_mask = new[CAM_CLOCK_PATTERNS];
   foreach (no_mask[k]) no_mask[k] = '0;
 
@@ -137,10 +149,12 @@ task automatic cam_clock_setup();
     write_reg(REG_STATIC_MASK + 12'(4 * cam_clock_part[a]), 32'(1) << group[a]);
     write_reg64(REG_GOLDEN + 12'(8 * cam_clock_part[a]), cam_clock_misr[a]);
     pin_map[4*cam_clock_part[a]+:4] = 4'(2 * a);
+    cam_clock_group[a] = group[a];
   end
   for (int e = 0; e < 16; e++) write_reg64(REG_SEED + 12'(8 * e), seeds[e]);
   write_reg(REG_MASK_TABLE + 12'h4, 32'h0);
   write_reg(REG_PIN_MAP, pin_map);
+  cam_clock_pin_map = pin_map;
 endtask
 
 // A completed run: pass, signatures, loads, captures and window pulses
@@ -188,11 +202,11 @@ endtask
 // Starts and aborts
 // ============================================================================
 // CMD.START until it is not refused, clearing START_REFUSED after every
-// refusal
-task automatic cam_clock_start_retry(string what);
+// refusal. Returns the count of writes.
+task automatic cam_clock_start_retry(string what, output int unsigned tries);
   logic [31:0] data;
   bit          refused = 1'b1;
-  int unsigned tries = 0;
+  tries = 0;
   while (refused && tries < 500) begin
     write_reg(REG_CMD, CMD_START);
     read_reg(REG_ERROR, data);
@@ -216,18 +230,31 @@ task automatic cam_clock_write_locked(logic [11:0] address, logic [31:0] value, 
   check(!slave_error, $sformatf("%s: write to 0x%03h refused %0d times", what, address, tries));
 endtask
 
-// The following LBIST run, started at once and granted in the next cycle
-task automatic cam_clock_follow(string run);
+// The following LBIST run, started at once and granted in the next cycle.
+// A run that does not end within CAM_CLOCK_RUN_LIMIT core cycles fails, and
+// with first_start a start that is refused fails.
+task automatic cam_clock_follow(string run, bit first_start = 1'b0);
   logic [31:0] status;
   int unsigned dones_before;
+  int unsigned tries;
   bit          pass_seen;
-  cam_clock_start_retry(run);
+  longint      start;
+  cam_clock_start_retry(run, tries);
+  check(!first_start || tries == 1, $sformatf("%s: start refused %0d times", run, tries - 1));
   dones_before = u_sm.dones;
   clear_records();
-  wait (u_sm.dones == dones_before + 1);
+  start = core_cycle;
+  while (u_sm.dones == dones_before && core_cycle - start < CAM_CLOCK_RUN_LIMIT)
+    @(posedge core_clk);
+  check(u_sm.dones == dones_before + 1, $sformatf("%s: %0d o_sm_done pulses", run,
+                                                  u_sm.dones - dones_before));
   pass_seen = u_sm.last_pass;
-  wait (!sm_req);
-  wait_idle(32, status);
+  while (sm_req && core_cycle - start < CAM_CLOCK_RUN_LIMIT) @(posedge core_clk);
+  do begin
+    read_reg(REG_STATUS, status);
+    if (status[0]) repeat (32) @(posedge core_clk);
+  end while (status[0] && core_cycle - start < CAM_CLOCK_RUN_LIMIT);
+  check(!status[0], $sformatf("%s: still busy after %0d core cycles", run, CAM_CLOCK_RUN_LIMIT));
   cam_clock_check_run(run, pass_seen, status);
   write_reg(REG_ERROR, 32'hFFFF_FFFF);
 endtask
@@ -238,10 +265,11 @@ task automatic cam_clock_sw_abort(int unsigned rounds, int unsigned max_delay, s
   for (int r = 0; r < rounds; r++) begin
     string run = $sformatf("%s, software abort round %0d", tag, r);
     for (int a = 0; a <= r % 2; a++) begin
-      longint event_time;
+      longint      event_time;
+      int unsigned tries;
       cam_clock_arm();
       if (a == 0) write_reg(REG_CMD, CMD_START);
-      else cam_clock_start_retry(run);
+      else cam_clock_start_retry(run, tries);
       wait (sm_gnt);
       repeat (generator.range(0, max_delay)) @(posedge core_clk);
       write_reg(REG_CMD, CMD_ABORT);
@@ -264,11 +292,12 @@ task automatic cam_clock_revoke(int unsigned rounds, int unsigned max_delay, str
     string run = $sformatf("%s, revocation round %0d", tag, r);
     for (int a = 0; a <= r % 2; a++) begin
       int unsigned revoked_before = u_sm.revocations;
+      int unsigned tries;
       longint      event_time;
       u_sm.revoke_after = generator.range(1, max_delay);
       cam_clock_arm();
       if (a == 0) write_reg(REG_CMD, CMD_START);
-      else cam_clock_start_retry(run);
+      else cam_clock_start_retry(run, tries);
       wait (u_sm.revocations != revoked_before);
       u_sm.revoke_after = 0;
       event_time        = $time + u_clk.core_high + u_clk.core_low;

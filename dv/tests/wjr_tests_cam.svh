@@ -13,6 +13,7 @@
 `include "wjr_test_cam_clock.svh"
 `include "wjr_test_cam_tap_groups.svh"
 `include "wjr_test_cam_abort_phases.svh"
+`include "wjr_test_cam_clock_reset.svh"
 
 // ============================================================================
 // Dispatch
@@ -33,3 +34,4 @@
 `WJR_TEST("cam_clock_race", test_cam_clock_race())
 `WJR_TEST("cam_tap_groups", test_cam_tap_groups())
 `WJR_TEST("cam_abort_phases", test_cam_abort_phases())
+`WJR_TEST("cam_clock_reset", test_cam_clock_reset())
