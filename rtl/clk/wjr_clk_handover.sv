@@ -44,7 +44,7 @@ module wjr_clk_handover
   localparam int unsigned SETTLE_CNT_WIDTH = 2;
   localparam int unsigned FUNC_CLOCK_LIMIT = 512;
   localparam int unsigned LIMIT_CNT_WIDTH = $clog2(FUNC_CLOCK_LIMIT);
-  localparam int unsigned HEARTBEAT_COUNT = 6;
+  localparam int unsigned HEARTBEAT_COUNT = 7;
   localparam int unsigned HEARTBEAT_CNT_WIDTH = $clog2(HEARTBEAT_COUNT + 1);
 
   typedef enum logic [2:0] {
@@ -81,10 +81,10 @@ module wjr_clk_handover
   // ==========================================================================
   // Changes of each OCC's heartbeat since the core reset, held at
   // HEARTBEAT_COUNT. The first change may only be the synchronizer leaving
-  // its reset value. The other five were made by the OCC after the reset,
-  // the last of them no earlier than its sixth functional edge, by which
-  // every stage from the take code to the echo holds a count sent after the
-  // reset.
+  // its reset value. Five more made by the OCC after the reset end no
+  // earlier than its seventh functional edge, by which every stage from the
+  // take code to the echo holds a count sent after the reset. The seventh
+  // change is one of margin.
   logic [NUM_DOMAINS-1:0]                          heartbeat_core;
   logic [NUM_DOMAINS-1:0]                          heartbeat_prev_r;
   logic [NUM_DOMAINS-1:0][HEARTBEAT_CNT_WIDTH-1:0] heartbeat_cnt_r;

@@ -30,9 +30,11 @@ module wjr_occ
   // Branch interlock
   // ==========================================================================
   logic [TAKE_CODE_WIDTH-1:0] code_sync;
+  logic [TAKE_CODE_WIDTH-1:0] code_prev_r;
   logic [TAKE_CODE_WIDTH-1:0] code_branch_r;
   logic [TAKE_CODE_WIDTH-1:0] code_ready_r;
   logic                       take_sync;
+  logic                       take_held;
   logic                       busy_sync;
   logic                       func_branch_r;
   logic                       shift_ready_r;
@@ -58,10 +60,19 @@ module wjr_occ
 
   assign take_sync = ^code_sync;
 
+  // A core reset from code 11 loads 00, the only two-bit step of the count,
+  // and one sample of 01 or 10 between them would read as a take. A take
+  // therefore clears the functional branch only once two samples in a row
+  // agree, which holds because the two bits arrive within one functional
+  // period of each other. Withdrawals are not filtered, to keep the abort
+  // bound, and the echo is delayed by the same edge.
+  assign take_held = take_sync & (code_sync == code_prev_r);
+
   always_ff @(posedge i_func_clk) begin
-    func_branch_r <= ~take_sync & ~busy_sync;
+    code_prev_r   <= code_sync;
+    func_branch_r <= ~take_held & ~busy_sync;
     shift_ready_r <= ~func_branch_r;
-    code_branch_r <= code_sync;
+    code_branch_r <= code_prev_r;
     code_ready_r  <= code_branch_r;
   end
 

@@ -54,6 +54,12 @@ set_clock_groups -asynchronous \
   -group func_clk2 \
   -group func_clk3
 
+# Take code skew. The two bits of each OCC take code must reach the OCC
+# synchronizer within one 480 MHz period (2083 ps) of each other, because a
+# core reset from code 11 changes both bits and the OCC filters a mixed value
+# for one sample only. OpenSTA has no set_max_skew and cuts these paths with
+# the clock groups above, so the rule is not checked by this flow.
+
 # ============================================================================
 # Port environment
 # ============================================================================

@@ -18,6 +18,7 @@ module wjr_clk_ctrl_tb #(
   localparam int unsigned CORE_PERIOD = CORE_HIGH + CORE_LOW;
   localparam int unsigned MIN_LOW = CORE_LOW - 1;
   localparam int unsigned ABORT_LIMIT = 64;
+  localparam int unsigned TAKE_CODE_WIDTH = 2;
   // Scan enable falls this many core edges after the edge that sees the
   // abort, release or reset of the session flop
   localparam int unsigned SCAN_EN_DELAY = 1;
@@ -199,6 +200,53 @@ module wjr_clk_ctrl_tb #(
     .o_scan_en          (scan_en),
     .o_test_mode        (test_mode)
   );
+
+  // ==========================================================================
+  // Skewed take code
+  // ==========================================================================
+  // A second OCC of domain 0 whose take code the testbench drives bit by bit,
+  // so that the two bits of the step from 11 to 00 made by a core reset can
+  // reach its synchronizer on either side of one functional edge
+  logic        [TAKE_CODE_WIDTH-1:0] skew_code;
+  logic        [ NUM_PARTITIONS-1:0] skew_part_clk;
+  logic                              skew_done;
+  logic                              skew_ready;
+  logic        [TAKE_CODE_WIDTH-1:0] skew_echo;
+  logic                              skew_heartbeat;
+  bit                                skew_count_on;
+  int unsigned                       skew_func_edges;
+  int unsigned                       skew_pulses     [NUM_PARTITIONS];
+  int unsigned                       skew_runs;
+
+  wjr_occ #(
+    .TAKE_CODE_WIDTH(TAKE_CODE_WIDTH)
+  ) u_skew_occ (
+    .i_core_rst_n (core_rst_n),
+    .i_func_clk   (func_clk[0]),
+    .i_func_rst_n (1'b1),
+    .i_shift_clk  (clk_shift),
+    .i_shift_en   (1'b0),
+    .i_take_code  (skew_code),
+    .i_shift_busy (1'b0),
+    .i_start      (1'b0),
+    .i_pulses_m1  ('0),
+    .i_part_en    ('0),
+    .o_done       (skew_done),
+    .o_shift_ready(skew_ready),
+    .o_take_echo  (skew_echo),
+    .o_heartbeat  (skew_heartbeat),
+    .o_part_clk   (skew_part_clk)
+  );
+
+  always @(posedge func_clk[0]) begin
+    if (skew_count_on) skew_func_edges++;
+  end
+
+  for (genvar p = 0; p < NUM_PARTITIONS; p++) begin : g_skew_mon
+    always @(posedge skew_part_clk[p]) begin
+      if (skew_count_on) skew_pulses[p]++;
+    end
+  end
 
   // ==========================================================================
   // Results
@@ -793,6 +841,57 @@ module wjr_clk_ctrl_tb #(
   // ==========================================================================
   // Scenarios
   // ==========================================================================
+  // The code of the second OCC idles at 11, as after every odd-numbered
+  // session, and steps to 00 as in a core reset. One bit arrives lead ps
+  // before a rising functional edge and the other lag ps after it. Every
+  // partition clock of that OCC must pulse on every functional edge.
+  task automatic skewed_reset_code(bit early_bit, int unsigned lead, int unsigned lag);
+    int unsigned half = func_high[0];
+    scenario  = $sformatf("skewed_reset_code bit %0d %0d/%0d ps", early_bit, lead, lag);
+    skew_code = 2'b11;
+    repeat (8) @(posedge func_clk[0]);
+    skew_func_edges = 0;
+    for (int p = 0; p < NUM_PARTITIONS; p++) skew_pulses[p] = 0;
+    skew_count_on = 1'b1;
+    repeat (2) @(posedge func_clk[0]);
+
+    @(negedge func_clk[0]);
+    #(half - lead);
+    skew_code[early_bit] = 1'b0;
+    #(lead + lag);
+    skew_code[~early_bit] = 1'b0;
+    repeat (10) @(posedge func_clk[0]);
+
+    #1;
+    skew_count_on = 1'b0;
+    for (int p = 0; p < NUM_PARTITIONS; p++) begin
+      if (skew_pulses[p] != skew_func_edges) begin
+        fail($sformatf(
+             "skewed reset code: p%0d gave %0d pulses for %0d functional edges",
+             p,
+             skew_pulses[p],
+             skew_func_edges
+             ));
+      end
+    end
+    skew_runs++;
+  endtask
+
+  // Both bit orders, skews from a few ps to almost one 480 MHz period
+  task automatic skewed_reset_sweep();
+    int unsigned skews[4] = '{30, 200, 500, 900};
+    set_func(0, HALF_480);
+    repeat (4) @(posedge func_clk[0]);
+    for (int b = 0; b < 2; b++) begin
+      foreach (skews[k]) begin
+        skewed_reset_code(b[0], skews[k], skews[k]);
+        skewed_reset_code(b[0], skews[k], 30);
+      end
+    end
+    set_default_clocks();
+    core_wait(8);
+  endtask
+
   task automatic power_up();
     int unsigned shift_edges = 0;
     int unsigned high_cycles = 0;
@@ -2045,6 +2144,9 @@ module wjr_clk_ctrl_tb #(
     reset_return_max    = 0;
     release_return_max  = 0;
     reset_release_max   = 0;
+    skew_runs           = 0;
+    skew_count_on       = 1'b0;
+    skew_code           = 2'b11;
     for (int d = 0; d < NUM_DOMAINS; d++) begin
       func_stop[d]        = 1'b0;
       func_stop_high[d]   = 1'b0;
@@ -2075,6 +2177,7 @@ module wjr_clk_ctrl_tb #(
     capture_start = 1'b0;
 
     power_up();
+    skewed_reset_sweep();
 
     mixed_sessions(6, SHIFT_DIV_2);
     ratio_check(SHIFT_DIV_2);
@@ -2178,6 +2281,9 @@ module wjr_clk_ctrl_tb #(
     $display("Stopped capture clock: %0d scenarios, %0d late capture programs", capture_stops,
              capture_late_seen);
     $display("Abort or release in the hand-over and a new take at once: %0d sessions", retakes);
+    $display(
+        "Core reset code with one bit skewed across a functional edge: %0d runs, no pulse lost",
+        skew_runs);
     $display(
         "Core reset across a withdrawn take and a new take at once: %0d offsets, %0d with a clock stopped",
         reset_sweeps, reset_stops);
