@@ -305,7 +305,7 @@ is whole, because its enable was latched before ``e0``. This is the event of
 cover point ``c_abort_in_double``, and it needs an abort edge one to two
 functional periods before the first pulse rises. In ``make test-clk`` an
 abort swept over four functional periods after the capture start of a
-50 MHz double pulse withdrew the second pulse in 10 of 40 runs. An abort edge less than
+50 MHz double pulse withdrew the second pulse in 11 of 40 runs. An abort edge less than
 one functional period before the first pulse, as in a sweep that starts 8
 core cycles before it at 50 MHz (9.6 core cycles per period), reaches
 ``armed`` at ``e1`` or later and so after the second pulse has been enabled.
@@ -337,8 +337,9 @@ Each OCC gets its own two-bit Gray take count. A take steps the count of
 every domain that is not late to an odd value, and a withdrawal steps every
 odd count to the next even value, so each step changes one bit and the
 parity is the request. The OCC passes the count through its two-flop
-synchronizer and then through two registers beside ``func_branch`` and
-``shift_ready``, and returns it as its echo. The core takes echo and
+synchronizer, a register that holds the previous sample (``code_prev_r``)
+and two registers beside ``func_branch`` and ``shift_ready``, and returns it
+as its echo. The core takes echo and
 ``shift_ready`` through one synchronizer and counts a domain as ready when
 the echo equals its count and ``shift_ready`` is high, and as functional when
 the echo equals its count and ``shift_ready`` is low. ``ST_RELEASE`` and
@@ -358,6 +359,28 @@ and returns the count of the withdrawal directly, so the release does not
 wait for it. The core reset returns every count to zero in one step, which
 the echo alone cannot tell apart from an old answer, so after a core reset an
 answer counts only once the OCC's heartbeat has been seen (see `Heartbeat`_).
+
+A take clears ``func_branch`` only when two successive samples of the
+synchronized count are equal and odd. The core reset is the one step that
+changes both bits (from ``11``, where every domain idles after an
+odd-numbered session, to ``00``), and a first synchronizer stage that
+samples between the two bit changes, or whose two flops resolve a
+metastable sample differently, holds ``01`` or ``10`` for one edge. Without
+the filter that sample read as a take and cleared ``func_branch`` for one
+edge, so one functional pulse was missing on every partition clock of the
+domain. Even counts are not filtered, so a withdrawal sets ``func_branch`` as
+early as before and the abort bound is unchanged. The echo is taken from
+``code_prev_r``, one edge later than the synchronizer output, so it still
+names the count that ``func_branch`` and ``shift_ready`` answer. A take
+reaches ``func_branch`` one functional cycle later than without the filter.
+
+The filter holds only if the two bits of a take count reach the first
+synchronizer stage within one period of the fastest functional clock
+(2.08 ns at 480 MHz) of each other, so that the mixed value lasts one sample
+at most. Both bits leave flops of the same core edge, so the rule bounds the
+difference of the two path delays. The timer of the OpenROAD flow cuts every
+path between asynchronous clock groups and has no skew check, so the rule is
+stated in the SDC of both builds but not checked there.
 
 A release (``i_clk_take`` low) steps every odd take count, clears the session
 flop at the next edge and enters ``ST_RELEASE``. The shift gates close at the end
@@ -390,7 +413,7 @@ the heartbeat is known after a functional reset in a four-state simulation.
 The hand-over takes the heartbeats through a two-flop synchronizer and a
 compare register, all reset by the core reset to zero, and counts the
 changes of each domain in a three-bit counter that holds at
-``HEARTBEAT_COUNT`` (6). Until the count of a domain is reached its echo is
+``HEARTBEAT_COUNT`` (7). Until the count of a domain is reached its echo is
 not taken as caught up, so the domain is neither ready nor functional for
 the core. ``ST_RELEASE`` after the reset waits for it, ``ST_FUNC`` accepts
 no take, and a take never steps its count.
@@ -407,48 +430,52 @@ Stage                              Registers                                Post
 ================================== ======================================== ================
 OCC synchronizer, first stage      ``u_core_sync`` stage 0                  ``f2``
 OCC synchronizer, second stage     ``code_sync`` (take)                     ``f3``
-Branch flops                       ``code_branch_r``, ``func_branch_r``     ``f4``
-Answer flops                       ``code_ready_r``, ``shift_ready_r``      ``f5``
+Previous sample                    ``code_prev_r``                          ``f4``
+Branch flops                       ``code_branch_r``, ``func_branch_r``     ``f5``
+Answer flops                       ``code_ready_r``, ``shift_ready_r``      ``f6``
 ================================== ======================================== ================
 
 ``f1`` can still sample the count from before the reset, which is the
 synchronizer uncertainty on the functional side. The echo and the
 heartbeat reach the core through synchronizers of equal depth. A heartbeat
-change made at ``f6`` or later is sampled by a core edge at which the answer
+change made at ``f7`` or later is sampled by a core edge at which the answer
 flops have held their post-reset value for at least one functional cycle,
 so when the core counts that change its own copy of echo and ready holds a
 post-reset answer. This one edge of separation is the uncertainty on the
-core side. The counted change must therefore have been made at ``f6`` or
-later, which is the interlock depth of four plus one edge on each side.
+core side. The counted change must therefore have been made at ``f7`` or
+later, which is the interlock depth of five plus one edge on each side.
 
 Without a functional reset the heartbeat changes every second edge. A
 functional reset clears it, and a reset that follows a toggle by one edge
 gives two changes one edge apart, but after every change made by a reset the
 next change needs at least two edges. The first five changes after ``R``
 therefore come no earlier than ``f1``, ``f2``, ``f4``, ``f5`` and ``f7``,
-and the fifth is always at ``f6`` or later. The synchronizer and compare
+and the fifth is always at ``f7`` or later. The synchronizer and compare
 register of the core restart from zero, so the first change that the core
 counts may be only the synchronizer taking up a heartbeat of one, made before
-the reset. Five changes of the OCC plus that one give ``HEARTBEAT_COUNT`` = 6.
+the reset. Five changes of the OCC plus that one give six, the least count
+that meets the rule, and the fifth change then has no edge to spare.
+``HEARTBEAT_COUNT`` is 7, which keeps one change of margin as the count of
+six did before the filter added ``code_prev_r``.
 Each change the core counts after the first is a distinct change of the
 heartbeat after ``R``, because the synchronizer is in reset at ``R``, and a
 change that the core misses at a fast clock only delays the count.
 
 With every functional clock at 48 MHz or faster (``T_f`` at most 10 core
 cycles) the first take after a core reset is accepted at the latest at core
-edge 127, counted from edge 0 that first samples ``i_core_rst_n`` high. The
+edge 147, counted from edge 0 that first samples ``i_core_rst_n`` high. The
 hand-over leaves its reset at edge 2 and samples the heartbeat first there.
-If the heartbeat changed just before that sample, the sixth counted change
-comes up to ``6 x 2 T_f`` = 120 cycles later. It is sampled by edge 122, or
-by edge 123 if that sample is metastable, passes the second synchronizer
-stage and the compare register and reaches the count at edge 125.
-``ST_FUNC`` follows at edge 126 with ``o_clk_released`` high, and a take
-sampled at edge 127 steps the take counts. In general the bound is
-``7 + 12 T_f`` core cycles, rounded up. By then every OCC has also returned
+If the heartbeat changed just before that sample, the seventh counted change
+comes up to ``7 x 2 T_f`` = 140 cycles later. It is sampled by edge 142, or
+by edge 143 if that sample is metastable, passes the second synchronizer
+stage and the compare register and reaches the count at edge 145.
+``ST_FUNC`` follows at edge 146 with ``o_clk_released`` high, and a take
+sampled at edge 147 steps the take counts. In general the bound is
+``7 + 14 T_f`` core cycles, rounded up. By then every OCC has also returned
 to its functional branch, which takes at most ``4 T_f`` plus 4 core cycles
 after the reset (see `Abort`_). ``make test-clk`` measured the first core
-edge with ``o_clk_released`` high at most 122 core cycles after edge 0 with
-every clock at 50 MHz, and 18 with every clock at 480 MHz.
+edge with ``o_clk_released`` high at most 141 core cycles after edge 0 with
+every clock at 50 MHz, and 20 with every clock at 480 MHz.
 
 A domain whose clock is stopped, or whose functional reset is held, gives no
 heartbeat. ``ST_RELEASE`` then waits ``FUNC_CLOCK_LIMIT`` cycles, pulses
@@ -487,8 +514,9 @@ Core edge       Event
                 ``func_branch`` and opens every partition gate, and ``f4`` is
                 the first functional pulse. A train in progress stops at a
                 pulse boundary by ``f3``.
-later           ``shift_ready`` falls at ``f4`` and reaches the core two core
-                cycles later. When every OCC is seen functional, the stop
+later           ``shift_ready`` falls at ``f4`` and the echo names the
+                withdrawal from ``f5``. Both reach the core two core cycles
+                later. When every OCC is seen functional, the stop
                 clears (``ST_DONE``), ``clk_shift`` restarts with a full low
                 phase and ``o_clk_released`` rises.
 =============== ==============================================================
@@ -690,6 +718,12 @@ take                           withdrawn 1.5 functional periods after it rose,
                                whole and the gate assertions on. The time from
                                the pin release to ``o_clk_released`` is
                                recorded.
+Skewed take code in a core     A second OCC of domain 0 at 480 MHz, whose take
+reset                          code steps from ``11`` to ``00`` with one bit 30,
+                               200, 500 or 900 ps before a functional edge and
+                               the other 30 ps or the same time after it, in
+                               both bit orders. Every partition clock of that
+                               OCC must pulse on every functional edge.
 Stopped clock in a core reset  The 50 MHz clock of domain 2 stopped high or low
                                between the withdrawn take and the reset, and the
                                take raised again at once. The clocks are not
@@ -738,30 +772,32 @@ passed with seeds 1 and 2.
 ================================================== ===================================
 Measurement                                        Result
 ================================================== ===================================
-Capture start to done, 4 slots of 2 pulses         9 to 10 shift cycles, mean 9.13
+Capture start to done, 4 slots of 2 pulses         9 to 10 shift cycles, mean 9.09
 at 480 MHz, 240 MHz shift
 Capture start to done, random programs at          3 to 33 shift cycles
 480/200/50/480 MHz
 Functional clocks back after an abort              at most 39 core cycles
-Functional clocks back after a core reset,         at most 40 core cycles
+Functional clocks back after a core reset,         at most 41 core cycles
 from the pin sampled low
 Functional clocks back after a release during      at most 43 core cycles
 shift
-Functional clocks back after an abort, camera      at most 48 core cycles
+Functional clocks back after an abort, camera      at most 47 core cycles
 variant with tester-clock stops
 Scan enable low after the abort or release edge    exactly 1 core edge
 Abort between the two pulses of a 50 MHz double    4 aborts, second pulse whole in
 pulse                                              all 4
 Abort swept over four functional periods after     40 aborts: second pulse withdrawn
-the capture start of a 50 MHz double pulse         in 10, both pulses in 29, abort
+the capture start of a 50 MHz double pulse         in 11, both pulses in 28, abort
                                                    before the train in 1
 Take aborted or withdrawn in the hand-over and     18 sessions, each capturing its
 raised again at once                               program
 Core reset after a withdrawn take, new take at     68 runs (34 offsets) and 6 runs
 once                                               with a stopped clock, each new
                                                    session capturing its program
-Core reset pin release to the first                at most 122 core cycles at 50 MHz,
-``o_clk_released``                                 18 at 480 MHz
+Take count stepped from ``11`` to ``00`` with one    16 runs, no functional pulse lost
+bit skewed across a 480 MHz functional edge
+Core reset pin release to the first                at most 141 core cycles at 50 MHz,
+``o_clk_released``                                 20 at 480 MHz
 Internal core reset after the pin is sampled high  at most 14 core cycles
 ================================================== ===================================
 
@@ -769,7 +805,24 @@ The sweep of a core reset after a withdrawn take and the stopped clock in a
 core reset were also run on a copy of the RTL before the heartbeat count.
 The 50 MHz sweep failed ``a_exclusive_shift`` (both gates of one OCC
 enabled), the 480 MHz sweep failed ``a_released_caught_up``, and a clock
-stopped high failed ``a_exclusive_shift``.
+stopped high failed ``a_exclusive_shift``. The skewed take code case was run
+on a copy of the RTL before the take filter and failed in its first run,
+with 13 pulses for 14 functional edges on partition clock 0 (bit 0 leading
+by 30 ps).
+
+The heartbeat count was also lowered on a copy of the RTL with the take
+filter, as a deliberate test fault. With ``HEARTBEAT_COUNT`` 3 the
+central-compute variant of ``make test-clk`` passed (seed 7), so the unit
+test does not show that the count is needed. With the filter a stale ready
+can leave the answer flops only up to ``f3`` and a stale functional answer
+only up to ``f2``, because a ready needs two equal odd samples and the echo
+comes from ``code_prev_r``. A two-state simulation has no path delay and
+no metastable sample, so ``f1`` takes the post-reset count and the two
+synchronizers of the core never resolve a cycle apart. By the timing above
+no functional-reset pattern then lets the core complete a count of 3 or more
+while it still sees a stale answer.
+The count of seven rests on the derivation, which also covers those two
+effects. Lower counts than 3 were not run.
 
 The abort proof (``make formal``, tasks ``timing``, ``bound`` and ``cover``)
 passed with the take counts, and its assertion run in Verilator passed on
@@ -781,7 +834,12 @@ session state that strengthen it. Before the heartbeat count it was not
 decided: one run of ``abc pdr`` of 57 minutes on a shared host proved 19 of
 its 52 properties, all of them invariants, and left the exclusion open, so
 the task is not part of ``make formal``. The RTL gives ``a_take_heartbeat``
-in a one-expression form under ``FORMAL`` for the proof.
+in a one-expression form under ``FORMAL`` for the proof. That assertion
+follows directly from the RTL, because a take needs every domain that is
+not late to be caught up, which includes its heartbeat count, so it cannot
+fail without an edit of those signals and is no evidence for the count. The
+evidence is the gate exclusion assertions in the sweeps above and the
+``retake`` proof.
 
 The assertions below are in the RTL. Each one is checked from the first reset
 of its domain on. ``wjr_clk_ctrl``, ``wjr_clk_handover``, ``wjr_capture_limit``,

@@ -346,12 +346,13 @@ or run that covers it with its current status.
        same.
      - Each OCC sends a heartbeat that changes on every second functional
        edge and is cleared by the functional reset. After a core reset the
-       core counts an OCC's answer only after six changes, which cover the
+       core counts an OCC's answer only after seven changes. Six cover the
        interlock from the take count to the echo and the synchronizer
-       uncertainty on both sides. Until then no take steps the domain, and a
-       stopped clock is bounded by ``FUNC_CLOCK_LIMIT``. The take counts
-       still reset to zero. First take at most 127 core cycles after the
-       pin release with clocks of 48 MHz and faster.
+       uncertainty on both sides, and one is margin. Until then no take
+       steps the domain, and a stopped clock is bounded by
+       ``FUNC_CLOCK_LIMIT``. The take counts still reset to zero. First take
+       at most 147 core cycles after the pin release with clocks of 48 MHz
+       and faster.
      - ``make test-clk`` (core reset at every core cycle of three functional
        periods after a withdrawn take, from both even take counts, new take
        at once, 480 and 50 MHz, and a 50 MHz clock stopped in the reset
@@ -361,6 +362,25 @@ or run that covers it with its current status.
        test-top-clock-race``, ``make test-cam-clock-race``) and the gate
        exclusion proof (``make formal``, task ``retake``) have not yet been
        run with this fix.
+   * - DR-27
+     - medium
+     - A core reset from take count ``11`` loads ``00`` and changes both
+       bits. With one bit arriving just before a functional edge and the
+       other just after it, the OCC synchronizer held ``01`` or ``10`` for
+       one sample, which has odd parity and read as a take. The functional
+       branch cleared for one edge and one functional pulse was missing on
+       every partition clock of the domain while the block was idle.
+     - A take clears the functional branch only after two successive equal
+       odd samples of the synchronized count, and the echo is delayed by
+       the same edge. Withdrawals are not filtered, so the abort bound is
+       unchanged. The two bits of a take count must reach the OCC
+       synchronizer within one 480 MHz period of each other. The OpenROAD
+       timer does not check this, and the SDC of both builds states it.
+     - ``make test-clk`` (second OCC whose take code steps from ``11`` to
+       ``00`` with one bit 30 to 900 ps before a 480 MHz functional edge and
+       the other after it, both bit orders, every functional edge must give
+       a pulse on every partition clock). Pass, and the same test fails on
+       the RTL before the fix (13 pulses for 14 functional edges).
 
 Budgets
 =======

@@ -628,16 +628,24 @@ therefore sends a heartbeat to the core, a signal that changes on every
 second rising edge of ``i_func_clk[d]`` and is cleared by the functional
 reset of its domain. From a core reset the core counts the changes of each
 heartbeat, and it counts the answer of an OCC, ready or functional, only
-after six changes. Until then the domain is not caught up. The return after
+after seven changes. Until then the domain is not caught up. The return after
 the reset waits for it, no take is accepted while it is not caught up and
 not late, and a take never switches it to the shift branch. By the sixth
 change every register between the take count and the returned answer holds
-a count sent after the reset.
+a count sent after the reset, and the seventh is kept as margin.
+
+A core reset from a take count of ``11`` loads ``00`` and so changes both
+bits at once. An OCC switches to its shift branch only after two successive
+samples of its synchronized take count agree, so a sample taken between the
+two bit changes never removes a functional pulse. This holds only when the
+two bits of each take count reach the OCC synchronizer within one period of
+the fastest functional clock (2.08 ns at 480 MHz) of each other, which is a
+layout requirement of every build.
 
 With every functional clock at 48 MHz or faster, a take is accepted at the
-latest at core edge 127 (265 ns) when ``i_core_rst_n`` is first sampled high
+latest at core edge 147 (306 ns) when ``i_core_rst_n`` is first sampled high
 at rising edge 0 of ``i_core_clk`` and stays high. The bound is
-``7 + 12 T_f`` core cycles, rounded up, for a slowest functional period of
+``7 + 14 T_f`` core cycles, rounded up, for a slowest functional period of
 ``T_f`` core cycles. A start written earlier is accepted and its take waits.
 A domain whose clock is stopped or whose functional reset is held gives no
 heartbeat. The return after the reset then ends after ``FUNC_CLOCK_LIMIT``
@@ -650,7 +658,7 @@ the take counts as they are, so the heartbeat count restarts only with a
 core reset.
 
 The time from the core edge that sees an abort to the first core edge at
-which a new take can be raised is at most 70 core cycles when every
+which a new take can be raised is at most 80 core cycles when every
 functional clock runs at 50 MHz or faster, and at most ``FUNC_CLOCK_LIMIT``
 + 2 = 514 core cycles when a clock has stopped. A start written before that
 is handled as any start during the clear step (``ERROR.START_REFUSED``).
