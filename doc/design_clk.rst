@@ -822,7 +822,9 @@ synchronizers of the core never resolve a cycle apart. By the timing above
 no functional-reset pattern then lets the core complete a count of 3 or more
 while it still sees a stale answer.
 The count of seven rests on the derivation, which also covers those two
-effects. Lower counts than 3 were not run.
+effects. On a copy with ``HEARTBEAT_COUNT`` 2 the same variant stopped
+after about 79,200 core cycles on ``a_session_ready``, because the session
+flop set while the core did not see every OCC ready.
 
 The abort proof (``make formal``, tasks ``timing``, ``bound`` and ``cover``)
 passed with the take counts, and its assertion run in Verilator passed on
