@@ -359,9 +359,11 @@ or run that covers it with its current status.
        window and restarted while the take waits, before and after the
        return limit). Pass, and the same test fails on the RTL before the
        fix. The case through the ports of both builds (``make
-       test-top-clock-race``, ``make test-cam-clock-race``) and the gate
-       exclusion proof (``make formal``, task ``retake``) have not yet been
-       run with this fix.
+       test-top-clock-race``, ``make test-cam-clock-race``) passes on seeds
+       1 and 2 with the take filter of DR-27 and a count of seven. The gate
+       exclusion proof (``make formal``, task ``retake``) has not been run
+       on this RTL. A copy with a count of 3 still passes ``make
+       test-clk``, so the unit test does not show that the count is needed.
    * - DR-27
      - medium
      - A core reset from take count ``11`` loads ``00`` and changes both
@@ -380,7 +382,9 @@ or run that covers it with its current status.
        ``00`` with one bit 30 to 900 ps before a 480 MHz functional edge and
        the other after it, both bit orders, every functional edge must give
        a pulse on every partition clock). Pass, and the same test fails on
-       the RTL before the fix (13 pulses for 14 functional edges).
+       the RTL before the fix (13 pulses for 14 functional edges). ``make
+       test-top-clock-stop`` and ``make test-top-clock-double`` pass on
+       seeds 1 and 2.
 
 Budgets
 =======
