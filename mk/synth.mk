@@ -138,3 +138,95 @@ gls-reset-$(1):
 endef
 
 $(foreach build,$(SYNTH_BUILDS),$(eval $(call gls_build,$(build))))
+
+# ============================================================================
+# Gate-level top-level test of the reduced build
+# ============================================================================
+# The reduced build is the central-compute build at the layout size. Its
+# synthesis runs the flow with the build's own config and two more defines,
+# in a work folder of its own.
+GLS_TOP_BUILD   := wjr_lbist_cc_p2c128
+GLS_TOP_DESIGN  := wjr_lbist_cc
+GLS_TOP_DEFINES := -D WJR_NUM_PARTITIONS=2 -D WJR_NUM_CHAINS=128
+GLS_TOP_WORK    := $(SYNTH_DIR)/$(GLS_TOP_BUILD)
+GLS_TOP_NETLIST := $(GLS_TOP_WORK)/results/asap7/$(GLS_TOP_DESIGN)/base/1_2_yosys.v
+
+.PHONY: synth-gls-top
+
+synth-gls-top:
+	@if [ -z "$$FLOW_HOME" ]; then echo "FAIL synth $(GLS_TOP_BUILD): FLOW_HOME is not set"; exit 1; fi
+	@work=$(CURDIR)/$(GLS_TOP_WORK); mkdir -p $$work; \
+	echo "synth $(GLS_TOP_BUILD): flow log in $$work/synth.log"; \
+	start=$$(date +%s); \
+	TMPDIR=/tmp nice -n 5 $(MAKE) --no-print-directory -f $$FLOW_HOME/Makefile \
+	  DESIGN_CONFIG=$(CURDIR)/syn/$(GLS_TOP_DESIGN)/config.mk WORK_HOME=$$work \
+	  NUM_CORES=$(SYNTH_CORES) VERILOG_DEFINES="-D WJR_ASAP7 $(GLS_TOP_DEFINES)" \
+	  synth > $$work/synth.log 2>&1 \
+	  || { tail -n 20 $$work/synth.log; echo "FAIL synth $(GLS_TOP_BUILD): flow synthesis failed"; exit 1; }; \
+	test -s $(CURDIR)/$(GLS_TOP_NETLIST) || { echo "FAIL synth $(GLS_TOP_BUILD): no netlist"; exit 1; }; \
+	echo "synth $(GLS_TOP_BUILD): $$(( $$(date +%s) - start )) s"
+
+# The central-compute testbench is built twice at the reduced size, once on
+# the reduced RTL and once on the netlist with the platform's cell models
+# and the macro model. Only the build's packages are compiled beside the
+# netlist, because the testbench and the reference model import them. The
+# testbench lists are those of top.mk, read later, so the prerequisites are
+# expanded a second time.
+.SECONDEXPANSION:
+
+GLS_TOP_TEST    := lbist_single
+GLS_TOP_SEEDS   := 1
+GLS_TOP_RUNS    := single_good single_defect
+GLS_TOP_DIR     := $(BUILD_DIR)/gls
+GLS_TOP_PKGS     = $(filter %_pkg.sv,$(TOP_RTL_SRC))
+GLS_TOP_TB_SRC   = $(TOP_FIXTURE_SRC) $(TOP_TB_MODELS) $(TOP_MODEL) dv/tb/wjr_lbist_cc_tb.sv
+GLS_TOP_VFLAGS   = $(TOP_VFLAGS) -Idv/tests -Idv/model $(subst -D ,-D,$(GLS_TOP_DEFINES))
+GLS_CELL_MODELS  = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
+                   $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+
+GLS_TOP_BIN_rtl     := $(GLS_TOP_DIR)/top_rtl/Vwjr_lbist_cc_tb
+GLS_TOP_BIN_netlist := $(GLS_TOP_DIR)/top_netlist/Vwjr_lbist_cc_tb
+
+$(GLS_TOP_BIN_rtl): $$(TOP_RTL_F) $$(TOP_RTL_SRC) $$(GLS_TOP_TB_SRC) $$(TOP_TESTS)
+	@mkdir -p $(@D)
+	$(VERILATOR) $(GLS_TOP_VFLAGS) --top-module wjr_lbist_cc_tb -Mdir $(@D) -o $(@F) \
+	  -f $(TOP_RTL_F) $(GLS_TOP_TB_SRC) > $(@D)/build.log 2>&1 \
+	  || { tail -40 $(@D)/build.log; exit 1; }
+	+@$(call tb_make,$(@D),$(@F),$(TOP_MAKE_ARGS))
+
+# The netlist is not a prerequisite, so that the test never starts a
+# synthesis of its own. Run make synth-gls-top first.
+$(GLS_TOP_BIN_netlist): $$(GLS_TOP_PKGS) $$(GLS_TOP_TB_SRC) $$(TOP_TESTS) dv/gls/fakeregfile_128x64.sv
+	@test -s $(GLS_TOP_NETLIST) || { echo "FAIL gls-top: no netlist, run make synth-gls-top first"; exit 1; }
+	@test -n "$(GLS_CELL_MODELS)" || { echo "FAIL gls-top: no cell models, FLOW_HOME is not set"; exit 1; }
+	@mkdir -p $(@D)
+	$(VERILATOR) $(GLS_TOP_VFLAGS) --top-module wjr_lbist_cc_tb -Mdir $(@D) -o $(@F) \
+	  $(GLS_TOP_PKGS) $(GLS_TOP_NETLIST) dv/gls/fakeregfile_128x64.sv $(GLS_CELL_MODELS) \
+	  $(GLS_TOP_TB_SRC) > $(@D)/build.log 2>&1 \
+	  || { tail -40 $(@D)/build.log; exit 1; }
+	+@$(call tb_make,$(@D),$(@F),$(TOP_MAKE_ARGS))
+
+# $(call gls_top,VIEW): the test on every seed, then the polynomial
+# division of the signatures that its runs dumped
+define gls_top
+$(eval $(call sim_test,gls-top-$(1)-runs,$(GLS_TOP_BIN_$(1)),$(GLS_TOP_TEST),$(GLS_TOP_SEEDS),+DUMP=$(GLS_TOP_DIR)/dump_$(1)))
+.PHONY: gls-top-$(1) gls-top-$(1)-clean
+gls-top-$(1)-clean:
+	@rm -f $(GLS_TOP_DIR)/dump_$(1)_seed*.txt
+$(foreach seed,$(GLS_TOP_SEEDS),gls-top-$(1)-runs/seed$(seed)): | gls-top-$(1)-clean
+gls-top-$(1): gls-top-$(1)-runs
+	@dumps=""; for seed in $(GLS_TOP_SEEDS); do for run in $(GLS_TOP_RUNS); do \
+	  found=$$$$(ls $(GLS_TOP_DIR)/dump_$(1)_seed$$$${seed}_$$$${run}_p*.txt 2>/dev/null); \
+	  if [ -z "$$$$found" ]; then echo "FAIL gls-top-$(1): no dump of run $$$$run seed $$$$seed"; exit 1; fi; \
+	  dumps="$$$$dumps $$$$found"; done; done; \
+	$$(LBIST_PYTHON) dv/py/misr_div.py $$$$dumps > $(GLS_TOP_DIR)/division_$(1).log 2>&1; \
+	status=$$$$?; tail -n 3 $(GLS_TOP_DIR)/division_$(1).log; \
+	if [ $$$$status -ne 0 ]; then echo "FAIL gls-top-$(1): polynomial division"; exit 1; fi; \
+	echo "PASS gls-top-$(1): $(GLS_TOP_TEST) on $(GLS_TOP_BUILD), seeds $(GLS_TOP_SEEDS)"
+endef
+
+$(eval $(call gls_top,rtl))
+$(eval $(call gls_top,netlist))
+
+.PHONY: gls-top
+gls-top: gls-top-netlist

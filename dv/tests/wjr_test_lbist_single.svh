@@ -3,13 +3,17 @@
 // ============================================================================
 
 task automatic test_lbist_single();
-  localparam int unsigned PART = 5;
+  localparam int unsigned NUM_GROUPS = NUM_CHAINS / 16;
   localparam int unsigned PATTERNS = 12;
   localparam int unsigned RELOAD = 5;
   localparam int unsigned LP_WEIGHT = 2;
   localparam int unsigned CHAIN_LEN = 200;
-  localparam int unsigned STATIC_GROUP = 9;
-  localparam int unsigned TABLE_GROUP = 17;
+
+  // A reduced build (two partitions, 128 chains) moves the partition and
+  // the masked groups into range, away from the defect chain
+  localparam int unsigned PART = (NUM_PARTITIONS > 5) ? 5 : NUM_PARTITIONS - 1;
+  localparam int unsigned STATIC_GROUP = (NUM_GROUPS > 17) ? 9 : 5;
+  localparam int unsigned TABLE_GROUP = (NUM_GROUPS > 17) ? 17 : 6;
   localparam int unsigned TABLE_PATTERN = 3;
   localparam int unsigned SHIFT_RATIO = 2;
   localparam int unsigned FUNC_PERIOD = 2083;
