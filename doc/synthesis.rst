@@ -222,3 +222,87 @@ Build             Result
 ``wjr_lbist_cc``  Pass, every listed output known over 400 core cycles
 ``wjr_lbist_cam`` Pass, every listed output known over 400 core cycles
 ================= =====================================================
+
+Gate-Level Top-Level Test
+=========================
+
+Method
+------
+
+``make synth-gls-top`` runs the synthesis step of the flow on the reduced
+build, ``wjr_lbist_cc`` with ``WJR_NUM_PARTITIONS=2`` and
+``WJR_NUM_CHAINS=128``, from the build's own flow configuration and in a work
+folder of its own. ``make gls-top`` then compiles the central-compute
+testbench at the same size in Verilator with the flat netlist in place of the
+RTL top, together with the platform's cell models and the project's model of
+``fakeregfile_128x64``, and runs one LBIST test on it. ``make gls-top-rtl``
+runs the same test on the reduced RTL. The netlist is not a prerequisite of
+``make gls-top``, so ``make synth-gls-top`` must be run first.
+
+The test is ``lbist_single`` on seed 1, with every flop of the netlist
+starting from a random value. One partition (partition 1 in the reduced
+build) runs 12 LBIST patterns on chains of up to 200 cells, with a seed
+reload every 5 patterns, low-power fill, one statically masked chain group, a
+mask-table entry and a capture program of three domains. A good run is
+followed by a run with one stuck-at cell in an unmasked chain. At the reduced
+size the partition and the two masked chain groups move into range
+(partition 1, groups 5 and 6), and the full build keeps partition 5 and
+groups 9 and 17.
+
+The checks of the test are listed below. Each one reads the ports of the
+design or the partition models behind them.
+
+=============================================== ==============================
+Check                                           Expected value from
+=============================================== ==============================
+Chain load and capture of every pattern         Reference model and the
+                                                testbench capture function
+MISR, STATUS, RESULT, ERROR and FAIL_COUNT      Reference model
+``o_sm_pass`` with ``o_sm_done``                Reference model
+Fail record of the defective run                Reference model
+Pulses per domain in every capture window       Capture program
+Partition clock pulse widths and edges          Clock monitor
+No unknown cell into an unmasked compactor      X monitor
+input or the MISR
+Both signatures                                 Polynomial division over
+                                                GF(2) (``misr_div.py``)
+=============================================== ==============================
+
+Checks Not Run
+--------------
+
+The design's own concurrent assertions are written in the RTL and are not
+part of the netlist, so they do not run on it. Verilator is two-state, so
+this run cannot see an unknown value inside the netlist. The four-state start
+is checked by ``make gls-reset`` in Icarus. The testbench reads no signal
+inside the design in this test. The fixture core behind partition 0 is not
+used, because its 512 chains do not fit the 128 scan ports of a reduced
+partition.
+
+Results
+-------
+
+The results below are from ``make synth-gls-top``, ``make gls-top`` and
+``make gls-top-rtl``.
+
+========================== ==================================================
+Item                       Result
+========================== ==================================================
+Netlist                    84,607 ASAP7 cells, of which 13,045 flops, 16
+                           clock gates and 7 ``fakeregfile_128x64`` macros
+Synthesis                  240 s on 2 cores
+Gate-level run             Pass, 163 checks and no failure, both signatures
+                           equal to the polynomial division, 11,448 core
+                           cycles
+RTL run                    Pass, 163 checks and no failure, both signatures
+                           equal to the polynomial division, 11,551 core
+                           cycles
+Netlist testbench build    50 minutes on 3 make jobs
+Gate-level simulation      2.7 minutes, against 0.3 minutes on the RTL
+========================== ==================================================
+
+The netlist takes 422 core cycles per pattern and the RTL 426, so the test
+reports 211 and 213 shift cycles per 200-cell pattern at worst. Every load,
+capture and signature is the same in both, and the difference lies in the
+capture windows, which are 4 core cycles shorter on the netlist. Its cause
+has not been traced.
