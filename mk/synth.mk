@@ -184,6 +184,10 @@ GLS_TOP_VFLAGS   = $(TOP_VFLAGS) -Idv/tests -Idv/model $(subst -D ,-D,$(GLS_TOP_
 GLS_CELL_MODELS  = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
                    $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
 
+# The netlist model is compiled without optimization, because at the
+# default level its C++ takes most of an hour to build and the run is short
+GLS_TOP_MAKE_ARGS := OPT_FAST=-O0 OPT_SLOW=-O0
+
 GLS_TOP_BIN_rtl     := $(GLS_TOP_DIR)/top_rtl/Vwjr_lbist_cc_tb
 GLS_TOP_BIN_netlist := $(GLS_TOP_DIR)/top_netlist/Vwjr_lbist_cc_tb
 
@@ -194,17 +198,19 @@ $(GLS_TOP_BIN_rtl): $$(TOP_RTL_F) $$(TOP_RTL_SRC) $$(GLS_TOP_TB_SRC) $$(TOP_TEST
 	  || { tail -40 $(@D)/build.log; exit 1; }
 	+@$(call tb_make,$(@D),$(@F),$(TOP_MAKE_ARGS))
 
-# The netlist is not a prerequisite, so that the test never starts a
-# synthesis of its own. Run make synth-gls-top first.
-$(GLS_TOP_BIN_netlist): $$(GLS_TOP_PKGS) $$(GLS_TOP_TB_SRC) $$(TOP_TESTS) dv/gls/fakeregfile_128x64.sv
-	@test -s $(GLS_TOP_NETLIST) || { echo "FAIL gls-top: no netlist, run make synth-gls-top first"; exit 1; }
+# The test never starts a synthesis of its own, so a missing netlist fails
+$(GLS_TOP_NETLIST):
+	@echo "FAIL gls-top: no netlist, run make synth-gls-top first"; exit 1
+
+$(GLS_TOP_BIN_netlist): $(GLS_TOP_NETLIST) $$(GLS_TOP_PKGS) $$(GLS_TOP_TB_SRC) $$(TOP_TESTS) \
+                        dv/gls/fakeregfile_128x64.sv
 	@test -n "$(GLS_CELL_MODELS)" || { echo "FAIL gls-top: no cell models, FLOW_HOME is not set"; exit 1; }
 	@mkdir -p $(@D)
 	$(VERILATOR) $(GLS_TOP_VFLAGS) --top-module wjr_lbist_cc_tb -Mdir $(@D) -o $(@F) \
 	  $(GLS_TOP_PKGS) $(GLS_TOP_NETLIST) dv/gls/fakeregfile_128x64.sv $(GLS_CELL_MODELS) \
 	  $(GLS_TOP_TB_SRC) > $(@D)/build.log 2>&1 \
 	  || { tail -40 $(@D)/build.log; exit 1; }
-	+@$(call tb_make,$(@D),$(@F),$(TOP_MAKE_ARGS))
+	+@$(call tb_make,$(@D),$(@F),$(GLS_TOP_MAKE_ARGS))
 
 # $(call gls_top,VIEW): the test on every seed, then the polynomial
 # division of the signatures that its runs dumped
