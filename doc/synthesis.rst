@@ -176,12 +176,19 @@ Gate-Level Reset
 
 The testbench ``wjr_gls_reset_tb`` instantiates the synthesized netlist of one
 build with the ASAP7 cell models and the project's own model of
-``fakeregfile_128x64``. Every register starts unknown. The core reset pin is
-sampled high for 8 core cycles, then held low for 64 core cycles, and the
-functional and TAP resets are low from time zero. After the release, STATUS
-and CTRL are read over APB in the first cycle the port accepts an access,
-and the read data must be known. The control outputs are then checked in
-every one of 400 core cycles, and an unknown one is an error.
+``fakeregfile_128x64``. Every register starts unknown. Each build is run
+twice. In the first start the core reset pin is low from time zero, and in
+the second it is sampled high for 8 core cycles first. The pin is then held
+low for 64 core cycles, and the functional and TAP resets are low from time
+zero until its release. From the fourth core edge of the pin reset on,
+``o_apb_pready``, ``o_sm_req`` and, in the central-compute build,
+``o_s_axis_tready`` and ``o_m_axis_tvalid`` must read low. After the
+release, STATUS and CTRL are read over APB in the first cycle the port
+accepts an access, and the read data must be known. The control outputs are
+then checked in every one of 400 core cycles, and an unknown one is an
+error. For 17 core cycles after the release the internal reset may still
+hold, so an unknown output that the reset does not hold low is only reported
+there.
 
 The outputs checked are listed below. The testbench prints the same list.
 
@@ -211,17 +218,30 @@ ratio 2 from that known phase. The shift domain therefore sees its reset on
 a known clock, and the acknowledge and the internal core reset become known
 before the release. A four-state simulation can tell that first reset edge
 only if the pin was sampled high before it. With the pin low from time zero
-the phase stays unknown until the release, and the internal core reset then
-samples an unknown acknowledge, so that case does not leave reset known.
+the phase becomes known only at the restart after the release, and the
+internal core reset then holds for 12 more core cycles, so it samples a known
+acknowledge. The partition clocks are unknown in that start until about 7
+core cycles after the release, while the internal reset still holds.
 
-The results below are from ``make gls-reset``.
+The results below are from ``make gls-reset``, on netlists written by
+``make synth`` from the design with the heartbeat count of the clock
+hand-over.
 
-================= =====================================================
-Build             Result
-================= =====================================================
-``wjr_lbist_cc``  Pass, every listed output known over 400 core cycles
-``wjr_lbist_cam`` Pass, every listed output known over 400 core cycles
-================= =====================================================
+================= ============= ============================================
+Build             Start         Result
+================= ============= ============================================
+``wjr_lbist_cc``  Pin low       Pass, every listed output known over 400
+                                core cycles, ``o_part_clk`` unknown in 5
+                                checked cycles of the hold
+``wjr_lbist_cc``  Pin high      Pass, every listed output known over 400
+                                core cycles
+``wjr_lbist_cam`` Pin low       Pass, as ``wjr_lbist_cc``
+``wjr_lbist_cam`` Pin high      Pass, as ``wjr_lbist_cc``
+================= ============= ============================================
+
+The netlists have 193,490 cells with 25 macros (``wjr_lbist_cc``) and
+158,305 cells with 9 macros (``wjr_lbist_cam``). The whole of ``make
+gls-reset`` took 2.7 minutes, compile included.
 
 Gate-Level Top-Level Test
 =========================
