@@ -308,17 +308,18 @@ The results below are from ``make synth-gls-top``, ``make gls-top`` and
 ========================== ==================================================
 Item                       Result
 ========================== ==================================================
-Netlist                    84,607 ASAP7 cells, of which 13,045 flops, 16
+Netlist                    84,211 ASAP7 cells, of which 13,077 flops, 16
                            clock gates and 7 ``fakeregfile_128x64`` macros
-Synthesis                  240 s on 2 cores
+Synthesis                  343 s with ``SYNTH_CORES=2``
 Gate-level run             Pass, 163 checks and no failure, both signatures
                            equal to the polynomial division, 11,448 core
                            cycles
 RTL run                    Pass, 163 checks and no failure, both signatures
                            equal to the polynomial division, 11,551 core
                            cycles
-Netlist testbench build    50 minutes on 3 make jobs
-Gate-level simulation      2.7 minutes, against 0.3 minutes on the RTL
+``make gls-top`` time      30 minutes with ``make -j3``: 12 to build the
+                           netlist testbench and 18 to simulate
+``make gls-top-rtl`` time  7 minutes to build, 12 s to simulate
 ========================== ==================================================
 
 The netlist takes 422 core cycles per pattern and the RTL 426, so the test
