@@ -18,6 +18,7 @@ module wjr_clk_ctrl_tb #(
   localparam int unsigned CORE_PERIOD = CORE_HIGH + CORE_LOW;
   localparam int unsigned MIN_LOW = CORE_LOW - 1;
   localparam int unsigned ABORT_LIMIT = 64;
+  localparam int unsigned TAKE_CODE_WIDTH = 2;
   // Scan enable falls this many core edges after the edge that sees the
   // abort, release or reset of the session flop
   localparam int unsigned SCAN_EN_DELAY = 1;
@@ -201,6 +202,53 @@ module wjr_clk_ctrl_tb #(
   );
 
   // ==========================================================================
+  // Skewed take code
+  // ==========================================================================
+  // A second OCC of domain 0 whose take code the testbench drives bit by bit,
+  // so that the two bits of the step from 11 to 00 made by a core reset can
+  // reach its synchronizer on either side of one functional edge
+  logic        [TAKE_CODE_WIDTH-1:0] skew_code;
+  logic        [ NUM_PARTITIONS-1:0] skew_part_clk;
+  logic                              skew_done;
+  logic                              skew_ready;
+  logic        [TAKE_CODE_WIDTH-1:0] skew_echo;
+  logic                              skew_heartbeat;
+  bit                                skew_count_on;
+  int unsigned                       skew_func_edges;
+  int unsigned                       skew_pulses     [NUM_PARTITIONS];
+  int unsigned                       skew_runs;
+
+  wjr_occ #(
+    .TAKE_CODE_WIDTH(TAKE_CODE_WIDTH)
+  ) u_skew_occ (
+    .i_core_rst_n (core_rst_n),
+    .i_func_clk   (func_clk[0]),
+    .i_func_rst_n (1'b1),
+    .i_shift_clk  (clk_shift),
+    .i_shift_en   (1'b0),
+    .i_take_code  (skew_code),
+    .i_shift_busy (1'b0),
+    .i_start      (1'b0),
+    .i_pulses_m1  ('0),
+    .i_part_en    ('0),
+    .o_done       (skew_done),
+    .o_shift_ready(skew_ready),
+    .o_take_echo  (skew_echo),
+    .o_heartbeat  (skew_heartbeat),
+    .o_part_clk   (skew_part_clk)
+  );
+
+  always @(posedge func_clk[0]) begin
+    if (skew_count_on) skew_func_edges++;
+  end
+
+  for (genvar p = 0; p < NUM_PARTITIONS; p++) begin : g_skew_mon
+    always @(posedge skew_part_clk[p]) begin
+      if (skew_count_on) skew_pulses[p]++;
+    end
+  end
+
+  // ==========================================================================
   // Results
   // ==========================================================================
   longint      core_cycles;
@@ -224,6 +272,9 @@ module wjr_clk_ctrl_tb #(
   int unsigned second_pulses;
   int unsigned retakes;
   int unsigned reset_sweeps;
+  int unsigned double_before;
+  int unsigned double_withdrawn;
+  int unsigned double_both;
   int unsigned reset_stops;
   int unsigned reset_take_480;
   int unsigned reset_take_50;
@@ -311,6 +362,12 @@ module wjr_clk_ctrl_tb #(
   always @(posedge clk_shift) shift_rise_t = $time;
   always @(negedge clk_shift) shift_fall_t = $time;
 
+  // Rising edges of the functional pulses of one watched partition clock
+  bit          watch_on;
+  int unsigned watch_part;
+  int unsigned watch_domain;
+  longint      watch_rises  [$];
+
   task automatic classify_pulse(int unsigned p, int unsigned d, longint rise, longint fall);
     bit from_func;
     bit from_shift;
@@ -325,6 +382,7 @@ module wjr_clk_ctrl_tb #(
     pulses_checked++;
     if (from_func) begin
       func_cnt[p][d]++;
+      if (watch_on && p == int'(watch_part) && d == int'(watch_domain)) watch_rises.push_back(rise);
       if (last_part_func_rise[p][d] == func_prev_rise_t[d]) begin
         run_len[p][d]++;
       end else begin
@@ -783,6 +841,57 @@ module wjr_clk_ctrl_tb #(
   // ==========================================================================
   // Scenarios
   // ==========================================================================
+  // The code of the second OCC idles at 11, as after every odd-numbered
+  // session, and steps to 00 as in a core reset. One bit arrives lead ps
+  // before a rising functional edge and the other lag ps after it. Every
+  // partition clock of that OCC must pulse on every functional edge.
+  task automatic skewed_reset_code(bit early_bit, int unsigned lead, int unsigned lag);
+    int unsigned half = func_high[0];
+    scenario  = $sformatf("skewed_reset_code bit %0d %0d/%0d ps", early_bit, lead, lag);
+    skew_code = 2'b11;
+    repeat (8) @(posedge func_clk[0]);
+    skew_func_edges = 0;
+    for (int p = 0; p < NUM_PARTITIONS; p++) skew_pulses[p] = 0;
+    skew_count_on = 1'b1;
+    repeat (2) @(posedge func_clk[0]);
+
+    @(negedge func_clk[0]);
+    #(half - lead);
+    skew_code[early_bit] = 1'b0;
+    #(lead + lag);
+    skew_code[~early_bit] = 1'b0;
+    repeat (10) @(posedge func_clk[0]);
+
+    #1;
+    skew_count_on = 1'b0;
+    for (int p = 0; p < NUM_PARTITIONS; p++) begin
+      if (skew_pulses[p] != skew_func_edges) begin
+        fail($sformatf(
+             "skewed reset code: p%0d gave %0d pulses for %0d functional edges",
+             p,
+             skew_pulses[p],
+             skew_func_edges
+             ));
+      end
+    end
+    skew_runs++;
+  endtask
+
+  // Both bit orders, skews from a few ps to almost one 480 MHz period
+  task automatic skewed_reset_sweep();
+    int unsigned skews[4] = '{30, 200, 500, 900};
+    set_func(0, HALF_480);
+    repeat (4) @(posedge func_clk[0]);
+    for (int b = 0; b < 2; b++) begin
+      foreach (skews[k]) begin
+        skewed_reset_code(b[0], skews[k], skews[k]);
+        skewed_reset_code(b[0], skews[k], 30);
+      end
+    end
+    set_default_clocks();
+    core_wait(8);
+  endtask
+
   task automatic power_up();
     int unsigned shift_edges = 0;
     int unsigned high_cycles = 0;
@@ -1111,6 +1220,72 @@ module wjr_clk_ctrl_tb #(
       check_functional("retake", $time);
       retakes++;
     end
+  endtask
+
+  // The abort edge is swept over every core cycle of four functional
+  // periods after the capture start of a 50 MHz double pulse. The pulses of
+  // the slow domain on one partition are sorted by their first gap of more
+  // than one period. A gap after the first capture pulse means that the
+  // second was withdrawn, a gap after the second that both were given, and
+  // no gap that the abort came before the train. The first case must occur.
+  task automatic abort_double_sweep();
+    int unsigned slow = 2;
+    int unsigned window = func_cycles(HALF_50, 4);
+    longint      period = 2 * longint'(HALF_50);
+    scenario = "abort_double_sweep";
+    for (int unsigned offset = 0; offset <= window; offset++) begin
+      capture_prog_t                      prog;
+      logic          [NUM_PARTITIONS-1:0] parts;
+      longint                             seen_t;
+      int                                 gap;
+      prog       = '0;
+      prog[0]    = '{enable: 1'b1, domain: DOMAIN_WIDTH'(slow), pulses_m1: 2'd1};
+      parts      = random_parts();
+      watch_part = 0;
+      while (!parts[watch_part]) watch_part++;
+      watch_domain = slow;
+      configure(SHIFT_DIV_2, parts, prog);
+      shuffle_phases();
+      take_clocks();
+      seq_reset();
+      seq_load(8, 0);
+
+      // Window whose done is not awaited
+      window_phase = 1'b1;
+      @(posedge clk_shift);
+      scan_en_seq <= 1'b0;
+      repeat (2) @(posedge clk_shift);
+      watch_rises.delete();
+      watch_on = 1'b1;
+      capture_start <= ~capture_start;
+      core_wait(offset);
+      pulse_abort(seen_t);
+      window_phase = 1'b0;
+      check_abort_return("abort before a double pulse", seen_t, 1'b1);
+      watch_on = 1'b0;
+
+      gap      = -1;
+      for (int k = 1; k < watch_rises.size(); k++) begin
+        if (watch_rises[k] - watch_rises[k-1] > period + period / 2) begin
+          gap = k;
+          break;
+        end
+      end
+      case (gap)
+        -1:      double_before++;
+        1:       double_withdrawn++;
+        2:       double_both++;
+        default: fail($sformatf("abort before a double pulse: %0d pulses before the return", gap));
+      endcase
+
+      wait_released();
+      @(posedge core_clk);
+      clk_take <= 1'b0;
+      seq_reset();
+      if ($urandom_range(1)) capture_start <= 1'b0;
+      core_wait(8);
+    end
+    if (double_withdrawn == 0) fail("abort before a double pulse: second pulse never withdrawn");
   endtask
 
   // Functional reset of one domain during shift: reported, then aborted
@@ -1957,6 +2132,10 @@ module wjr_clk_ctrl_tb #(
     second_pulses       = 0;
     retakes             = 0;
     reset_sweeps        = 0;
+    double_before       = 0;
+    double_withdrawn    = 0;
+    double_both         = 0;
+    watch_on            = 1'b0;
     reset_stops         = 0;
     reset_take_480      = 0;
     reset_take_50       = 0;
@@ -1965,6 +2144,9 @@ module wjr_clk_ctrl_tb #(
     reset_return_max    = 0;
     release_return_max  = 0;
     reset_release_max   = 0;
+    skew_runs           = 0;
+    skew_count_on       = 1'b0;
+    skew_code           = 2'b11;
     for (int d = 0; d < NUM_DOMAINS; d++) begin
       func_stop[d]        = 1'b0;
       func_stop_high[d]   = 1'b0;
@@ -1995,6 +2177,7 @@ module wjr_clk_ctrl_tb #(
     capture_start = 1'b0;
 
     power_up();
+    skewed_reset_sweep();
 
     mixed_sessions(6, SHIFT_DIV_2);
     ratio_check(SHIFT_DIV_2);
@@ -2012,6 +2195,7 @@ module wjr_clk_ctrl_tb #(
     for (int n = 0; n < 4; n++) begin
       abort_session(AT_BETWEEN_PULSES, n[0] ? SHIFT_DIV_4 : SHIFT_DIV_2);
     end
+    abort_double_sweep();
     abort_session(AT_SHIFT, SHIFT_DIV_8);
     abort_session(AT_DOUBLE_PULSE, SHIFT_DIV_8);
     abort_session(AT_SHIFT, SHIFT_DIV_4);
@@ -2091,9 +2275,15 @@ module wjr_clk_ctrl_tb #(
              scan_en_fall_min, scan_en_fall_max, SCAN_EN_DELAY);
     $display("Abort between two slow pulses: %0d aborts, %0d with the second pulse", double_aborts,
              second_pulses);
+    $display(
+        "Abort swept across a 50 MHz double pulse: %0d before the train, %0d with the second pulse withdrawn, %0d with both pulses",
+        double_before, double_withdrawn, double_both);
     $display("Stopped capture clock: %0d scenarios, %0d late capture programs", capture_stops,
              capture_late_seen);
     $display("Abort or release in the hand-over and a new take at once: %0d sessions", retakes);
+    $display(
+        "Core reset code with one bit skewed across a functional edge: %0d runs, no pulse lost",
+        skew_runs);
     $display(
         "Core reset across a withdrawn take and a new take at once: %0d offsets, %0d with a clock stopped",
         reset_sweeps, reset_stops);
