@@ -239,9 +239,9 @@ Build             Start         Result
 ``wjr_lbist_cam`` Pin high      Pass, as ``wjr_lbist_cc``
 ================= ============= ============================================
 
-The netlists have 193,490 cells with 25 macros (``wjr_lbist_cc``) and
-158,305 cells with 9 macros (``wjr_lbist_cam``). The whole of ``make
-gls-reset`` took 2.7 minutes, compile included.
+The netlists have 193,580 cells with 25 macros (``wjr_lbist_cc``) and
+157,927 cells with 9 macros (``wjr_lbist_cam``). Each build takes 1 to 1.6
+minutes in ``make gls-reset``, compile included.
 
 Gate-Level Top-Level Test
 =========================
