@@ -176,12 +176,19 @@ Gate-Level Reset
 
 The testbench ``wjr_gls_reset_tb`` instantiates the synthesized netlist of one
 build with the ASAP7 cell models and the project's own model of
-``fakeregfile_128x64``. Every register starts unknown. The core reset pin is
-sampled high for 8 core cycles, then held low for 64 core cycles, and the
-functional and TAP resets are low from time zero. After the release, STATUS
-and CTRL are read over APB in the first cycle the port accepts an access,
-and the read data must be known. The control outputs are then checked in
-every one of 400 core cycles, and an unknown one is an error.
+``fakeregfile_128x64``. Every register starts unknown. Each build is run
+twice. In the first start the core reset pin is low from time zero, and in
+the second it is sampled high for 8 core cycles first. The pin is then held
+low for 64 core cycles, and the functional and TAP resets are low from time
+zero until its release. From the fourth core edge of the pin reset on,
+``o_apb_pready``, ``o_sm_req`` and, in the central-compute build,
+``o_s_axis_tready`` and ``o_m_axis_tvalid`` must read low. After the
+release, STATUS and CTRL are read over APB in the first cycle the port
+accepts an access, and the read data must be known. The control outputs are
+then checked in every one of 400 core cycles, and an unknown one is an
+error. For 17 core cycles after the release the internal reset may still
+hold, so an unknown output that the reset does not hold low is only reported
+there.
 
 The outputs checked are listed below. The testbench prints the same list.
 
@@ -211,14 +218,112 @@ ratio 2 from that known phase. The shift domain therefore sees its reset on
 a known clock, and the acknowledge and the internal core reset become known
 before the release. A four-state simulation can tell that first reset edge
 only if the pin was sampled high before it. With the pin low from time zero
-the phase stays unknown until the release, and the internal core reset then
-samples an unknown acknowledge, so that case does not leave reset known.
+the phase becomes known only at the restart after the release, and the
+internal core reset then holds for 12 more core cycles, so it samples a known
+acknowledge. The partition clocks are unknown in that start until about 7
+core cycles after the release, while the internal reset still holds.
 
-The results below are from ``make gls-reset``.
+The results below are from ``make gls-reset``, on netlists written by
+``make synth`` from the design with the heartbeat count of the clock
+hand-over.
 
-================= =====================================================
-Build             Result
-================= =====================================================
-``wjr_lbist_cc``  Pass, every listed output known over 400 core cycles
-``wjr_lbist_cam`` Pass, every listed output known over 400 core cycles
-================= =====================================================
+================= ============= ============================================
+Build             Start         Result
+================= ============= ============================================
+``wjr_lbist_cc``  Pin low       Pass, every listed output known over 400
+                                core cycles, ``o_part_clk`` unknown in 5
+                                checked cycles of the hold
+``wjr_lbist_cc``  Pin high      Pass, every listed output known over 400
+                                core cycles
+``wjr_lbist_cam`` Pin low       Pass, as ``wjr_lbist_cc``
+``wjr_lbist_cam`` Pin high      Pass, as ``wjr_lbist_cc``
+================= ============= ============================================
+
+The netlists have 193,580 cells with 25 macros (``wjr_lbist_cc``) and
+157,927 cells with 9 macros (``wjr_lbist_cam``). Each build takes 1 to 1.6
+minutes in ``make gls-reset``, compile included.
+
+Gate-Level Top-Level Test
+=========================
+
+Method
+------
+
+``make synth-gls-top`` runs the synthesis step of the flow on the reduced
+build, ``wjr_lbist_cc`` with ``WJR_NUM_PARTITIONS=2`` and
+``WJR_NUM_CHAINS=128``, from the build's own flow configuration and in a work
+folder of its own. ``make gls-top`` then compiles the central-compute
+testbench at the same size in Verilator with the flat netlist in place of the
+RTL top, together with the platform's cell models and the project's model of
+``fakeregfile_128x64``, and runs one LBIST test on it. ``make gls-top-rtl``
+runs the same test on the reduced RTL. The netlist is not a prerequisite of
+``make gls-top``, so ``make synth-gls-top`` must be run first.
+
+The test is ``lbist_single`` on seed 1, with every flop of the netlist
+starting from a random value. One partition (partition 1 in the reduced
+build) runs 12 LBIST patterns on chains of up to 200 cells, with a seed
+reload every 5 patterns, low-power fill, one statically masked chain group, a
+mask-table entry and a capture program of three domains. A good run is
+followed by a run with one stuck-at cell in an unmasked chain. At the reduced
+size the partition and the two masked chain groups move into range
+(partition 1, groups 5 and 6), and the full build keeps partition 5 and
+groups 9 and 17.
+
+The checks of the test are listed below. Each one reads the ports of the
+design or the partition models behind them.
+
+=============================================== ==============================
+Check                                           Expected value from
+=============================================== ==============================
+Chain load and capture of every pattern         Reference model and the
+                                                testbench capture function
+MISR, STATUS, RESULT, ERROR and FAIL_COUNT      Reference model
+``o_sm_pass`` with ``o_sm_done``                Reference model
+Fail record of the defective run                Reference model
+Pulses per domain in every capture window       Capture program
+Partition clock pulse widths and edges          Clock monitor
+No unknown cell into an unmasked compactor      X monitor
+input or the MISR
+Both signatures                                 Polynomial division over
+                                                GF(2) (``misr_div.py``)
+=============================================== ==============================
+
+Checks Not Run
+--------------
+
+The design's own concurrent assertions are written in the RTL and are not
+part of the netlist, so they do not run on it. Verilator is two-state, so
+this run cannot see an unknown value inside the netlist. The four-state start
+is checked by ``make gls-reset`` in Icarus. The testbench reads no signal
+inside the design in this test. The fixture core behind partition 0 is not
+used, because its 512 chains do not fit the 128 scan ports of a reduced
+partition.
+
+Results
+-------
+
+The results below are from ``make synth-gls-top``, ``make gls-top`` and
+``make gls-top-rtl``.
+
+========================== ==================================================
+Item                       Result
+========================== ==================================================
+Netlist                    84,211 ASAP7 cells, of which 13,077 flops, 16
+                           clock gates and 7 ``fakeregfile_128x64`` macros
+Synthesis                  343 s with ``SYNTH_CORES=2``
+Gate-level run             Pass, 163 checks and no failure, both signatures
+                           equal to the polynomial division, 11,448 core
+                           cycles
+RTL run                    Pass, 163 checks and no failure, both signatures
+                           equal to the polynomial division, 11,551 core
+                           cycles
+``make gls-top`` time      30 minutes with ``make -j3``: 12 to build the
+                           netlist testbench and 18 to simulate
+``make gls-top-rtl`` time  7 minutes to build, 12 s to simulate
+========================== ==================================================
+
+The netlist takes 422 core cycles per pattern and the RTL 426, so the test
+reports 211 and 213 shift cycles per 200-cell pattern at worst. Every load,
+capture and signature is the same in both, and the difference lies in the
+capture windows, which are 4 core cycles shorter on the netlist. Its cause
+has not been traced.
