@@ -1,0 +1,51 @@
+# ============================================================================
+# config.mk : OpenROAD flow configuration of one layout unit
+# ============================================================================
+
+include $(dir $(lastword $(MAKEFILE_LIST)))../asap7.mk
+
+# ============================================================================
+# Units of the reduced build
+# ============================================================================
+# The reduced build has two partitions of 128 chains. Each unit module is laid
+# out as its own top with the package sizes of that build.
+WJR_PNR_UNIT ?= regfile
+
+WJR_PNR_TOP_slice    = wjr_partition_slice
+WJR_PNR_TOP_stream   = wjr_stream_port
+WJR_PNR_TOP_seq      = wjr_seq
+WJR_PNR_TOP_clk      = wjr_clk_ctrl
+WJR_PNR_TOP_regfile  = wjr_regfile
+WJR_PNR_TOP_ctrl     = wjr_lbist_ctrl
+WJR_PNR_TOP_sig      = wjr_sig
+WJR_PNR_TOP_collect  = wjr_fail_collect
+WJR_PNR_TOP_log      = wjr_fail_log
+
+WJR_PNR_PARAMS_slice = NUM_CHAINS 128
+
+ifeq ($(WJR_PNR_TOP_$(WJR_PNR_UNIT)),)
+  $(error WJR_PNR_UNIT '$(WJR_PNR_UNIT)' is not a layout unit)
+endif
+
+export WJR_PNR_UNIT
+export DESIGN_NAME        = $(WJR_PNR_TOP_$(WJR_PNR_UNIT))
+export DESIGN_NICKNAME    = $(WJR_PNR_UNIT)
+export SDC_FILE           = $(WJR_ROOT)/syn/pnr/constraint.sdc
+export VERILOG_TOP_PARAMS = $(WJR_PNR_PARAMS_$(WJR_PNR_UNIT))
+export VERILOG_DEFINES    = -D WJR_ASAP7 -D WJR_NUM_PARTITIONS=2 -D WJR_NUM_CHAINS=128
+
+# Sources of the central-compute file list, comment lines dropped
+export VERILOG_FILES     := $(addprefix $(WJR_ROOT)/, \
+                              $(shell grep -v '^[[:space:]]*//' $(WJR_ROOT)/rtl/wjr_lbist_cc.f))
+
+# ============================================================================
+# Floorplan, placement and repair
+# ============================================================================
+# The register file drives the whole configuration out of its ports, so its
+# die is sized by the pin count rather than by its cells
+WJR_PNR_UTIL_regfile = 28
+
+export CORE_UTILIZATION       ?= $(or $(WJR_PNR_UTIL_$(WJR_PNR_UNIT)),40)
+export PLACE_DENSITY_LB_ADDON ?= 0.20
+export SETUP_SLACK_MARGIN     ?= 20
+export HOLD_SLACK_MARGIN      ?= 20

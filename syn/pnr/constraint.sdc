@@ -1,0 +1,162 @@
+# ============================================================================
+# constraint.sdc : Layout timing constraints of every unit
+# ============================================================================
+
+# Units are picoseconds and femtofarads (ASAP7 libraries)
+
+set unit $::env(WJR_PNR_UNIT)
+
+# ============================================================================
+# Clocks
+# ============================================================================
+set core_period   2083
+set shift_divide  2
+set shift_period  [expr {$shift_divide * $core_period}]
+set func_period   2083
+set num_domains   4
+
+# Clock ports of each unit
+set core_port [dict create \
+  slice   {} \
+  stream  i_core_clk \
+  seq     i_core_clk \
+  clk     i_core_clk \
+  regfile i_clk \
+  ctrl    i_clk \
+  sig     i_core_clk \
+  collect i_core_clk \
+  log     i_clk]
+set shift_port [dict create \
+  slice   i_clk \
+  stream  i_shift_clk \
+  seq     i_clk \
+  clk     {} \
+  regfile {} \
+  ctrl    {} \
+  sig     i_clk \
+  collect i_clk \
+  log     {}]
+
+set clock_ports {}
+set core_clock_port [dict get $core_port $unit]
+set shift_clock_port [dict get $shift_port $unit]
+
+if {$core_clock_port ne {}} {
+  create_clock -name core_clk -period $core_period [get_ports $core_clock_port]
+  lappend clock_ports $core_clock_port
+}
+
+# In the build the shift clock is the divider register, which toggles on the
+# core edge. A unit that takes it as a port gets it as a clock of twice the
+# core period whose rising edge falls on a core rising edge, and its paths
+# to and from the core clock are timed as in the build.
+if {$shift_clock_port ne {}} {
+  create_clock -name clk_shift -period $shift_period \
+    -waveform [list 0 [expr {$shift_period / 2}]] [get_ports $shift_clock_port]
+  lappend clock_ports $shift_clock_port
+}
+
+# The clock controller holds the divider itself
+if {$unit eq "clk"} {
+  set shift_div_pin [get_pins -of_objects [get_cells {u_shift_div.o_clk$_DFF*}] \
+                       -filter "direction == output"]
+  create_generated_clock -name clk_shift -source [get_ports i_core_clk] \
+    -divide_by $shift_divide $shift_div_pin
+  for {set d 0} {$d < $num_domains} {incr d} {
+    create_clock -name func_clk$d -period $func_period [get_ports "i_func_clk\[$d\]"]
+  }
+  lappend clock_ports i_func_clk* i_tester_clk
+
+  # Functional clocks have their own sources and are asynchronous to the
+  # core clock and to one another. Their crossings pass synchronizers.
+  set_clock_groups -asynchronous \
+    -group {core_clk clk_shift} \
+    -group func_clk0 \
+    -group func_clk1 \
+    -group func_clk2 \
+    -group func_clk3
+}
+
+# ============================================================================
+# Port environment
+# ============================================================================
+set data_inputs [delete_from_list [all_inputs] [get_ports $clock_ports]]
+
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
+set_load 2.0 [all_outputs]
+
+# Input and output delays as a fraction of the period of the port's clock.
+# The minimum output delay is the negative of the receiver's hold time.
+set in_max_share   0.20
+set in_min_share   0.05
+set out_max_share  0.20
+set out_min_share  -0.05
+
+proc port_delays {clock period inputs outputs} {
+  global in_max_share in_min_share out_max_share out_min_share
+  if {[llength $inputs] > 0} {
+    set_input_delay -clock $clock -max [expr {$in_max_share * $period}] $inputs
+    set_input_delay -clock $clock -min [expr {$in_min_share * $period}] $inputs
+  }
+  if {[llength $outputs] > 0} {
+    set_output_delay -clock $clock -max [expr {$out_max_share * $period}] $outputs
+    set_output_delay -clock $clock -min [expr {$out_min_share * $period}] $outputs
+  }
+}
+
+# ============================================================================
+# Port domains
+# ============================================================================
+# Ports of a two-clock unit that the core clock launches or captures. The
+# static configuration comes from register-file flops on the core clock. Every
+# other data port belongs to the shift clock.
+set core_ports [dict create \
+  slice   {} \
+  stream  {i_core_rst_n i_s_axis_* o_s_axis_tready o_m_axis_* i_m_axis_tready
+           i_part_en* i_chan_mode* i_warmup* i_chain_len* i_session_open i_abort
+           i_egress_clear o_proto_* o_end_of_set o_egress_idle o_ingress_idle
+           o_ingress_dropped* o_egress_discarded* o_stray} \
+  seq     {i_core_rst_n i_run o_run_done i_clear o_clear_ack o_capture_miss
+           o_pattern_index_core* o_capture_stats* i_mode* i_part_en* i_chain_len*
+           i_warmup* i_settle_fall* i_settle_rise* i_window_min* i_pattern_count*
+           i_reload_interval* i_snapshot_interval* i_mask_table* i_restart
+           i_restart_pattern* i_restart_seed_ptr* i_restart_reload_left*
+           i_restart_mask_ptr*} \
+  clk     {i_core_rst_n i_tester_sel o_core_rst_n i_shift_div* i_part_en*
+           i_clk_take o_clk_taken i_abort o_clk_released o_func_reset
+           o_func_reset_domain* o_take_late o_return_late o_func_late_domains*
+           o_tester_clk_lost o_capture_late i_capture_prog* o_test_mode*} \
+  regfile * \
+  ctrl    * \
+  sig     {i_core_rst_n i_part_en* i_chain_len* i_snap_select* i_checkpoint*
+           i_run i_restart i_clear o_restart_ready o_snap_count* i_snap_rd_en
+           i_snap_rd_addr* o_snap_rd_data* o_snap_status* o_snap_overflow} \
+  collect {i_core_rst_n i_mode* i_part_en* i_chain_len* i_pattern_count*
+           o_golden_pass* o_golden_fail* o_settled i_clear o_clear_ack
+           o_rec_valid i_rec_ready o_rec_data*} \
+  log     *]
+
+set core_patterns [dict get $core_ports $unit]
+set core_inputs  [delete_from_list \
+                   [get_ports -quiet -filter "direction == input" $core_patterns] \
+                   [get_ports -quiet $clock_ports]]
+set core_outputs [get_ports -quiet -filter "direction == output" $core_patterns]
+
+# Clock outputs of the clock controller carry no data delay, and each
+# functional reset belongs to its own domain
+set other_ports {}
+if {$unit eq "clk"} {
+  set other_ports [get_ports -quiet {o_clk_shift o_part_clk* i_func_rst_n*}]
+  for {set d 0} {$d < $num_domains} {incr d} {
+    port_delays func_clk$d $func_period [get_ports "i_func_rst_n\[$d\]"] {}
+  }
+}
+
+if {$core_clock_port ne {}} {
+  port_delays core_clk $core_period $core_inputs $core_outputs
+}
+if {$shift_clock_port ne {} || $unit eq "clk"} {
+  set shift_inputs  [delete_from_list $data_inputs [concat $core_inputs $other_ports]]
+  set shift_outputs [delete_from_list [all_outputs] [concat $core_outputs $other_ports]]
+  port_delays clk_shift $shift_period $shift_inputs $shift_outputs
+}
