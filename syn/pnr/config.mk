@@ -20,6 +20,8 @@ WJR_PNR_TOP_ctrl     = wjr_lbist_ctrl
 WJR_PNR_TOP_sig      = wjr_sig
 WJR_PNR_TOP_collect  = wjr_fail_collect
 WJR_PNR_TOP_log      = wjr_fail_log
+WJR_PNR_TOP_tap      = wjr_tap
+WJR_PNR_TOP_pin      = wjr_pin_router
 
 WJR_PNR_PARAMS_slice = NUM_CHAINS 128
 
@@ -34,16 +36,19 @@ export SDC_FILE           = $(WJR_ROOT)/syn/pnr/constraint.sdc
 export VERILOG_TOP_PARAMS = $(WJR_PNR_PARAMS_$(WJR_PNR_UNIT))
 export VERILOG_DEFINES    = -D WJR_ASAP7 -D WJR_NUM_PARTITIONS=2 -D WJR_NUM_CHAINS=128
 
-# Sources of the central-compute file list, comment lines dropped
+# Sources of the build that holds the unit, comment lines dropped
+WJR_PNR_BUILD            = $(if $(filter tap pin,$(WJR_PNR_UNIT)),wjr_lbist_cam,wjr_lbist_cc)
 export VERILOG_FILES     := $(addprefix $(WJR_ROOT)/, \
-                              $(shell grep -v '^[[:space:]]*//' $(WJR_ROOT)/rtl/wjr_lbist_cc.f))
+                              $(shell grep -v '^[[:space:]]*//' $(WJR_ROOT)/rtl/$(WJR_PNR_BUILD).f))
 
 # ============================================================================
 # Floorplan, placement and repair
 # ============================================================================
-# The register file drives the whole configuration out of its ports, so its
-# die is sized by the pin count rather than by its cells
+# The register file drives the whole configuration out of its ports and the
+# session control takes all of it in, so their dies are sized by the pin
+# count rather than by their cells
 WJR_PNR_UTIL_regfile = 28
+WJR_PNR_UTIL_ctrl    = 2
 
 export CORE_UTILIZATION       ?= $(or $(WJR_PNR_UTIL_$(WJR_PNR_UNIT)),40)
 export PLACE_DENSITY_LB_ADDON ?= 0.20

@@ -13,6 +13,8 @@ set core_period   2083
 set shift_divide  2
 set shift_period  [expr {$shift_divide * $core_period}]
 set func_period   2083
+set tester_period 10000
+set tck_period    20000
 set num_domains   4
 
 # Clock ports of each unit
@@ -25,7 +27,9 @@ set core_port [dict create \
   ctrl    i_clk \
   sig     i_core_clk \
   collect i_core_clk \
-  log     i_clk]
+  log     i_clk \
+  tap     i_core_clk \
+  pin     {}]
 set shift_port [dict create \
   slice   i_clk \
   stream  i_shift_clk \
@@ -35,7 +39,9 @@ set shift_port [dict create \
   ctrl    {} \
   sig     i_clk \
   collect i_clk \
-  log     {}]
+  log     {} \
+  tap     {} \
+  pin     i_clk]
 
 set clock_ports {}
 set core_clock_port [dict get $core_port $unit]
@@ -77,30 +83,66 @@ if {$unit eq "clk"} {
     -group func_clk3
 }
 
+# The TAP runs on TCK, which the tester drives with no relation to the core
+# clock. Its crossings pass the access handshake and synchronizers. The
+# start status comes from shift-domain flops, so a virtual shift clock gives
+# those ports their launch edge.
+if {$unit eq "tap"} {
+  create_clock -name tck -period $tck_period [get_ports i_tck]
+  create_clock -name clk_shift -period $shift_period \
+    -waveform [list 0 [expr {$shift_period / 2}]]
+  lappend clock_ports i_tck
+  set_clock_groups -asynchronous \
+    -group {core_clk clk_shift} \
+    -group tck
+}
+
+# In a tester session the pin router's clock is the tester clock, and in
+# every other session the divided core clock. Both are declared on its
+# clock port, and the mux in front never passes both, so they are
+# exclusive. The static configuration comes from core-clock flops, given a
+# virtual core clock here. It is locked while a session runs, so it holds
+# still across the tester clock.
+if {$unit eq "pin"} {
+  create_clock -name tester_clk -period $tester_period -add [get_ports i_clk]
+  create_clock -name core_clk -period $core_period
+  set_clock_groups -logically_exclusive \
+    -group clk_shift \
+    -group tester_clk
+  set_clock_groups -asynchronous \
+    -group {core_clk clk_shift} \
+    -group tester_clk
+}
+
 # ============================================================================
 # Port environment
 # ============================================================================
-set data_inputs [delete_from_list [all_inputs] [get_ports $clock_ports]]
+set data_inputs [delete_from_list [all_inputs] [get_ports -quiet $clock_ports]]
 
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 set_load 2.0 [all_outputs]
 
-# Input and output delays as a fraction of the period of the port's clock.
-# The minimum output delay is the negative of the receiver's hold time.
+# Maximum delays share the period of the port's clock between the driving
+# unit, the wire and the receiving unit.
 set in_max_share   0.20
-set in_min_share   0.05
 set out_max_share  0.20
-set out_min_share  -0.05
+
+# Minimum delays are one hold budget in picoseconds for every clock. A unit
+# keeps each output stable for that long after the clock edge and counts on
+# the same from each input, so two units joined port to port meet hold when
+# their clock ports see the same edge. A share of the period would ask for
+# 100 to 200 ps of hold buffers on every port of a unit.
+set hold_budget    25
 
 proc port_delays {clock period inputs outputs} {
-  global in_max_share in_min_share out_max_share out_min_share
+  global in_max_share out_max_share hold_budget
   if {[llength $inputs] > 0} {
     set_input_delay -clock $clock -max [expr {$in_max_share * $period}] $inputs
-    set_input_delay -clock $clock -min [expr {$in_min_share * $period}] $inputs
+    set_input_delay -clock $clock -min $hold_budget $inputs
   }
   if {[llength $outputs] > 0} {
     set_output_delay -clock $clock -max [expr {$out_max_share * $period}] $outputs
-    set_output_delay -clock $clock -min [expr {$out_min_share * $period}] $outputs
+    set_output_delay -clock $clock -min [expr {-$hold_budget}] $outputs
   }
 }
 
@@ -134,7 +176,10 @@ set core_ports [dict create \
   collect {i_core_rst_n i_mode* i_part_en* i_chain_len* i_pattern_count*
            o_golden_pass* o_golden_fail* o_settled i_clear o_clear_ack
            o_rec_valid i_rec_ready o_rec_data*} \
-  log     *]
+  log     * \
+  tap     {i_core_rst_n o_tap_reset o_tap_req o_tap_write o_tap_addr* o_tap_wdata*
+           i_tap_ack i_tap_rdata* i_tap_err i_busy} \
+  pin     {i_mode* i_part_en* i_chan_mode* i_pin_base* i_deskew*}]
 
 set core_patterns [dict get $core_ports $unit]
 set core_inputs  [delete_from_list \
@@ -152,10 +197,20 @@ if {$unit eq "clk"} {
   }
 }
 
-if {$core_clock_port ne {}} {
+# TAP pins move on TCK, and the tester pins on the tester clock
+if {$unit eq "tap"} {
+  set other_ports [get_ports {i_trst_n i_tms i_tdi o_tdo o_tdo_en}]
+  port_delays tck $tck_period [get_ports {i_trst_n i_tms i_tdi}] [get_ports {o_tdo o_tdo_en}]
+}
+if {$unit eq "pin"} {
+  set other_ports [get_ports {i_tester_si* o_tester_so*}]
+  port_delays tester_clk $tester_period [get_ports i_tester_si*] [get_ports o_tester_so*]
+}
+
+if {$core_clock_port ne {} || $unit eq "pin"} {
   port_delays core_clk $core_period $core_inputs $core_outputs
 }
-if {$shift_clock_port ne {} || $unit eq "clk"} {
+if {$shift_clock_port ne {} || $unit in {clk tap}} {
   set shift_inputs  [delete_from_list $data_inputs [concat $core_inputs $other_ports]]
   set shift_outputs [delete_from_list [all_outputs] [concat $core_outputs $other_ports]]
   port_delays clk_shift $shift_period $shift_inputs $shift_outputs
