@@ -222,3 +222,140 @@ Build             Result
 ``wjr_lbist_cc``  Pass, every listed output known over 400 core cycles
 ``wjr_lbist_cam`` Pass, every listed output known over 400 core cycles
 ================= =====================================================
+
+Layout
+======
+
+Method
+------
+
+``make pnr`` runs the whole OpenROAD flow on ASAP7, from synthesis to the
+final database, on the reduced build: ``wjr_lbist_cc`` with two partitions
+of 128 chains (``WJR_NUM_PARTITIONS=2``, ``WJR_NUM_CHAINS=128``). The flat
+ASAP7 netlist of that build has 84,607 cells and 7 macros (flow synthesis
+step of the whole build, run once). That is over the 40,000 cells above
+which the build is laid out unit by unit, and over the size that a layout
+on a 24 GB machine can hold, so every unit module is laid out as its own
+top. The TAP and the pin router of the camera build are laid out the same
+way, with the sizes of the reduced build. The logic of ``wjr_lbist_core``
+outside its units (the seed-table read and the wiring between units) is not
+laid out on its own.
+
+One flow configuration and one SDC serve every unit. The make variable
+``WJR_PNR_UNIT`` selects the unit, and the configuration takes the top
+module, its parameters and its die size from that name. The files are
+listed below.
+
+============================== ===============================================
+File                           Contents
+============================== ===============================================
+``syn/pnr/config.mk``          Flow configuration of every unit
+``syn/pnr/constraint.sdc``     Clocks, port delays and exceptions of every unit
+``syn/pnr/signoff.tcl``        Unrouted nets and worst slack per clock and
+                               corner on the final database
+``syn/pnr/check.py``           Pass criteria and the result table
+============================== ===============================================
+
+The targets are listed below. Each unit has its own work folder under
+``build/pnr``.
+
+======================= ======================================================
+Target                  Run
+======================= ======================================================
+``make pnr``            Every unit one after another, then the check of all
+``make pnr-<unit>``     One unit, then its check
+======================= ======================================================
+
+The units are listed below, biggest first, with the flat cell count of the
+flow's synthesis step.
+
+========== ======================== ========= ======= ============ ==============
+Unit       Top                      Cells     Macros  Port bits    Utilization
+========== ======================== ========= ======= ============ ==============
+regfile    ``wjr_regfile``          26,074    0       4,556        28%
+sig        ``wjr_sig``              24,604    2       2,819        40%
+stream     ``wjr_stream_port``      12,247    4       373          40%
+collect    ``wjr_fail_collect``     6,949     0       539          40%
+seq        ``wjr_seq``              5,497     0       1,249        40%
+slice      ``wjr_partition_slice``  2,794     0       796          40%
+ctrl       ``wjr_lbist_ctrl``       1,911     0       4,224        2%
+log        ``wjr_fail_log``         1,093     1       248          40%
+clk        ``wjr_clk_ctrl``         947       0       70           40%
+pin        ``wjr_pin_router``
+tap        ``wjr_tap``
+========== ======================== ========= ======= ============ ==============
+
+The register file drives the whole configuration out of its ports and the
+session control takes all of it in, so the pins set the size of their dies.
+The reduced build has two partition slices, and one is laid out.
+
+Constraints
+-----------
+
+The clocks are those of the specification, each on the unit's own clock
+port. The table below gives them.
+
+============== ============ ======================================================
+Clock          Period (ps)  Source in the unit
+============== ============ ======================================================
+``core_clk``   2,083        Core clock port (480 MHz)
+``clk_shift``  4,166        Shift clock port, rising with every second core edge
+                            (240 MHz). In the clock controller, the divider
+                            register as a clock generated from the core clock.
+``func_clk0``  2,083        Functional clock ports of the clock controller
+to ``3``                    (480 MHz)
+``tester_clk`` 10,000       Pin router clock port, beside ``clk_shift`` (100 MHz)
+``tck``        20,000       TAP clock port (50 MHz)
+============== ============ ======================================================
+
+The shift clock is made from the core clock in the build, so the paths
+between the two are timed in every unit that has both. Every data port has
+a maximum and a minimum delay from the clock that launches or captures it
+on the other side. The static configuration comes from register-file flops,
+so it is given the core clock in every unit that has one. The pin router
+has no core clock, and its configuration inputs are given the shift clock
+with the latest core edge inside the shift period added to their maximum
+delay. The shift-domain status inputs of the TAP are given the core clock
+with the shift period.
+
+The maximum delays are 20% of the period on inputs and outputs. The
+minimum delays are one hold budget of 25 ps for every clock: a unit keeps
+each output for 25 ps after the clock edge and counts on the same from each
+input. A share of the period, as in ``make synth``, would ask for 100 to
+200 ps of hold buffers on every port. Every delay is taken from the clock
+edge at one register of the unit (``-reference_pin``), so it moves with the
+unit's clock tree. In the build one balanced tree feeds the registers on
+both sides of a port, and a delay taken from the clock port would leave the
+whole insertion delay of the tree as hold to repair. The clock outputs of
+the clock controller carry no data delay.
+
+The exceptions are listed below. None of them covers a path that the
+design relies on, because every crossing they cut passes a synchronizer or a
+handshake, or carries configuration that is locked while a session runs.
+
+============ ============================================= ==================================
+Unit         Exception                                     Reason
+============ ============================================= ==================================
+clk          Functional clocks asynchronous to the core     Own sources, every crossing
+             and shift clocks and to one another            synchronized
+tap          TCK asynchronous to the core clock             Access handshake and
+                                                            synchronizers
+pin          ``clk_shift`` and ``tester_clk`` logically     The clock mux passes one of them,
+             exclusive                                      and the configuration is locked
+                                                            in a session
+============ ============================================= ==================================
+
+The flow repairs setup and hold with a margin of 20 ps, at both corners
+(``WC`` and ``BC``).
+
+Pass Criteria
+-------------
+
+A unit passes when every signal net is routed, the detailed router reports
+no DRC violation, and no clock has negative setup or hold slack at ``WC`` or
+``BC`` after routing, with the parasitics extracted from the routed
+database. ``syn/pnr/signoff.tcl`` writes the net count, the unrouted nets
+and the worst slack of every clock, corner and check. ``syn/pnr/check.py``
+reads that report and the flow's metrics of synthesis, routing and the final
+step. It fails on a missing report or metric, on a line it does not
+understand and on any violation, and ``make pnr`` fails with it.

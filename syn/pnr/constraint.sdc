@@ -84,33 +84,24 @@ if {$unit eq "clk"} {
 }
 
 # The TAP runs on TCK, which the tester drives with no relation to the core
-# clock. Its crossings pass the access handshake and synchronizers. The
-# start status comes from shift-domain flops, so a virtual shift clock gives
-# those ports their launch edge.
+# clock. Its crossings pass the access handshake and synchronizers.
 if {$unit eq "tap"} {
   create_clock -name tck -period $tck_period [get_ports i_tck]
-  create_clock -name clk_shift -period $shift_period \
-    -waveform [list 0 [expr {$shift_period / 2}]]
   lappend clock_ports i_tck
   set_clock_groups -asynchronous \
-    -group {core_clk clk_shift} \
+    -group core_clk \
     -group tck
 }
 
 # In a tester session the pin router's clock is the tester clock, and in
 # every other session the divided core clock. Both are declared on its
-# clock port, and the mux in front never passes both, so they are
-# exclusive. The static configuration comes from core-clock flops, given a
-# virtual core clock here. It is locked while a session runs, so it holds
-# still across the tester clock.
+# clock port. The mux in front never passes both, and the configuration that
+# the shift clock launches here is locked while a session runs, so nothing
+# crosses between the two.
 if {$unit eq "pin"} {
   create_clock -name tester_clk -period $tester_period -add [get_ports i_clk]
-  create_clock -name core_clk -period $core_period
   set_clock_groups -logically_exclusive \
     -group clk_shift \
-    -group tester_clk
-  set_clock_groups -asynchronous \
-    -group {core_clk clk_shift} \
     -group tester_clk
 }
 
@@ -129,20 +120,32 @@ set out_max_share  0.20
 
 # Minimum delays are one hold budget in picoseconds for every clock. A unit
 # keeps each output stable for that long after the clock edge and counts on
-# the same from each input, so two units joined port to port meet hold when
-# their clock ports see the same edge. A share of the period would ask for
-# 100 to 200 ps of hold buffers on every port of a unit.
+# the same from each input. A share of the period would ask for 100 to
+# 200 ps of hold buffers on every port of a unit.
 set hold_budget    25
 
-proc port_delays {clock period inputs outputs} {
+# Every port delay is taken from the clock edge at a register of the unit,
+# so it moves with the clock tree. In the build one balanced tree feeds the
+# registers on both sides of a port, and a delay from the clock port would
+# leave the whole insertion delay of the tree as hold to be repaired.
+proc reference_pin {clock} {
+  return [lindex [all_registers -rise_clock $clock -edge_triggered -clock_pins] 0]
+}
+
+proc port_delays {clock period inputs outputs {launch_offset 0}} {
   global in_max_share out_max_share hold_budget
+  set reference [reference_pin $clock]
+  set options [list -clock $clock]
+  if {$reference ne {}} {
+    lappend options -reference_pin $reference
+  }
   if {[llength $inputs] > 0} {
-    set_input_delay -clock $clock -max [expr {$in_max_share * $period}] $inputs
-    set_input_delay -clock $clock -min $hold_budget $inputs
+    set_input_delay {*}$options -max [expr {$launch_offset + $in_max_share * $period}] $inputs
+    set_input_delay {*}$options -min $hold_budget $inputs
   }
   if {[llength $outputs] > 0} {
-    set_output_delay -clock $clock -max [expr {$out_max_share * $period}] $outputs
-    set_output_delay -clock $clock -min [expr {-$hold_budget}] $outputs
+    set_output_delay {*}$options -max [expr {$out_max_share * $period}] $outputs
+    set_output_delay {*}$options -min [expr {-$hold_budget}] $outputs
   }
 }
 
@@ -179,7 +182,7 @@ set core_ports [dict create \
   log     * \
   tap     {i_core_rst_n o_tap_reset o_tap_req o_tap_write o_tap_addr* o_tap_wdata*
            i_tap_ack i_tap_rdata* i_tap_err i_busy} \
-  pin     {i_mode* i_part_en* i_chan_mode* i_pin_base* i_deskew*}]
+  pin     {}]
 
 set core_patterns [dict get $core_ports $unit]
 set core_inputs  [delete_from_list \
@@ -207,10 +210,26 @@ if {$unit eq "pin"} {
   port_delays tester_clk $tester_period [get_ports i_tester_si*] [get_ports o_tester_so*]
 }
 
-if {$core_clock_port ne {} || $unit eq "pin"} {
+# The pin router has no core clock. Its configuration inputs come from
+# core-clock flops, at the latest from the core edge halfway through the
+# shift period.
+if {$unit eq "pin"} {
+  set other_ports [concat $other_ports [get_ports {i_mode* i_part_en* i_chan_mode* i_pin_base* i_deskew*}]]
+  port_delays clk_shift $core_period [get_ports {i_mode* i_part_en* i_chan_mode* i_pin_base* i_deskew*}] {} \
+    $core_period
+}
+
+# The start status of the TAP comes from shift-clock flops, whose edges fall
+# on core edges
+if {$unit eq "tap"} {
+  set other_ports [concat $other_ports [get_ports {i_start_ready i_started}]]
+  port_delays core_clk $shift_period [get_ports {i_start_ready i_started}] {}
+}
+
+if {$core_clock_port ne {}} {
   port_delays core_clk $core_period $core_inputs $core_outputs
 }
-if {$shift_clock_port ne {} || $unit in {clk tap}} {
+if {$shift_clock_port ne {} || $unit eq "clk"} {
   set shift_inputs  [delete_from_list $data_inputs [concat $core_inputs $other_ports]]
   set shift_outputs [delete_from_list [all_outputs] [concat $core_outputs $other_ports]]
   port_delays clk_shift $shift_period $shift_inputs $shift_outputs
