@@ -68,12 +68,12 @@ def check_unit(work, unit):
     reports = base / "reports" / "asap7" / unit / "base"
     failures = []
 
-    synth = load_json(logs / "1_synth.json")
+    floorplan = load_json(logs / "2_1_floorplan.json")
     route = load_json(logs / "5_2_route.json")
     final = load_json(logs / "6_report.json")
     nets, unrouted, slack = read_signoff(reports / "7_signoff.rpt")
 
-    cells = metric(synth, "synth__design__instance__count__stdcell", "1_synth.json")
+    cells = metric(floorplan, "floorplan__design__instance__count__stdcell", "2_1_floorplan.json")
     macros = metric(final, "finish__design__instance__count__macros", "6_report.json")
     area = metric(final, "finish__design__instance__area", "6_report.json")
     drc = metric(route, "detailedroute__route__drc_errors", "5_2_route.json")
