@@ -366,20 +366,21 @@ Results
 The table below gives the figures that ``make pnr`` prints for each unit:
 the synthesized cells, the macros, the final area (cells and macros), the
 router DRC count and the worst setup and hold slack over the clocks of the
-unit at each corner. A unit without figures has not finished its layout.
+unit at each corner. A unit without figures had not finished its layout
+when the table was last updated.
 
 ========== ======== ====== ========== ===== ========== ========= ========== =========
 Unit       Cells    Macros Area (um2) DRC   Setup WC   Hold WC   Setup BC   Hold BC
 ========== ======== ====== ========== ===== ========== ========= ========== =========
-regfile    26,074   0
-sig        24,604   2
-stream     12,247   4
-collect    6,949    0
-seq        5,497    0
-slice      2,794    0
-ctrl       1,911    0
-log        1,093    1
-clk        947      0
-pin                 0
-tap                 0
+regfile
+sig
+stream
+collect
+seq
+slice
+ctrl
+log
+clk
+pin
+tap
 ========== ======== ====== ========== ===== ========== ========= ========== =========
