@@ -30,8 +30,7 @@ COVERAGE_MAKE_ARGS := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 # Cover points and covergroup bins (names or patterns) that no test hits yet,
 # each group a line of the known issues in the README. They are reported but
 # do not fail the target.
-COVERAGE_KNOWN_ISSUES := c_abort_in_double \
-                         cg_last_stall.cp_cause.egress_full \
+COVERAGE_KNOWN_ISSUES := cg_last_stall.cp_cause.egress_full \
                          cg_abort.x_cause_phase.protocol_x_handover \
                          cg_abort.x_cause_phase.protocol_x_settle \
                          cg_abort.x_cause_phase.protocol_x_pulse_1 \

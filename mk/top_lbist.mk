@@ -42,11 +42,6 @@ $(eval $(call lbist_test,test-lbist-checkpoints,lbist_checkpoints,checkpoints_sh
 $(eval $(call top_test,test-lbist-stream-log,lbist_stream_log,$(LBIST_SEEDS)))
 $(eval $(call top_test,test-lbist-abort,lbist_abort,$(LBIST_SEEDS)))
 $(eval $(call top_test,test-lbist-abort-phases,lbist_abort_phases,$(LBIST_SEEDS)))
-
-# On seed 2 the hand-over assertion a_released_caught_up fails for ten core
-# cycles right after the power-up reset, with one functional clock at 50 MHz.
-# The README lists it.
-TEST_KNOWN_ISSUES += test-lbist-abort-phases
 $(eval $(call top_test,test-lbist-handshake,lbist_handshake,$(LBIST_SEEDS)))
 $(eval $(call lbist_test,test-lbist-fail-burst,lbist_fail_burst,burst_start burst_restart burst_close))
 $(eval $(call lbist_test,test-lbist-restart-reads,lbist_restart_reads,reads_full reads_busy))
