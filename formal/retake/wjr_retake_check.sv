@@ -1,0 +1,140 @@
+// ============================================================================
+// wjr_retake_check.sv : Clocks, start toggle and gate exclusion check
+// ============================================================================
+
+`ifndef WJR_RETAKE_RESET_EDGES
+`define WJR_RETAKE_RESET_EDGES 3
+`endif
+
+`ifndef WJR_RETAKE_FUNC_EDGES
+`define WJR_RETAKE_FUNC_EDGES 0
+`endif
+
+// Read by the Yosys Verilog frontend in the proof, for its global clock
+module wjr_retake_check #(
+  parameter int unsigned RESET_EDGES = `WJR_RETAKE_RESET_EDGES,
+  parameter int unsigned FUNC_EDGES  = `WJR_RETAKE_FUNC_EDGES
+) (
+  input  logic i_sample_clk,
+  // Clocks and reset
+  input  logic i_core_clk,
+  input  logic i_core_rst_n,
+  input  logic i_func_clk,
+  // Hand-over and sequencer state
+  input  logic i_in_session,
+  input  logic i_session,
+  input  logic i_capture_open,
+  // Start toggle choice
+  input  logic i_start_toggle,
+  // Gate latches of the OCC
+  input  logic i_func_latched,
+  input  logic i_shift_latched,
+  // Start toggle of the OCC
+  output logic o_start,
+  output logic o_start_sent,
+  output logic o_check_en
+);
+
+  localparam int unsigned RESET_CNT_WIDTH = $clog2(RESET_EDGES + 1);
+  localparam int unsigned FUNC_CNT_WIDTH = $clog2(FUNC_EDGES + 2);
+
+  // ==========================================================================
+  // Sample clock
+  // ==========================================================================
+  // One sample per proof step. Simulation drives it faster than every edge
+  // of the other clocks.
+`ifdef FORMAL
+  (* gclk *) wire step_clk;
+`else
+  wire step_clk;
+
+  assign step_clk = i_sample_clk;
+`endif
+
+  logic core_prev_r = 1'b0;
+  logic func_prev_r = 1'b0;
+  logic core_rise;
+  logic func_rise;
+
+  always_ff @(posedge step_clk) begin
+    core_prev_r <= i_core_clk;
+    func_prev_r <= i_func_clk;
+  end
+
+  assign core_rise = i_core_clk & ~core_prev_r;
+  assign func_rise = i_func_clk & ~func_prev_r;
+
+  // ==========================================================================
+  // Start toggle
+  // ==========================================================================
+  // The OCC's start may change outside the hand-over and the session, and
+  // once in every capture window that the sequencer opens in a session
+  logic start_r = 1'b0;
+  logic sent_r = 1'b0;
+  logic toggle_ok;
+
+  assign toggle_ok    = ~i_in_session | (i_session & i_capture_open & ~sent_r);
+  assign o_start      = start_r ^ i_start_toggle;
+  assign o_start_sent = sent_r | (i_start_toggle & i_capture_open);
+
+  always_ff @(posedge step_clk) begin
+    start_r <= o_start;
+    sent_r  <= o_start_sent & i_capture_open;
+  end
+
+  // ==========================================================================
+  // Check enable
+  // ==========================================================================
+  // The core reset is low on the first FUNC_EDGES functional edges and on
+  // RESET_EDGES core edges after them, then free
+  logic [RESET_CNT_WIDTH-1:0] reset_edges_r = '0;
+  logic [ FUNC_CNT_WIDTH-1:0] func_edges_r = '0;
+  logic                       check_en;
+
+  always_ff @(posedge step_clk) begin
+    if (core_rise && func_edges_r >= FUNC_CNT_WIDTH'(FUNC_EDGES)
+        && reset_edges_r != RESET_CNT_WIDTH'(RESET_EDGES)) begin
+      reset_edges_r <= reset_edges_r + 1'b1;
+    end
+    if (func_rise && func_edges_r < FUNC_CNT_WIDTH'(FUNC_EDGES)) begin
+      func_edges_r <= func_edges_r + 1'b1;
+    end
+  end
+
+  assign check_en   = (reset_edges_r == RESET_CNT_WIDTH'(RESET_EDGES));
+  assign o_check_en = check_en;
+
+  // ==========================================================================
+  // Properties for the proof
+  // ==========================================================================
+`ifdef FORMAL
+  // A core cycle is two steps, and a functional phase one step or more
+  always_comb begin
+    assume (i_core_clk != core_prev_r);
+    assume (check_en || !i_core_rst_n);
+`ifdef WJR_RETAKE_POWER_UP_ONLY
+    assume (!check_en || i_core_rst_n);
+`endif
+    assume (toggle_ok || !i_start_toggle);
+  end
+
+  always_comb begin
+    if (check_en) begin
+      assert (!(i_shift_latched && i_func_latched));
+    end
+  end
+`endif
+
+  // ==========================================================================
+  // Assertions for simulation
+  // ==========================================================================
+`ifndef FORMAL
+  a_retake_exclusive :
+  assert property (@(posedge step_clk) disable iff (!check_en)
+    !(i_shift_latched && i_func_latched));
+
+  a_retake_start_rule :
+  assert property (@(posedge step_clk) i_start_toggle |-> toggle_ok);
+`endif
+
+endmodule
