@@ -1,5 +1,5 @@
 # ============================================================================
-# formal.mk : Abort bound proof and its assertion run
+# formal.mk : Abort bound and gate exclusion proofs, assertion runs
 # ============================================================================
 
 FORMAL_BUILD       := $(BUILD_DIR)/formal
@@ -65,3 +65,40 @@ formal-abort-sva: $(FORMAL_BUILD)/abort_sva/sim
 # Functional resets inside sessions as well
 formal-abort-sva-reset: $(FORMAL_BUILD)/abort_sva/sim
 	$(call abort_sva,formal-abort-sva-reset,$(FORMAL_ABORT_RESET_SEEDS),+FUNC_RESET_ANYTIME)
+
+# ============================================================================
+# Gate exclusion after a retake
+# ============================================================================
+FORMAL_RETAKE_SEEDS ?= 1 2 3 4
+
+RETAKE_TB := formal/retake/wjr_retake_check.sv formal/retake/wjr_retake_formal.sv \
+             formal/retake/wjr_retake_tb.sv
+
+.PHONY: formal-retake formal-retake-proof formal-retake-sva
+
+formal-retake: formal-retake-proof formal-retake-sva
+
+formal-retake-proof:
+	@mkdir -p $(FORMAL_BUILD)
+	cd formal/retake && TMPDIR=/tmp $(SBY) -f -j 1 --prefix ../../$(FORMAL_BUILD)/retake \
+	  retake.sby prove
+	@echo "PASS formal-retake-proof"
+
+$(FORMAL_BUILD)/retake_sva/sim: $(ABORT_RTL) $(RETAKE_TB) rtl/common.f rtl/clk.f mk/formal.mk
+	@mkdir -p $(@D)
+	$(VERILATOR) $(ABORT_VFLAGS) --top-module wjr_retake_tb -Mdir $(@D)/obj -o ../sim \
+	  $(ABORT_RTL) $(RETAKE_TB) > $(@D)/build.log 2>&1 || { tail -n 40 $(@D)/build.log; exit 1; }
+
+# A run passes only with its PASS line, no failed assertion and a clean exit
+formal-retake-sva: $(FORMAL_BUILD)/retake_sva/sim
+	@failed=""; for seed in $(FORMAL_RETAKE_SEEDS); do \
+	  log=$(FORMAL_BUILD)/retake_sva/seed$$seed.log; \
+	  $< +verilator+seed+$$seed +verilator+rand+reset+2 > $$log 2>&1; code=$$?; \
+	  if grep -q '^PASS retake_sva:' $$log && ! grep -q '%Error' $$log && [ $$code -eq 0 ]; then \
+	    grep '^PASS retake_sva:' $$log | sed "s/^PASS retake_sva:/PASS retake_sva seed $$seed:/"; \
+	  else \
+	    grep -m 3 -E '^FAIL|%Error' $$log; failed="$$failed $$seed"; \
+	  fi; \
+	done; \
+	if [ -n "$$failed" ]; then echo "FAIL formal-retake-sva: seeds$$failed"; exit 1; fi; \
+	echo "PASS formal-retake-sva: seeds $(FORMAL_RETAKE_SEEDS)"

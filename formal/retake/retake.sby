@@ -13,8 +13,7 @@ prove: abc pdr
 bmc: smtbmc yices
 
 [script]
-bmc: read_verilog -formal -sv -DWJR_RETAKE_FUNC_EDGES=6 wjr_retake_check.sv
-prove: read_verilog -formal -sv wjr_retake_check.sv
+read_verilog -formal -sv wjr_retake_check.sv
 read_slang -D FORMAL -D SYNTHESIS -D WJR_NUM_PARTITIONS=2 --top wjr_retake_formal wjr_lbist_pkg.sv wjr_sync_bit.sv wjr_clk_gate.sv wjr_shift_div.sv wjr_pulse_gen.sv wjr_occ.sv wjr_clk_handover.sv wjr_clk_part_out.sv wjr_retake_formal.sv
 prep -flatten -top wjr_retake_formal
 

@@ -117,12 +117,6 @@ module wjr_retake_check #(
 `endif
     assume (toggle_ok || !i_start_toggle);
   end
-
-  always_comb begin
-    if (check_en) begin
-      assert (!(i_shift_latched && i_func_latched));
-    end
-  end
 `endif
 
   // ==========================================================================

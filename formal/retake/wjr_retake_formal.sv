@@ -24,6 +24,7 @@ module wjr_retake_formal
   // Answers of the other three OCCs
   input  logic       [    NUM_DOMAINS-2:0]               i_other_ready,
   input  logic       [    NUM_DOMAINS-2:0][TAKE_CODE_WIDTH-1:0] i_other_echo,
+  input  logic       [    NUM_DOMAINS-2:0]               i_other_heartbeat,
   input  logic       [    NUM_DOMAINS-1:0]               i_func_rst_core_n,
   // Sequencer choices, shift domain
   input  logic                                           i_advance,
@@ -71,11 +72,14 @@ module wjr_retake_formal
   logic [NUM_DOMAINS-1:0][TAKE_CODE_WIDTH-1:0] take_code;
   logic [NUM_DOMAINS-1:0]                      ready_core;
   logic [NUM_DOMAINS-1:0]                      late;
+  logic [NUM_DOMAINS-1:0]                      heartbeat;
   logic                                        occ_shift_ready;
   logic [TAKE_CODE_WIDTH-1:0]                  occ_take_echo;
+  logic                                        occ_heartbeat;
 
   assign shift_ready = {i_other_ready, occ_shift_ready};
   assign take_echo   = {i_other_echo, occ_take_echo};
+  assign heartbeat   = {i_other_heartbeat, occ_heartbeat};
 
   /* verilator lint_off PINCONNECTEMPTY */
   wjr_clk_handover #(
@@ -99,6 +103,7 @@ module wjr_retake_formal
     .o_stop             (stop),
     .i_shift_ready      (shift_ready),
     .i_take_echo        (take_echo),
+    .i_heartbeat        (heartbeat),
     .i_func_rst_core_n  (i_func_rst_core_n),
     .o_take_code        (take_code),
     .o_ready            (ready_core),
@@ -163,6 +168,7 @@ module wjr_retake_formal
     .o_done       (occ_done),
     .o_shift_ready(occ_shift_ready),
     .o_take_echo  (occ_take_echo),
+    .o_heartbeat  (occ_heartbeat),
     .o_part_clk   (o_part_clk)
   );
 
@@ -236,7 +242,7 @@ module wjr_retake_formal
   // ahead of earlier ones, and an open functional branch or a low
   // shift-ready goes with an even count.
   localparam int unsigned STAGE_COUNT = 6;
-  localparam int unsigned INVARIANT_COUNT = 20;
+  localparam int unsigned INVARIANT_COUNT = 25;
 
   function automatic logic [1:0] gray_index(input logic [1:0] code);
     return {code[1], code[1] ^ code[0]};
@@ -246,9 +252,11 @@ module wjr_retake_formal
   logic [                1:0] stage_lag       [STAGE_COUNT];
   logic [                1:0] ready_stage;
   logic                       flushed;
+  logic [                3:0] beats_seen;
+  logic [                3:0] beats_made;
   logic [INVARIANT_COUNT-1:0] invariant;
 
-  assign flushed        = 1'b1;
+  assign flushed        = u_handover.heartbeat_done[0];
   assign stage_code[0]  = u_occ.u_core_sync.stage_r[0][2:1];
   assign stage_code[1]  = u_occ.code_sync;
   assign stage_code[2]  = u_occ.code_branch_r;
@@ -257,6 +265,15 @@ module wjr_retake_formal
   assign stage_code[5]  = u_handover.u_ready_sync.stage_r[1][NUM_DOMAINS+:2];
   assign ready_stage[0] = u_handover.u_ready_sync.stage_r[0][0];
   assign ready_stage[1] = u_handover.u_ready_sync.stage_r[1][0];
+
+  // Heartbeat changes counted or on their way through the core's
+  // synchronizer, and with the one not yet sampled
+  assign beats_seen = 4'(u_handover.heartbeat_cnt_r[0])
+                    + 4'(u_handover.heartbeat_core[0] != u_handover.heartbeat_prev_r[0])
+                    + 4'(u_handover.u_heartbeat_sync.stage_r[0][0]
+                         != u_handover.u_heartbeat_sync.stage_r[1][0]);
+  assign beats_made = beats_seen
+                    + 4'(u_occ.heartbeat_r != u_handover.u_heartbeat_sync.stage_r[0][0]);
 
   for (genvar k = 0; k < STAGE_COUNT; k++) begin : g_lag
     assign stage_lag[k] = gray_index(take_code[0]) - gray_index(stage_code[k]);
@@ -275,23 +292,37 @@ module wjr_retake_formal
     invariant[10] = !(session && !in_session);
     invariant[11] = !(u_handover.stop_r && in_session);
     invariant[12] = !(!in_session && ^take_code[0]);
-    invariant[13] = !(in_session && !(^take_code[0] || late[0]));
+    invariant[13] = !(session && !(^take_code[0]));
     invariant[14] = !(session && late[0]);
     invariant[15] = !flushed || !(session && !u_handover.ready_ok[0]);
     invariant[16] = !(shift_latched && !(shift_busy[0] || shift_en[0]));
     invariant[17] = !flushed || !(u_handover.ready_ok[0] && ^take_code[0] && u_occ.func_branch_r);
+    invariant[18] = flushed || take_code[0] == '0;
+
+    // Before the count is reached every change after the first took a
+    // functional edge since the core reset, and each edge moves a zero
+    // count one stage further
+    for (int k = 0; k < 4; k++) begin
+      invariant[19+k] = flushed || beats_made < 4'(k + 2) || stage_code[k] == '0;
+    end
+    invariant[23] = flushed || beats_seen < 4'(6) || stage_code[4] == '0;
+    invariant[24] = flushed || 4'(u_handover.heartbeat_cnt_r[0])
+                             + 4'(u_handover.heartbeat_core[0] != u_handover.heartbeat_prev_r[0])
+                             < 4'(6) || stage_code[5] == '0;
   end
 
+  // The proof takes the exclusion and the invariants as one property, so
+  // that each strengthens the others in the induction
 `ifdef FORMAL
-`ifndef WJR_RETAKE_NO_INVARIANTS
   always_comb begin
     if (o_check_en) begin
-      for (int i = 0; i < INVARIANT_COUNT; i++) begin
-        assert (invariant[i]);
-      end
+`ifdef WJR_RETAKE_NO_INVARIANTS
+      assert (!(shift_latched && func_latched));
+`else
+      assert (!(shift_latched && func_latched) && &invariant);
+`endif
     end
   end
-`endif
 `else
   for (genvar i = 0; i < INVARIANT_COUNT; i++) begin : g_invariant_sva
     a_retake_invariant :

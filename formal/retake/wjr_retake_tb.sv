@@ -21,7 +21,7 @@ module wjr_retake_tb;
   localparam int unsigned RUN_CYCLES = 400_000;
   localparam int unsigned RETAKE_WINDOW = 40;
   localparam int unsigned MIN_SESSIONS = 500;
-  localparam int unsigned MIN_RETAKES = 200;
+  localparam int unsigned MIN_RETAKES = 100;
   localparam int unsigned MIN_CAPTURES = 200;
   localparam int unsigned MIN_STOPS = 50;
   localparam int unsigned TAKE_CODE_WIDTH = 2;
@@ -105,6 +105,7 @@ module wjr_retake_tb;
   logic                                             abort;
   logic       [    NUM_DOMAINS-2:0]                 other_ready;
   logic       [    NUM_DOMAINS-2:0][TAKE_CODE_WIDTH-1:0] other_echo;
+  logic       [    NUM_DOMAINS-2:0]                 other_heartbeat;
   logic                                             advance;
   logic                                             capture_start;
   logic                                             capture_close;
@@ -133,6 +134,7 @@ module wjr_retake_tb;
     .i_abort          (abort),
     .i_other_ready    (other_ready),
     .i_other_echo     (other_echo),
+    .i_other_heartbeat(other_heartbeat),
     .i_func_rst_core_n('1),
     .i_advance        (advance),
     .i_capture_start  (capture_start),
@@ -156,6 +158,7 @@ module wjr_retake_tb;
   // that the hand-over also waits on them
   always @(posedge core_clk) begin
     for (int d = 1; d < NUM_DOMAINS; d++) begin
+      other_heartbeat[d-1] <= ~other_heartbeat[d-1];
       if ($urandom_range(3) != 0) begin
         other_echo[d-1]  <= u_harness.take_code[d];
         other_ready[d-1] <= ^u_harness.take_code[d];
@@ -210,13 +213,23 @@ module wjr_retake_tb;
     end
   end
 
-  // Session counts, and sessions that start within RETAKE_WINDOW core cycles
-  // of a core reset
+  // Session counts. A retake is a session that starts after a core reset
+  // that came while the OCC's interlock still held an odd take count.
+  logic stale_take;
+  logic retake_pending = 1'b0;
+
+  assign stale_take = ^u_harness.u_occ.u_core_sync.stage_r[0][2:1] || ^u_harness.u_occ.code_sync
+                   || ^u_harness.u_occ.code_branch_r || ^u_harness.u_occ.code_ready_r;
+
   always @(posedge core_clk) begin
     taken_prev <= clk_taken;
+    if (!core_rst_n && stale_take) retake_pending <= 1'b1;
     if (clk_taken && !taken_prev) begin
       sessions <= sessions + 1;
-      if (since_reset < RETAKE_WINDOW) retakes <= retakes + 1;
+      if (retake_pending) begin
+        retakes        <= retakes + 1;
+        retake_pending <= 1'b0;
+      end
     end
   end
 
@@ -261,6 +274,7 @@ module wjr_retake_tb;
     pulses_m1     = '0;
     other_ready   = '0;
     other_echo    = '0;
+    other_heartbeat = '0;
     advance       = 1'b0;
     capture_start = 1'b0;
     capture_close = 1'b0;
