@@ -3,7 +3,6 @@ timing
 bound
 pulse
 cover
-retake
 
 [options]
 timing: mode prove
@@ -11,7 +10,6 @@ bound: mode prove
 pulse: mode prove
 cover: mode cover
 cover: depth 17
-retake: mode prove
 multiclock on
 
 [engines]
@@ -19,7 +17,6 @@ timing: abc pdr
 bound: abc pdr
 pulse: abc pdr
 cover: smtbmc yices
-retake: abc pdr
 
 [script]
 timing: read_verilog -formal -sv -DWJR_ABORT_TIMING wjr_abort_check.sv
@@ -27,11 +24,9 @@ timing: prep -top wjr_abort_check
 bound: read_verilog -formal -sv wjr_abort_check.sv wjr_abort_env.sv
 pulse: read_verilog -formal -sv -DWJR_ABORT_PULSE wjr_abort_check.sv wjr_abort_env.sv
 cover: read_verilog -formal -sv -DWJR_RESET_CYCLES=4 wjr_abort_check.sv wjr_abort_env.sv
-retake: read_verilog -formal -sv -DWJR_ABORT_RETAKE wjr_abort_check.sv wjr_abort_env.sv
 bound: read_slang -D FORMAL -D SYNTHESIS -D WJR_NUM_PARTITIONS=2 --top wjr_abort_formal wjr_lbist_pkg.sv wjr_sync_bit.sv wjr_rst_sync.sv wjr_clk_gate.sv wjr_clk_mux2.sv wjr_reset_ctrl.sv wjr_shift_div.sv wjr_pulse_gen.sv wjr_occ.sv wjr_clk_handover.sv wjr_clk_tester.sv wjr_clk_part_out.sv wjr_capture_limit.sv wjr_clk_ctrl.sv wjr_abort_formal.sv
 pulse: read_slang -D FORMAL -D SYNTHESIS -D WJR_NUM_PARTITIONS=2 --top wjr_abort_formal wjr_lbist_pkg.sv wjr_sync_bit.sv wjr_rst_sync.sv wjr_clk_gate.sv wjr_clk_mux2.sv wjr_reset_ctrl.sv wjr_shift_div.sv wjr_pulse_gen.sv wjr_occ.sv wjr_clk_handover.sv wjr_clk_tester.sv wjr_clk_part_out.sv wjr_capture_limit.sv wjr_clk_ctrl.sv wjr_abort_formal.sv
 cover: read_slang -D FORMAL -D SYNTHESIS -D WJR_NUM_PARTITIONS=2 --top wjr_abort_formal wjr_lbist_pkg.sv wjr_sync_bit.sv wjr_rst_sync.sv wjr_clk_gate.sv wjr_clk_mux2.sv wjr_reset_ctrl.sv wjr_shift_div.sv wjr_pulse_gen.sv wjr_occ.sv wjr_clk_handover.sv wjr_clk_tester.sv wjr_clk_part_out.sv wjr_capture_limit.sv wjr_clk_ctrl.sv wjr_abort_formal.sv
-retake: read_slang -D FORMAL -D WJR_ABORT_RETAKE -D SYNTHESIS -D WJR_NUM_PARTITIONS=2 --top wjr_abort_formal wjr_lbist_pkg.sv wjr_sync_bit.sv wjr_rst_sync.sv wjr_clk_gate.sv wjr_clk_mux2.sv wjr_reset_ctrl.sv wjr_shift_div.sv wjr_pulse_gen.sv wjr_occ.sv wjr_clk_handover.sv wjr_clk_tester.sv wjr_clk_part_out.sv wjr_capture_limit.sv wjr_clk_ctrl.sv wjr_abort_formal.sv
 ~timing: prep -flatten -top wjr_abort_formal
 ~timing: splitnets -ports w:i_func_clk
 ~timing: setattr -unset hdlname w:i_func_clk*

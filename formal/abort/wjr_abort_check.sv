@@ -278,7 +278,6 @@ module wjr_abort_check #(
   // --------------------------------------------------------------------------
   // Proved on the checker alone and assumed in the design tasks: by edge
   // c + BOUND every domain has had RETURN_EDGES rising edges after edge c + 2
-`ifndef WJR_ABORT_RETAKE
   for (genvar d = 0; d < NUM_DOMAINS; d++) begin : g_edge_lemma
     always_comb begin
 `ifdef WJR_ABORT_TIMING
@@ -288,21 +287,9 @@ module wjr_abort_check #(
 `endif
     end
   end
-`endif
 
 `ifndef WJR_ABORT_TIMING
-`ifdef WJR_ABORT_RETAKE
-  // --------------------------------------------------------------------------
-  // Exclusion at all times
-  // --------------------------------------------------------------------------
-  for (genvar d = 0; d < NUM_DOMAINS; d++) begin : g_exclusive_check
-    always_comb begin
-      if (check_en_r) begin
-        assert (!(i_shift_latched[d] && i_func_latched[d]));
-      end
-    end
-  end
-`elsif WJR_ABORT_PULSE
+`ifdef WJR_ABORT_PULSE
   // --------------------------------------------------------------------------
   // Pulses
   // --------------------------------------------------------------------------

@@ -117,17 +117,12 @@ module wjr_abort_formal
   // ==========================================================================
   // Once sampled, the take is withdrawn only in a session, after the release
   // or with an abort. It rises again only after the abort window has closed.
-  // The retake task leaves it free in every cycle.
   logic take_held_r;
   logic take_may_fall;
   logic window;
 
   assign take_may_fall = o_clk_taken | o_clk_released | window | i_abort;
-`ifdef WJR_ABORT_RETAKE
-  assign clk_take = i_clk_take;
-`else
   assign clk_take = take_held_r ? (i_clk_take | ~take_may_fall) : (i_clk_take & ~window);
-`endif
 
   always_ff @(posedge i_core_clk) begin
     take_held_r <= clk_take;
@@ -169,95 +164,6 @@ module wjr_abort_formal
   );
 
   assign o_window = window;
-
-  // ==========================================================================
-  // Take handshake invariants
-  // ==========================================================================
-  // Proved with the exclusion in the retake task, where they strengthen it.
-  // Each OCC and each synchronizer stage holds a take count that lags the
-  // core's count by at most two Gray steps, later stages never ahead of
-  // earlier ones, and an open functional branch or a low shift-ready always
-  // goes with an even count.
-`ifdef FORMAL
-`ifdef WJR_ABORT_RETAKE
-  localparam int unsigned STAGE_COUNT = 6;
-
-  function automatic logic [1:0] gray_index(input logic [1:0] code);
-    return {code[1], code[1] ^ code[0]};
-  endfunction
-
-  for (genvar d = 0; d < NUM_DOMAINS; d++) begin : g_take_invariant
-    logic [1:0] core_code;
-    logic [1:0] stage_code    [STAGE_COUNT];
-    logic [1:0] stage_lag     [STAGE_COUNT];
-    logic       func_branch_d;
-    logic       shift_ready_d;
-    logic [1:0] ready_stage;
-
-    assign core_code      = u_dut.u_handover.code_r[d];
-    assign stage_code[0]  = u_dut.g_occ[d].u_occ.u_core_sync.stage_r[0][2:1];
-    assign stage_code[1]  = u_dut.g_occ[d].u_occ.code_sync;
-    assign stage_code[2]  = u_dut.g_occ[d].u_occ.code_branch_r;
-    assign stage_code[3]  = u_dut.g_occ[d].u_occ.code_ready_r;
-    assign stage_code[4]  = u_dut.u_handover.u_ready_sync.stage_r[0][NUM_DOMAINS+2*d+:2];
-    assign stage_code[5]  = u_dut.u_handover.u_ready_sync.stage_r[1][NUM_DOMAINS+2*d+:2];
-    assign ready_stage[0] = u_dut.u_handover.u_ready_sync.stage_r[0][d];
-    assign ready_stage[1] = u_dut.u_handover.u_ready_sync.stage_r[1][d];
-    assign func_branch_d  = u_dut.g_occ[d].u_occ.func_branch_r;
-    assign shift_ready_d  = u_dut.g_occ[d].u_occ.shift_ready_r;
-
-    for (genvar k = 0; k < STAGE_COUNT; k++) begin : g_lag
-      assign stage_lag[k] = gray_index(core_code) - gray_index(stage_code[k]);
-    end
-
-    always_comb begin
-      if (o_check_en) begin
-        assert (stage_lag[STAGE_COUNT-1] <= 2'd2);
-        for (int k = 1; k < STAGE_COUNT; k++) begin
-          assert (stage_lag[k-1] <= stage_lag[k]);
-        end
-        assert (!(func_branch_d && ^stage_code[2]));
-        assert (!(!shift_ready_d && ^stage_code[3]));
-        assert (!(!ready_stage[0] && ^stage_code[4]));
-        assert (!(!ready_stage[1] && ^stage_code[5]));
-      end
-    end
-  end
-
-  // Session state and shift gates
-  logic                   session_flop;
-  logic                   in_session_now;
-  logic [NUM_DOMAINS-1:0] late_now;
-  logic [NUM_DOMAINS-1:0] code_odd;
-  logic [NUM_DOMAINS-1:0] ready_now;
-  logic [NUM_DOMAINS-1:0] shift_busy_now;
-  logic [NUM_DOMAINS-1:0] shift_en_now;
-
-  assign session_flop   = u_dut.u_handover.session_r;
-  assign in_session_now = u_dut.u_handover.in_session;
-  assign late_now       = u_dut.u_handover.late_r;
-  assign ready_now      = u_dut.u_handover.ready_ok;
-  assign shift_busy_now = u_dut.u_part_out.shift_busy_r;
-  assign shift_en_now   = u_dut.u_part_out.shift_en;
-
-  for (genvar d = 0; d < NUM_DOMAINS; d++) begin : g_code_odd
-    assign code_odd[d] = ^u_dut.u_handover.code_r[d];
-  end
-
-  always_comb begin
-    if (o_check_en) begin
-      assert (!(session_flop && !in_session_now));
-      assert (!(u_dut.u_handover.stop_r && in_session_now));
-      assert (!(!in_session_now && code_odd != '0));
-      assert (!(in_session_now && (code_odd | late_now) != '1));
-      assert (!(session_flop && late_now != '0));
-      assert (!(session_flop && !u_dut.u_handover.all_ready));
-      assert ((shift_latched & ~(shift_busy_now | shift_en_now)) == '0);
-      assert ((ready_now & func_branch) == '0);
-    end
-  end
-`endif
-`endif
 
   // ==========================================================================
   // Environment of the proof

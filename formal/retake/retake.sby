@@ -1,21 +1,29 @@
 [tasks]
-prove
-bmc
+retake
+cover
+cover_deep
 
 [options]
-prove: mode prove
-bmc: mode bmc
-bmc: depth 60
+retake: mode prove
+cover: mode cover
+cover: depth 50
+cover_deep: mode cover
+cover_deep: depth 80
 multiclock on
 
 [engines]
-prove: abc pdr
-bmc: smtbmc yices
+retake: abc pdr
+cover: smtbmc yices
+cover_deep: smtbmc yices
 
 [script]
 read_verilog -formal -sv wjr_retake_check.sv
-read_slang -D FORMAL -D SYNTHESIS -D WJR_NUM_PARTITIONS=2 --top wjr_retake_formal wjr_lbist_pkg.sv wjr_sync_bit.sv wjr_clk_gate.sv wjr_shift_div.sv wjr_pulse_gen.sv wjr_occ.sv wjr_clk_handover.sv wjr_clk_part_out.sv wjr_retake_formal.sv
+~cover_deep: read_slang -D FORMAL -D SYNTHESIS -D WJR_NUM_PARTITIONS=2 --top wjr_retake_formal wjr_lbist_pkg.sv wjr_sync_bit.sv wjr_clk_gate.sv wjr_shift_div.sv wjr_pulse_gen.sv wjr_occ.sv wjr_clk_handover.sv wjr_clk_part_out.sv wjr_retake_formal.sv
+cover_deep: read_slang -D WJR_RETAKE_COVER_DEEP -D FORMAL -D SYNTHESIS -D WJR_NUM_PARTITIONS=2 --top wjr_retake_formal wjr_lbist_pkg.sv wjr_sync_bit.sv wjr_clk_gate.sv wjr_shift_div.sv wjr_pulse_gen.sv wjr_occ.sv wjr_clk_handover.sv wjr_clk_part_out.sv wjr_retake_formal.sv
 prep -flatten -top wjr_retake_formal
+# The stopped-clock limit counter of the hand-over becomes a free value in
+# every cycle, so the limit may expire at any time
+cutpoint w:u_handover.limit_cnt_r
 
 [files]
 ../../rtl/pkg/wjr_lbist_pkg.sv

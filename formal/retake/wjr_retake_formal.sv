@@ -213,6 +213,7 @@ module wjr_retake_formal
   // ==========================================================================
   logic func_latched;
   logic shift_latched;
+  logic pulses_whole;
 
   assign func_latched  = u_occ.u_func_gate.enable_latched;
   assign shift_latched = u_occ.u_shift_gate.enable_latched;
@@ -222,111 +223,171 @@ module wjr_retake_formal
     .i_core_clk     (i_core_clk),
     .i_core_rst_n   (i_core_rst_n),
     .i_func_clk     (i_func_clk),
+    .i_clk_shift    (clk_shift),
     .i_in_session   (in_session),
     .i_session      (session),
     .i_capture_open (capture_open_r),
     .i_start_toggle (i_start_toggle),
     .i_func_latched (func_latched),
     .i_shift_latched(shift_latched),
+    .i_part_clk     (o_part_clk),
     .o_start        (occ_start),
     .o_start_sent   (start_sent),
-    .o_check_en     (o_check_en)
+    .o_check_en     (o_check_en),
+    .o_pulses_whole (pulses_whole)
   );
 
   // ==========================================================================
   // Strengthening invariants
   // ==========================================================================
-  // Once the interlock has been flushed since the core reset, every stage
-  // from the OCC's synchronizer to the core's echo holds a take count that
-  // lags the core's count by at most two Gray steps, later stages never
-  // ahead of earlier ones, and an open functional branch or a low
-  // shift-ready goes with an even count.
+  // The take counts of the OCC's stages, from its synchronizer to the core's
+  // echo, and the heartbeat changes since the core reset
   localparam int unsigned STAGE_COUNT = 6;
-  localparam int unsigned INVARIANT_COUNT = 25;
+  localparam int unsigned INVARIANT_COUNT = 33;
+
+  // State encoding of the hand-over
+  localparam logic [2:0] ST_SETTLE = 3'd3;
+  localparam logic [2:0] ST_SESSION = 3'd4;
+  localparam logic [2:0] ST_ABORT = 3'd5;
+  localparam logic [2:0] ST_UNUSED = 3'd7;
 
   function automatic logic [1:0] gray_index(input logic [1:0] code);
     return {code[1], code[1] ^ code[0]};
   endfunction
 
-  logic [                1:0] stage_code      [STAGE_COUNT];
-  logic [                1:0] stage_lag       [STAGE_COUNT];
+  logic [                1:0] stage_code        [STAGE_COUNT];
+  logic [                1:0] stage_lag         [STAGE_COUNT];
   logic [                1:0] ready_stage;
+  logic [                2:0] state;
   logic                       flushed;
+  logic                       settle_or_session;
+  logic [                3:0] beats_counted;
   logic [                3:0] beats_seen;
   logic [                3:0] beats_made;
   logic [INVARIANT_COUNT-1:0] invariant;
 
-  assign flushed        = u_handover.heartbeat_done[0];
-  assign stage_code[0]  = u_occ.u_core_sync.stage_r[0][2:1];
-  assign stage_code[1]  = u_occ.code_sync;
-  assign stage_code[2]  = u_occ.code_branch_r;
-  assign stage_code[3]  = u_occ.code_ready_r;
-  assign stage_code[4]  = u_handover.u_ready_sync.stage_r[0][NUM_DOMAINS+:2];
-  assign stage_code[5]  = u_handover.u_ready_sync.stage_r[1][NUM_DOMAINS+:2];
-  assign ready_stage[0] = u_handover.u_ready_sync.stage_r[0][0];
-  assign ready_stage[1] = u_handover.u_ready_sync.stage_r[1][0];
-
-  // Heartbeat changes counted or on their way through the core's
-  // synchronizer, and with the one not yet sampled
-  assign beats_seen = 4'(u_handover.heartbeat_cnt_r[0])
-                    + 4'(u_handover.heartbeat_core[0] != u_handover.heartbeat_prev_r[0])
-                    + 4'(u_handover.u_heartbeat_sync.stage_r[0][0]
-                         != u_handover.u_heartbeat_sync.stage_r[1][0]);
-  assign beats_made = beats_seen
-                    + 4'(u_occ.heartbeat_r != u_handover.u_heartbeat_sync.stage_r[0][0]);
+  assign state             = u_handover.state_r;
+  assign flushed           = u_handover.heartbeat_done[0];
+  assign settle_or_session = (state == ST_SETTLE) || (state == ST_SESSION);
+  assign stage_code[0]     = u_occ.u_core_sync.stage_r[0][2:1];
+  assign stage_code[1]     = u_occ.code_sync;
+  assign stage_code[2]     = u_occ.code_branch_r;
+  assign stage_code[3]     = u_occ.code_ready_r;
+  assign stage_code[4]     = u_handover.u_ready_sync.stage_r[0][NUM_DOMAINS+:2];
+  assign stage_code[5]     = u_handover.u_ready_sync.stage_r[1][NUM_DOMAINS+:2];
+  assign ready_stage[0]    = u_handover.u_ready_sync.stage_r[0][0];
+  assign ready_stage[1]    = u_handover.u_ready_sync.stage_r[1][0];
 
   for (genvar k = 0; k < STAGE_COUNT; k++) begin : g_lag
     assign stage_lag[k] = gray_index(take_code[0]) - gray_index(stage_code[k]);
   end
 
+  // Heartbeat changes counted, then with those in the core's synchronizer,
+  // then with the one the synchronizer has not yet sampled
+  assign beats_counted = 4'(u_handover.heartbeat_cnt_r[0])
+                       + 4'(u_handover.heartbeat_core[0] != u_handover.heartbeat_prev_r[0]);
+  assign beats_seen    = beats_counted
+                       + 4'(u_handover.u_heartbeat_sync.stage_r[0][0]
+                            != u_handover.u_heartbeat_sync.stage_r[1][0]);
+  assign beats_made    = beats_seen
+                       + 4'(u_occ.heartbeat_r != u_handover.u_heartbeat_sync.stage_r[0][0]);
+
   always_comb begin
-    invariant     = '1;
-    invariant[0]  = !flushed || stage_lag[STAGE_COUNT-1] <= 2'd2;
+    // Stages once the heartbeat count is reached
+    invariant[0] = !flushed || stage_lag[STAGE_COUNT-1] <= 2'd2;
     for (int k = 1; k < STAGE_COUNT; k++) begin
       invariant[k] = !flushed || stage_lag[k-1] <= stage_lag[k];
     end
-    invariant[6]  = !flushed || !(u_occ.func_branch_r && ^stage_code[2]);
-    invariant[7]  = !flushed || !(!u_occ.shift_ready_r && ^stage_code[3]);
-    invariant[8]  = !flushed || !(!ready_stage[0] && ^stage_code[4]);
-    invariant[9]  = !flushed || !(!ready_stage[1] && ^stage_code[5]);
-    invariant[10] = !(session && !in_session);
-    invariant[11] = !(u_handover.stop_r && in_session);
-    invariant[12] = !(!in_session && ^take_code[0]);
-    invariant[13] = !(session && !(^take_code[0]));
-    invariant[14] = !(session && late[0]);
-    invariant[15] = !flushed || !(session && !u_handover.ready_ok[0]);
-    invariant[16] = !(shift_latched && !(shift_busy[0] || shift_en[0]));
-    invariant[17] = !flushed || !(u_handover.ready_ok[0] && ^take_code[0] && u_occ.func_branch_r);
-    invariant[18] = flushed || take_code[0] == '0;
+    invariant[6] = !flushed || !(u_occ.func_branch_r && ^stage_code[2]);
+    invariant[7] = !flushed || !(!u_occ.shift_ready_r && ^stage_code[3]);
+    invariant[8] = !flushed || !(!ready_stage[0] && ^stage_code[4]);
+    invariant[9] = !flushed || !(!ready_stage[1] && ^stage_code[5]);
 
-    // Before the count is reached every change after the first took a
-    // functional edge since the core reset, and each edge moves a zero
-    // count one stage further
+    // Stages before it. Every heartbeat change after the first took a
+    // functional edge since the core reset, and each edge moves the zero
+    // count one stage further.
+    invariant[10] = flushed || take_code[0] == '0;
     for (int k = 0; k < 4; k++) begin
-      invariant[19+k] = flushed || beats_made < 4'(k + 2) || stage_code[k] == '0;
+      invariant[11+k] = flushed || beats_made < 4'(k + 2) || stage_code[k] == '0;
     end
-    invariant[23] = flushed || beats_seen < 4'(6) || stage_code[4] == '0;
-    invariant[24] = flushed || 4'(u_handover.heartbeat_cnt_r[0])
-                             + 4'(u_handover.heartbeat_core[0] != u_handover.heartbeat_prev_r[0])
-                             < 4'(6) || stage_code[5] == '0;
+    invariant[15] = flushed || beats_seen < 4'(6) || stage_code[4] == '0;
+    invariant[16] = flushed || beats_counted < 4'(6) || stage_code[5] == '0;
+
+    // Hand-over state
+    invariant[17] = session == (state == ST_SESSION);
+    invariant[18] = u_handover.stop_r == (state == ST_ABORT);
+    invariant[19] = state != ST_UNUSED;
+    invariant[20] = !(!in_session && ^take_code[0]);
+    invariant[21] = !(session && !(^take_code[0]));
+    invariant[22] = !(session && late[0]);
+    invariant[23] = !(settle_or_session && (late[0] || !(^take_code[0])));
+    invariant[24] = !(settle_or_session && !u_handover.ready_ok[0]);
+    invariant[25] = !(settle_or_session && !flushed);
+    invariant[26] = !flushed || !(session && !u_handover.ready_ok[0]);
+    invariant[27] = !flushed || !(u_handover.ready_ok[0] && ^take_code[0] && u_occ.func_branch_r);
+
+    // Shift gate. A latch that holds an enable keeps the functional branch
+    // closed behind its busy status or an odd count.
+    invariant[28] = clk_shift == div_phase;
+    invariant[29] = !(shift_latched && !(shift_busy[0] || shift_en[0]));
+    invariant[30] = !shift_latched || (u_occ.u_core_sync.stage_r[0][0] || ^stage_code[0]);
+    invariant[31] = !shift_latched || (u_occ.busy_sync || ^stage_code[1]);
+    invariant[32] = !shift_latched || (flushed && !u_occ.func_branch_r && u_occ.shift_ready_r);
   end
 
-  // The proof takes the exclusion and the invariants as one property, so
-  // that each strengthens the others in the induction
+  // The proof takes the exclusion, whole pulses and the invariants as one
+  // property, so that each strengthens the others in the induction
 `ifdef FORMAL
   always_comb begin
     if (o_check_en) begin
 `ifdef WJR_RETAKE_NO_INVARIANTS
       assert (!(shift_latched && func_latched));
 `else
-      assert (!(shift_latched && func_latched) && &invariant);
+      assert (!(shift_latched && func_latched) && pulses_whole && &invariant);
 `endif
     end
   end
 `else
+`ifndef WJR_RETAKE_NO_INVARIANTS
   for (genvar i = 0; i < INVARIANT_COUNT; i++) begin : g_invariant_sva
     a_retake_invariant :
     assert property (@(posedge i_sample_clk) disable iff (!o_check_en) invariant[i]);
+  end
+`endif
+`endif
+
+  // ==========================================================================
+  // Reachability
+  // ==========================================================================
+  // A shift gate enabled in a session. The deep task covers a capture pulse
+  // in a session, and a shift gate enabled in a session that follows a core
+  // reset taken while the OCC's interlock still held a take sent after the
+  // checks started.
+  logic take_sent_r = 1'b0;
+  logic stale_reset_r = 1'b0;
+  logic stale_take;
+
+  assign stale_take = ^stage_code[0] | ^stage_code[1] | ^stage_code[2] | ^stage_code[3];
+
+  always_ff @(posedge i_core_clk) begin
+    if (o_check_en && ^take_code[0]) begin
+      take_sent_r <= 1'b1;
+    end
+    if (take_sent_r && !i_core_rst_n && stale_take) begin
+      stale_reset_r <= 1'b1;
+    end
+  end
+
+`ifdef FORMAL
+  always_comb begin
+    if (o_check_en) begin
+`ifdef WJR_RETAKE_COVER_DEEP
+      cover (func_latched && !u_occ.func_branch_r && session && start_sent);
+      cover (shift_latched && stale_reset_r);
+`else
+      cover (shift_latched);
+`endif
+    end
   end
 `endif
 
