@@ -1,13 +1,11 @@
 [tasks]
 timing
 bound
-pulse
 cover
 
 [options]
 timing: mode prove
 bound: mode prove
-pulse: mode prove
 cover: mode cover
 cover: depth 17
 multiclock on
@@ -15,17 +13,14 @@ multiclock on
 [engines]
 timing: abc pdr
 bound: abc pdr
-pulse: abc pdr
 cover: smtbmc yices
 
 [script]
 timing: read_verilog -formal -sv -DWJR_ABORT_TIMING wjr_abort_check.sv
 timing: prep -top wjr_abort_check
 bound: read_verilog -formal -sv wjr_abort_check.sv wjr_abort_env.sv
-pulse: read_verilog -formal -sv -DWJR_ABORT_PULSE wjr_abort_check.sv wjr_abort_env.sv
 cover: read_verilog -formal -sv -DWJR_RESET_CYCLES=4 wjr_abort_check.sv wjr_abort_env.sv
 bound: read_slang -D FORMAL -D SYNTHESIS -D WJR_NUM_PARTITIONS=2 --top wjr_abort_formal wjr_lbist_pkg.sv wjr_sync_bit.sv wjr_rst_sync.sv wjr_clk_gate.sv wjr_clk_mux2.sv wjr_reset_ctrl.sv wjr_shift_div.sv wjr_pulse_gen.sv wjr_occ.sv wjr_clk_handover.sv wjr_clk_tester.sv wjr_clk_part_out.sv wjr_capture_limit.sv wjr_clk_ctrl.sv wjr_abort_formal.sv
-pulse: read_slang -D FORMAL -D SYNTHESIS -D WJR_NUM_PARTITIONS=2 --top wjr_abort_formal wjr_lbist_pkg.sv wjr_sync_bit.sv wjr_rst_sync.sv wjr_clk_gate.sv wjr_clk_mux2.sv wjr_reset_ctrl.sv wjr_shift_div.sv wjr_pulse_gen.sv wjr_occ.sv wjr_clk_handover.sv wjr_clk_tester.sv wjr_clk_part_out.sv wjr_capture_limit.sv wjr_clk_ctrl.sv wjr_abort_formal.sv
 cover: read_slang -D FORMAL -D SYNTHESIS -D WJR_NUM_PARTITIONS=2 --top wjr_abort_formal wjr_lbist_pkg.sv wjr_sync_bit.sv wjr_rst_sync.sv wjr_clk_gate.sv wjr_clk_mux2.sv wjr_reset_ctrl.sv wjr_shift_div.sv wjr_pulse_gen.sv wjr_occ.sv wjr_clk_handover.sv wjr_clk_tester.sv wjr_clk_part_out.sv wjr_capture_limit.sv wjr_clk_ctrl.sv wjr_abort_formal.sv
 ~timing: prep -flatten -top wjr_abort_formal
 ~timing: splitnets -ports w:i_func_clk

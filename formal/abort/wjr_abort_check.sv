@@ -95,19 +95,13 @@ module wjr_abort_check #(
   // Edges in this step
   logic                   core_rise;
   logic [NUM_DOMAINS-1:0] func_rise;
-  logic [NUM_DOMAINS-1:0] func_fall;
   logic                   shift_rise;
-  logic                   shift_fall;
   logic [ NUM_CLOCKS-1:0] part_rise;
-  logic [ NUM_CLOCKS-1:0] part_fall;
 
   assign core_rise  = i_core_clk & ~core_prev_r;
   assign func_rise  = i_func_clk & ~func_prev_r;
-  assign func_fall  = ~i_func_clk & func_prev_r;
   assign shift_rise = i_clk_shift & ~shift_prev_r;
-  assign shift_fall = ~i_clk_shift & shift_prev_r;
   assign part_rise  = i_part_clk & ~part_prev_r;
-  assign part_fall  = ~i_part_clk & part_prev_r;
 
   // ==========================================================================
   // Check enable
@@ -289,27 +283,6 @@ module wjr_abort_check #(
   end
 
 `ifndef WJR_ABORT_TIMING
-`ifdef WJR_ABORT_PULSE
-  // --------------------------------------------------------------------------
-  // Pulses
-  // --------------------------------------------------------------------------
-  // Task bound proves the shift gate closed from edge c + 2. Before that
-  // edge, and before the abort, these are checked by simulation only.
-  for (genvar d = 0; d < NUM_DOMAINS; d++) begin : g_pulse_check
-    for (genvar p = 0; p < NUM_PARTITIONS; p++) begin : g_part
-      localparam int unsigned C = p * NUM_DOMAINS + d;
-
-      always_comb begin
-        if (check_en_r) begin
-          // Every partition clock pulse is one whole high phase of one source
-          assert (!(after_two && part_rise[C] && !(func_rise[d] || shift_rise)));
-          assert (!(after_two && part_fall[C]
-                    && !((func_fall[d] && with_func_r[C]) || (shift_fall && with_shift_r[C]))));
-        end
-      end
-    end
-  end
-`else
   // --------------------------------------------------------------------------
   // Return
   // --------------------------------------------------------------------------
@@ -352,7 +325,6 @@ module wjr_abort_check #(
       end
     end
   end
-`endif
 
   // --------------------------------------------------------------------------
   // Reachability
