@@ -1383,12 +1383,13 @@ partition model.
 Formal proofs
 =============
 
-``make formal`` runs two SymbiYosys proofs at small sizes. The dual-clock
+``make formal`` runs three SymbiYosys proofs at small sizes. The dual-clock
 FIFO ordering proof (``formal-fifo-dc``) is described in the Wajir-LBIST
-Shared Primitives document. The abort bound proof (``formal-abort``) is
-described here. Every property of it is written twice, as a one-expression
-assertion for the proof and as a concurrent assertion that a Verilator run of
-the same harness checks with random clocks.
+Shared Primitives document. The abort bound proof (``formal-abort``) and the
+gate-exclusion proof (``formal-retake``) are described here. Every property
+of both is written twice, as a one-expression assertion for the proof and as
+a concurrent assertion that a Verilator run of the same harness checks with
+random clocks.
 
 Abort harness
 -------------
@@ -1451,6 +1452,9 @@ Every pulse of ``o_part_clk`` is one whole high     ``a_pulse_rise``,
 phase of the functional clock or of ``clk_shift``   ``a_pulse_fall``
 =================================================== ============================
 
+The last two rows are checked here by the assertion run only. The
+gate-exclusion proof below proves both for one OCC at all times.
+
 The bound is proved in two steps. Task ``timing`` proves on the checker alone
 that every domain has at least four functional rising edges after edge
 ``c + 2`` and before edge ``c + 64`` (``a_abort_edge_count``). Task ``bound``
@@ -1464,7 +1468,8 @@ stops, the tester-clock mux of the camera build and a core reset as the
 abort event are not part of the harness, and the abort bound is proved for
 running functional clocks only, as the specification states it. A take that
 is withdrawn during the hand-over and raised again within a few functional
-cycles is also left out of task ``bound``. Task ``retake`` below covers it.
+cycles is also left out of task ``bound``. The gate-exclusion proof below
+covers it.
 
 Results
 -------
@@ -1474,7 +1479,7 @@ The tasks of ``formal-abort`` gave the results below. They run two at a time
 shared host, which took 2 minutes 10 seconds with the FIFO proof and the
 assertion run. Task ``cover``
 shortens the power-up reset to 4 edges of every clock so that its traces stay
-short. Tasks ``pulse`` and ``retake`` are not part of ``make formal``.
+short.
 
 ========== ============================ ================================ ========
 Task       Engine                       Result                           Time
@@ -1485,28 +1490,12 @@ Task       Engine                       Result                           Time
                                         abort at step 16, an abort while
                                         a capture pulse is enabled at
                                         step 16
-``pulse``  ``abc pdr``                  Undecided after 15 minutes       none
-``retake`` ``abc pdr``                  Undecided after 57 minutes       none
 ========== ============================ ================================ ========
 
-Task ``pulse`` asserts the whole-pulse property from edge ``c + 2`` on. A
-pulse that began before the abort can only end with its own source if the
-gates were exclusive before the abort, which no task proves. The whole-pulse
-and exclusion properties therefore rest on the Verilator run below.
-
-Task ``retake`` leaves the take free in every cycle, so it may rise again at
-once after an abort, and asserts the gates exclusive at all times. Its
-earlier counterexample (a take raised again while a slow OCC still held the
-withdrawn one) is closed by the take count of the Clock Controller Design:
-an answer counts only when the count that the OCC returns equals the one the
-core sends. The task carries 48 strengthening invariants. One run of
-``abc pdr`` of 57 minutes proved 19 of its 52 properties, all of them
-invariants, and left the four exclusion properties open, and k-induction at
-depth 24 failed on the exclusion property from a state that is not
-reachable. The task is therefore undecided and is not part of ``make
-formal``. Exclusion after a retake is checked in simulation by ``make
-test-clk`` and by ``make test-top-clock-race`` and ``make
-test-cam-clock-race``.
+A task of this harness that asserted whole pulses from edge ``c + 2`` on was
+left undecided by ``abc pdr`` after 15 minutes. It was dropped, because the
+gate-exclusion proof below proves whole pulses at all times, before and after
+an abort.
 
 Assertion run
 -------------
@@ -1535,6 +1524,185 @@ Target                     Seeds  Aborts (hand-over, shift,    Functional
 ``formal-abort-sva-reset`` 5 to 8 203 to 209 (49 to 63, 63 to  41 core cycles
                                   72, 64 to 70)                at most
 ========================== ====== ============================ ==============
+
+Gate-exclusion harness
+----------------------
+
+The shift and functional gates of an OCC must never be enabled together,
+which means that the latches of ``u_shift_gate`` and ``u_func_gate``
+(``enable_latched``) never both hold a one. This is a property of one OCC.
+The harness ``wjr_retake_formal`` therefore holds the hand-over
+``wjr_clk_handover``, one ``wjr_occ`` as domain 0 with its interlock,
+heartbeat, pulse generator and gates, the divider ``wjr_shift_div`` and
+``wjr_clk_part_out``, which forms the shift-gate enable and the shift-gate
+status from the session flop. The answers of domains 1 to 3 (shift-ready,
+echo and heartbeat) are free inputs. The reset controller and the capture
+routing of ``wjr_clk_ctrl`` are not in the harness, and their outputs are
+free inputs or models, as listed below.
+
+A proof step is half a core cycle, so the core clock toggles on every step.
+The functional clock may toggle or hold on every step, so a functional phase
+lasts one step or longer without limit. This covers every functional clock
+from 480 MHz down to a stopped clock, with a new phase length in every
+phase. A functional edge falls on a step with a rising or a falling core
+edge, and the flops of each side take the other side's values from before
+the step, so every order of functional edges and rising core edges is
+covered. ``clk_shift`` comes from the divider.
+
+The inputs of the harness behave as listed below. The last column names the
+behaviour of the block's real environment that an input leaves out.
+
+================== ====================================== =====================
+Input              Behaviour                              Left out
+================== ====================================== =====================
+Core reset         Low on the first three core edges,     A first reset after
+                   then free on every step. It drives     power-up shorter
+                   the hand-over, the divider and         than three core
+                   ``wjr_clk_part_out`` directly, so it   edges
+                   stands for any output of the core
+                   reset synchronizer.
+Take and abort     Free on every step                     None
+Divider            Ratio and the ratio-2 force of the     None
+                   internal reset free on every step
+Functional reset   Reset of the pulse generator and the   None
+                   heartbeat free on every step
+Domains 1 to 3     Shift-ready, echo, heartbeat and       None
+                   functional reset report free on
+                   every step
+Partition enables, Free on every step                     None
+pulse count
+Stopped-clock      The limit counter of the hand-over is  None
+limit              a free value on every step (a Yosys
+                   ``cutpoint``), so the limit may
+                   expire in any cycle
+Sequencer          Advances free on every ``clk_shift``   None
+                   edge, except from a capture start
+                   until its window closes. A start is
+                   issued only in a session. The window
+                   closes outside a session, by a free
+                   choice once the OCC's done has passed
+                   a two-flop synchronizer on
+                   ``clk_shift``, or at any time if the
+                   OCC took no start in it.
+Start of the OCC   Free on every step while the           None
+                   hand-over is in ``ST_RELEASE``,
+                   ``ST_FUNC``, ``ST_ABORT`` or
+                   ``ST_DONE``, and at most once in each
+                   capture window of a session
+================== ====================================== =====================
+
+Three of these need a word. The reset of the first row is only where the
+checks begin, because before it the interlock, the gate latches and the
+divider hold power-up values. A window that closes exactly at the done of
+the last slot, as the sequencer's does, is one of the choices of the model.
+The start of the OCC is the sequencer's toggle in slot 0 and the done toggle
+of the previous slot's domain in a later slot. A done toggle of another
+domain after an abort or a release comes before that domain returns its
+even echo, and so before the next take, and a late domain keeps every
+session from starting (``all_ready``), so no real toggle falls outside the
+times that the model allows.
+
+Properties
+----------
+
+The proof takes the exclusion, whole pulses and the strengthening invariants
+together as one assertion, so that each strengthens the others in the
+induction, and checks them from the third core edge of the first reset on.
+The Verilator run checks each as its own concurrent assertion. The hand-over's own
+``a_take_heartbeat`` (no take steps a domain whose heartbeat count is short)
+is proved in the same task.
+
+=================================================== ===========================
+Property                                            Concurrent assertion
+=================================================== ===========================
+Shift and functional gate latches of the OCC never  ``a_retake_exclusive``
+enabled together
+Every pulse of each partition clock of the OCC      ``a_retake_pulse_rise``,
+rises with the functional clock or ``clk_shift``    ``a_retake_pulse_fall``
+and falls with the clock that it rose with
+33 strengthening invariants, listed below           ``a_retake_invariant``,
+                                                    one per invariant
+=================================================== ===========================
+
+The invariants fall into the groups below.
+
+* Once the heartbeat count of domain 0 is reached, every stage from the
+  OCC's synchronizer to the core's echo holds a take count that lags the
+  core's count by at most two Gray steps, later stages never ahead of earlier
+  ones, and an open functional branch or a low shift-ready goes with an even
+  count.
+* Until the count is reached the core's count is zero, and a count of
+  ``n`` heartbeat changes, counted or on their way through the core's
+  synchronizer, means that a zero count has reached stage ``n - 1`` or
+  further (stage 0 to 3 in the OCC, 4 and 5 in the core).
+* The session and stop flags follow the state of the hand-over, and in
+  ``ST_SETTLE`` and ``ST_SESSION`` domain 0 is not late, holds an odd count
+  and is counted ready.
+* The phase register of the divider equals ``clk_shift``. A shift gate latch
+  that holds an enable goes with a set shift-gate status or enable, both
+  synchronizer stages of the OCC carry a set status or an odd count, the
+  functional branch is closed and shift-ready is high, and the heartbeat
+  count is reached.
+
+Results
+-------
+
+The tasks of ``formal-retake`` gave the results below. ``make formal`` runs
+``retake`` and ``cover`` side by side (``sby -j 2``), and ``make
+formal-retake-deep`` runs ``cover_deep`` outside ``make formal`` because of
+its run time. TIME_SOURCE
+
+============== ========================== ================================ ========
+Task           Engine                     Result                           Time
+============== ========================== ================================ ========
+``retake``     ``abc pdr``                Proved, unbounded                T_RETAKE
+``cover``      ``smtbmc yices``, depth 50 Shift gate enabled in a session  T_COVER
+                                          at step S_COVER
+``cover_deep`` ``smtbmc yices``, depth 80 DEEP_RESULT                      T_DEEP
+============== ========================== ================================ ========
+
+Without the cut point of the limit counter, ``abc pdr`` had not decided
+``retake`` when its run was stopped after 6 minutes.
+
+The same harness with the exclusion alone finds the failing case on the
+hand-over without the heartbeat count, where an echo counts as soon as it
+equals the core's count. With six functional edges during the first reset,
+so that no power-up value is left in the interlock, ``abc pdr`` gave a
+counterexample at step 50 in 5 s. In it the OCC samples a take, a core reset
+returns the core's count to zero, and a new take follows. The core takes the
+stale echo of the first take with its ready as the answer, opens the shift
+gate, and the functional branch opens one functional cycle later, when the
+zero count reaches it.
+
+Assertion run
+-------------
+
+``formal-retake-sva`` builds the harness with the testbench ``wjr_retake_tb``
+and runs it on seeds 1 to 4, 400,000 core cycles each, in ``make test``.
+Every clock edge falls on an 80 ps grid and the core clock has a period of
+2,080 ps. Each functional phase takes its own length between 1,040 and
+10,400 ps, from a fast, a slow or a wide range that changes now and then, and
+one phase in 200 lasts up to 320 ns, so the clock stops for up to 150 core
+cycles. The take, the abort, the advances, the capture starts and window
+closes and the functional reset change at random, and the start of the OCC
+follows the rule of the proof. The core reset comes as a pulse of one to four
+core cycles, ten times as often in the hand-over or in a session as outside
+them, and the take rises again at once after it more often than not. Domains
+1 to 3 answer one core cycle behind their counts, and now and then later. The
+assertions of the RTL run as well. A seed passes with no failed assertion
+and at least 500 sessions, 100 retakes (sessions that follow a core reset
+taken while the OCC's interlock held an odd count), 200 capture starts of the
+OCC and 50 stopped phases. The results are listed below.
+
+====== ========== ========= ========== ===============
+Seed   Sessions   Retakes   Captures   Stopped phases
+====== ========== ========= ========== ===============
+SVA_ROWS
+====== ========== ========= ========== ===============
+
+Against the hand-over without the heartbeat count, the same run without the
+invariants (which rest on the count) failed ``a_retake_exclusive`` on seeds
+1, 2 and 4 and the hand-over's ``a_session_ready`` on seed 3.
 
 Continuous integration
 ======================

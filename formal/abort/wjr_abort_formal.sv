@@ -122,7 +122,7 @@ module wjr_abort_formal
   logic window;
 
   assign take_may_fall = o_clk_taken | o_clk_released | window | i_abort;
-  assign clk_take = take_held_r ? (i_clk_take | ~take_may_fall) : (i_clk_take & ~window);
+  assign clk_take      = take_held_r ? (i_clk_take | ~take_may_fall) : (i_clk_take & ~window);
 
   always_ff @(posedge i_core_clk) begin
     take_held_r <= clk_take;

@@ -1,5 +1,5 @@
 // ============================================================================
-// wjr_retake_check.sv : Clocks, start toggle and gate exclusion check
+// wjr_retake_check.sv : Clocks, start toggle, gate and pulse checks
 // ============================================================================
 
 `ifndef WJR_RETAKE_RESET_EDGES
@@ -16,28 +16,28 @@ module wjr_retake_check #(
   parameter int unsigned FUNC_EDGES     = `WJR_RETAKE_FUNC_EDGES,
   parameter int unsigned NUM_PARTITIONS = 2
 ) (
-  input  logic i_sample_clk,
+  input  logic                      i_sample_clk,
   // Clocks and reset
-  input  logic i_core_clk,
-  input  logic i_core_rst_n,
-  input  logic i_func_clk,
-  input  logic i_clk_shift,
+  input  logic                      i_core_clk,
+  input  logic                      i_core_rst_n,
+  input  logic                      i_func_clk,
+  input  logic                      i_clk_shift,
   // Hand-over and sequencer state
-  input  logic i_in_session,
-  input  logic i_session,
-  input  logic i_capture_open,
+  input  logic                      i_in_session,
+  input  logic                      i_session,
+  input  logic                      i_capture_open,
   // Start toggle choice
-  input  logic i_start_toggle,
+  input  logic                      i_start_toggle,
   // Gate latches of the OCC
-  input  logic i_func_latched,
-  input  logic i_shift_latched,
+  input  logic                      i_func_latched,
+  input  logic                      i_shift_latched,
   // Partition clocks of the OCC
   input  logic [NUM_PARTITIONS-1:0] i_part_clk,
   // Start toggle of the OCC
-  output logic o_start,
-  output logic o_start_sent,
-  output logic o_check_en,
-  output logic o_pulses_whole
+  output logic                      o_start,
+  output logic                      o_start_sent,
+  output logic                      o_check_en,
+  output logic                      o_pulses_whole
 );
 
   localparam int unsigned RESET_CNT_WIDTH = $clog2(RESET_EDGES + 1);
@@ -174,13 +174,22 @@ module wjr_retake_check #(
 
   for (genvar p = 0; p < NUM_PARTITIONS; p++) begin : g_pulse_sva
     a_retake_pulse_rise :
-    assert property (@(posedge step_clk) disable iff (!check_en)
-      $rose(i_part_clk[p]) |-> $rose(i_func_clk) || $rose(i_clk_shift));
+    assert property (@(posedge step_clk) disable iff (!check_en) $rose(
+        i_part_clk[p]
+    ) |-> $rose(
+        i_func_clk
+    ) || $rose(
+        i_clk_shift
+    ));
 
     a_retake_pulse_fall :
-    assert property (@(posedge step_clk) disable iff (!check_en)
-      $fell(i_part_clk[p]) |-> ($fell(i_func_clk) && with_func_r[p])
-                            || ($fell(i_clk_shift) && with_shift_r[p]));
+    assert property (@(posedge step_clk) disable iff (!check_en) $fell(
+        i_part_clk[p]
+    ) |-> ($fell(
+        i_func_clk
+    ) && with_func_r[p]) || ($fell(
+        i_clk_shift
+    ) && with_shift_r[p]));
   end
 
   a_retake_start_rule :

@@ -7,41 +7,41 @@ module wjr_retake_formal
 #(
   parameter int unsigned TAKE_CODE_WIDTH = 2
 ) (
-  input  logic                                           i_sample_clk,
+  input  logic                                                  i_sample_clk,
   // Clocks and resets
-  input  logic                                           i_core_clk,
-  input  logic                                           i_core_rst_n,
-  input  logic                                           i_div_force,
-  input  logic                                           i_func_clk,
-  input  logic                                           i_func_rst_n,
+  input  logic                                                  i_core_clk,
+  input  logic                                                  i_core_rst_n,
+  input  logic                                                  i_div_force,
+  input  logic                                                  i_func_clk,
+  input  logic                                                  i_func_rst_n,
   // Configuration
-  input  shift_div_e                                     i_shift_div,
-  input  logic       [ NUM_PARTITIONS-1:0]               i_part_en,
-  input  logic       [PULSE_CNT_WIDTH-1:0]               i_pulses_m1,
+  input  shift_div_e                                            i_shift_div,
+  input  logic       [ NUM_PARTITIONS-1:0]                      i_part_en,
+  input  logic       [PULSE_CNT_WIDTH-1:0]                      i_pulses_m1,
   // Session control, core domain
-  input  logic                                           i_clk_take,
-  input  logic                                           i_abort,
+  input  logic                                                  i_clk_take,
+  input  logic                                                  i_abort,
   // Answers of the other three OCCs
-  input  logic       [    NUM_DOMAINS-2:0]               i_other_ready,
+  input  logic       [    NUM_DOMAINS-2:0]                      i_other_ready,
   input  logic       [    NUM_DOMAINS-2:0][TAKE_CODE_WIDTH-1:0] i_other_echo,
-  input  logic       [    NUM_DOMAINS-2:0]               i_other_heartbeat,
-  input  logic       [    NUM_DOMAINS-1:0]               i_func_rst_core_n,
+  input  logic       [    NUM_DOMAINS-2:0]                      i_other_heartbeat,
+  input  logic       [    NUM_DOMAINS-1:0]                      i_func_rst_core_n,
   // Sequencer choices, shift domain
-  input  logic                                           i_advance,
-  input  logic                                           i_capture_start,
-  input  logic                                           i_capture_close,
+  input  logic                                                  i_advance,
+  input  logic                                                  i_capture_start,
+  input  logic                                                  i_capture_close,
   // Start toggle of the OCC
-  input  logic                                           i_start_toggle,
+  input  logic                                                  i_start_toggle,
   // Observation
-  output logic                                           o_clk_taken,
-  output logic                                           o_clk_released,
-  output logic                                           o_in_session,
-  output logic                                           o_capture_open,
-  output logic                                           o_start_sent,
-  output logic                                           o_check_en,
-  output logic                                           o_shift_latched,
-  output logic                                           o_func_latched,
-  output logic       [ NUM_PARTITIONS-1:0]               o_part_clk
+  output logic                                                  o_clk_taken,
+  output logic                                                  o_clk_released,
+  output logic                                                  o_in_session,
+  output logic                                                  o_capture_open,
+  output logic                                                  o_start_sent,
+  output logic                                                  o_check_en,
+  output logic                                                  o_shift_latched,
+  output logic                                                  o_func_latched,
+  output logic       [ NUM_PARTITIONS-1:0]                      o_part_clk
 );
 
   // ==========================================================================
@@ -64,18 +64,18 @@ module wjr_retake_formal
   // ==========================================================================
   // Hand-over
   // ==========================================================================
-  logic                                        session;
-  logic                                        session_nxt;
-  logic                                        in_session;
-  logic [NUM_DOMAINS-1:0]                      shift_ready;
-  logic [NUM_DOMAINS-1:0][TAKE_CODE_WIDTH-1:0] take_echo;
-  logic [NUM_DOMAINS-1:0][TAKE_CODE_WIDTH-1:0] take_code;
-  logic [NUM_DOMAINS-1:0]                      ready_core;
-  logic [NUM_DOMAINS-1:0]                      late;
-  logic [NUM_DOMAINS-1:0]                      heartbeat;
-  logic                                        occ_shift_ready;
-  logic [TAKE_CODE_WIDTH-1:0]                  occ_take_echo;
-  logic                                        occ_heartbeat;
+  logic                                            session;
+  logic                                            session_nxt;
+  logic                                            in_session;
+  logic [    NUM_DOMAINS-1:0]                      shift_ready;
+  logic [    NUM_DOMAINS-1:0][TAKE_CODE_WIDTH-1:0] take_echo;
+  logic [    NUM_DOMAINS-1:0][TAKE_CODE_WIDTH-1:0] take_code;
+  logic [    NUM_DOMAINS-1:0]                      ready_core;
+  logic [    NUM_DOMAINS-1:0]                      late;
+  logic [    NUM_DOMAINS-1:0]                      heartbeat;
+  logic                                            occ_shift_ready;
+  logic [TAKE_CODE_WIDTH-1:0]                      occ_take_echo;
+  logic                                            occ_heartbeat;
 
   assign shift_ready = {i_other_ready, occ_shift_ready};
   assign take_echo   = {i_other_echo, occ_take_echo};
@@ -298,10 +298,10 @@ module wjr_retake_formal
     for (int k = 1; k < STAGE_COUNT; k++) begin
       invariant[k] = !flushed || stage_lag[k-1] <= stage_lag[k];
     end
-    invariant[6] = !flushed || !(u_occ.func_branch_r && ^stage_code[2]);
-    invariant[7] = !flushed || !(!u_occ.shift_ready_r && ^stage_code[3]);
-    invariant[8] = !flushed || !(!ready_stage[0] && ^stage_code[4]);
-    invariant[9] = !flushed || !(!ready_stage[1] && ^stage_code[5]);
+    invariant[6]  = !flushed || !(u_occ.func_branch_r && ^stage_code[2]);
+    invariant[7]  = !flushed || !(!u_occ.shift_ready_r && ^stage_code[3]);
+    invariant[8]  = !flushed || !(!ready_stage[0] && ^stage_code[4]);
+    invariant[9]  = !flushed || !(!ready_stage[1] && ^stage_code[5]);
 
     // Stages before it. Every heartbeat change after the first took a
     // functional edge since the core reset, and each edge moves the zero

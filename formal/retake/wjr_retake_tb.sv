@@ -75,7 +75,9 @@ module wjr_retake_tb;
   // A fast, a slow or a spread range, chosen again from time to time
   always @(posedge core_clk) begin
     if ($urandom_range(2999) == 0) begin
-      case ($urandom_range(2))
+      case ($urandom_range(
+          2
+      ))
         0: begin
           half_min <= FUNC_HALF_MIN;
           half_max <= FUNC_HALF_MIN + 2;
@@ -95,30 +97,30 @@ module wjr_retake_tb;
   // ==========================================================================
   // Harness
   // ==========================================================================
-  logic                                             core_rst_n;
-  logic                                             div_force;
-  logic                                             func_rst_n;
-  shift_div_e                                       shift_div;
-  logic       [ NUM_PARTITIONS-1:0]                 part_en;
-  logic       [PULSE_CNT_WIDTH-1:0]                 pulses_m1;
-  logic                                             clk_take;
-  logic                                             abort;
-  logic       [    NUM_DOMAINS-2:0]                 other_ready;
+  logic                                                  core_rst_n;
+  logic                                                  div_force;
+  logic                                                  func_rst_n;
+  shift_div_e                                            shift_div;
+  logic       [ NUM_PARTITIONS-1:0]                      part_en;
+  logic       [PULSE_CNT_WIDTH-1:0]                      pulses_m1;
+  logic                                                  clk_take;
+  logic                                                  abort;
+  logic       [    NUM_DOMAINS-2:0]                      other_ready;
   logic       [    NUM_DOMAINS-2:0][TAKE_CODE_WIDTH-1:0] other_echo;
-  logic       [    NUM_DOMAINS-2:0]                 other_heartbeat;
-  logic                                             advance;
-  logic                                             capture_start;
-  logic                                             capture_close;
-  logic                                             start_toggle;
-  logic                                             clk_taken;
-  logic                                             clk_released;
-  logic                                             in_session;
-  logic                                             capture_open;
-  logic                                             start_sent;
-  logic                                             check_en;
-  logic                                             shift_latched;
-  logic                                             func_latched;
-  logic       [ NUM_PARTITIONS-1:0]                 part_clk;
+  logic       [    NUM_DOMAINS-2:0]                      other_heartbeat;
+  logic                                                  advance;
+  logic                                                  capture_start;
+  logic                                                  capture_close;
+  logic                                                  start_toggle;
+  logic                                                  clk_taken;
+  logic                                                  clk_released;
+  logic                                                  in_session;
+  logic                                                  capture_open;
+  logic                                                  start_sent;
+  logic                                                  check_en;
+  logic                                                  shift_latched;
+  logic                                                  func_latched;
+  logic       [ NUM_PARTITIONS-1:0]                      part_clk;
 
   wjr_retake_formal u_harness (
     .i_sample_clk     (sample_clk),
@@ -264,31 +266,31 @@ module wjr_retake_tb;
   // Run
   // ==========================================================================
   initial begin
-    core_rst_n    = 1'b0;
-    div_force     = 1'b1;
-    func_rst_n    = 1'b0;
-    clk_take      = 1'b0;
-    abort         = 1'b0;
-    shift_div     = SHIFT_DIV_2;
-    part_en       = '1;
-    pulses_m1     = '0;
-    other_ready   = '0;
-    other_echo    = '0;
+    core_rst_n      = 1'b0;
+    div_force       = 1'b1;
+    func_rst_n      = 1'b0;
+    clk_take        = 1'b0;
+    abort           = 1'b0;
+    shift_div       = SHIFT_DIV_2;
+    part_en         = '1;
+    pulses_m1       = '0;
+    other_ready     = '0;
+    other_echo      = '0;
     other_heartbeat = '0;
-    advance       = 1'b0;
-    capture_start = 1'b0;
-    capture_close = 1'b0;
-    toggle_wish   = 1'b0;
-    half_min      = FUNC_HALF_MIN;
-    half_max      = FUNC_HALF_MAX;
+    advance         = 1'b0;
+    capture_start   = 1'b0;
+    capture_close   = 1'b0;
+    toggle_wish     = 1'b0;
+    half_min        = FUNC_HALF_MIN;
+    half_max        = FUNC_HALF_MAX;
 
     wait (cycles == RUN_CYCLES);
     if (sessions < MIN_SESSIONS || retakes < MIN_RETAKES || captures < MIN_CAPTURES
         || stops < MIN_STOPS) begin
-      $display("FAIL retake_sva: %0d sessions, %0d after a core reset, %0d captures, %0d stops",
+      $display("FAIL retake_sva: %0d sessions, %0d retakes, %0d captures, %0d stopped phases",
                sessions, retakes, captures, stops);
     end else begin
-      $display("PASS retake_sva: %0d sessions, %0d after a core reset, %0d captures, %0d stops",
+      $display("PASS retake_sva: %0d sessions, %0d retakes, %0d captures, %0d stopped phases",
                sessions, retakes, captures, stops);
     end
     $finish;
