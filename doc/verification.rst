@@ -1562,8 +1562,10 @@ Core reset         Low on the first three core edges,     A first reset after
                    stands for any output of the core
                    reset synchronizer.
 Take and abort     Free on every step                     None
-Divider            Ratio and the ratio-2 force of the     None
-                   internal reset free on every step
+Shift clock        The divider of the central-compute     The tester clock of
+                   build, with its ratio and the ratio-2  the camera build and
+                   force of the internal reset free on    its mux
+                   every step                             (``wjr_clk_tester``)
 Functional reset   Reset of the pulse generator and the   None
                    heartbeat free on every step
 Domains 1 to 3     Shift-ready, echo, heartbeat and       None
@@ -1591,9 +1593,12 @@ Start of the OCC   Free on every step while the           None
                    capture window of a session
 ================== ====================================== =====================
 
-Three of these need a word. The reset of the first row is only where the
+Four of these need a word. The reset of the first row is only where the
 checks begin, because before it the interlock, the gate latches and the
-divider hold power-up values. A window that closes exactly at the done of
+divider hold power-up values. With the tester clock the shift-gate status
+follows the mux's own hold signal instead of the divider's phase, and the
+exclusion with that clock rests on ``make test-clk`` (tester variant) and the
+camera top-level tests. A window that closes exactly at the done of
 the last slot, as the sequencer's does, is one of the choices of the model.
 The start of the OCC is the sequencer's toggle in slot 0 and the done toggle
 of the previous slot's domain in a later slot. A done toggle of another
@@ -1650,14 +1655,15 @@ Results
 The tasks of ``formal-retake`` gave the results below. ``make formal`` runs
 ``retake`` and ``cover`` side by side (``sby -j 2``), and ``make
 formal-retake-deep`` runs ``cover_deep`` outside ``make formal`` because of
-its run time. TIME_SOURCE
+its run time. The times come from runs of each task on its own on the shared
+machine, with a load average of about 22 on eight cores.
 
 ============== ========================== ================================ ========
 Task           Engine                     Result                           Time
 ============== ========================== ================================ ========
-``retake``     ``abc pdr``                Proved, unbounded                T_RETAKE
-``cover``      ``smtbmc yices``, depth 50 Shift gate enabled in a session  T_COVER
-                                          at step S_COVER
+``retake``     ``abc pdr``                Proved, unbounded                206 s
+``cover``      ``smtbmc yices``, depth 50 Shift gate enabled in a session  263 s
+                                          at step 46
 ``cover_deep`` ``smtbmc yices``, depth 80 DEEP_RESULT                      T_DEEP
 ============== ========================== ================================ ========
 
@@ -1697,7 +1703,10 @@ OCC and 50 stopped phases. The results are listed below.
 ====== ========== ========= ========== ===============
 Seed   Sessions   Retakes   Captures   Stopped phases
 ====== ========== ========= ========== ===============
-SVA_ROWS
+1      1,416      985       2,094      1,132
+2      1,406      977       2,153      945
+3      1,398      985       1,899      1,037
+4      1,451      984       2,102      1,074
 ====== ========== ========= ========== ===============
 
 Against the hand-over without the heartbeat count, the same run without the

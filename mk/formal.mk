@@ -19,7 +19,7 @@ ABORT_VFLAGS := --binary --timing --assert --timescale 1ps/1ps -DWJR_NUM_PARTITI
                 --x-assign unique --x-initial unique -O2 -j 2 -CFLAGS -O1 \
                 -Wno-fatal -Wno-lint -Wno-style -Wno-PROCASSINIT -Wno-ZERODLY
 
-.PHONY: formal-abort formal-abort-proof formal-abort-sva formal-abort-sva-reset
+.PHONY: formal-abort formal-abort-proof formal-abort-deep formal-abort-sva formal-abort-sva-reset
 FORMAL_TARGETS += formal-abort
 TEST_TARGETS   += formal-abort-sva-reset
 
@@ -33,6 +33,14 @@ formal-abort-proof:
 	cd formal/abort && TMPDIR=/tmp $(SBY) -f -j 2 --prefix ../../$(FORMAL_BUILD)/abort \
 	  abort.sby $(FORMAL_ABORT_TASKS)
 	@echo "PASS formal-abort-proof: $(FORMAL_ABORT_TASKS)"
+
+# Cover of an abort during a capture pulse, outside make formal for its run
+# time
+formal-abort-deep:
+	@mkdir -p $(FORMAL_BUILD)
+	cd formal/abort && TMPDIR=/tmp $(SBY) -f -j 1 --prefix ../../$(FORMAL_BUILD)/abort \
+	  abort.sby cover_capture
+	@echo "PASS formal-abort-deep: cover_capture"
 
 # ============================================================================
 # Concurrent assertions in Verilator

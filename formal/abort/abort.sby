@@ -2,26 +2,32 @@
 timing
 bound
 cover
+cover_capture
 
 [options]
 timing: mode prove
 bound: mode prove
 cover: mode cover
-cover: depth 17
+cover: depth 40
+cover_capture: mode cover
+cover_capture: depth 80
 multiclock on
 
 [engines]
 timing: abc pdr
 bound: abc pdr
 cover: smtbmc yices
+cover_capture: smtbmc yices
 
 [script]
 timing: read_verilog -formal -sv -DWJR_ABORT_TIMING wjr_abort_check.sv
 timing: prep -top wjr_abort_check
 bound: read_verilog -formal -sv wjr_abort_check.sv wjr_abort_env.sv
 cover: read_verilog -formal -sv -DWJR_RESET_CYCLES=4 wjr_abort_check.sv wjr_abort_env.sv
+cover_capture: read_verilog -formal -sv -DWJR_RESET_CYCLES=4 -DWJR_ABORT_COVER_CAPTURE wjr_abort_check.sv wjr_abort_env.sv
 bound: read_slang -D FORMAL -D SYNTHESIS -D WJR_NUM_PARTITIONS=2 --top wjr_abort_formal wjr_lbist_pkg.sv wjr_sync_bit.sv wjr_rst_sync.sv wjr_clk_gate.sv wjr_clk_mux2.sv wjr_reset_ctrl.sv wjr_shift_div.sv wjr_pulse_gen.sv wjr_occ.sv wjr_clk_handover.sv wjr_clk_tester.sv wjr_clk_part_out.sv wjr_capture_limit.sv wjr_clk_ctrl.sv wjr_abort_formal.sv
 cover: read_slang -D FORMAL -D SYNTHESIS -D WJR_NUM_PARTITIONS=2 --top wjr_abort_formal wjr_lbist_pkg.sv wjr_sync_bit.sv wjr_rst_sync.sv wjr_clk_gate.sv wjr_clk_mux2.sv wjr_reset_ctrl.sv wjr_shift_div.sv wjr_pulse_gen.sv wjr_occ.sv wjr_clk_handover.sv wjr_clk_tester.sv wjr_clk_part_out.sv wjr_capture_limit.sv wjr_clk_ctrl.sv wjr_abort_formal.sv
+cover_capture: read_slang -D FORMAL -D SYNTHESIS -D WJR_NUM_PARTITIONS=2 --top wjr_abort_formal wjr_lbist_pkg.sv wjr_sync_bit.sv wjr_rst_sync.sv wjr_clk_gate.sv wjr_clk_mux2.sv wjr_reset_ctrl.sv wjr_shift_div.sv wjr_pulse_gen.sv wjr_occ.sv wjr_clk_handover.sv wjr_clk_tester.sv wjr_clk_part_out.sv wjr_capture_limit.sv wjr_clk_ctrl.sv wjr_abort_formal.sv
 ~timing: prep -flatten -top wjr_abort_formal
 ~timing: splitnets -ports w:i_func_clk
 ~timing: setattr -unset hdlname w:i_func_clk*

@@ -329,11 +329,15 @@ module wjr_abort_check #(
   // --------------------------------------------------------------------------
   // Reachability
   // --------------------------------------------------------------------------
-  // An abort while a capture pulse is enabled
+  // An abort while a capture pulse is enabled needs a session and a capture
+  // start, which takes a deeper task of its own
   always_comb begin
+`ifdef WJR_ABORT_COVER_CAPTURE
+    cover (abort_edge && |(i_func_latched & ~i_func_branch));
+`else
     cover (check_en_r);
     cover (abort_edge);
-    cover (abort_edge && |(i_func_latched & ~i_func_branch));
+`endif
   end
 `endif
 `endif
