@@ -1475,22 +1475,26 @@ Results
 -------
 
 The tasks of ``formal-abort`` gave the results below. They run two at a time
-(``sby -j 2``), and the times come from one run of ``make formal`` on a
-shared host, which took 2 minutes 10 seconds with the FIFO proof and the
-assertion run. Task ``cover``
+(``sby -j 2``), and the times come from one run of ``make formal`` on the
+shared machine, with a load average of about 22 on eight cores and a deep
+cover task running beside it. That run passed in 899 s: 273 s for these
+tasks, 31 s for their assertion run, 376 s for ``formal-retake`` and 216 s
+for the FIFO proof. Task ``cover``
 shortens the power-up reset to 4 edges of every clock so that its traces stay
-short.
+short. The clocks are released only once every OCC's heartbeat has changed
+six times after the reset, so the checks begin at step 33. An abort during a
+capture pulse then lies too deep for the run time of ``make formal``, and
+``make formal-abort-deep`` covers it in task ``cover_capture``.
 
-========== ============================ ================================ ========
-Task       Engine                       Result                           Time
-========== ============================ ================================ ========
-``timing`` ``abc pdr``                  Proved, unbounded                29 s
-``bound``  ``abc pdr``                  Proved, unbounded                58 s
-``cover``  ``smtbmc yices``, depth 17   Checks enabled at step 13, an    46 s
-                                        abort at step 16, an abort while
-                                        a capture pulse is enabled at
-                                        step 16
-========== ============================ ================================ ========
+================= ============================ ================================ ========
+Task              Engine                       Result                           Time
+================= ============================ ================================ ========
+``timing``        ``abc pdr``                  Proved, unbounded                70 s
+``bound``         ``abc pdr``                  Proved, unbounded                247 s
+``cover``         ``smtbmc yices``, depth 40   Checks enabled at step 33, an    272 s
+                                               abort at step 36
+``cover_capture`` ``smtbmc yices``, depth 80   ACAP_RESULT                      T_ACAP
+================= ============================ ================================ ========
 
 A task of this harness that asserted whole pulses from edge ``c + 2`` on was
 left undecided by ``abc pdr`` after 15 minutes. It was dropped, because the
@@ -1586,11 +1590,11 @@ Sequencer          Advances free on every ``clk_shift``   None
                    a two-flop synchronizer on
                    ``clk_shift``, or at any time if the
                    OCC took no start in it.
-Start of the OCC   Free on every step while the           None
-                   hand-over is in ``ST_RELEASE``,
-                   ``ST_FUNC``, ``ST_ABORT`` or
-                   ``ST_DONE``, and at most once in each
-                   capture window of a session
+Start of the OCC   Free on every step while the           A late done toggle
+                   hand-over is in ``ST_RELEASE``,        of the previous
+                   ``ST_FUNC``, ``ST_ABORT`` or           slot's domain in
+                   ``ST_DONE``, and at most once in each  ``ST_TAKE`` or
+                   capture window of a session            ``ST_SETTLE``
 ================== ====================================== =====================
 
 Four of these need a word. The reset of the first row is only where the
@@ -1602,10 +1606,14 @@ camera top-level tests. A window that closes exactly at the done of
 the last slot, as the sequencer's does, is one of the choices of the model.
 The start of the OCC is the sequencer's toggle in slot 0 and the done toggle
 of the previous slot's domain in a later slot. A done toggle of another
-domain after an abort or a release comes before that domain returns its
-even echo, and so before the next take, and a late domain keeps every
-session from starting (``all_ready``), so no real toggle falls outside the
-times that the model allows.
+domain after an abort or a release comes before that domain returns its even
+echo, and so before the next take. The one exception is a domain that was
+left late with its clock stopped inside a pulse train and whose clock runs
+again during the next hand-over. Its done toggle can then start a train in
+the OCC during ``ST_TAKE`` or ``ST_SETTLE``. That case is left out, because a
+late domain keeps ``all_ready`` low, so no session and no shift gate can
+follow until the next abort, and with the other domains free the harness
+cannot show this.
 
 Properties
 ----------
@@ -1655,16 +1663,21 @@ Results
 The tasks of ``formal-retake`` gave the results below. ``make formal`` runs
 ``retake`` and ``cover`` side by side (``sby -j 2``), and ``make
 formal-retake-deep`` runs ``cover_deep`` outside ``make formal`` because of
-its run time. The times come from runs of each task on its own on the shared
-machine, with a load average of about 22 on eight cores.
+its run time. The times of ``retake`` and ``cover`` come from the run of
+``make formal`` given under the abort results, and that of ``cover_deep``
+from one run of ``make formal-retake-deep`` on the same shared machine.
 
 ============== ========================== ================================ ========
 Task           Engine                     Result                           Time
 ============== ========================== ================================ ========
-``retake``     ``abc pdr``                Proved, unbounded                206 s
-``cover``      ``smtbmc yices``, depth 50 Shift gate enabled in a session  263 s
+``retake``     ``abc pdr``                Proved, unbounded                376 s
+``cover``      ``smtbmc yices``, depth 50 Shift gate enabled in a session  215 s
                                           at step 46
-``cover_deep`` ``smtbmc yices``, depth 80 DEEP_RESULT                      T_DEEP
+``cover_deep`` ``smtbmc yices``, depth 80 A capture pulse in a session at  1,562 s
+                                          step 52, a shift gate enabled
+                                          in a session after a core reset
+                                          that met a take in the interlock
+                                          at step 74
 ============== ========================== ================================ ========
 
 Without the cut point of the limit counter, ``abc pdr`` had not decided
