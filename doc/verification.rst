@@ -1621,9 +1621,9 @@ Properties
 The proof takes the exclusion, whole pulses and the strengthening invariants
 together as one assertion, so that each strengthens the others in the
 induction, and checks them from the third core edge of the first reset on.
-The Verilator run checks each as its own concurrent assertion. The hand-over's own
-``a_take_heartbeat`` (no take steps a domain whose heartbeat count is short)
-is proved in the same task.
+The Verilator run checks each as its own concurrent assertion. The
+hand-over's own ``a_take_heartbeat`` (no take steps a domain whose heartbeat
+count is short) is proved in the same task.
 
 =================================================== ===========================
 Property                                            Concurrent assertion
@@ -1648,9 +1648,10 @@ The invariants fall into the groups below.
   ``n`` heartbeat changes, counted or on their way through the core's
   synchronizer, means that a zero count has reached stage ``n - 1`` or
   further (stage 0 to 3 in the OCC, 4 and 5 in the core).
-* The session and stop flags follow the state of the hand-over, and in
-  ``ST_SETTLE`` and ``ST_SESSION`` domain 0 is not late, holds an odd count
-  and is counted ready.
+* The session and stop flags follow the state of the hand-over, the core's
+  count is odd only in the hand-over or a session, and in ``ST_SETTLE`` and
+  ``ST_SESSION`` domain 0 is not late, holds an odd count, has reached its
+  heartbeat count and is counted ready.
 * The phase register of the divider equals ``clk_shift``. A shift gate latch
   that holds an enable goes with a set shift-gate status or enable, both
   synchronizer stages of the OCC carry a set status or an odd count, the
@@ -1680,8 +1681,9 @@ Task           Engine                     Result                           Time
                                           at step 74
 ============== ========================== ================================ ========
 
-Without the cut point of the limit counter, ``abc pdr`` had not decided
-``retake`` when its run was stopped after 6 minutes.
+Without the cut point of the limit counter, ``abc pdr`` had not decided a
+version of ``retake`` without the whole-pulse property when its run was
+stopped after 6 minutes.
 
 The same harness with the exclusion alone finds the failing case on the
 hand-over without the heartbeat count, where an echo counts as soon as it
