@@ -1586,10 +1586,10 @@ Sequencer          Advances free on every ``clk_shift``   None
                    until its window closes. A start is
                    issued only in a session. The window
                    closes outside a session, by a free
-                   choice once the OCC's done has passed
-                   a two-flop synchronizer on
-                   ``clk_shift``, or at any time if the
-                   OCC took no start in it.
+                   choice from the ``clk_shift`` edge
+                   that sees the OCC's done through a
+                   two-flop synchronizer, or at any time
+                   if the OCC took no start in it.
 Start of the OCC   Free on every step while the           A late done toggle
                    hand-over is in ``ST_RELEASE``,        of the previous
                    ``ST_FUNC``, ``ST_ABORT`` or           slot's domain in
@@ -1602,8 +1602,9 @@ checks begin, because before it the interlock, the gate latches and the
 divider hold power-up values. With the tester clock the shift-gate status
 follows the mux's own hold signal instead of the divider's phase, and the
 exclusion with that clock rests on ``make test-clk`` (tester variant) and the
-camera top-level tests. A window that closes exactly at the done of
-the last slot, as the sequencer's does, is one of the choices of the model.
+camera top-level tests. The sequencer leaves its capture window at the edge
+that sees the done of the last slot and then raises scan enable and waits
+its settle cycles before the next advance, which the model allows.
 The start of the OCC is the sequencer's toggle in slot 0 and the done toggle
 of the previous slot's domain in a later slot. A done toggle of another
 domain after an abort or a release comes before that domain returns its even
@@ -1718,10 +1719,10 @@ OCC and 50 stopped phases. The results are listed below.
 ====== ========== ========= ========== ===============
 Seed   Sessions   Retakes   Captures   Stopped phases
 ====== ========== ========= ========== ===============
-1      1,416      985       2,094      1,132
-2      1,406      977       2,153      945
-3      1,398      985       1,899      1,037
-4      1,451      984       2,102      1,074
+1      1,457      1,023     2,047      1,076
+2      1,397      975       2,113      988
+3      1,422      982       1,973      1,014
+4      1,410      970       2,003      994
 ====== ========== ========= ========== ===============
 
 Against the hand-over without the heartbeat count, the same run without the

@@ -176,8 +176,8 @@ module wjr_retake_formal
   // Sequencer model
   // ==========================================================================
   // A capture window opens at a start in a session and stops the advances.
-  // It closes on a free choice once the OCC's done has come back, or at any
-  // time if the OCC took no start in it, and at once outside a session.
+  // It closes on a free choice from the edge that sees the OCC's done, or at
+  // any time if the OCC took no start in it, and at once outside a session.
   logic capture_open_r;
   logic start_now;
   logic done_sync_r;
@@ -190,7 +190,7 @@ module wjr_retake_formal
 
   assign start_now  = i_capture_start & ~capture_open_r & session;
   assign done_pulse = done_core_r ^ done_seen_r;
-  assign close_ok   = i_capture_close & (~start_sent | done_got_r);
+  assign close_ok   = i_capture_close & (~start_sent | done_got_r | done_pulse);
 
   always_ff @(posedge clk_shift) begin
     done_sync_r <= occ_done;
