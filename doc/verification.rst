@@ -1690,7 +1690,7 @@ The same harness with the exclusion alone finds the failing case on the
 hand-over without the heartbeat count, where an echo counts as soon as it
 equals the core's count. With six functional edges during the first reset,
 so that no power-up value is left in the interlock, ``abc pdr`` gave a
-counterexample at step 50 in 5 s. In it the OCC samples a take, a core reset
+counterexample at step 38 in 11 s. In it the OCC samples a take, a core reset
 returns the core's count to zero, and a new take follows. The core takes the
 stale echo of the first take with its ready as the answer, opens the shift
 gate, and the functional branch opens one functional cycle later, when the
