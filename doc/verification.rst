@@ -1482,9 +1482,11 @@ tasks, 31 s for their assertion run, 376 s for ``formal-retake`` and 216 s
 for the FIFO proof. Task ``cover``
 shortens the power-up reset to 4 edges of every clock so that its traces stay
 short. The clocks are released only once every OCC's heartbeat has changed
-six times after the reset, so the checks begin at step 33. An abort during a
-capture pulse then lies too deep for the run time of ``make formal``, and
-``make formal-abort-deep`` covers it in task ``cover_capture``.
+six times after the reset, so the checks begin at step 33. The cover of an
+abort while a capture pulse is enabled is then reached only at step 40, so
+it runs in its own task ``cover_capture`` (``make formal-abort-deep``)
+outside ``make formal``. Its time comes from one run of the task on the same
+machine.
 
 ================= ============================ ================================ ========
 Task              Engine                       Result                           Time
@@ -1493,7 +1495,8 @@ Task              Engine                       Result                           
 ``bound``         ``abc pdr``                  Proved, unbounded                247 s
 ``cover``         ``smtbmc yices``, depth 40   Checks enabled at step 33, an    272 s
                                                abort at step 36
-``cover_capture`` ``smtbmc yices``, depth 80   ACAP_RESULT                      T_ACAP
+``cover_capture`` ``smtbmc yices``, depth 80   An abort while a capture pulse   572 s
+                                               is enabled at step 40
 ================= ============================ ================================ ========
 
 A task of this harness that asserted whole pulses from edge ``c + 2`` on was
@@ -1667,7 +1670,7 @@ The tasks of ``formal-retake`` gave the results below. ``make formal`` runs
 formal-retake-deep`` runs ``cover_deep`` outside ``make formal`` because of
 its run time. The times of ``retake`` and ``cover`` come from the run of
 ``make formal`` given under the abort results, and that of ``cover_deep``
-from one run of ``make formal-retake-deep`` on the same shared machine.
+from one run of the task, beside ``cover``, on the same shared machine.
 
 ============== ========================== ================================ ========
 Task           Engine                     Result                           Time
