@@ -1476,10 +1476,9 @@ Results
 
 The tasks of ``formal-abort`` gave the results below. They run two at a time
 (``sby -j 2``), and the times come from one run of ``make formal`` on the
-shared machine, with a load average of about 22 on eight cores and a deep
-cover task running beside it. That run passed in 899 s: 273 s for these
-tasks, 31 s for their assertion run, 376 s for ``formal-retake`` and 216 s
-for the FIFO proof. Task ``cover``
+shared machine, with a load average of 14 to 19 on eight cores. That run
+passed in 422 s: 164 s for these tasks, 12 s for their assertion run, 142 s
+for ``formal-retake`` and 103 s for the FIFO proof. Task ``cover``
 shortens the power-up reset to 4 edges of every clock so that its traces stay
 short. The clocks are released only once every OCC's heartbeat has changed
 six times after the reset, so the checks begin at step 33. The cover of an
@@ -1491,9 +1490,9 @@ machine.
 ================= ============================ ================================ ========
 Task              Engine                       Result                           Time
 ================= ============================ ================================ ========
-``timing``        ``abc pdr``                  Proved, unbounded                70 s
-``bound``         ``abc pdr``                  Proved, unbounded                247 s
-``cover``         ``smtbmc yices``, depth 40   Checks enabled at step 33, an    272 s
+``timing``        ``abc pdr``                  Proved, unbounded                36 s
+``bound``         ``abc pdr``                  Proved, unbounded                131 s
+``cover``         ``smtbmc yices``, depth 40   Checks enabled at step 33, an    163 s
                                                abort at step 36
 ``cover_capture`` ``smtbmc yices``, depth 80   An abort while a capture pulse   572 s
                                                is enabled at step 40
@@ -1675,8 +1674,8 @@ from one run of the task, beside ``cover``, on the same shared machine.
 ============== ========================== ================================ ========
 Task           Engine                     Result                           Time
 ============== ========================== ================================ ========
-``retake``     ``abc pdr``                Proved, unbounded                376 s
-``cover``      ``smtbmc yices``, depth 50 Shift gate enabled in a session  215 s
+``retake``     ``abc pdr``                Proved, unbounded                141 s
+``cover``      ``smtbmc yices``, depth 50 Shift gate enabled in a session  94 s
                                           at step 46
 ``cover_deep`` ``smtbmc yices``, depth 80 A capture pulse in a session at  1,562 s
                                           step 52, a shift gate enabled
