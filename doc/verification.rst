@@ -1484,8 +1484,8 @@ short. The clocks are released only once every OCC's heartbeat has changed
 six times after the reset, so the checks begin at step 33. The cover of an
 abort while a capture pulse is enabled is then reached only at step 40, so
 it runs in its own task ``cover_capture`` (``make formal-abort-deep``)
-outside ``make formal``. Its time comes from one run of the task on the same
-machine.
+outside ``make formal``. Its time comes from one run of that target on the
+same machine.
 
 ================= ============================ ================================ ========
 Task              Engine                       Result                           Time
@@ -1494,7 +1494,7 @@ Task              Engine                       Result                           
 ``bound``         ``abc pdr``                  Proved, unbounded                131 s
 ``cover``         ``smtbmc yices``, depth 40   Checks enabled at step 33, an    163 s
                                                abort at step 36
-``cover_capture`` ``smtbmc yices``, depth 80   An abort while a capture pulse   572 s
+``cover_capture`` ``smtbmc yices``, depth 80   An abort while a capture pulse   488 s
                                                is enabled at step 40
 ================= ============================ ================================ ========
 
@@ -1669,7 +1669,7 @@ The tasks of ``formal-retake`` gave the results below. ``make formal`` runs
 formal-retake-deep`` runs ``cover_deep`` outside ``make formal`` because of
 its run time. The times of ``retake`` and ``cover`` come from the run of
 ``make formal`` given under the abort results, and that of ``cover_deep``
-from one run of the task, beside ``cover``, on the same shared machine.
+from one run of ``make formal-retake-deep`` on the same shared machine.
 
 ============== ========================== ================================ ========
 Task           Engine                     Result                           Time
@@ -1677,7 +1677,7 @@ Task           Engine                     Result                           Time
 ``retake``     ``abc pdr``                Proved, unbounded                141 s
 ``cover``      ``smtbmc yices``, depth 50 Shift gate enabled in a session  94 s
                                           at step 46
-``cover_deep`` ``smtbmc yices``, depth 80 A capture pulse in a session at  1,562 s
+``cover_deep`` ``smtbmc yices``, depth 80 A capture pulse in a session at  746 s
                                           step 52, a shift gate enabled
                                           in a session after a core reset
                                           that met a take in the interlock
