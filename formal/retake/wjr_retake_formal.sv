@@ -242,8 +242,9 @@ module wjr_retake_formal
   // ==========================================================================
   // The take counts of the OCC's stages, from its synchronizer to the core's
   // echo, and the heartbeat changes since the core reset
-  localparam int unsigned STAGE_COUNT = 6;
-  localparam int unsigned INVARIANT_COUNT = 33;
+  localparam int unsigned STAGE_COUNT = 7;
+  localparam int unsigned OCC_STAGES = 5;
+  localparam int unsigned INVARIANT_COUNT = 37;
 
   // State encoding of the hand-over
   localparam logic [2:0] ST_SETTLE = 3'd3;
@@ -271,10 +272,11 @@ module wjr_retake_formal
   assign settle_or_session = (state == ST_SETTLE) || (state == ST_SESSION);
   assign stage_code[0]     = u_occ.u_core_sync.stage_r[0][2:1];
   assign stage_code[1]     = u_occ.code_sync;
-  assign stage_code[2]     = u_occ.code_branch_r;
-  assign stage_code[3]     = u_occ.code_ready_r;
-  assign stage_code[4]     = u_handover.u_ready_sync.stage_r[0][NUM_DOMAINS+:2];
-  assign stage_code[5]     = u_handover.u_ready_sync.stage_r[1][NUM_DOMAINS+:2];
+  assign stage_code[2]     = u_occ.code_prev_r;
+  assign stage_code[3]     = u_occ.code_branch_r;
+  assign stage_code[4]     = u_occ.code_ready_r;
+  assign stage_code[5]     = u_handover.u_ready_sync.stage_r[0][NUM_DOMAINS+:2];
+  assign stage_code[6]     = u_handover.u_ready_sync.stage_r[1][NUM_DOMAINS+:2];
   assign ready_stage[0]    = u_handover.u_ready_sync.stage_r[0][0];
   assign ready_stage[1]    = u_handover.u_ready_sync.stage_r[1][0];
 
@@ -298,41 +300,64 @@ module wjr_retake_formal
     for (int k = 1; k < STAGE_COUNT; k++) begin
       invariant[k] = !flushed || stage_lag[k-1] <= stage_lag[k];
     end
-    invariant[6]  = !flushed || !(u_occ.func_branch_r && ^stage_code[2]);
-    invariant[7]  = !flushed || !(!u_occ.shift_ready_r && ^stage_code[3]);
-    invariant[8]  = !flushed || !(!ready_stage[0] && ^stage_code[4]);
-    invariant[9]  = !flushed || !(!ready_stage[1] && ^stage_code[5]);
+
+    // A stage two steps behind holds the count from before the last take,
+    // which is possible only once that take has been withdrawn
+    invariant[7]  = !flushed || !(stage_lag[STAGE_COUNT-1] == 2'd2 && ^take_code[0]);
+
+    // A take closes the functional branch only after two equal odd samples,
+    // but a withdrawal opens it one edge before the echo names it. A low
+    // ready can therefore travel with an odd echo, though never with one
+    // that equals the core's count.
+    invariant[8]  = !flushed || !(u_occ.func_branch_r && ^stage_code[2]
+                                  && stage_code[2] == stage_code[3]);
+    invariant[9]  = !flushed || !(!u_occ.shift_ready_r && ^stage_code[3]
+                                  && stage_code[3] == stage_code[4]);
+    invariant[10] = !flushed || !(!ready_stage[0] && ^stage_code[5]
+                                  && stage_code[5] == take_code[0]);
+    invariant[11] = !flushed || !(!ready_stage[1] && ^stage_code[6]
+                                  && stage_code[6] == take_code[0]);
 
     // Stages before it. Every heartbeat change after the first took a
     // functional edge since the core reset, and each edge moves the zero
     // count one stage further.
-    invariant[10] = flushed || take_code[0] == '0;
-    for (int k = 0; k < 4; k++) begin
-      invariant[11+k] = flushed || beats_made < 4'(k + 2) || stage_code[k] == '0;
+    invariant[12] = flushed || take_code[0] == '0;
+    for (int k = 0; k < OCC_STAGES; k++) begin
+      invariant[13+k] = flushed || beats_made < 4'(k + 2) || stage_code[k] == '0;
     end
-    invariant[15] = flushed || beats_seen < 4'(6) || stage_code[4] == '0;
-    invariant[16] = flushed || beats_counted < 4'(6) || stage_code[5] == '0;
+    invariant[18] = flushed || beats_seen < 4'(7) || stage_code[5] == '0;
+    invariant[19] = flushed || beats_counted < 4'(7) || stage_code[6] == '0;
 
     // Hand-over state
-    invariant[17] = session == (state == ST_SESSION);
-    invariant[18] = u_handover.stop_r == (state == ST_ABORT);
-    invariant[19] = state != ST_UNUSED;
-    invariant[20] = !(!in_session && ^take_code[0]);
-    invariant[21] = !(session && !(^take_code[0]));
-    invariant[22] = !(session && late[0]);
-    invariant[23] = !(settle_or_session && (late[0] || !(^take_code[0])));
-    invariant[24] = !(settle_or_session && !u_handover.ready_ok[0]);
-    invariant[25] = !(settle_or_session && !flushed);
-    invariant[26] = !flushed || !(session && !u_handover.ready_ok[0]);
-    invariant[27] = !flushed || !(u_handover.ready_ok[0] && ^take_code[0] && u_occ.func_branch_r);
+    invariant[20] = session == (state == ST_SESSION);
+    invariant[21] = u_handover.stop_r == (state == ST_ABORT);
+    invariant[22] = state != ST_UNUSED;
+    invariant[23] = !(!in_session && ^take_code[0]);
+    invariant[24] = !(session && !(^take_code[0]));
+    invariant[25] = !(session && late[0]);
+    invariant[26] = !(settle_or_session && (late[0] || !(^take_code[0])));
+    invariant[27] = !(settle_or_session && !u_handover.ready_ok[0]);
+    invariant[28] = !(settle_or_session && !flushed);
+    invariant[29] = !flushed || !(session && !u_handover.ready_ok[0]);
+    invariant[30] = !flushed || !(u_handover.ready_ok[0] && ^take_code[0] && u_occ.func_branch_r);
 
     // Shift gate. A latch that holds an enable keeps the functional branch
-    // closed behind its busy status or an odd count.
-    invariant[28] = clk_shift == div_phase;
-    invariant[29] = !(shift_latched && !(shift_busy[0] || shift_en[0]));
-    invariant[30] = !shift_latched || (u_occ.u_core_sync.stage_r[0][0] || ^stage_code[0]);
-    invariant[31] = !shift_latched || (u_occ.busy_sync || ^stage_code[1]);
-    invariant[32] = !shift_latched || (flushed && !u_occ.func_branch_r && u_occ.shift_ready_r);
+    // closed behind its busy status or two equal odd samples.
+    invariant[31] = clk_shift == div_phase;
+    invariant[32] = !(shift_latched && !(shift_busy[0] || shift_en[0]));
+    invariant[33] = !shift_latched || u_occ.u_core_sync.stage_r[0][0]
+                  || (^stage_code[0] && stage_code[0] == stage_code[1]);
+    invariant[34] = !shift_latched || u_occ.busy_sync || u_occ.take_held;
+    invariant[35] = !shift_latched || (flushed && !u_occ.func_branch_r && u_occ.shift_ready_r);
+
+    // Pulse generator and done synchronizer idle in a session outside a
+    // capture window
+    invariant[36] = !(session && !capture_open_r) || (!u_occ.u_pulse_gen.train_r
+                    && u_occ.u_pulse_gen.u_start_sync.stage_r[0] == u_occ.u_pulse_gen.start_sync
+                    && u_occ.u_pulse_gen.start_sync == u_occ.u_pulse_gen.start_seen_r
+                    && u_occ.u_pulse_gen.done_r == u_occ.u_pulse_gen.done_fall_r
+                    && u_occ.u_pulse_gen.done_fall_r == done_sync_r
+                    && done_sync_r == done_core_r);
   end
 
   // The proof takes the exclusion, whole pulses and the invariants as one
@@ -367,7 +392,8 @@ module wjr_retake_formal
   logic stale_reset_r = 1'b0;
   logic stale_take;
 
-  assign stale_take = ^stage_code[0] | ^stage_code[1] | ^stage_code[2] | ^stage_code[3];
+  assign stale_take = ^stage_code[0] | ^stage_code[1] | ^stage_code[2] | ^stage_code[3]
+                    | ^stage_code[4];
 
   always_ff @(posedge i_core_clk) begin
     if (o_check_en && ^take_code[0]) begin

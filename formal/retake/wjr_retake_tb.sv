@@ -221,7 +221,8 @@ module wjr_retake_tb;
   logic retake_pending = 1'b0;
 
   assign stale_take = ^u_harness.u_occ.u_core_sync.stage_r[0][2:1] || ^u_harness.u_occ.code_sync
-                   || ^u_harness.u_occ.code_branch_r || ^u_harness.u_occ.code_ready_r;
+                   || ^u_harness.u_occ.code_prev_r || ^u_harness.u_occ.code_branch_r
+                   || ^u_harness.u_occ.code_ready_r;
 
   always @(posedge core_clk) begin
     taken_prev <= clk_taken;
