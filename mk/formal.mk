@@ -82,22 +82,15 @@ FORMAL_RETAKE_SEEDS ?= 1 2 3 4
 RETAKE_TB := formal/retake/wjr_retake_check.sv formal/retake/wjr_retake_formal.sv \
              formal/retake/wjr_retake_tb.sv
 
-.PHONY: formal-retake formal-retake-deep formal-retake-sva
+.PHONY: formal-retake formal-retake-sva
 FORMAL_TARGETS += formal-retake
 TEST_TARGETS   += formal-retake-sva
 
 formal-retake:
 	@mkdir -p $(FORMAL_BUILD)
 	cd formal/retake && TMPDIR=/tmp $(SBY) -f -j 2 --prefix ../../$(FORMAL_BUILD)/retake \
-	  retake.sby retake cover
-	@echo "PASS formal-retake: retake cover"
-
-# Deeper reachability, outside make formal for its run time
-formal-retake-deep:
-	@mkdir -p $(FORMAL_BUILD)
-	cd formal/retake && TMPDIR=/tmp $(SBY) -f -j 1 --prefix ../../$(FORMAL_BUILD)/retake \
-	  retake.sby cover_deep
-	@echo "PASS formal-retake-deep: cover_deep"
+	  retake.sby retake cover cover_deep
+	@echo "PASS formal-retake: retake cover cover_deep"
 
 $(FORMAL_BUILD)/retake_sva/sim: $(ABORT_RTL) $(RETAKE_TB) rtl/common.f rtl/clk.f mk/formal.mk
 	@mkdir -p $(@D)

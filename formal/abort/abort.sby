@@ -5,19 +5,23 @@ cover
 cover_capture
 
 [options]
+# Bitwuzla reaches these covers faster than yices, but writing a VCD of a
+# trace takes it longer than the search, so only the witness files are kept
 timing: mode prove
 bound: mode prove
 cover: mode cover
-cover: depth 40
+cover: depth 42
+cover: vcd off
 cover_capture: mode cover
 cover_capture: depth 80
+cover_capture: vcd off
 multiclock on
 
 [engines]
 timing: abc pdr
 bound: abc pdr
-cover: smtbmc yices
-cover_capture: smtbmc yices
+cover: smtbmc bitwuzla
+cover_capture: smtbmc bitwuzla
 
 [script]
 timing: read_verilog -formal -sv -DWJR_ABORT_TIMING wjr_abort_check.sv

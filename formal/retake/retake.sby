@@ -4,17 +4,21 @@ cover
 cover_deep
 
 [options]
+# Bitwuzla reaches these covers faster than yices, but writing a VCD of a
+# trace takes it longer than the search, so only the witness files are kept
 retake: mode prove
 cover: mode cover
-cover: depth 50
+cover: depth 60
+cover: vcd off
 cover_deep: mode cover
-cover_deep: depth 80
+cover_deep: depth 90
+cover_deep: vcd off
 multiclock on
 
 [engines]
 retake: abc pdr
-cover: smtbmc yices
-cover_deep: smtbmc yices
+cover: smtbmc bitwuzla
+cover_deep: smtbmc bitwuzla
 
 [script]
 read_verilog -formal -sv wjr_retake_check.sv
