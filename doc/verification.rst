@@ -1476,27 +1476,29 @@ Results
 
 The tasks of ``formal-abort`` gave the results below. They run two at a time
 (``sby -j 2``), and the times come from one run of ``make formal`` on the
-shared machine, with a load average of 14 to 19 on eight cores. That run
-passed in 422 s: 164 s for these tasks, 12 s for their assertion run, 142 s
-for ``formal-retake`` and 103 s for the FIFO proof. Task ``cover``
-shortens the power-up reset to 4 edges of every clock so that its traces stay
-short. The clocks are released only once every OCC's heartbeat has changed
-six times after the reset, so the checks begin at step 33. The cover of an
-abort while a capture pulse is enabled is then reached only at step 40, so
-it runs in its own task ``cover_capture`` (``make formal-abort-deep``)
-outside ``make formal``. Its time comes from one run of that target on the
-same machine.
+shared machine, with a load average of 12 to 14 on eight cores. That run
+passed in 373 s: 201 s for these tasks, 21 s for their assertion run, 80 s for
+``formal-retake`` and 70 s for the FIFO proof. Task ``cover`` shortens the
+power-up reset to 4 edges of every clock so that its traces stay short. The
+clocks are released only once every OCC's heartbeat has changed seven times
+after the reset, so the checks begin at step 37. The cover of an abort while
+a capture pulse is enabled is then reached only at step 46, so it runs in its
+own task ``cover_capture`` (``make formal-abort-deep``) outside ``make
+formal``. Its time comes from one run of that target on the same machine.
+The cover tasks use bitwuzla, which reaches these covers sooner than yices,
+and write a witness file but no VCD, because writing a VCD of a trace takes
+bitwuzla longer than the search.
 
-================= ============================ ================================ ========
-Task              Engine                       Result                           Time
-================= ============================ ================================ ========
-``timing``        ``abc pdr``                  Proved, unbounded                36 s
-``bound``         ``abc pdr``                  Proved, unbounded                131 s
-``cover``         ``smtbmc yices``, depth 40   Checks enabled at step 33, an    163 s
-                                               abort at step 36
-``cover_capture`` ``smtbmc yices``, depth 80   An abort while a capture pulse   488 s
-                                               is enabled at step 40
-================= ============================ ================================ ========
+================= ============================== ================================ ========
+Task              Engine                         Result                           Time
+================= ============================== ================================ ========
+``timing``        ``abc pdr``                    Proved, unbounded                28 s
+``bound``         ``abc pdr``                    Proved, unbounded                161 s
+``cover``         ``smtbmc bitwuzla``, depth 42  Checks enabled at step 37, an    201 s
+                                                 abort at step 40
+``cover_capture`` ``smtbmc bitwuzla``, depth 80  An abort while a capture pulse   110 s
+                                                 is enabled at step 46
+================= ============================== ================================ ========
 
 A task of this harness that asserted whole pulses from edge ``c + 2`` on was
 left undecided by ``abc pdr`` after 15 minutes. It was dropped, because the
@@ -1525,10 +1527,10 @@ below.
 Target                     Seeds  Aborts (hand-over, shift,    Functional
                                   capture)                     clocks back
 ========================== ====== ============================ ==============
-``formal-abort-sva``       1 to 4 188 to 192 (45 to 53, 59 to  41 core cycles
-                                  68, 67 to 77)                at most
-``formal-abort-sva-reset`` 5 to 8 203 to 209 (49 to 63, 63 to  41 core cycles
-                                  72, 64 to 70)                at most
+``formal-abort-sva``       1 to 4 189 to 194 (44 to 51, 61 to  41 core cycles
+                                  70, 62 to 71)                at most
+``formal-abort-sva-reset`` 5 to 8 201 to 209 (53 to 55, 68 to  41 core cycles
+                                  73, 63 to 67)                at most
 ========================== ====== ============================ ==============
 
 Gate-exclusion harness
@@ -1636,67 +1638,94 @@ enabled together
 Every pulse of each partition clock of the OCC      ``a_retake_pulse_rise``,
 rises with the functional clock or ``clk_shift``    ``a_retake_pulse_fall``
 and falls with the clock that it rose with
-33 strengthening invariants, listed below           ``a_retake_invariant``,
+37 strengthening invariants, listed below           ``a_retake_invariant``,
                                                     one per invariant
 =================================================== ===========================
 
+The invariants number the stages of domain 0's take count as listed below.
+
+===== ================================== =====================================
+Stage Register                           Clock
+===== ================================== =====================================
+0     ``u_core_sync`` stage 0            Functional
+1     ``code_sync``                      Functional
+2     ``code_prev_r``                    Functional
+3     ``code_branch_r``                  Functional
+4     ``code_ready_r``                   Functional
+5     ``u_ready_sync`` stage 0           Core
+6     ``u_ready_sync`` stage 1 (echo)    Core
+===== ================================== =====================================
+
 The invariants fall into the groups below.
 
-* Once the heartbeat count of domain 0 is reached, every stage from the
-  OCC's synchronizer to the core's echo holds a take count that lags the
-  core's count by at most two Gray steps, later stages never ahead of earlier
-  ones, and an open functional branch or a low shift-ready goes with an even
-  count.
-* Until the count is reached the core's count is zero, and a count of
-  ``n`` heartbeat changes, counted or on their way through the core's
-  synchronizer, means that a zero count has reached stage ``n - 1`` or
-  further (stage 0 to 3 in the OCC, 4 and 5 in the core).
+* Once the heartbeat count of domain 0 is reached, every stage holds a take
+  count that lags the core's count by at most two Gray steps, and later
+  stages are never ahead of earlier ones. A lag of two occurs only with an
+  even core count, after a withdrawal.
+* Once the count is reached, an open functional branch never goes with equal
+  odd counts in stages 2 and 3, and a low shift-ready never with equal odd
+  counts in stages 3 and 4. In stages 5 and 6 a low ready never goes with an
+  odd echo that equals the core's count. A withdrawal opens the functional
+  branch one edge before the echo names it, so a low ready can travel with
+  an odd echo that the core has already left behind.
+* Until the count is reached the core's count is zero. Once ``n`` heartbeat
+  changes have been made since the reset (counted, on their way through the
+  core's synchronizer, or not yet sampled), a zero count has reached stage
+  ``n - 2`` or further, for ``n`` from 2 to 6. Seven changes in the core's
+  synchronizer mean that it has reached stage 5, and seven counted changes
+  that it has reached stage 6.
 * The session and stop flags follow the state of the hand-over, the core's
   count is odd only in the hand-over or a session, and in ``ST_SETTLE`` and
   ``ST_SESSION`` domain 0 is not late, holds an odd count, has reached its
   heartbeat count and is counted ready.
 * The phase register of the divider equals ``clk_shift``. A shift gate latch
-  that holds an enable goes with a set shift-gate status or enable, both
-  synchronizer stages of the OCC carry a set status or an odd count, the
-  functional branch is closed and shift-ready is high, and the heartbeat
-  count is reached.
+  that holds an enable goes with a set shift-gate status or enable. Stage 0
+  then carries a set status or the same odd count as stage 1, stage 1 a set
+  status or the same odd count as stage 2 (``take_held``), the functional
+  branch is closed, shift-ready is high and the heartbeat count is reached.
+* In a session outside a capture window the OCC's pulse generator is idle.
+  No train is running, its start synchronizer and start flag agree, and its
+  done toggle agrees with the first two flops of the sequencer model's done
+  synchronizer.
 
 Results
 -------
 
 The tasks of ``formal-retake`` gave the results below. ``make formal`` runs
-``retake`` and ``cover`` side by side (``sby -j 2``), and ``make
-formal-retake-deep`` runs ``cover_deep`` outside ``make formal`` because of
-its run time. The times of ``retake`` and ``cover`` come from the run of
-``make formal`` given under the abort results, and that of ``cover_deep``
-from one run of ``make formal-retake-deep`` on the same shared machine.
+all three, two at a time (``sby -j 2``), and the times come from the run of
+``make formal`` given under the abort results. Each cover task stops at the
+first step that reaches its last cover.
 
-============== ========================== ================================ ========
-Task           Engine                     Result                           Time
-============== ========================== ================================ ========
-``retake``     ``abc pdr``                Proved, unbounded                141 s
-``cover``      ``smtbmc yices``, depth 50 Shift gate enabled in a session  94 s
-                                          at step 46
-``cover_deep`` ``smtbmc yices``, depth 80 A capture pulse in a session at  746 s
-                                          step 52, a shift gate enabled
-                                          in a session after a core reset
-                                          that met a take in the interlock
-                                          at step 74
-============== ========================== ================================ ========
+============== ============================== ================================ ========
+Task           Engine                         Result                           Time
+============== ============================== ================================ ========
+``retake``     ``abc pdr``                    Proved, unbounded                80 s
+``cover``      ``smtbmc bitwuzla``, depth 60  Shift gate enabled in a session  11 s
+                                              at step 52
+``cover_deep`` ``smtbmc bitwuzla``, depth 90  A capture pulse in a session at  50 s
+                                              step 58, a shift gate enabled
+                                              in a session after a core reset
+                                              that met a take in the interlock
+                                              at step 84
+============== ============================== ================================ ========
 
-Without the cut point of the limit counter, ``abc pdr`` had not decided a
-version of ``retake`` without the whole-pulse property when its run was
+The lag-of-two rule and the idle pulse generator were added with the take
+filter. On a copy of the harness without them, ``abc pdr`` still proved
+``retake``, but in 198 s of process time against 93 s with them, each task
+run alone with ``sby -j 1`` on the shared machine. Before the take filter,
+and without the cut point of the limit counter, ``abc pdr`` had not decided
+a version of ``retake`` without the whole-pulse property when its run was
 stopped after 6 minutes.
 
-The same harness with the exclusion alone finds the failing case on the
-hand-over without the heartbeat count, where an echo counts as soon as it
-equals the core's count. With six functional edges during the first reset,
-so that no power-up value is left in the interlock, ``abc pdr`` gave a
-counterexample at step 38 in 11 s. In it the OCC samples a take, a core reset
-returns the core's count to zero, and a new take follows. The core takes the
-stale echo of the first take with its ready as the answer, opens the shift
-gate, and the functional branch opens one functional cycle later, when the
-zero count reaches it.
+The same harness with the exclusion alone finds the failing case on a copy
+of the hand-over without the heartbeat count, where an echo counts as soon
+as it equals the core's count. With six functional edges during the first
+reset, so that no power-up value is left in the interlock, ``abc pdr`` gave a
+counterexample at step 50 in 8 s. In it the OCC samples a take, and core
+resets return the core's count to zero while that count is still in the
+interlock. After a new take the core accepts the stale echo, with its ready,
+as the answer, opens the shift gate, and the functional branch opens when
+the zero count reaches it.
 
 Assertion run
 -------------
@@ -1721,15 +1750,16 @@ OCC and 50 stopped phases. The results are listed below.
 ====== ========== ========= ========== ===============
 Seed   Sessions   Retakes   Captures   Stopped phases
 ====== ========== ========= ========== ===============
-1      1,457      1,023     2,047      1,076
-2      1,397      975       2,113      988
-3      1,422      982       1,973      1,014
-4      1,410      970       2,003      994
+1      1,287      911       1,847      1,018
+2      1,221      886       2,077      1,118
+3      1,180      842       1,583      899
+4      1,189      834       1,734      993
 ====== ========== ========= ========== ===============
 
-Against the hand-over without the heartbeat count, the same run without the
-invariants (which rest on the count) failed ``a_retake_exclusive`` on seeds
-1, 2 and 4 and the hand-over's ``a_session_ready`` on seed 3.
+Against a copy of the hand-over without the heartbeat count, the same run
+without the invariants (which rest on the count) failed
+``a_retake_exclusive`` on seeds 1 and 2 and the hand-over's
+``a_released_caught_up`` on seeds 3 and 4.
 
 Continuous integration
 ======================
