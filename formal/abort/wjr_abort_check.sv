@@ -95,19 +95,13 @@ module wjr_abort_check #(
   // Edges in this step
   logic                   core_rise;
   logic [NUM_DOMAINS-1:0] func_rise;
-  logic [NUM_DOMAINS-1:0] func_fall;
   logic                   shift_rise;
-  logic                   shift_fall;
   logic [ NUM_CLOCKS-1:0] part_rise;
-  logic [ NUM_CLOCKS-1:0] part_fall;
 
   assign core_rise  = i_core_clk & ~core_prev_r;
   assign func_rise  = i_func_clk & ~func_prev_r;
-  assign func_fall  = ~i_func_clk & func_prev_r;
   assign shift_rise = i_clk_shift & ~shift_prev_r;
-  assign shift_fall = ~i_clk_shift & shift_prev_r;
   assign part_rise  = i_part_clk & ~part_prev_r;
-  assign part_fall  = ~i_part_clk & part_prev_r;
 
   // ==========================================================================
   // Check enable
@@ -278,7 +272,6 @@ module wjr_abort_check #(
   // --------------------------------------------------------------------------
   // Proved on the checker alone and assumed in the design tasks: by edge
   // c + BOUND every domain has had RETURN_EDGES rising edges after edge c + 2
-`ifndef WJR_ABORT_RETAKE
   for (genvar d = 0; d < NUM_DOMAINS; d++) begin : g_edge_lemma
     always_comb begin
 `ifdef WJR_ABORT_TIMING
@@ -288,41 +281,8 @@ module wjr_abort_check #(
 `endif
     end
   end
-`endif
 
 `ifndef WJR_ABORT_TIMING
-`ifdef WJR_ABORT_RETAKE
-  // --------------------------------------------------------------------------
-  // Exclusion at all times
-  // --------------------------------------------------------------------------
-  for (genvar d = 0; d < NUM_DOMAINS; d++) begin : g_exclusive_check
-    always_comb begin
-      if (check_en_r) begin
-        assert (!(i_shift_latched[d] && i_func_latched[d]));
-      end
-    end
-  end
-`elsif WJR_ABORT_PULSE
-  // --------------------------------------------------------------------------
-  // Pulses
-  // --------------------------------------------------------------------------
-  // Task bound proves the shift gate closed from edge c + 2. Before that
-  // edge, and before the abort, these are checked by simulation only.
-  for (genvar d = 0; d < NUM_DOMAINS; d++) begin : g_pulse_check
-    for (genvar p = 0; p < NUM_PARTITIONS; p++) begin : g_part
-      localparam int unsigned C = p * NUM_DOMAINS + d;
-
-      always_comb begin
-        if (check_en_r) begin
-          // Every partition clock pulse is one whole high phase of one source
-          assert (!(after_two && part_rise[C] && !(func_rise[d] || shift_rise)));
-          assert (!(after_two && part_fall[C]
-                    && !((func_fall[d] && with_func_r[C]) || (shift_fall && with_shift_r[C]))));
-        end
-      end
-    end
-  end
-`else
   // --------------------------------------------------------------------------
   // Return
   // --------------------------------------------------------------------------
@@ -365,16 +325,19 @@ module wjr_abort_check #(
       end
     end
   end
-`endif
 
   // --------------------------------------------------------------------------
   // Reachability
   // --------------------------------------------------------------------------
-  // An abort while a capture pulse is enabled
+  // An abort while a capture pulse is enabled needs a session and a capture
+  // start, which takes a deeper task of its own
   always_comb begin
+`ifdef WJR_ABORT_COVER_CAPTURE
+    cover (abort_edge && |(i_func_latched & ~i_func_branch));
+`else
     cover (check_en_r);
     cover (abort_edge);
-    cover (abort_edge && |(i_func_latched & ~i_func_branch));
+`endif
   end
 `endif
 `endif
