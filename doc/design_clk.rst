@@ -350,7 +350,7 @@ Without the echo, a slow OCC could still hold a withdrawn take in its
 synchronizer when the next take arrived, answer the new take with the old
 ready, and open its functional gate again once the gap between the two takes
 passed its synchronizer, while the new session had its shift gate open. The
-formal task ``retake`` covers this case. With the echo, a ready or a
+gate-exclusion proof covers this case. With the echo, a ready or a
 functional branch that belongs to an older count never passes. A take is
 raised only when every OCC has caught up, so an OCC lags the core by at most
 two steps and an echo is never taken for one four steps older. A slow OCC
@@ -827,15 +827,16 @@ after about 79,200 core cycles on ``a_session_ready``, because the session
 flop set while the core did not see every OCC ready.
 
 The abort proof (``make formal``, tasks ``timing``, ``bound`` and ``cover``)
-passed with the take counts, and its assertion run in Verilator passed on
-seeds 1 to 8, both before the heartbeat count was added. Task ``retake`` of
-the same proof lets the take rise and fall in any core cycle, asserts the
-exclusion of the shift and functional gates of every domain at all times,
-and adds 48 invariants of the take counts, the synchronizer stages and the
-session state that strengthen it. Before the heartbeat count it was not
-decided: one run of ``abc pdr`` of 57 minutes on a shared host proved 19 of
-its 52 properties, all of them invariants, and left the exclusion open, so
-the task is not part of ``make formal``. The RTL gives ``a_take_heartbeat``
+and its assertion run in Verilator pass with the take filter and the
+heartbeat count of seven. The gate-exclusion proof (``make formal``, target
+``formal-retake``, task ``retake``) takes the hand-over with one OCC, its
+heartbeat, take filter and interlock, and the shift-enable path of its
+gate, leaves the core reset, the take, the abort and the clock phases free
+in every cycle, and is proved unbounded by ``abc pdr`` with 37 invariants of
+the take-count stages and the heartbeat count. Against a copy of the
+hand-over without the heartbeat count it gives a counterexample, the case
+described under Heartbeat. The Verification Plan describes its harness and
+assumptions. The RTL gives ``a_take_heartbeat``
 in a one-expression form under ``FORMAL`` for the proof. That assertion
 follows directly from the RTL, because a take needs every domain that is
 not late to be caught up, which includes its heartbeat count, so it cannot

@@ -253,9 +253,9 @@ or run that covers it with its current status.
        withdrawal with its functional branch open.
      - ``make test-clk`` aborts or withdraws the take 1 to 12 core cycles
        into the hand-over with a 50 MHz domain and raises it again as soon
-       as the controller allows. Pass. Formal task ``retake`` (take free in every cycle,
-       exclusion at all times) is undecided and not yet part of ``make
-       formal``.
+       as the controller allows. Pass. The gate-exclusion proof (``make
+       formal``, task ``retake``, take free in every cycle, exclusion at all
+       times) is proved unbounded.
    * - DR-20
      - high
      - A functional clock that stopped in the middle of a session, after the
@@ -361,8 +361,9 @@ or run that covers it with its current status.
        fix. The case through the ports of both builds (``make
        test-top-clock-race``, ``make test-cam-clock-race``) passes on seeds
        1 and 2 with the take filter of DR-27 and a count of seven. The gate
-       exclusion proof (``make formal``, task ``retake``) has not been run
-       on this RTL. A copy with a count of 3 still passes ``make
+       exclusion proof (``make formal``, task ``retake``, one OCC with free
+       core reset, take, abort and clock phases) is proved unbounded on this
+       RTL and gives a counterexample without the heartbeat count. A copy with a count of 3 still passes ``make
        test-clk``, so the unit test does not show that the count is needed.
    * - DR-27
      - medium
