@@ -269,7 +269,7 @@ task automatic test_lbist_restart_reads();
   // Start of the first pattern against the bound
   extra = busy_delay - quiet_delay;
   check(busy_delay >= 0 && quiet_delay >= 0 && extra <= longint'(READS_RESTART_BOUND
-        - READS_RESTART_FREE + READS_JITTER) * core_period, $sformatf(
+        - READS_RESTART_FREE + READS_JITTER) * longint'(core_period), $sformatf(
         "busy restart: first advance %0d core cycles after the command, %0d without window reads, bound %0d + %0d",
         busy_delay / core_period, quiet_delay / core_period, READS_RESTART_BOUND
         - READS_RESTART_FREE, READS_JITTER));
