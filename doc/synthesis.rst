@@ -471,17 +471,18 @@ Results
 The table below gives the figures that ``make pnr`` prints for each unit:
 the synthesized cells, the macros, the final area (cells and macros), the
 router DRC count and the worst setup and hold slack over the clocks of the
-unit at each corner. A unit without figures had not finished its layout
-when the table was last updated.
+unit at each corner, in picoseconds. Every unit with figures has every net
+routed and passes the check. A unit without figures had not finished its
+layout when the table was last updated.
 
 ========== ======== ====== ========== ===== ========== ========= ========== =========
 Unit       Cells    Macros Area (um2) DRC   Setup WC   Hold WC   Setup BC   Hold BC
 ========== ======== ====== ========== ===== ========== ========= ========== =========
-regfile
+regfile    26,074   0      3,711.3    0     +191.4     +56.6     +803.9     +34.6
 sig
-stream
-collect
-seq
+stream     12,502   4      3,017.3    0     +640.4     +58.7     +1,055.0   +11.4
+collect    6,968    0      1,084.7    0     +954.9     +21.4     +1,170.0   +28.9
+seq        5,497    0      782.0      0     +558.1     +29.2     +782.5     +24.9
 slice
 ctrl
 log
