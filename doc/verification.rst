@@ -1992,6 +1992,11 @@ mutated copy as the gate design, runs eqy on it after the test runs, and the
 row passes only when eqy reports the two designs equivalent. Its reason
 stands in the waiver column of the table.
 
+Row M21 (the functional-branch line of ``wjr_occ``) left the table because
+its line is gone: the take filter of the OCC rewrote that line, and a row
+whose old text is no longer in its file is reported as ``line gone`` and
+fails the target.
+
 Four-state run of the ingress parser
 ------------------------------------
 
