@@ -189,6 +189,7 @@ fails and every known weakness. No feature of the release is missing.
 - The two bits of each OCC take count must reach its synchronizer within one 480 MHz period of each other. OpenSTA has no skew check and the asynchronous clock groups cut these paths, so neither `make synth` nor `make pnr` checks the rule; both SDC files state it.
 - `wjr_lbist_cc` synthesizes to 193,580 ASAP7 cells (`make synth`) against the architecture's estimate of about 50,000. The largest parts are the stream port, the signature unit (snapshot RAMs built from flops), the partition slices and the register file. Each unit over twice its estimate has its reason in the Synthesis document, and the fixes listed there are not made.
 - The reduced-build netlist runs each LBIST pattern 4 core cycles shorter than the RTL (211 against 213 shift cycles per 200-cell pattern in `make gls-top` and `make gls-top-rtl`). Loads, captures and signatures match the reference model in both, and the cause has not been traced.
+- `make gls-top` was run on a netlist of the RTL before the OCC take filter and the heartbeat count of seven (heartbeat count six); it was not run again on the final RTL, while `make gls-reset` and `make synth` were.
 - `make gls-top` is a two-state run without the design assertions, which the netlist does not contain; unknown values are checked by `make gls-reset` only. It takes about 30 minutes, because the netlist model is compiled at `-O0`.
 - In `make gls-reset` with the core reset pin low from time zero, `o_part_clk` is unknown for about 7 core cycles after the pin release, while the internal reset still holds, because in a four-state simulation the divider phase becomes known only at its restart after the release. The check therefore counts outputs other than those the reset holds low only from 17 core cycles after the release. Silicon is not affected.
 - `make test-clk` does not show that the heartbeat count of seven is needed: a copy with a count of 3 passes and only a count of 2 fails. A two-state simulation has no metastable sample or path delay, so the count rests on its derivation in the Clock Controller Design and on the gate-exclusion proof.
