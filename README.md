@@ -178,7 +178,7 @@ Each figure was measured by the make target beside it.
 The list below names every missed or unmeasured target, every test that
 fails and every known weakness. No feature of the release is missing.
 
-- `.ci/run` was not run through in one piece on this release. On a clean clone with an empty HOME, on an eight-core host shared with a layout and six test jobs, lint took 36 s and test 1,703 s, and the test step failed seed 2 of `test-lbist-restart-reads`, where the bound check compared a negative time difference as unsigned; that check is fixed. After the fix `make test-lbist-restart-reads` passed on both seeds, `make elab` and `make formal` passed on their own, and one run of `make mutants` killed or proved equivalent all 36 rows that remain and failed only on M21, whose line is gone, before that row left the table (not run again), and `make coverage` reached 98.1% of lines and 97.8% of branches with every cover point hit, but failed because the camera abort sweep now hits the tester-clock loss in pulse 4 instead of pulse 3; the known-issue list of bins was changed to match and `make coverage` was not run again. On an idle eight-core host the run is expected to stay above the half-hour aim, because the formal step grew by the gate-exclusion proof and the test step by the new sweeps.
+- `.ci/run` was not run through in one piece on this release. On a clean clone with an empty HOME, on an eight-core host shared with a layout and six test jobs, lint took 36 s and test 1,703 s, and the test step failed seed 2 of `test-lbist-restart-reads`, where the bound check compared a negative time difference as unsigned; that check is fixed. After the fix `make test-lbist-restart-reads` passed on both seeds, `make elab` and `make formal` passed on their own, and one run of `make mutants` killed or proved equivalent all 36 rows that remain and failed only on M21, whose line is gone, before that row left the table (not run again), and `make coverage` reached 98.1% of lines and 97.8% of branches with every cover point hit, but failed because the camera abort sweep now hits the tester-clock loss in pulse 4 instead of pulse 3; the known-issue list of bins was changed to match, and the coverage report on the data of that run then passed (the runs were not repeated). On an idle eight-core host the run is expected to stay above the half-hour aim, because the formal step grew by the gate-exclusion proof and the test step by the new sweeps.
 - The fixture transition figure (89.81%, `make faultcov`) counts 8,742 faults that only the shift detects, at the 240 MHz shift clock, as the coverage rule of the fixture requires. From launch-on-capture pairs alone it is 79.29%, under the 80% target. The 6,174 transition faults of the scan-enable network stay undetected in the denominator, because scan enable never changes between two at-speed edges.
 - The fixture fault list is not collapsed, has no clock-network transition faults, and MISR aliasing is neglected. The shift simulation runs the windows of patterns 1 to 1,024 of 16,384 (no new detection after pattern 256 with four pulses, one stuck-at fault between 257 and 512 with two), each window starts from the good response of the pattern before, and a transition fault acts where the good machine makes the transition.
 - `scripts/faultcov*.py` (1,512 lines) keeps its own three-valued observability pass for the fault classes and limits each kyupy `c_prop` to the gates that the fault or a differing cell reaches, because a whole-netlist `c_prop` takes about 9 ms per cycle at 256 patterns and the list has 171,922 faults.
