@@ -356,6 +356,50 @@ step. The scan-in bits then repeat, with a hold probability of ``w/8``. With
 on an advance that injects channel data, where the ring steps and the
 toggle-control LFSR holds, so it never acts in compression mode.
 
+Weighted fill
+-------------
+
+In LBIST mode each chain group can bias its scan-in bits toward 0 or 1. Three
+bits are formed for chain ``x`` from the registered ring state: ``a`` is the
+phase-shifter bit above, ``b`` is ``r[i] ^ r[j] ^ r[l]`` for row ``x`` of the
+weight table ``WEIGHT_B_TAPS``, and ``c`` is the same for row ``x`` of
+``WEIGHT_C_TAPS``. The weight code of the chain's group in ``WEIGHT[p]``
+selects the scan-in bit as below. A build with fewer chains uses the first
+``NUM_CHAINS`` rows of both tables.
+
+===== ============= ================ ==========================================
+Code  Probability   Scan-in bit      Use
+===== ============= ================ ==========================================
+0     1/2           ``a``            Plain pseudo-random fill (reset value)
+1     1/4           ``a & b``        Toward 0
+2     3/4           ``a | b``        Toward 1
+3     1/8           ``a & b & c``    Strongly toward 0
+4     7/8           ``a | b | c``    Strongly toward 1
+5-7   reserved      (never stored)   A write that would store one is refused
+===== ============= ================ ==========================================
+
+The codes act on pattern ``k`` when the session is in LBIST mode and bit
+``e`` of ``WEIGHT_ENABLE`` is set, where ``e`` is the seed-table entry from
+which the rings were last seeded for load ``k`` (see `Seeds`_). Otherwise
+every chain takes ``a``. The selection follows the seed pointer, so a restart
+from a snapshot weights its patterns exactly as the original run did. Low-power
+fill holds the ring, so a weighted bit repeats on a held advance as a plain one
+does. Weighting changes neither the ring, the toggle-control LFSR nor the
+timing of any pattern.
+
+In compression mode ``WEIGHT`` and ``WEIGHT_ENABLE`` have no effect, because
+the channel-fed ring must stay a linear function of the channel data for the
+encoding. A stream or tester session with weights programmed gives the same
+responses as one without.
+
+The 1,536 output functions of the phase shifter and the two weight tables
+(``a``, ``b`` and ``c`` of every chain) are pairwise at least 256 cycles apart
+in the ring's sequence. A function is a fixed XOR of ring stages, and a
+function ``g`` is ``d`` cycles from ``f`` when the bit stream of ``g`` is that
+of ``f`` delayed by ``d`` ring steps. The rule keeps neighbouring weighted
+cells, in one shift cycle and one shift cycle apart, statistically
+independent.
+
 Compactor
 ---------
 
@@ -763,6 +807,12 @@ ring and toggle-control LFSR is reloaded from the next entry (wrapping after
 entry 15) in window ``k-1`` for every pattern ``k`` that is a nonzero
 multiple of ``R`` and below ``N``, so load ``k`` starts from the new seed. No
 reload happens before the final pass, and with ``R`` = 0 none happens at all.
+
+Every entry has a weight-enable bit in ``WEIGHT_ENABLE``. The patterns loaded
+from an entry's seed, up to the next reload, are weighted when its bit is set
+(see `Weighted fill`_), so a run can alternate unweighted and weighted phases
+at its reloads. Pattern ``k`` is loaded from entry ``e(k) = floor(k / R) mod
+16`` with ``R`` nonzero and from entry 0 with ``R`` = 0.
 
 Safety-manager handshake
 ------------------------
@@ -1592,8 +1642,15 @@ writes). The accesses below complete with ``PSLVERR`` and change nothing:
 
 * an address that is not in the map,
 * a write to a read-only register,
-* a write with ``PSTRB`` other than all ones,
-* a write to a locked register while ``STATUS.BUSY`` is high.
+* a write with ``PSTRB`` other than all ones, except to ``WEIGHT``,
+* a write to a locked register while ``STATUS.BUSY`` is high,
+* a write to ``WEIGHT`` whose stored result would hold a reserved code.
+
+A write to ``WEIGHT`` takes any ``PSTRB``. The bytes whose strobe is low keep
+their old contents, and the reserved-code check is made on the word that the
+write would store after this merge, so a partial write that would join the
+bits of two byte lanes into a reserved code is refused as well. A write that
+is refused for more than one reason completes with one ``PSLVERR``.
 
 Reads of write-only bits return zero. Every configuration register resets to
 zero. An address that is not word aligned completes with ``PSLVERR``.
@@ -1650,6 +1707,7 @@ Offset    Register               Access  Purpose
 0x068     ``FAIL_SELECT``        RW      Fail record to read
 0x06C     ``CAPTURE_STATS``      RO      Last window length in shift cycles
 0x070     ``PIN_MAP``            RW, L   Tester pin base of each partition
+0x074     ``WEIGHT_ENABLE``      RW, L   Weighted fill of each seed entry
 0x080     ``CHAIN_LEN[p]``       RW, L   Chain length of partition p, at 0x080 + 4p
 0x0A0     ``STATIC_MASK[p]``     RW, L   Static group mask, at 0x0A0 + 4p
 0x0C0     ``DESKEW[i]``          RW, L   Tester pin deskew, at 0x0C0 + 4i (i = 0, 1)
@@ -1660,9 +1718,10 @@ Offset    Register               Access  Purpose
 0x300     ``CHECKPOINT[e]``      RW, L   Checkpoint e at 0x300 + 16e
 0x400     ``SNAP_DATA``          RO      Snapshot read window, 0x400 to 0x4FF
 0x500     ``FAIL_DATA``          RO      Fail record read window, 0x500 to 0x50F
+0x600     ``WEIGHT[p]``          RW, L   Weight codes of partition p, four words at 0x600 + 16p
 ========= ====================== ======= =====================================
 
-Offsets of ``CHAIN_LEN``, ``STATIC_MASK``, ``GOLDEN`` and ``MISR`` for
+Offsets of ``CHAIN_LEN``, ``STATIC_MASK``, ``GOLDEN``, ``MISR`` and ``WEIGHT`` for
 partitions that the build lacks read zero and ignore writes. Every address not
 listed, and every register of a unit that the build lacks (``PIN_MAP`` and
 ``DESKEW`` in the central-compute build), completes with ``PSLVERR``.
@@ -1828,6 +1887,17 @@ A ``MASK_TABLE`` entry has four words: +0 pattern index, +4 partition in bits
 entry has four words: +0 pattern index, +4 observation step in bits 7:0,
 partition in bits 10:8 and valid in bit 31, +8 expected signature low, +12
 expected signature high.
+
+``WEIGHT_ENABLE`` bit ``e`` is the weight-enable bit of seed entry ``e``
+(bits 15:0).
+
+``WEIGHT[p]`` holds the 32 group codes of partition ``p`` in four words. Word
+``w`` (at 0x600 + 16p + 4w) holds the code of group ``10w + i`` in bits
+``3i+2:3i``, for ``i`` = 0 to 9 in words 0 to 2 and ``i`` = 0 and 1 in word 3.
+Bits 31:30 of every word and bits 31:6 of word 3 are reserved. Fields of
+groups that the build lacks (group ``NUM_CHAINS/16`` and above) read zero and
+ignore writes, so a reserved code written to such a field is not stored and
+does not refuse the write.
 
 ``PIN_MAP`` bits ``4p+3:4p`` hold the first tester pin of partition ``p``.
 Partition ``p`` uses scan-in pins and scan-out pins ``base`` to ``base+C-1``

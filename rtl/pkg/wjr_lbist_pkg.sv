@@ -59,6 +59,8 @@ package wjr_lbist_pkg;
   localparam int unsigned WINDOW_WIDTH = 6;
   localparam int unsigned PULSE_CNT_WIDTH = 2;
   localparam int unsigned LP_WEIGHT_WIDTH = 3;
+  localparam int unsigned WEIGHT_CODE_WIDTH = 3;
+  localparam int unsigned MAX_WEIGHT_GROUPS = 32;
   localparam int unsigned SEED_PTR_WIDTH = $clog2(NUM_SEEDS);
   localparam int unsigned MASK_PTR_WIDTH = $clog2(NUM_MASK_ENTRIES);
   localparam int unsigned BEAT_CNT_WIDTH = 12;
@@ -97,6 +99,17 @@ package wjr_lbist_pkg;
   } capture_slot_t;
 
   typedef capture_slot_t [NUM_CAPTURE_SLOTS-1:0] capture_prog_t;
+
+  // ==========================================================================
+  // Weighted fill
+  // ==========================================================================
+  typedef enum logic [WEIGHT_CODE_WIDTH-1:0] {
+    WEIGHT_HALF          = 3'd0,
+    WEIGHT_QUARTER       = 3'd1,
+    WEIGHT_THREE_QUARTER = 3'd2,
+    WEIGHT_EIGHTH        = 3'd3,
+    WEIGHT_SEVEN_EIGHTH  = 3'd4
+  } weight_code_e;
 
   // ==========================================================================
   // Stream packets
