@@ -25,6 +25,7 @@ Module                  Parent              Function
 ``wjr_ring_gen``        decompressor        64-stage ring with feedback taps and injectors
 ``wjr_toggle_ctl``      decompressor        16-bit toggle-control LFSR and ring hold decision
 ``wjr_phase_shifter``   decompressor        XOR of three ring stages per chain
+``wjr_weight_fill``     partition slice     Weight networks, group select, scan-in selection
 ``wjr_compactor``       partition slice     Scan-out register, group masks, XOR trees, fold
 ``wjr_misr``            partition slice     64-bit Galois MISR
 ``wjr_sig_compare``     partition slice     Registered 64-bit compare
@@ -94,6 +95,102 @@ phase-shifter table, taken straight from the ring flops. Each ring stage
 drives 23 to 25 of the 512 XOR gates, and exactly 6 in a 128-chain build,
 because the generator balances the stage use within every block of 128 rows.
 
+Weighted fill
+=============
+
+``wjr_weight_fill`` sits between the phase shifter and ``o_scan_in``. It forms
+two more bits for every chain from the registered ring state, ``b`` from row
+``x`` of ``WEIGHT_B_TAPS`` and ``c`` from row ``x`` of ``WEIGHT_C_TAPS``, each
+the XOR of three ring stages like the phase-shifter bit ``a``. The scan-in bit
+of chain ``x`` is then chosen by the select of its group ``x/16``.
+
+Group select
+------------
+
+Every group has a 4-bit select register, reset to zero. On every edge it takes
+the decode of ``i_weight_on`` and the group's code in ``i_weight_code``, as
+shown in the table below. With ``i_weight_on`` low every select is zero.
+
+======================== ============== ===============
+Code                     Select bit     Scan-in bit
+======================== ============== ===============
+``WEIGHT_HALF``          none           ``a``
+``WEIGHT_QUARTER``       ``SEL_AND_B``  ``a & b``
+``WEIGHT_THREE_QUARTER`` ``SEL_OR_B``   ``a | b``
+``WEIGHT_EIGHTH``        ``SEL_AND_BC`` ``a & b & c``
+``WEIGHT_SEVEN_EIGHTH``  ``SEL_OR_BC``  ``a | b | c``
+5 to 7                   none           ``a``
+======================== ============== ===============
+
+The register file never stores codes 5 to 7, so their decode to plain fill is
+never used. Because the select is registered, the core must hold
+``i_weight_on`` and ``i_weight_code`` for one cycle before every ring advance.
+The core derives ``i_weight_on`` from LBIST mode and the ``WEIGHT_ENABLE`` bit
+of the seed pointer.
+
+Selection
+---------
+
+Four terms of each group are decoded from its select flops, as listed in the
+table below.
+
+=========== =================================
+Term        Value
+=========== =================================
+``keep_a``  ``!(SEL_AND_B | SEL_AND_BC)``
+``keep_ab`` ``!SEL_AND_BC``
+``pass_b``  ``SEL_OR_B | SEL_OR_BC``
+``pass_c``  ``SEL_OR_BC``
+=========== =================================
+
+Each chain then computes
+
+``o_scan_in = a & b & c | a & b & keep_ab | a & keep_a | b & pass_b | c & pass_c``
+
+which gives ``a`` for an all-zero select and the bit of the code for each
+one-hot select. The group terms settle from flops well before the ring bits
+arrive, so the path from a ring flop to the scan-in
+port is two XOR levels for ``a``, ``b`` and ``c`` and one AND-OR level,
+against two XOR levels for plain fill, in the 4.17 ns period of the 240 MHz
+shift clock. No flop is added to the path, so the scan-in bits keep their
+timing relative to the ring advance. The path has not been timed with the
+weight networks in place. Low-power fill needs no change, because a held ring holds
+``a``, ``b`` and ``c`` and the weighted bit repeats with them.
+
+Size
+----
+
+The resources of ``wjr_weight_fill`` are estimated in the table below from its
+gate count. They are not taken from a synthesis run.
+
+====================================== ========== ==========
+Item                                   512 chains 128 chains
+====================================== ========== ==========
+Two-input XOR gates of ``b`` and ``c`` 2,048      512
+Selection gates, about 3 a chain       1,536      384
+Select flops, 4 a group                128        32
+Total cells, about                     3,700      930
+====================================== ========== ==========
+
+Each ring stage drives 71 to 73 of the 4,608 XOR inputs of the three networks
+at 512 chains, against 23 to 25 for the phase shifter alone, because the
+generator balances the stage use of every network within each block of 128
+rows. Each select flop drives the gates of 16 chains.
+
+Table separation
+----------------
+
+``scripts/gen_tables.py`` draws the two weight tables after every other table
+from the same fixed random source, so the ring, injector, phase-shifter, MISR,
+toggle and salt tables are unchanged by them. A row is taken only if its
+function and each of its delays by 1 to 255 ring steps differ from every
+function already placed and each of their delays. In its check mode the
+generator repeats this test on the three tables of the committed package: all
+1,536 functions and their delays of 0 to 255 steps must be distinct 64-bit
+vectors, and the first offending pairs are named on failure. Since every row
+has three distinct stages, ``a``, ``b`` and ``c`` of one chain are always
+linearly independent, which the probabilities 1/8 and 7/8 require.
+
 Compactor
 =========
 
@@ -155,6 +252,8 @@ Port                    Dir Width          Description
 ``i_chan_mode``         in  2              Channel mode (``chan_mode_e``)
 ``i_channel``           in  8              Channel bits, bits ``C-1:0`` used
 ``i_lp_weight``         in  3              Low-power fill weight
+``i_weight_on``         in  1              The current pattern is weighted
+``i_weight_code``       in  3 x ``G``      Weight code of each group (``weight_code_e``)
 ``o_scan_in``           out ``NUM_CHAINS`` Scan-in bit of each chain
 ``o_ring_state``        out 64             Ring state, for snapshots
 ``o_toggle_state``      out 16             Toggle-control state, for snapshots
@@ -260,6 +359,23 @@ Port             Dir Width          Description
 ``o_scan_in``    out ``NUM_CHAINS`` Scan-in bit of each chain
 ================ === ============== ============================
 
+Weighted fill
+-------------
+
+``wjr_weight_fill`` has the ports below.
+
+=================== === ============== ============================================
+Port                Dir Width          Description
+=================== === ============== ============================================
+``i_clk``           in  1              Shift clock
+``i_rst_n``         in  1              Reset, active low, synchronous
+``i_ring_state``    in  64             Registered ring state
+``i_plain_scan_in`` in  ``NUM_CHAINS`` Phase-shifter bit ``a`` of each chain
+``i_weight_on``     in  1              The current pattern is weighted
+``i_weight_code``   in  3 x ``G``      Weight code of each group
+``o_scan_in``       out ``NUM_CHAINS`` Scan-in bit of each chain
+=================== === ============== ============================================
+
 Compactor
 ---------
 
@@ -334,3 +450,20 @@ step, the phase-shifter rows, and the hold decision and rate of the
 low-power fill. The ring step itself is only checked for linearity here,
 because the reference check of the decompressor against the constant tables
 belongs to the decompressor unit test.
+
+The weighted-fill checks compile the reference model ``wjr_ref_pkg`` into the
+testbench and compare ``o_scan_in`` in every cycle with its ``weight_shift``
+of a ring state that the testbench steps with the model's own functions from
+the seed. Each of the five codes is placed in every group position, with
+``i_weight_on`` low and high and with low-power fill off and at weight 6, and
+held advances must repeat the weighted bits. A longer run measures the share
+of ones under each code, which must lie within 0.02 of the code's probability.
+The checks end with a reset while weighted fill is enabled and a state load in
+the first cycle after it.
+
+The slice asserts its input contract in ``a_weight_select_settled`` (the
+select registers equal the decode of the present inputs on every ring
+advance) and ``a_no_weight_with_channels`` (``i_weight_on`` is low on every
+advance that injects). ``wjr_weight_fill`` asserts that each group select is
+one-hot or zero and that ``o_scan_in`` equals the phase-shifter output in
+every cycle after one with ``i_weight_on`` low.

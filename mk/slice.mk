@@ -12,7 +12,7 @@ SLICE_VFLAGS := --binary --timing --assert --timescale 1ns/1ps \
 SLICE_RUN := +verilator+rand+reset+2 +verilator+seed+$(SLICE_SEED) +SEED=$(SLICE_SEED)
 
 SLICE_RTL  := rtl/common/wjr_assert_off.sv $(shell grep -hv '^\s*//' rtl/slice.f | grep '\.sv')
-SLICE_TB   := dv/unit/slice/wjr_slice_tb.sv
+SLICE_TB   := dv/model/wjr_ref_pkg.sv dv/unit/slice/wjr_slice_tb.sv
 
 # Each build runs a different partition, so its salt is checked too
 SLICE_PARAMS_512 := -GPARTITION_INDEX=3

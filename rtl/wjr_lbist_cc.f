@@ -17,6 +17,7 @@ rtl/common/wjr_fifo_dc.sv
 rtl/slice/wjr_ring_gen.sv
 rtl/slice/wjr_toggle_ctl.sv
 rtl/slice/wjr_phase_shifter.sv
+rtl/slice/wjr_weight_fill.sv
 rtl/slice/wjr_decompressor.sv
 rtl/slice/wjr_compactor.sv
 rtl/slice/wjr_misr.sv

@@ -28,6 +28,7 @@ COMPACT_WIDTH = 8
 MIN_TAPS = 4
 MAX_TAPS = 12
 SEPARATION_SPAN = 1024
+WEIGHT_SEPARATION = 256
 
 INJ_STAGES_8 = [4 + 8 * k for k in range(8)]
 INJ_STAGES_4 = [INJ_STAGES_8[2 * k] for k in range(4)]
@@ -287,6 +288,95 @@ def check_phase_shifter(rows, matrix):
 
 
 # ============================================================================
+# Weight networks
+# ============================================================================
+def triple_orbits(forward, rows):
+    # Column f holds function f delayed by d ring steps in row d
+    rows = np.array(rows, dtype=np.int64).reshape(-1, 3)
+    return forward[:, rows[:, 0]] ^ forward[:, rows[:, 1]] ^ forward[:, rows[:, 2]]
+
+
+def search_weight_network(rng, forward, taken, usage):
+    triples = np.array(list(combinations(range(RING_WIDTH), 3)), dtype=np.int64)
+    alive = np.ones(len(triples), dtype=bool)
+    rows = []
+    for row in range(NUM_CHAINS):
+        if row % REDUCED_CHAINS == 0:
+            block_usage = np.zeros(RING_WIDTH, dtype=np.int64)
+        while True:
+            candidates = np.nonzero(alive)[0]
+            if len(candidates) == 0:
+                raise SystemExit("gen_tables: no weight-network row left")
+            score = block_usage[triples[candidates]].sum(axis=1) * 1000 + usage[triples[candidates]].sum(axis=1)
+            pick = int(rng.choice(candidates[score == score.min()]))
+            alive[pick] = False
+            stages = [int(x) for x in triples[pick]]
+            orbit = triple_orbits(forward, [stages])[:, 0].tolist()
+            if taken.isdisjoint(orbit):
+                break
+        rows.append(stages)
+        taken.update(orbit)
+        block_usage[stages] += 1
+        usage[stages] += 1
+    return rows
+
+
+def search_weight_networks(rng, matrix, phase):
+    forward = stage_orbits(matrix, WEIGHT_SEPARATION - 1)[WEIGHT_SEPARATION - 1:]
+    taken = set(triple_orbits(forward, phase).ravel().tolist())
+    usage = np.zeros(RING_WIDTH, dtype=np.int64)
+    for row in phase:
+        usage[row] += 1
+    b_rows = search_weight_network(rng, forward, taken, usage)
+    c_rows = search_weight_network(rng, forward, taken, usage)
+    return b_rows, c_rows
+
+
+def check_weight_networks(matrix, tables):
+    # Every function delayed by 0 to 255 steps must be a distinct vector. Two
+    # equal vectors f M^i = g M^j put g within |i - j| < 256 cycles of f, and
+    # a pair closer than 256 cycles always yields such a collision.
+    names = []
+    rows = []
+    for label, table in tables:
+        check(len(table) == NUM_CHAINS, f"weights: {label} table has {len(table)} rows, not {NUM_CHAINS}")
+        for index, row in enumerate(table):
+            if not check(len(row) == 3 and len(set(row)) == 3 and all(0 <= s < RING_WIDTH for s in row),
+                         f"weights: {label}[{index}] is not three distinct ring stages"):
+                return None
+            names.append(f"{label}[{index}]")
+            rows.append(row)
+    forward = stage_orbits(matrix, WEIGHT_SEPARATION - 1)[WEIGHT_SEPARATION - 1:]
+    orbits = triple_orbits(forward, rows)
+    check(bool(np.all(orbits[0] != 0)), "weights: an output function is zero")
+    values = orbits.T.ravel()
+    order = np.argsort(values, kind="stable")
+    repeats = np.nonzero(values[order][1:] == values[order][:-1])[0]
+    closest = {}
+    for position in repeats:
+        f1, d1 = divmod(int(order[position]), WEIGHT_SEPARATION)
+        f2, d2 = divmod(int(order[position + 1]), WEIGHT_SEPARATION)
+        pair = (min(f1, f2), max(f1, f2))
+        closest[pair] = min(closest.get(pair, WEIGHT_SEPARATION), abs(d1 - d2))
+    for (f1, f2), distance in sorted(closest.items())[:8]:
+        check(False, f"weights: {names[f1]} and {names[f2]} are {distance} cycle(s) apart")
+    check(not closest, f"weights: {len(closest)} function pairs closer than {WEIGHT_SEPARATION} cycles")
+    return len(rows)
+
+
+def read_package_tables(text):
+    # Rows of the three XOR tables as committed, for the rule check in --check
+    tables = {}
+    for name in ("PS_TAPS", "WEIGHT_B_TAPS", "WEIGHT_C_TAPS"):
+        match = re.search(rf"{name}\[PS_ROWS\]\[3\] = '\{{(.*?)\n  \}};", text, re.S)
+        if not check(match is not None, f"weights: {name} not found in the package"):
+            continue
+        tables[name] = [[int(v) for v in re.findall(r"\d+", row)]
+                        for row in re.findall(r"'\{([^{}]*)\}", match.group(1))]
+    return tables
+
+
+# ============================================================================
 # MISR, toggle LFSR and salts
 # ============================================================================
 def galois_step(state, low, width, inject=0):
@@ -401,6 +491,18 @@ def write_package(tables):
         "  };",
         "",
         "  // ==========================================================================",
+        "  // Weight networks",
+        "  // ==========================================================================",
+    ]
+    for name, key in (("WEIGHT_B_TAPS", "weight_b"), ("WEIGHT_C_TAPS", "weight_c")):
+        lines += [f"  localparam int unsigned {name}[PS_ROWS][3] = '{{"]
+        rows = tables[key]
+        for index, row in enumerate(rows):
+            separator = "," if index < len(rows) - 1 else ""
+            lines.append(f"      '{{{row[0]}, {row[1]}, {row[2]}}}{separator}  // {index}")
+        lines += ["  };", ""]
+    lines += [
+        "  // ==========================================================================",
         "  // MISR and toggle-control LFSR",
         "  // ==========================================================================",
         f"  localparam logic [63:0] MISR_POLY_LOW = 64'h{tables['misr']['poly_low']:016x};",
@@ -494,6 +596,29 @@ def write_rst(tables):
         body.append(cells)
     lines += rst_table("Phase shifter taps", header, body)
     lines += [
+        "Weight-network taps",
+        "-------------------",
+        "",
+        "Row ``x`` of the following table gives the three ring stages of the weight bits ``b``",
+        "and ``c`` of chain ``x``. The 1,536 output functions of the phase shifter and of both",
+        f"weight networks are pairwise at least {WEIGHT_SEPARATION} cycles apart in the ring's sequence, counting",
+        "equal functions as 0 cycles apart. A build with 128 chains uses rows 0 to 127.",
+        "",
+    ]
+    half = NUM_CHAINS // 2
+    header = []
+    for _ in range(2):
+        header += ["Chain", "b stages", "c stages"]
+    body = []
+    for index in range(half):
+        cells = []
+        for column in range(2):
+            chain = index + column * half
+            cells += [chain, ", ".join(str(v) for v in tables["weight_b"][chain]),
+                      ", ".join(str(v) for v in tables["weight_c"][chain])]
+        body.append(cells)
+    lines += rst_table("Weight-network taps", header, body)
+    lines += [
         "MISR polynomial",
         "---------------",
         "",
@@ -544,6 +669,8 @@ def write_json(tables):
         "injector_stages": {"8": tables["injectors"]["8"], "4": tables["injectors"]["4"],
                             "2": tables["injectors"]["2"]},
         "phase_shifter": tables["phase_shifter"],
+        "weight_b_taps": tables["weight_b"],
+        "weight_c_taps": tables["weight_c"],
         "misr": {
             "width": MISR_WIDTH,
             "poly_low": f"0x{tables['misr']['poly_low']:016x}",
@@ -589,16 +716,22 @@ def build_tables():
     salts = search_salts(rng)
     check_salts(salts)
 
+    # Drawn last so that every earlier table keeps its draws
+    weight_b, weight_c = search_weight_networks(rng, matrix, phase)
+    weight_functions = check_weight_networks(matrix, (("a", phase), ("b", weight_b), ("c", weight_c)))
+
     tables = {
         "ring": {"taps": taps, "poly_low": poly_low_bits(ring_poly, RING_WIDTH), "poly_text": poly_text(ring_poly)},
         "injectors": {"8": INJ_STAGES_8, "4": INJ_STAGES_4, "2": INJ_STAGES_2},
         "phase_shifter": phase,
+        "weight_b": weight_b,
+        "weight_c": weight_c,
         "misr": {"poly_low": misr_low, "poly_text": poly_text(misr_poly), "inj_stages": MISR_INJ_STAGES},
         "toggle": {"poly_low": toggle_low, "poly_text": poly_text(toggle_poly)},
         "part_salt": salts,
     }
-    summary = {"ring_attempts": attempts, "separation": separation}
-    return tables, summary
+    summary = {"ring_attempts": attempts, "separation": separation, "weight_functions": weight_functions}
+    return tables, summary, matrix
 
 
 def main():
@@ -609,14 +742,21 @@ def main():
                         help="compare with the committed files instead of writing them")
     args = parser.parse_args()
 
-    tables, summary = build_tables()
+    tables, summary, matrix = build_tables()
+    root = Path(args.root)
+    if args.check:
+        package = root / OUTPUTS["package"]
+        if check(package.exists(), f"{OUTPUTS['package']} is missing"):
+            committed = read_package_tables(package.read_text())
+            if len(committed) == 3:
+                check_weight_networks(matrix, (("a", committed["PS_TAPS"]), ("b", committed["WEIGHT_B_TAPS"]),
+                                               ("c", committed["WEIGHT_C_TAPS"])))
     if failures:
         for message in failures:
             print(f"gen_tables: FAIL {message}", file=sys.stderr)
         return 1
 
     texts = {"package": write_package(tables), "rst": write_rst(tables), "json": write_json(tables)}
-    root = Path(args.root)
     stale = []
     for key, relative in OUTPUTS.items():
         path = root / relative
@@ -630,7 +770,8 @@ def main():
     print(f"gen_tables: ring {tables['ring']['poly_text']} after {summary['ring_attempts']} draws")
     print(f"gen_tables: misr {tables['misr']['poly_text']}")
     print(f"gen_tables: toggle {tables['toggle']['poly_text']}")
-    print(f"gen_tables: all checks passed, min chain separation > {SEPARATION_SPAN}")
+    print(f"gen_tables: all checks passed, min chain separation > {SEPARATION_SPAN}, "
+          f"{summary['weight_functions']} output functions at least {WEIGHT_SEPARATION} cycles apart")
     if stale:
         for relative in stale:
             print(f"gen_tables: FAIL {relative} differs from the generator output", file=sys.stderr)

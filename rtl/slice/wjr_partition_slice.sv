@@ -6,30 +6,33 @@ module wjr_partition_slice
   import wjr_lbist_pkg::RING_WIDTH, wjr_lbist_pkg::TOGGLE_WIDTH, wjr_lbist_pkg::MAX_CHANNELS;
   import wjr_lbist_pkg::LP_WEIGHT_WIDTH, wjr_lbist_pkg::chan_mode_e, wjr_lbist_pkg::CHAINS_PER_GROUP;
   import wjr_lbist_pkg::COMPACT_WIDTH, wjr_lbist_pkg::MISR_WIDTH, wjr_lbist_pkg::NUM_PARTITIONS;
+  import wjr_lbist_pkg::weight_code_e;
   import wjr_lbist_tables_pkg::*;
 #(
-    parameter int unsigned NUM_CHAINS = 512,
-    parameter int unsigned PARTITION_INDEX = 0,
-    localparam int unsigned NUM_GROUPS = NUM_CHAINS / CHAINS_PER_GROUP
+    parameter  int unsigned NUM_CHAINS      = 512,
+    parameter  int unsigned PARTITION_INDEX = 0,
+    localparam int unsigned NUM_GROUPS      = NUM_CHAINS / CHAINS_PER_GROUP
 ) (
     input logic i_clk,
     input logic i_rst_n,
 
     // Decompressor
-    input  logic                             i_ring_clear,
-    input  logic                             i_state_load,
-    input  logic       [     RING_WIDTH-1:0] i_ring_state_in,
-    input  logic       [   TOGGLE_WIDTH-1:0] i_toggle_state_in,
-    input  logic                             i_seed_load,
-    input  logic       [     RING_WIDTH-1:0] i_seed_entry,
-    input  logic                             i_ring_advance,
-    input  logic                             i_inject,
-    input  chan_mode_e                       i_chan_mode,
-    input  logic       [   MAX_CHANNELS-1:0] i_channel,
-    input  logic       [LP_WEIGHT_WIDTH-1:0] i_lp_weight,
-    output logic       [     NUM_CHAINS-1:0] o_scan_in,
-    output logic       [     RING_WIDTH-1:0] o_ring_state,
-    output logic       [   TOGGLE_WIDTH-1:0] o_toggle_state,
+    input  logic                               i_ring_clear,
+    input  logic                               i_state_load,
+    input  logic         [     RING_WIDTH-1:0] i_ring_state_in,
+    input  logic         [   TOGGLE_WIDTH-1:0] i_toggle_state_in,
+    input  logic                               i_seed_load,
+    input  logic         [     RING_WIDTH-1:0] i_seed_entry,
+    input  logic                               i_ring_advance,
+    input  logic                               i_inject,
+    input  chan_mode_e                         i_chan_mode,
+    input  logic         [   MAX_CHANNELS-1:0] i_channel,
+    input  logic         [LP_WEIGHT_WIDTH-1:0] i_lp_weight,
+    input  logic                               i_weight_on,
+    input  weight_code_e [     NUM_GROUPS-1:0] i_weight_code,
+    output logic         [     NUM_CHAINS-1:0] o_scan_in,
+    output logic         [     RING_WIDTH-1:0] o_ring_state,
+    output logic         [   TOGGLE_WIDTH-1:0] o_toggle_state,
 
     // Compactor
     input  logic                     i_obs_capture,
@@ -71,6 +74,8 @@ module wjr_partition_slice
   assign toggle_seed = (i_seed_entry[RING_WIDTH-1-:TOGGLE_WIDTH] ^ SALT[RING_WIDTH-1-:TOGGLE_WIDTH])
       | TOGGLE_WIDTH'(1);
 
+  logic [NUM_CHAINS-1:0] plain_scan_in;
+
   // ==========================================================================
   // Units
   // ==========================================================================
@@ -91,9 +96,21 @@ module wjr_partition_slice
       .i_chan_mode      (i_chan_mode),
       .i_channel        (i_channel),
       .i_lp_weight      (i_lp_weight),
-      .o_scan_in        (o_scan_in),
+      .o_scan_in        (plain_scan_in),
       .o_ring_state     (o_ring_state),
       .o_toggle_state   (o_toggle_state)
+  );
+
+  wjr_weight_fill #(
+      .NUM_CHAINS(NUM_CHAINS)
+  ) u_weight_fill (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_ring_state   (o_ring_state),
+      .i_plain_scan_in(plain_scan_in),
+      .i_weight_on    (i_weight_on),
+      .i_weight_code  (i_weight_code),
+      .o_scan_in      (o_scan_in)
   );
 
   wjr_compactor #(
@@ -140,14 +157,23 @@ module wjr_partition_slice
   logic check_off;
 
   wjr_assert_off u_assert_off (
-    .i_clk  (i_clk),
-    .i_rst_n(i_rst_n),
-    .o_off  (check_off)
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .o_off  (check_off)
   );
 
   a_seed_never_zero :
   assert property (@(posedge i_clk) disable iff (check_off)
     i_seed_load && !i_ring_clear && !i_state_load |=> (o_ring_state != '0) && (o_toggle_state != '0));
+
+  // The weight select is registered, so the core must hold i_weight_on and
+  // i_weight_code for one cycle before every advance.
+  a_weight_select_settled :
+  assert property (@(posedge i_clk) disable iff (check_off)
+    i_ring_advance |-> (u_weight_fill.select_r == u_weight_fill.select_nxt));
+
+  a_no_weight_with_channels :
+  assert property (@(posedge i_clk) disable iff (check_off) i_ring_advance && i_inject |-> !i_weight_on);
 
 `endif
 

@@ -9,6 +9,7 @@ module wjr_slice_tb;
   import wjr_lbist_pkg::COMPACT_WIDTH, wjr_lbist_pkg::CHAINS_PER_GROUP, wjr_lbist_pkg::MAX_CHANNELS;
   import wjr_lbist_pkg::LP_WEIGHT_WIDTH, wjr_lbist_pkg::chan_mode_e;
   import wjr_lbist_pkg::CHAN_2, wjr_lbist_pkg::CHAN_4, wjr_lbist_pkg::CHAN_8;
+  import wjr_lbist_pkg::WEIGHT_CODE_WIDTH, wjr_lbist_pkg::MAX_GROUPS, wjr_lbist_pkg::weight_code_e;
   import wjr_lbist_tables_pkg::*;
 
   parameter int unsigned NUM_CHAINS = 512;
@@ -21,39 +22,41 @@ module wjr_slice_tb;
   // ==========================================================================
   // DUT signals
   // ==========================================================================
-  logic                             clk = 1'b0;
-  logic                             rst_n;
-  logic                             ring_clear;
-  logic                             state_load;
-  logic       [     RING_WIDTH-1:0] ring_state_in;
-  logic       [   TOGGLE_WIDTH-1:0] toggle_state_in;
-  logic                             seed_load;
-  logic       [     RING_WIDTH-1:0] seed_entry;
-  logic                             ring_advance;
-  logic                             inject;
-  chan_mode_e                       chan_mode;
-  logic       [   MAX_CHANNELS-1:0] channel;
-  logic       [LP_WEIGHT_WIDTH-1:0] lp_weight;
-  logic       [     NUM_CHAINS-1:0] scan_in;
-  logic       [     RING_WIDTH-1:0] ring_state;
-  logic       [   TOGGLE_WIDTH-1:0] toggle_state;
-  logic                             obs_capture;
-  logic       [     NUM_CHAINS-1:0] scan_out;
-  logic       [     NUM_GROUPS-1:0] static_mask;
-  logic       [     NUM_GROUPS-1:0] pattern_mask;
-  logic                             mask_all;
-  logic       [  COMPACT_WIDTH-1:0] compact;
-  logic       [  COMPACT_WIDTH-1:0] fold;
-  logic                             misr_clear;
-  logic                             misr_load;
-  logic       [     MISR_WIDTH-1:0] misr_value;
-  logic                             misr_absorb;
-  logic       [     MISR_WIDTH-1:0] misr;
-  logic                             compare_strobe;
-  logic       [     MISR_WIDTH-1:0] expected;
-  logic                             compare_valid;
-  logic                             compare_match;
-  logic       [     MISR_WIDTH-1:0] compare_signature;
+  logic                               clk = 1'b0;
+  logic                               rst_n;
+  logic                               ring_clear;
+  logic                               state_load;
+  logic         [     RING_WIDTH-1:0] ring_state_in;
+  logic         [   TOGGLE_WIDTH-1:0] toggle_state_in;
+  logic                               seed_load;
+  logic         [     RING_WIDTH-1:0] seed_entry;
+  logic                               ring_advance;
+  logic                               inject;
+  chan_mode_e                         chan_mode;
+  logic         [   MAX_CHANNELS-1:0] channel;
+  logic         [LP_WEIGHT_WIDTH-1:0] lp_weight;
+  logic                               weight_on = 1'b0;
+  weight_code_e [     NUM_GROUPS-1:0] weight_code = '{default: wjr_lbist_pkg::WEIGHT_HALF};
+  logic         [     NUM_CHAINS-1:0] scan_in;
+  logic         [     RING_WIDTH-1:0] ring_state;
+  logic         [   TOGGLE_WIDTH-1:0] toggle_state;
+  logic                               obs_capture;
+  logic         [     NUM_CHAINS-1:0] scan_out;
+  logic         [     NUM_GROUPS-1:0] static_mask;
+  logic         [     NUM_GROUPS-1:0] pattern_mask;
+  logic                               mask_all;
+  logic         [  COMPACT_WIDTH-1:0] compact;
+  logic         [  COMPACT_WIDTH-1:0] fold;
+  logic                               misr_clear;
+  logic                               misr_load;
+  logic         [     MISR_WIDTH-1:0] misr_value;
+  logic                               misr_absorb;
+  logic         [     MISR_WIDTH-1:0] misr;
+  logic                               compare_strobe;
+  logic         [     MISR_WIDTH-1:0] expected;
+  logic                               compare_valid;
+  logic                               compare_match;
+  logic         [     MISR_WIDTH-1:0] compare_signature;
 
   always #5 clk = ~clk;
 
@@ -74,6 +77,8 @@ module wjr_slice_tb;
       .i_chan_mode        (chan_mode),
       .i_channel          (channel),
       .i_lp_weight        (lp_weight),
+      .i_weight_on        (weight_on),
+      .i_weight_code      (weight_code),
       .o_scan_in          (scan_in),
       .o_ring_state       (ring_state),
       .o_toggle_state     (toggle_state),
@@ -350,6 +355,182 @@ module wjr_slice_tb;
   endtask
 
   // ==========================================================================
+  // Weighted fill against the reference model
+  // ==========================================================================
+  localparam int unsigned NUM_CODES = 5;
+  localparam int unsigned WEIGHT_RUN_CYCLES = 64;
+  localparam int unsigned DENSITY_CYCLES = 1500;
+  localparam real DENSITY_TOLERANCE = 0.02;
+
+  logic [RING_WIDTH-1:0] ring_model;
+  logic [TOGGLE_WIDTH-1:0] fill_model;
+  int unsigned ones[NUM_CODES];
+  int unsigned samples[NUM_CODES];
+  int unsigned biased[NUM_CODES];
+  int unsigned weighted_holds;
+
+  function automatic logic [MAX_GROUPS-1:0][WEIGHT_CODE_WIDTH-1:0] model_codes();
+    logic [MAX_GROUPS-1:0][WEIGHT_CODE_WIDTH-1:0] codes = '0;
+    for (int group = 0; group < NUM_GROUPS; group++) codes[group] = weight_code[group];
+    return codes;
+  endfunction
+
+  function automatic logic [NUM_CHAINS-1:0] model_scan_in(input logic [RING_WIDTH-1:0] ring,
+                                                          input bit weighted);
+    wjr_ref_pkg::chain_bits_t bits;
+    bits = wjr_ref_pkg::weight_shift(ring, model_codes(), weighted, NUM_CHAINS);
+    return bits[NUM_CHAINS-1:0];
+  endfunction
+
+  // Codes and enable change one cycle ahead of any advance, as the core keeps them
+  task automatic set_weights(input int unsigned rotation, input bit enable);
+    idle_inputs();
+    for (int group = 0; group < NUM_GROUPS; group++) begin
+      weight_code[group] = weight_code_e'((group + rotation) % NUM_CODES);
+    end
+    weight_on = enable;
+    tick();
+  endtask
+
+  task automatic weighted_run(input int unsigned cycles, input logic [LP_WEIGHT_WIDTH-1:0] lp,
+                              input bit count_density);
+    logic [RING_WIDTH-1:0] entry;
+    logic [NUM_CHAINS-1:0] expected_bits;
+    logic [NUM_CHAINS-1:0] plain_bits;
+    logic [NUM_CHAINS-1:0] previous_bits;
+    logic hold;
+    int unsigned code;
+    int mismatch;
+    int unsigned mismatch_code;
+
+    idle_inputs();
+    entry      = random64();
+    seed_load  = 1'b1;
+    seed_entry = entry;
+    tick();
+    ring_model = wjr_ref_pkg::ring_seed(entry, PARTITION_INDEX);
+    fill_model = wjr_ref_pkg::toggle_seed(entry, PARTITION_INDEX);
+
+    for (int cycle = 0; cycle < cycles; cycle++) begin
+      idle_inputs();
+      lp_weight    = lp;
+      ring_advance = ($urandom_range(0, 3) != 0);
+      #1;
+
+      expected_bits = model_scan_in(ring_model, weight_on);
+      plain_bits    = model_scan_in(ring_model, 1'b0);
+      mismatch = -1;
+      for (int chain = NUM_CHAINS - 1; chain >= 0; chain--) begin
+        if (scan_in[chain] != expected_bits[chain]) mismatch = chain;
+      end
+      mismatch_code = (mismatch < 0) ? 0 : weight_code[mismatch/int'(CHAINS_PER_GROUP)];
+      check(mismatch < 0, $sformatf(
+            "weighted scan-in of chain %0d, code %0d, enable %0d, hold weight %0d",
+            mismatch,
+            weight_code[mismatch/CHAINS_PER_GROUP],
+            weight_on,
+            lp
+            ));
+
+      if (weight_on) begin
+        for (int chain = 0; chain < NUM_CHAINS; chain++) begin
+          code = weight_code[chain/CHAINS_PER_GROUP];
+          if (expected_bits[chain] != plain_bits[chain]) biased[code]++;
+          if (count_density && ring_advance) begin
+            samples[code]++;
+            ones[code] += expected_bits[chain];
+          end
+        end
+      end
+
+      hold = 1'b0;
+      previous_bits = scan_in;
+      if (ring_advance) begin
+        hold = (lp != '0) && (fill_model[LP_WEIGHT_WIDTH-1:0] < lp);
+        if (lp != '0) fill_model = wjr_ref_pkg::toggle_step(fill_model);
+        if (!hold) ring_model = wjr_ref_pkg::ring_step(ring_model, 8'h0, 0);
+      end
+      tick();
+
+      check(ring_state == ring_model, "ring state in a weighted run");
+      if (hold) begin
+        check(scan_in == previous_bits, "held advance repeats the scan-in bits");
+        if (weight_on) weighted_holds++;
+      end
+    end
+  endtask
+
+  task automatic weight_checks();
+    logic [RING_WIDTH-1:0] start;
+    real density;
+    real target;
+
+    for (int code = 0; code < NUM_CODES; code++) begin
+      ones[code]    = 0;
+      samples[code] = 0;
+      biased[code]  = 0;
+    end
+    weighted_holds = 0;
+
+    // Every code in every group position, enable off and on, fill off and on
+    for (int rotation = 0; rotation < NUM_CODES; rotation++) begin
+      for (int enable = 0; enable < 2; enable++) begin
+        for (int fill = 0; fill < 2; fill++) begin
+          set_weights(rotation, enable[0]);
+          weighted_run(WEIGHT_RUN_CYCLES, fill ? LP_WEIGHT_WIDTH'(6) : '0, 1'b0);
+        end
+      end
+    end
+
+    // Enable dropped between runs takes effect after its settle cycle
+    set_weights(1, 1'b1);
+    weighted_run(8, '0, 1'b0);
+    set_weights(1, 1'b0);
+    check(scan_in == model_scan_in(ring_model, 1'b0),
+          "plain fill one cycle after the enable drops");
+
+    // One-density of each code
+    set_weights(0, 1'b1);
+    weighted_run(DENSITY_CYCLES, '0, 1'b1);
+    for (int code = 0; code < NUM_CODES; code++) begin
+      target  = wjr_ref_pkg::weight_probability(WEIGHT_CODE_WIDTH'(code));
+      density = (samples[code] == 0) ? -1.0 : real'(ones[code]) / real'(samples[code]);
+      check(
+          samples[code] > 10000 && density > target - DENSITY_TOLERANCE
+            && density < target + DENSITY_TOLERANCE,
+          $sformatf(
+          "one-density of code %0d: %0.4f over %0d bits, expected %0.4f",
+          code,
+          density,
+          samples[code],
+          target
+          ));
+      $display("INFO wjr_slice_tb: code %0d density %0.4f over %0d bits (expected %0.4f)", code,
+               density, samples[code], target);
+      if (code != 0) check(biased[code] > 0, $sformatf("code %0d never changed a bit", code));
+    end
+    check(biased[0] == 0, "code 0 changed a bit");
+    check(weighted_holds > 0, "no held advance in a weighted run");
+
+    // Reset with the enable high, then a state load in the first cycle after it
+    set_weights(3, 1'b1);
+    rst_n = 1'b0;
+    tick();
+    tick();
+    check(scan_in == '0, "scan-in bits in reset");
+    rst_n           = 1'b1;
+    start           = random64() | 64'h1;
+    state_load      = 1'b1;
+    ring_state_in   = start;
+    toggle_state_in = 16'h1;
+    tick();
+    idle_inputs();
+    check(scan_in == model_scan_in(start, 1'b1), "weighted scan-in in the first cycle after reset");
+
+    set_weights(0, 1'b0);
+  endtask
+
+  // ==========================================================================
   // Compactor, MISR and compare against the references
   // ==========================================================================
   logic [NUM_CHAINS-1:0] scan_out_model;
@@ -470,6 +651,7 @@ module wjr_slice_tb;
     rst_n = 1'b1;
 
     decompressor_checks();
+    weight_checks();
 
     idle_inputs();
     misr_clear = 1'b1;
