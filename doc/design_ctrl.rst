@@ -70,9 +70,10 @@ A write completes with ``PSLVERR`` and changes nothing in the cases below.
   ``PADDR[1:0]`` not zero, and ``PIN_MAP`` and ``DESKEW`` in the
   central-compute build.
 * The register is read-only.
-* ``PSTRB`` is not all ones.
+* ``PSTRB`` is not all ones, except for ``WEIGHT``.
 * The register is locked and ``STATUS.BUSY`` is high. This also sets
   ``ERROR.LOCKED_WRITE``.
+* The write to ``WEIGHT`` would store a reserved code (see `Weight table`_).
 
 A read completes with ``PSLVERR`` only for an address that is not in the map.
 
@@ -137,6 +138,46 @@ Register          Bits    Note
 ``MASK_TABLE``    \+12    Reserved word, reads zero, a write is accepted
 ``SNAP_STATUS``   31:0    Value of ``i_snap_status``
 ================= ======= =====================================================
+
+Weight table
+------------
+
+``cfg_t.weight`` holds one ``weight_code_e`` per chain group and partition of
+the build, and ``cfg_t.weight_enable`` one bit per seed entry. The full build
+stores 768 code bits and 16 enable bits. The reduced build of two partitions
+of 128 chains stores 8 groups per partition, 48 code bits in all. A ``WEIGHT``
+word is assembled from the stored codes with zeros in every field of a group
+or partition that the build lacks and in the reserved bits, and this one word
+feeds both the read mux and the write check.
+
+A ``WEIGHT`` write is merged bit by bit in the register file. A bit whose byte
+strobe is low keeps its stored value, and fields of groups the build lacks
+are not written. The write check is made in ``wjr_reg_access`` in the setup
+cycle, together with the decode. The setup ``PWDATA`` is merged under
+``PSTRB`` with the stored word at ``PADDR``, each stored field is compared
+with 4, and the result is registered. The access phase only ORs this flop
+into the error, so the merge and the check add no logic between the access
+phase and the write enables. The check is registered again in every
+selected cycle that does not complete the transfer, like the decode. A TAP
+write performed in the APB setup cycle inserts a wait state, and the check
+is then made again on the word that the TAP write left. The APB master must
+hold ``PWDATA`` and ``PSTRB`` from the setup phase through the access phase,
+as APB4 requires, and an assertion checks this. A TAP write has all strobes
+set, so its check is made on the request data alone when the request is
+registered.
+
+The core drives the slice inputs ``i_weight_on`` and ``i_weight_code`` from
+this table. ``i_weight_on`` is high when ``CTRL.MODE`` is LBIST and the
+``WEIGHT_ENABLE`` bit of the sequencer's seed pointer is set, so the table
+has no effect in stream and tester sessions. The seed pointer changes when
+window ``k-1`` opens (with the seed load of a reload at pattern ``k``), when
+the session starts (with the seed load, or with the state load of a restart,
+which takes the pointer from the snapshot), and in the clear step. A window,
+the seed load or the state load lies between every one of these changes and
+the next ring advance. The assertion ``a_weight_select_settled`` in
+``wjr_lbist_core`` checks that the seed pointer and ``i_weight_on`` held for
+one shift cycle before every ring advance, which the slice needs because it
+registers its selects.
 
 Session State Machine
 =====================
@@ -376,12 +417,17 @@ Word    Bits     Field
 Verification
 ============
 
-``make test-ctrl`` builds the testbench ``wjr_ctrl_tb`` in both builds and
-runs it from a random initial state with assertions on. It holds the modules
-above with behavioural stand-ins for the clock controller (including its
-late-clock reports), the sequencer, the stream port, the safety manager and a
-TAP register master, written from the interfaces of those units. The register expectations come from a map model
-of the Interface Specification in the testbench. The tests are listed below.
+``make test-ctrl`` builds the testbench ``wjr_ctrl_tb`` in both builds and in
+the reduced central-compute build, and runs it from a random initial state
+with assertions on. The reduced build runs the register tests (reset values,
+access rules, weight table and TAP access) only, because the session tests
+place failures on partitions above 1. The testbench holds the modules above
+with behavioural stand-ins for the clock controller (including its late-clock
+reports), the sequencer, the stream port, the safety manager and a TAP
+register master, written from the interfaces of those units. The register
+expectations come from a map model of the Interface Specification in the
+testbench, and the ``WEIGHT`` expectations from a model of its merge and
+reserved-code rules. The tests are listed below.
 
 ======================= =======================================================
 Test                    Checks
@@ -390,6 +436,12 @@ reset values            Every mapped address after reset, wait cycles, every
                         unmapped and unaligned address with ``PSLVERR``
 access rules            Every RW field written and read back, no aliasing,
                         RO and partial writes refused and without effect
+weight table            ``WEIGHT_ENABLE`` with its strobe rule, a reserved
+                        code in each stored field, the merged 101 of a
+                        ``PSTRB`` 0001 write over a stored 100 refused, legal
+                        merged partial writes, 400 random writes, reserved
+                        codes in fields the build lacks accepted and read as
+                        zero, the configuration port, writes while locked
 W1C and interrupt       Clear of one bit, set winning over clear, enables
 start checks            Every refusal cause, a refused start right after the
                         write that makes the configuration invalid
@@ -425,7 +477,9 @@ flush on abort          Abort with records held on both sides of the FIFO,
 core reset              Mid-session reset, accesses in the first cycle after
                         reset, a window access across a reset
 tester pins (camera)    Pin range and overlap checks, tester abort causes
-TAP access              Both masters on one map, errors, acknowledge timing,
+TAP access              Both masters on one map, ``WEIGHT`` and
+                        ``WEIGHT_ENABLE`` with a reserved code refused,
+                        errors, acknowledge timing,
                         order against APB at request offsets -2 to 2 around
                         the setup cycle, windows, APB load, TAP commands
 pin-map check (camera)  Overlaps and pins past 15 refused within three cycles

@@ -39,6 +39,7 @@
 #define WJR_FAIL_SELECT            0x068u
 #define WJR_CAPTURE_STATS          0x06Cu
 #define WJR_PIN_MAP                0x070u  /* camera build only */
+#define WJR_WEIGHT_ENABLE          0x074u
 
 /* Arrays */
 #define WJR_CHAIN_LEN(p)           (0x080u + 4u * (uint32_t)(p))
@@ -54,6 +55,7 @@
 #define WJR_CHECKPOINT(e)          (0x300u + 16u * (uint32_t)(e))
 #define WJR_SNAP_DATA              0x400u
 #define WJR_FAIL_DATA              0x500u
+#define WJR_WEIGHT(p, w)           (0x600u + 16u * (uint32_t)(p) + 4u * (uint32_t)(w))
 
 #define WJR_NUM_PARTITIONS_MAX     8u
 #define WJR_NUM_SEEDS              16u
@@ -62,6 +64,8 @@
 #define WJR_NUM_DESKEW             2u
 #define WJR_NUM_SNAPSHOTS          32u
 #define WJR_FAIL_LOG_RECORDS       64u
+#define WJR_WEIGHT_GROUPS_MAX      32u
+#define WJR_WEIGHT_WORDS           4u
 
 /* ============================================================================
  * Fields
@@ -181,6 +185,14 @@
 #define WJR_DESKEW_SHIFT(n)        (4u * (uint32_t)(n))
 #define WJR_DESKEW_MASK            0x00000007u
 
+/* WEIGHT_ENABLE, bit e for seed entry e */
+#define WJR_WEIGHT_ENABLE_MASK     0x0000FFFFu
+
+/* WEIGHT, group g of partition p in WJR_WEIGHT(p, WJR_WEIGHT_WORD(g)) */
+#define WJR_WEIGHT_WORD(g)         ((uint32_t)(g) / 10u)
+#define WJR_WEIGHT_SHIFT(g)        (3u * ((uint32_t)(g) % 10u))
+#define WJR_WEIGHT_CODE_MASK       0x00000007u
+
 /* MASK_TABLE entry words */
 #define WJR_MASK_PATTERN           0x0u
 #define WJR_MASK_PART_VALID        0x4u
@@ -240,6 +252,15 @@ enum wjr_chan_mode {
   WJR_CHAN_2 = 0,
   WJR_CHAN_4 = 1,
   WJR_CHAN_8 = 2
+};
+
+/* Codes 5 to 7 are reserved, and a write that would store one is refused */
+enum wjr_weight_code {
+  WJR_WEIGHT_HALF          = 0,
+  WJR_WEIGHT_QUARTER       = 1,
+  WJR_WEIGHT_THREE_QUARTER = 2,
+  WJR_WEIGHT_EIGHTH        = 3,
+  WJR_WEIGHT_SEVEN_EIGHTH  = 4
 };
 
 enum wjr_result {

@@ -34,9 +34,11 @@ module wjr_reg_access
   output logic                             o_wr_fire,
   output reg_addr_t                        o_wr_addr,
   output logic      [  APB_DATA_WIDTH-1:0] o_wr_data,
+  output logic      [  APB_DATA_WIDTH-1:0] o_wr_mask,
   output logic                             o_locked_write,
   output reg_addr_t                        o_rd_addr,
   input  logic      [  APB_DATA_WIDTH-1:0] i_rd_data,
+  input  logic      [  APB_DATA_WIDTH-1:0] i_weight_word,
   // Read windows
   output logic                             o_fail_rd_en,
   output logic                             o_snap_rd_en,
@@ -76,7 +78,7 @@ module wjr_reg_access
         end
         ADDR_CTRL, ADDR_PART_ENABLE, ADDR_SHIFT_CFG, ADDR_WINDOW_CFG, ADDR_CAPTURE_CFG,
         ADDR_PATTERN_COUNT, ADDR_RELOAD_INTERVAL, ADDR_SNAPSHOT_INTERVAL, ADDR_GRANT_TIMEOUT,
-        ADDR_RUN_WATCHDOG, ADDR_SNAP_SELECT: begin
+        ADDR_RUN_WATCHDOG, ADDR_SNAP_SELECT, ADDR_WEIGHT_ENABLE: begin
           result.hit    = 1'b1;
           result.locked = 1'b1;
         end
@@ -100,6 +102,9 @@ module wjr_reg_access
               )) begin
             result.hit    = 1'b1;
             result.locked = 1'b1;
+          end else if (in_range(addr, ADDR_WEIGHT, STRIDE_ENTRY * MAP_PARTITIONS)) begin
+            result.hit    = 1'b1;
+            result.locked = 1'b1;
           end else if (in_range(addr, ADDR_DESKEW, STRIDE_WORD * NUM_DESKEW_REGS)) begin
             result.hit    = CAMERA;
             result.locked = 1'b1;
@@ -121,6 +126,15 @@ module wjr_reg_access
     return result;
   endfunction
 
+  // WEIGHT takes any strobes and has its own write check
+  function automatic logic is_weight(input reg_addr_t addr);
+    return in_range(addr, ADDR_WEIGHT, STRIDE_ENTRY * MAP_PARTITIONS);
+  endfunction
+
+  function automatic logic weight_refused(input reg_addr_t addr, input word_t merged);
+    return is_weight(addr) && weight_reserved(merged & weight_stored_bits(addr[6:4], addr[3:2]));
+  endfunction
+
   // ==========================================================================
   // TAP access state
   // ==========================================================================
@@ -139,8 +153,10 @@ module wjr_reg_access
   word_t      tap_wdata_r;
   word_t      tap_rdata_r;
   logic       tap_err_r;
+  logic       tap_reserved_r;
   logic       tap_go;
   logic       tap_locked;
+  logic       tap_refused;
   logic       tap_error;
 
   // ==========================================================================
@@ -156,6 +172,7 @@ module wjr_reg_access
   reg_addr_t  addr_r;
   logic       write_r;
   logic       strobe_ok_r;
+  logic       reserved_r;
   word_t      rdata_r;
   word_t      window_rdata;
   logic       window_wait_r;
@@ -167,8 +184,16 @@ module wjr_reg_access
   logic       locked_write;
   logic       apb_write_fire;
   logic       is_window;
+  word_t      setup_strobe;
+  word_t      setup_merged;
 
   assign setup_decode = decode(i_apb_paddr);
+
+  // A WEIGHT write is checked in its setup cycle on the word it would store.
+  // A TAP write in that cycle costs a wait state, in which the check is
+  // made again on the new contents.
+  assign setup_strobe = strobe_bits(i_apb_pstrb);
+  assign setup_merged = (i_apb_pwdata & setup_strobe) | (i_weight_word & ~setup_strobe);
   assign access = i_apb_psel & i_apb_penable;
   assign is_window = decode_r.fail_window | decode_r.snap_window;
   assign o_apb_pready = i_rst_n & ~stall_r & (~is_window | window_wait_r);
@@ -176,7 +201,7 @@ module wjr_reg_access
 
   assign locked_write = write_r & decode_r.hit & decode_r.locked & i_busy;
   assign access_error = ~decode_r.hit
-                      | (write_r & (decode_r.read_only | ~strobe_ok_r))
+                      | (write_r & (decode_r.read_only | ~strobe_ok_r | reserved_r))
                       | locked_write;
   assign apb_write_fire = access_done & write_r & ~access_error;
 
@@ -185,7 +210,8 @@ module wjr_reg_access
       decode_r    <= setup_decode;
       addr_r      <= i_apb_paddr;
       write_r     <= i_apb_pwrite;
-      strobe_ok_r <= (i_apb_pstrb == STRB_ALL);
+      strobe_ok_r <= (i_apb_pstrb == STRB_ALL) | is_weight(i_apb_paddr);
+      reserved_r  <= weight_refused(i_apb_paddr, setup_merged);
       rdata_r     <= (is_window && access) ? window_rdata : i_rd_data;
     end
   end
@@ -213,26 +239,29 @@ module wjr_reg_access
   // cycle, which then costs the APB transfer one wait state.
   assign tap_go        = (tap_state_r == T_READY) & ~access;
   assign tap_locked    = tap_write_r & tap_decode_r.hit & tap_decode_r.locked & i_busy;
-  assign tap_error     = ~tap_decode_r.hit | (tap_write_r & tap_decode_r.read_only) | tap_locked;
+  assign tap_refused   = tap_write_r & (tap_decode_r.read_only | tap_reserved_r);
+  assign tap_error     = ~tap_decode_r.hit | tap_refused | tap_locked;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      tap_state_r  <= T_IDLE;
-      tap_decode_r <= '0;
-      tap_write_r  <= 1'b0;
-      tap_addr_r   <= '0;
-      tap_wdata_r  <= '0;
-      tap_rdata_r  <= '0;
-      tap_err_r    <= 1'b0;
+      tap_state_r    <= T_IDLE;
+      tap_decode_r   <= '0;
+      tap_write_r    <= 1'b0;
+      tap_addr_r     <= '0;
+      tap_wdata_r    <= '0;
+      tap_rdata_r    <= '0;
+      tap_err_r      <= 1'b0;
+      tap_reserved_r <= 1'b0;
     end else begin
       unique case (tap_state_r)
         T_IDLE: begin
           if (i_tap_req) begin
-            tap_decode_r <= decode(i_tap_addr);
-            tap_write_r  <= i_tap_write;
-            tap_addr_r   <= i_tap_addr;
-            tap_wdata_r  <= i_tap_wdata;
-            tap_state_r  <= T_READY;
+            tap_decode_r   <= decode(i_tap_addr);
+            tap_write_r    <= i_tap_write;
+            tap_addr_r     <= i_tap_addr;
+            tap_wdata_r    <= i_tap_wdata;
+            tap_reserved_r <= weight_refused(i_tap_addr, i_tap_wdata);
+            tap_state_r    <= T_READY;
           end
         end
         T_READY: begin
@@ -276,6 +305,7 @@ module wjr_reg_access
   assign o_wr_fire        = apb_write_fire | (tap_go & tap_write_r & ~tap_error);
   assign o_wr_addr        = tap_go ? tap_addr_r : addr_r;
   assign o_wr_data        = tap_go ? tap_wdata_r : i_apb_pwdata;
+  assign o_wr_mask        = tap_go ? '1 : setup_strobe;
   assign o_locked_write   = (access_done & locked_write) | (tap_go & tap_locked);
 
   // The shared read mux and the windows follow the TAP only in its cycle
@@ -351,6 +381,14 @@ module wjr_reg_access
       i_apb_psel
   ) && $stable(
       i_apb_paddr
+  ));
+
+  // Master side: write data and strobes held from the setup phase, which the
+  // WEIGHT check was made on
+  a_apb_write_stable :
+  assert property (@(posedge i_clk) disable iff (check_off)
+    i_apb_psel && i_apb_penable && i_apb_pwrite |-> $stable(
+      {i_apb_pwdata, i_apb_pstrb}
   ));
 `endif
 

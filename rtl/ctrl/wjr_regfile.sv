@@ -81,9 +81,11 @@ module wjr_regfile
   logic      wr_fire;
   reg_addr_t wr_addr;
   word_t     wr_data;
+  word_t     wr_mask;
   logic      locked_write;
   reg_addr_t rd_addr;
   word_t     reg_rdata;
+  word_t     weight_rdata;
   logic      fail_record_stored;
 
   wjr_reg_access #(
@@ -111,9 +113,11 @@ module wjr_regfile
     .o_wr_fire     (wr_fire),
     .o_wr_addr     (wr_addr),
     .o_wr_data     (wr_data),
+    .o_wr_mask     (wr_mask),
     .o_locked_write(locked_write),
     .o_rd_addr     (rd_addr),
     .i_rd_data     (reg_rdata),
+    .i_weight_word (weight_rdata),
     .o_fail_rd_en  (o_fail_rd_en),
     .o_snap_rd_en  (o_snap_rd_en),
     .i_fail_stored (fail_record_stored),
@@ -133,10 +137,38 @@ module wjr_regfile
   word_t                      proto_info_r;
   logic                       irq_r;
 
+  // WEIGHT word w of partition p as stored, with the groups the build lacks at zero
+  function automatic word_t weight_word(input weight_code_e [MAX_GROUPS-1:0] codes,
+                                        input int unsigned index);
+    word_t       word;
+    int unsigned group;
+    word = '0;
+    for (int unsigned i = 0; i < WEIGHT_CODES_PER_WORD; i++) begin
+      group = index * WEIGHT_CODES_PER_WORD + i;
+      if (group < MAX_GROUPS) begin
+        word[i*WEIGHT_CODE_WIDTH+:WEIGHT_CODE_WIDTH] = codes[group];
+      end
+    end
+    return word;
+  endfunction
+
   function automatic reg_addr_t array_addr(input reg_addr_t base, input int unsigned index,
                                            input int unsigned stride, input int unsigned offset);
     return base + reg_addr_t'(index * stride + offset);
   endfunction
+
+  // Stored and merged weight words
+  word_t [NUM_PARTITIONS-1:0][WEIGHT_WORDS-1:0] weight_stored;
+  word_t [NUM_PARTITIONS-1:0][WEIGHT_WORDS-1:0] weight_merged;
+
+  always_comb begin
+    for (int unsigned p = 0; p < NUM_PARTITIONS; p++) begin
+      for (int unsigned w = 0; w < WEIGHT_WORDS; w++) begin
+        weight_stored[p][w] = weight_word(cfg_r.weight[p], w);
+        weight_merged[p][w] = (wr_data & wr_mask) | (weight_stored[p][w] & ~wr_mask);
+      end
+    end
+  end
 
   // Configuration writes
   always_ff @(posedge i_clk) begin
@@ -170,6 +202,7 @@ module wjr_regfile
         ADDR_GRANT_TIMEOUT:     cfg_r.grant_timeout <= wr_data;
         ADDR_RUN_WATCHDOG:      cfg_r.run_watchdog <= wr_data;
         ADDR_SNAP_SELECT:       cfg_r.snap_select <= wr_data[SNAP_SEL_WIDTH-1:0];
+        ADDR_WEIGHT_ENABLE:     cfg_r.weight_enable <= wr_data[NUM_SEEDS-1:0];
         ADDR_PIN_MAP: begin
           for (int unsigned p = 0; p < NUM_PARTITIONS; p++) begin
             cfg_r.pin_base[p] <= wr_data[p*PIN_BASE_WIDTH+:PIN_BASE_WIDTH];
@@ -192,6 +225,21 @@ module wjr_regfile
         end
         if (wr_addr == array_addr(ADDR_GOLDEN, p, STRIDE_DWORD, STRIDE_WORD)) begin
           cfg_r.golden[p][63:32] <= wr_data;
+        end
+      end
+
+      // Weight table, merged by byte strobe. The access port has refused a
+      // write that would store a reserved code.
+      for (int unsigned p = 0; p < NUM_PARTITIONS; p++) begin
+        for (int unsigned w = 0; w < WEIGHT_WORDS; w++) begin
+          if (wr_addr == array_addr(ADDR_WEIGHT, p, STRIDE_ENTRY, w * STRIDE_WORD)) begin
+            for (int unsigned i = 0; i < WEIGHT_CODES_PER_WORD; i++) begin
+              if (w * WEIGHT_CODES_PER_WORD + i < MAX_GROUPS) begin
+                cfg_r.weight[p][w*WEIGHT_CODES_PER_WORD+i] <=
+                    weight_code_e'(weight_merged[p][w][i*WEIGHT_CODE_WIDTH+:WEIGHT_CODE_WIDTH]);
+              end
+            end
+          end
         end
       end
 
@@ -314,12 +362,14 @@ module wjr_regfile
   ckpt_entry_t                        ckpt_entry;
   logic        [                63:0] golden_word;
   logic        [                63:0] misr_word;
+  logic        [PART_INDEX_WIDTH-1:0] weight_part;
 
   assign part_index  = rd_addr[2+:PART_INDEX_WIDTH];
   assign seed_index  = rd_addr[3+:ENTRY_WIDTH];
   assign entry_index = rd_addr[4+:ENTRY_WIDTH];
   assign entry_word  = rd_addr[3:2];
   assign dword_high  = rd_addr[2];
+  assign weight_part = rd_addr[4+:PART_INDEX_WIDTH];
   assign mask_entry  = cfg_r.mask_table[entry_index];
   assign ckpt_entry  = cfg_r.checkpoint[entry_index];
 
@@ -327,6 +377,14 @@ module wjr_regfile
   logic [PART_INDEX_WIDTH-1:0] part_dword_index;
   assign part_dword_index = rd_addr[3+:PART_INDEX_WIDTH];
   assign part_present     = int'(part_index) < NUM_PARTITIONS;
+
+  // The access port also checks WEIGHT writes against this word
+  always_comb begin
+    weight_rdata = '0;
+    if (int'(weight_part) < NUM_PARTITIONS) begin
+      weight_rdata = weight_stored[weight_part[PART_WIDTH-1:0]][entry_word];
+    end
+  end
 
   always_comb begin
     golden_word = '0;
@@ -394,6 +452,7 @@ module wjr_regfile
       ADDR_SNAP_STATUS:       reg_rdata = i_snap_status;
       ADDR_FAIL_SELECT:       reg_rdata = word_t'(fail_select_r);
       ADDR_CAPTURE_STATS:     reg_rdata = i_capture_stats;
+      ADDR_WEIGHT_ENABLE:     reg_rdata = word_t'(cfg_r.weight_enable);
       ADDR_PIN_MAP: begin
         for (int unsigned p = 0; p < NUM_PARTITIONS; p++) begin
           reg_rdata[p*PIN_BASE_WIDTH+:PIN_BASE_WIDTH] = cfg_r.pin_base[p];
@@ -440,6 +499,8 @@ module wjr_regfile
             2'd2:    reg_rdata = ckpt_entry.expected[31:0];
             default: reg_rdata = ckpt_entry.expected[63:32];
           endcase
+        end else if (in_range(rd_addr, ADDR_WEIGHT, STRIDE_ENTRY * MAP_PARTITIONS)) begin
+          reg_rdata = weight_rdata;
         end
       end
     endcase
@@ -483,6 +544,20 @@ module wjr_regfile
   ) |-> $stable(
       cfg_r
   ));
+
+  function automatic logic weight_table_legal(
+      input weight_code_e [NUM_PARTITIONS-1:0][MAX_GROUPS-1:0] table_codes);
+    for (int unsigned p = 0; p < NUM_PARTITIONS; p++) begin
+      for (int unsigned g = 0; g < MAX_GROUPS; g++) begin
+        if (table_codes[p][g] > WEIGHT_SEVEN_EIGHTH) return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  // No stored weight code is reserved
+  a_weight_legal :
+  assert property (@(posedge i_clk) disable iff (check_off) weight_table_legal(cfg_r.weight));
 
   // Commands only from a write to CMD
   a_cmd_write :

@@ -40,6 +40,7 @@ package wjr_lbist_regs_pkg;
   localparam reg_addr_t ADDR_FAIL_SELECT = 12'h068;
   localparam reg_addr_t ADDR_CAPTURE_STATS = 12'h06C;
   localparam reg_addr_t ADDR_PIN_MAP = 12'h070;
+  localparam reg_addr_t ADDR_WEIGHT_ENABLE = 12'h074;
   localparam reg_addr_t ADDR_CHAIN_LEN = 12'h080;
   localparam reg_addr_t ADDR_STATIC_MASK = 12'h0A0;
   localparam reg_addr_t ADDR_DESKEW = 12'h0C0;
@@ -50,6 +51,7 @@ package wjr_lbist_regs_pkg;
   localparam reg_addr_t ADDR_CHECKPOINT = 12'h300;
   localparam reg_addr_t ADDR_SNAP_DATA = 12'h400;
   localparam reg_addr_t ADDR_FAIL_DATA = 12'h500;
+  localparam reg_addr_t ADDR_WEIGHT = 12'h600;
 
   function automatic logic in_range(input reg_addr_t addr, input reg_addr_t base,
                                     input int unsigned bytes);
@@ -133,6 +135,10 @@ package wjr_lbist_regs_pkg;
   localparam int unsigned CKPT_PART_LSB = 8;
   localparam int unsigned STEP_WIDTH = 8;
 
+  // WEIGHT, ten codes per word and two in the last word of a partition
+  localparam int unsigned WEIGHT_WORDS = 4;
+  localparam int unsigned WEIGHT_CODES_PER_WORD = 10;
+
   // Selects
   localparam int unsigned NUM_SNAPSHOTS = 32;
   localparam int unsigned SNAP_SEL_WIDTH = $clog2(NUM_SNAPSHOTS);
@@ -145,6 +151,44 @@ package wjr_lbist_regs_pkg;
 
   // Result code of a compression session that ended normally
   localparam logic [2:0] RESULT_CODE_COMPLETE = 3'd5;
+
+  // ==========================================================================
+  // Weight table words
+  // ==========================================================================
+  // Bits of a WEIGHT word that hold a code of this build
+  function automatic logic [APB_DATA_WIDTH-1:0] weight_stored_bits(input logic [2:0] part,
+                                                                   input logic [1:0] index);
+    logic        [APB_DATA_WIDTH-1:0] bits;
+    int unsigned                      group;
+    bits = '0;
+    for (int unsigned i = 0; i < WEIGHT_CODES_PER_WORD; i++) begin
+      group = int'(index) * WEIGHT_CODES_PER_WORD + i;
+      if (int'(part) < NUM_PARTITIONS && group < MAX_WEIGHT_GROUPS && group < MAX_GROUPS) begin
+        bits[i*WEIGHT_CODE_WIDTH+:WEIGHT_CODE_WIDTH] = '1;
+      end
+    end
+    return bits;
+  endfunction
+
+  // Any code of the word above WEIGHT_SEVEN_EIGHTH
+  function automatic logic weight_reserved(input logic [APB_DATA_WIDTH-1:0] word);
+    logic found;
+    found = 1'b0;
+    for (int unsigned i = 0; i < WEIGHT_CODES_PER_WORD; i++) begin
+      found |= word[i*WEIGHT_CODE_WIDTH+:WEIGHT_CODE_WIDTH] > WEIGHT_SEVEN_EIGHTH;
+    end
+    return found;
+  endfunction
+
+  // Byte strobes widened to bits
+  function automatic logic [APB_DATA_WIDTH-1:0] strobe_bits(
+      input logic [APB_DATA_WIDTH/8-1:0] strobe);
+    logic [APB_DATA_WIDTH-1:0] bits;
+    for (int unsigned b = 0; b < APB_DATA_WIDTH / 8; b++) begin
+      bits[b*8+:8] = {8{strobe[b]}};
+    end
+    return bits;
+  endfunction
 
   // ==========================================================================
   // Abort causes, errors and events
@@ -211,30 +255,32 @@ package wjr_lbist_regs_pkg;
   // Configuration, static while STATUS.BUSY is high
   // ==========================================================================
   typedef struct packed {
-    mode_e                                          mode;
-    logic [NUM_PARTITIONS-1:0]                      part_en;
-    shift_div_e                                     shift_div;
-    chan_mode_e                                     chan_mode;
-    logic [LP_WEIGHT_WIDTH-1:0]                     lp_weight;
-    logic [WARMUP_WIDTH-1:0]                        warmup;
-    logic [SETTLE_WIDTH-1:0]                        settle_fall;
-    logic [SETTLE_WIDTH-1:0]                        settle_rise;
-    logic [WINDOW_WIDTH-1:0]                        window_min;
-    capture_prog_t                                  capture;
-    logic [PATTERN_WIDTH-1:0]                       pattern_count;
-    logic [PATTERN_WIDTH-1:0]                       reload_interval;
-    logic [PATTERN_WIDTH-1:0]                       snapshot_interval;
-    logic [31:0]                                    grant_timeout;
-    logic [31:0]                                    run_watchdog;
-    logic [SNAP_SEL_WIDTH-1:0]                      snap_select;
-    logic [NUM_PARTITIONS-1:0][PIN_BASE_WIDTH-1:0]  pin_base;
-    logic [NUM_PARTITIONS-1:0][CHAIN_LEN_WIDTH-1:0] chain_len;
-    logic [NUM_PARTITIONS-1:0][MAX_GROUPS-1:0]      static_mask;
-    logic [NUM_TESTER_PINS-1:0][DESKEW_WIDTH-1:0]   deskew;
-    logic [NUM_SEEDS-1:0][RING_WIDTH-1:0]           seed;
-    logic [NUM_PARTITIONS-1:0][MISR_WIDTH-1:0]      golden;
-    mask_entry_t [NUM_MASK_ENTRIES-1:0]             mask_table;
-    ckpt_entry_t [NUM_CHECKPOINTS-1:0]              checkpoint;
+    mode_e                                             mode;
+    logic [NUM_PARTITIONS-1:0]                         part_en;
+    shift_div_e                                        shift_div;
+    chan_mode_e                                        chan_mode;
+    logic [LP_WEIGHT_WIDTH-1:0]                        lp_weight;
+    logic [WARMUP_WIDTH-1:0]                           warmup;
+    logic [SETTLE_WIDTH-1:0]                           settle_fall;
+    logic [SETTLE_WIDTH-1:0]                           settle_rise;
+    logic [WINDOW_WIDTH-1:0]                           window_min;
+    capture_prog_t                                     capture;
+    logic [PATTERN_WIDTH-1:0]                          pattern_count;
+    logic [PATTERN_WIDTH-1:0]                          reload_interval;
+    logic [PATTERN_WIDTH-1:0]                          snapshot_interval;
+    logic [31:0]                                       grant_timeout;
+    logic [31:0]                                       run_watchdog;
+    logic [SNAP_SEL_WIDTH-1:0]                         snap_select;
+    logic [NUM_PARTITIONS-1:0][PIN_BASE_WIDTH-1:0]     pin_base;
+    logic [NUM_PARTITIONS-1:0][CHAIN_LEN_WIDTH-1:0]    chain_len;
+    logic [NUM_PARTITIONS-1:0][MAX_GROUPS-1:0]         static_mask;
+    logic [NUM_TESTER_PINS-1:0][DESKEW_WIDTH-1:0]      deskew;
+    logic [NUM_SEEDS-1:0][RING_WIDTH-1:0]              seed;
+    logic [NUM_SEEDS-1:0]                              weight_enable;
+    weight_code_e [NUM_PARTITIONS-1:0][MAX_GROUPS-1:0] weight;
+    logic [NUM_PARTITIONS-1:0][MISR_WIDTH-1:0]         golden;
+    mask_entry_t [NUM_MASK_ENTRIES-1:0]                mask_table;
+    ckpt_entry_t [NUM_CHECKPOINTS-1:0]                 checkpoint;
   } cfg_t;
 
   // ==========================================================================

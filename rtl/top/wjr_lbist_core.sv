@@ -179,6 +179,7 @@ module wjr_lbist_core
   logic                                                capture_start;
   logic                                                capture_done;
   logic      [      RING_WIDTH-1:0]                    seed_entry;
+  logic                                                weight_on;
 
   logic      [  NUM_PARTITIONS-1:0]                    compare_valid;
   logic      [  NUM_PARTITIONS-1:0]                    compare_match;
@@ -461,6 +462,9 @@ module wjr_lbist_core
   // from settled values.
   assign seed_entry = cfg.seed[seed_ptr];
 
+  // Weighted fill follows the seed pointer and never acts in compression mode
+  assign weight_on  = (cfg.mode == MODE_LBIST) & cfg.weight_enable[seed_ptr];
+
   for (genvar part = 0; part < NUM_PARTITIONS; part++) begin : g_slice
     wjr_partition_slice #(
       .NUM_CHAINS     (NUM_CHAINS),
@@ -479,6 +483,8 @@ module wjr_lbist_core
       .i_chan_mode        (cfg.chan_mode),
       .i_channel          (i_stim_data[part]),
       .i_lp_weight        (cfg.lp_weight),
+      .i_weight_on        (weight_on),
+      .i_weight_code      (cfg.weight[part]),
       .o_scan_in          (o_scan_in[part]),
       .o_ring_state       (ring_state[part]),
       .o_toggle_state     (toggle_state[part]),
@@ -622,5 +628,28 @@ module wjr_lbist_core
   assign o_start_wait  = start_wait;
   assign o_pin_base    = cfg.pin_base;
   assign o_deskew      = cfg.deskew;
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+`ifndef SYNTHESIS
+  logic shift_check_off;
+
+  wjr_assert_off #(
+    .LOOK_BACK(1'b1)
+  ) u_shift_assert_off (
+    .i_clk  (clk_shift),
+    .i_rst_n(shift_rst_n),
+    .o_off  (shift_check_off)
+  );
+
+  // The slice registers its weight select, so the seed pointer and the
+  // weight enable must have held for a shift cycle before every advance,
+  // at a reload, at the session start and after a restart load
+  a_weight_select_settled :
+  assert property (@(posedge clk_shift) disable iff (shift_check_off) |ring_advance |-> $stable(
+      {seed_ptr, weight_on}
+  ));
+`endif
 
 endmodule

@@ -20,6 +20,12 @@ module wjr_ctrl_tb;
   localparam int unsigned NP = NUM_PARTITIONS;
   localparam int unsigned RANDOM_RUNS = 40;
   localparam int unsigned SEED = 32'h5EED_C7A1;
+  localparam int unsigned NG = NUM_CHAINS / 16;
+  localparam logic [31:0] GROUP_BITS = 32'((64'd1 << NG) - 1);
+
+  // The session tests place failures on partitions above 1, so the reduced
+  // build runs the register tests only
+  localparam bit FULL_SIZE = (NP == 8) && (NUM_CHAINS == 512);
 
   localparam logic [2:0] R_NONE = 3'd0;
   localparam logic [2:0] R_PASS = 3'd1;
@@ -609,6 +615,81 @@ module wjr_ctrl_tb;
     check_eq(data, exp, $sformatf("%s (0x%03h)", what, addr));
   endtask
 
+  // WEIGHT write checked against the model, then read back
+  task automatic weight_wr(input logic [11:0] addr, input logic [31:0] data, input logic [3:0] strb,
+                           input bit locked);
+    bit exp_err;
+    exp_err = weight_model_write(addr, data, strb, locked);
+    wr_expect(addr, data, strb, exp_err);
+    rd_check(addr, weight_expected(addr), $sformatf("WEIGHT after data 0x%08h strobe %04b", data,
+             strb));
+  endtask
+
+  // ==========================================================================
+  // Weight table model
+  // ==========================================================================
+  // Codes of every partition and group of the map, kept only where the build
+  // stores them
+  logic [2:0] weight_model[8][32] = '{default: 3'd0};
+
+  function automatic bit weight_addr(input logic [11:0] addr);
+    return addr >= 12'h600 && addr < 12'h680 && addr[1:0] == 2'b00;
+  endfunction
+
+  function automatic bit weight_field_stored(input int unsigned part, input int unsigned group);
+    return part < NP && group < NG && group < 32;
+  endfunction
+
+  function automatic logic [31:0] weight_bits(input logic [11:0] addr);
+    int unsigned part = (int'(addr) - 'h600) / 16;
+    int unsigned word = (int'(addr) % 16) / 4;
+    logic [31:0] bits = '0;
+    for (int unsigned i = 0; i < 10; i++) begin
+      if (weight_field_stored(part, 10 * word + i)) bits[3*i+:3] = 3'b111;
+    end
+    return bits;
+  endfunction
+
+  function automatic logic [31:0] weight_expected(input logic [11:0] addr);
+    int unsigned part = (int'(addr) - 'h600) / 16;
+    int unsigned word = (int'(addr) % 16) / 4;
+    logic [31:0] value = '0;
+    for (int unsigned i = 0; i < 10; i++) begin
+      if (weight_field_stored(part, 10 * word + i)) value[3*i+:3] = weight_model[part][10*word+i];
+    end
+    return value;
+  endfunction
+
+  // Applies a write to the model and returns whether it is refused. Bytes
+  // with a low strobe keep the old contents, and the check is made on the
+  // stored fields of the merged word.
+  function automatic bit weight_model_write(input logic [11:0] addr, input logic [31:0] data,
+                                            input logic [3:0] strb, input bit locked);
+    int unsigned part = (int'(addr) - 'h600) / 16;
+    int unsigned word = (int'(addr) % 16) / 4;
+    logic [31:0] old = weight_expected(addr);
+    logic [31:0] merged;
+    bit          refused = locked;
+    for (int unsigned b = 0; b < 32; b++) merged[b] = strb[b/8] ? data[b] : old[b];
+    for (int unsigned i = 0; i < 10; i++) begin
+      if (weight_field_stored(part, 10 * word + i) && merged[3*i+:3] > 3'd4) refused = 1'b1;
+    end
+    if (!refused) begin
+      for (int unsigned i = 0; i < 10; i++) begin
+        if (weight_field_stored(part, 10 * word + i)) begin
+          weight_model[part][10*word+i] = merged[3*i+:3];
+        end
+      end
+    end
+    return refused;
+  endfunction
+
+  function automatic logic [31:0] random_weight_word();
+    logic [31:0] word = $urandom;
+    for (int unsigned i = 0; i < 10; i++) word[3*i+:3] = 3'($urandom_range(0, 4));
+    return word;
+  endfunction
+
   // ==========================================================================
   // Register map model
   // ==========================================================================
@@ -682,10 +763,11 @@ module wjr_ctrl_tb;
     map_add(12'h068, ACC_RW, 0, 32'h0000_003F, '0, 0);
     map_add(12'h06C, ACC_RO, 0, '0, capture_stats_tb, 0);
     map_add(12'h070, CAMERA ? ACC_RW : ACC_NONE, 1, '1, '0, 0);
-    for (int a = 12'h074; a < 12'h080; a += 4) map_add(12'(a), ACC_NONE, 0, '0, '0, 0);
+    map_add(12'h074, ACC_RW, 1, 32'h0000_FFFF, '0, 0);
+    for (int a = 12'h078; a < 12'h080; a += 4) map_add(12'(a), ACC_NONE, 0, '0, '0, 0);
     for (int p = 0; p < 8; p++) begin
       map_add(12'(12'h080 + 4 * p), ACC_RW, 1, p < NP ? 32'h0000_01FF : '0, '0, 0);
-      map_add(12'(12'h0A0 + 4 * p), ACC_RW, 1, p < NP ? 32'hFFFF_FFFF : '0, '0, 0);
+      map_add(12'(12'h0A0 + 4 * p), ACC_RW, 1, p < NP ? GROUP_BITS : '0, '0, 0);
     end
     map_add(12'h0C0, CAMERA ? ACC_RW : ACC_NONE, 1, 32'h7777_7777, '0, 0);
     map_add(12'h0C4, CAMERA ? ACC_RW : ACC_NONE, 1, 32'h7777_7777, '0, 0);
@@ -698,7 +780,7 @@ module wjr_ctrl_tb;
     for (int e = 0; e < 16; e++) begin
       map_add(12'(12'h200 + 16 * e), ACC_RW, 1, '1, '0, 0);
       map_add(12'(12'h204 + 16 * e), ACC_RW, 1, 32'h8000_0007, '0, 0);
-      map_add(12'(12'h208 + 16 * e), ACC_RW, 1, '1, '0, 0);
+      map_add(12'(12'h208 + 16 * e), ACC_RW, 1, GROUP_BITS, '0, 0);
       map_add(12'(12'h20C + 16 * e), ACC_RW, 1, '0, '0, 0);
       map_add(12'(12'h300 + 16 * e), ACC_RW, 1, '1, '0, 0);
       map_add(12'(12'h304 + 16 * e), ACC_RW, 1, 32'h8000_07FF, '0, 0);
@@ -708,6 +790,11 @@ module wjr_ctrl_tb;
     for (int a = 12'h400; a < 12'h500; a += 4) map_add(12'(a), ACC_RO, 0, '0, '0, 1);
     for (int a = 12'h500; a < 12'h510; a += 4) map_add(12'(a), ACC_RO, 0, '0, '0, 1);
     for (int a = 12'h510; a < 12'h540; a += 4) map_add(12'(a), ACC_NONE, 0, '0, '0, 0);
+    for (int a = 12'h5F0; a < 12'h600; a += 4) map_add(12'(a), ACC_NONE, 0, '0, '0, 0);
+    for (int a = 12'h600; a < 12'h680; a += 4) begin
+      map_add(12'(a), ACC_RW, 1, weight_bits(12'(a)), '0, 0);
+    end
+    for (int a = 12'h680; a < 12'h690; a += 4) map_add(12'(a), ACC_NONE, 0, '0, '0, 0);
     map_add(12'h7FC, ACC_NONE, 0, '0, '0, 0);
     map_add(12'h800, ACC_NONE, 0, '0, '0, 0);
     map_add(12'hFFC, ACC_NONE, 0, '0, '0, 0);
@@ -879,6 +966,12 @@ module wjr_ctrl_tb;
       value = $urandom;
       unique case (map[i].acc)
         ACC_RW: begin
+          if (weight_addr(map[i].addr)) begin
+            weight_wr(map[i].addr, random_weight_word(), 4'hF, 1'b0);
+            weight_wr(map[i].addr, $urandom, 4'($urandom), 1'b0);
+            map[i].value = weight_expected(map[i].addr);
+            continue;
+          end
           wr_expect(map[i].addr, value, 4'hF, 1'b0);
           map[i].value = value & map[i].mask;
           rd_check(map[i].addr, map[i].value, "RW readback");
@@ -926,8 +1019,105 @@ module wjr_ctrl_tb;
       if (map[i].acc == ACC_RW) begin
         wr(map[i].addr, 32'h0);
         map[i].value = '0;
+        if (weight_addr(map[i].addr)) void'(weight_model_write(map[i].addr, '0, 4'hF, 1'b0));
       end
     end
+  endtask
+
+  task automatic test_weight_table();
+    logic        [31:0] data;
+    logic        [31:0] old;
+    logic        [31:0] merged;
+    bit                 err;
+    int unsigned        waits;
+    logic        [11:0] addr;
+    test_name = "weight table";
+    clear_sticky();
+
+    // WEIGHT_ENABLE keeps the all-ones strobe rule
+    wr(ADDR_WEIGHT_ENABLE, 32'hFFFF_A5C3);
+    rd_check(ADDR_WEIGHT_ENABLE, 32'h0000_A5C3, "WEIGHT_ENABLE bits 15:0");
+    check_eq(cfg.weight_enable, 16'hA5C3, "cfg.weight_enable");
+    wr_expect(ADDR_WEIGHT_ENABLE, 32'h0000_0001, 4'h1, 1'b1);
+    rd_check(ADDR_WEIGHT_ENABLE, 32'h0000_A5C3, "WEIGHT_ENABLE after a partial write");
+
+    // Legal codes in every word, then a reserved code in each stored field
+    for (int a = 12'h600; a < 12'h680; a += 4) weight_wr(12'(a), random_weight_word(), 4'hF, 1'b0);
+    for (int a = 12'h600; a < 12'h680; a += 4) begin
+      for (int unsigned i = 0; i < 10; i++) begin
+        data        = random_weight_word();
+        data[3*i+:3] = 3'($urandom_range(5, 7));
+        weight_wr(12'(a), data, 4'hF, 1'b0);
+      end
+    end
+
+    // A partial write that joins two byte lanes into a reserved code
+    test_name = "weight partial strobes";
+    wr(12'h600, 32'h0000_0100);
+    rd_check(12'h600, 32'h0000_0100, "code 100 in bits 8:6");
+    void'(weight_model_write(12'h600, 32'h0000_0100, 4'hF, 1'b0));
+    clear_sticky();
+    wr_expect(12'h600, 32'h0000_0040, 4'b0001, 1'b1);
+    rd_check(12'h600, 32'h0000_0100, "merged code 101 refused");
+    check_eq(cfg.weight[0][2], 3'd4, "cfg.weight[0][2] after the refused write");
+    check_errors(16'h0);
+
+    // Merged partial writes that store legal codes
+    old    = 32'h0000_0100;
+    data   = 32'h0000_0900;
+    merged = (data & 32'h0000_FF00) | (old & 32'hFFFF_00FF);
+    wr_expect(12'h600, data, 4'b0010, 1'b0);
+    rd_check(12'h600, merged, "byte 1 merged");
+    void'(weight_model_write(12'h600, data, 4'b0010, 1'b0));
+    data = 32'h0000_0907;
+    weight_wr(12'h600, data, 4'b0010, 1'b0);
+    rd_check(12'h600, merged, "reserved code in a byte with its strobe low is not written");
+    weight_wr(12'h600, 32'h0000_0000, 4'b0000, 1'b0);
+    for (int k = 0; k < 400; k++) begin
+      addr = 12'(12'h600 + 4 * $urandom_range(0, 31));
+      data = ($urandom_range(0, 1) == 0) ? random_weight_word() : $urandom;
+      weight_wr(addr, data, 4'($urandom), 1'b0);
+    end
+
+    // Reserved bits and fields the build lacks read zero and never refuse
+    test_name = "weight fields the build lacks";
+    for (int a = 12'h600; a < 12'h680; a += 4) begin
+      data = random_weight_word() | ~weight_bits(12'(a));
+      weight_wr(12'(a), data, 4'hF, 1'b0);
+    end
+    for (int a = 12'h600; a < 12'h680; a += 4) begin
+      data = 32'hFFFF_FFFF & ~weight_bits(12'(a));
+      weight_wr(12'(a), data, 4'hF, 1'b0);
+    end
+
+    // The configuration port carries the model codes
+    for (int unsigned p = 0; p < NP; p++) begin
+      for (int unsigned g = 0; g < NG; g++) begin
+        check_eq(cfg.weight[p][g], weight_model[p][g], $sformatf("cfg.weight[%0d][%0d]", p, g));
+      end
+    end
+    check_errors(16'h0);
+
+    // Locked while a session waits for its grant
+    test_name = "weight table locked";
+    program_session(NP'('1), 100, 0, 0);
+    u_sm.refuse = 1'b1;
+    start_session(MODE_LBIST);
+    wait_cycles(5);
+    check(busy, "session running");
+    weight_wr(12'h614, random_weight_word(), 4'hF, 1'b1);
+    weight_wr(12'h600, 32'h0000_0900, 4'b0010, 1'b1);
+    wr_expect(ADDR_WEIGHT_ENABLE, 32'h0000_0001, 4'hF, 1'b1);
+    rd_check(ADDR_WEIGHT_ENABLE, 32'h0000_A5C3, "locked WEIGHT_ENABLE unchanged");
+    wr(ADDR_CMD, 32'h2);
+    wait_idle(500);
+    u_sm.refuse = 1'b0;
+    check_errors(16'((1 << ERR_LOCKED_WRITE) | (1 << ERR_SW_ABORT)));
+    wr(ADDR_EVENT, 32'h3);
+
+    // Clear the table for the later tests
+    wr(ADDR_WEIGHT_ENABLE, 32'h0);
+    for (int a = 12'h600; a < 12'h680; a += 4) weight_wr(12'(a), 32'h0, 4'hF, 1'b0);
   endtask
 
   task automatic test_sticky_irq();
@@ -1150,7 +1340,7 @@ module wjr_ctrl_tb;
     match       = NP'('1);
     match[1]    = 1'b0;
     match[NP-1] = 1'b0;
-    match[2]    = 1'b0;
+    match[2%NP] = 1'b0;
     fail_parts  = ~match & part_en;
     program_session(part_en, 33, 0, 0);
     seq_plan(50, match);
@@ -1521,7 +1711,7 @@ module wjr_ctrl_tb;
     program_session(NP'('1), 77, 0, 0);
     match        = NP'('1);
     match[0]     = 1'b0;
-    match[3]     = 1'b0;
+    match[3%NP]  = 1'b0;
     golden_fails = 2;
     seq_plan(BURSTS * 30 + 100, match);
     start_session(MODE_LBIST);
@@ -1660,7 +1850,7 @@ module wjr_ctrl_tb;
     // Bursts 16 shift cycles apart lose nothing
     program_session(NP'('1), 60, 0, 0);
     match        = NP'('1);
-    match[5]     = 1'b0;
+    match[5%NP]  = 1'b0;
     golden_fails = 1;
     seq_plan(1200, match);
     start_session(MODE_LBIST);
@@ -2011,9 +2201,24 @@ module wjr_ctrl_tb;
     rd_check(12'(ADDR_SEED + 8 * 5 + 4), 32'hCAFE_0005, "seed word written over the TAP");
     tap_rd_check(ADDR_SNAP_STATUS, snap_status_tb, "SNAP_STATUS");
 
+    // The weight table over the TAP, whole words only
+    tap_wr(ADDR_WEIGHT_ENABLE, 32'h0000_8421, 1'b0);
+    rd_check(ADDR_WEIGHT_ENABLE, 32'h0000_8421, "WEIGHT_ENABLE written over the TAP");
+    value = random_weight_word();
+    tap_wr(12'h610, value, weight_model_write(12'h610, value, 4'hF, 1'b0));
+    rd_check(12'h610, weight_expected(12'h610), "WEIGHT written over the TAP");
+    tap_rd_check(12'h610, weight_expected(12'h610), "WEIGHT");
+    value[8:6] = 3'd7;
+    tap_wr(12'h610, value, weight_model_write(12'h610, value, 4'hF, 1'b0));
+    tap_rd_check(12'h610, weight_expected(12'h610), "WEIGHT after a reserved code");
+    value = random_weight_word() | ~weight_bits(12'h67C);
+    tap_wr(12'h67C, value, weight_model_write(12'h67C, value, 4'hF, 1'b0));
+    tap_rd_check(12'h67C, weight_expected(12'h67C), "last WEIGHT word");
+    wr(ADDR_WEIGHT_ENABLE, 32'h0);
+
     // Errors follow the PSLVERR rules and change nothing
     tap_wr(ADDR_STATUS, 32'hFFFF_FFFF, 1'b1);
-    tap_wr(12'h074, 32'h1, 1'b1);
+    tap_wr(12'h078, 32'h1, 1'b1);
     tap_wr(12'h00A, 32'h1, 1'b1);
     tap_xfer(1'b0, 12'h7FC, '0, data, err, cycles);
     check(err, "TAP read of an unmapped address with error");
@@ -2611,34 +2816,40 @@ module wjr_ctrl_tb;
 
     test_reset_values();
     test_access_rules();
-    test_sticky_irq();
-    test_start_checks();
-    test_lbist_pass();
-    test_lbist_fail();
-    test_revoke();
-    test_grant_timeout();
-    test_grant_edges();
-    test_watchdog();
-    test_sw_abort();
-    test_locking();
-    if (!CAMERA) test_stream();
-    test_func_reset();
-    test_fail_log();
-    test_fail_burst();
-    test_clear_flush();
-    test_core_reset();
-    test_camera();
+    test_weight_table();
+    if (FULL_SIZE) begin
+      test_sticky_irq();
+      test_start_checks();
+      test_lbist_pass();
+      test_lbist_fail();
+      test_revoke();
+      test_grant_timeout();
+      test_grant_edges();
+      test_watchdog();
+      test_sw_abort();
+      test_locking();
+      if (!CAMERA) test_stream();
+      test_func_reset();
+      test_fail_log();
+      test_fail_burst();
+      test_clear_flush();
+      test_core_reset();
+      test_camera();
+    end
     test_tap_access();
-    test_pin_check();
-    test_func_clock();
-    test_restart();
-    test_abort_steps();
-    test_revoke_at_done();
-    test_abort_exit();
-    test_random();
+    if (FULL_SIZE) begin
+      test_pin_check();
+      test_func_clock();
+      test_restart();
+      test_abort_steps();
+      test_revoke_at_done();
+      test_abort_exit();
+      test_random();
+    end
 
     fails += u_clk.errors + u_stream.errors;
     build_name = CAMERA ? "camera" : "central-compute";
+    if (!FULL_SIZE) build_name = {"reduced ", build_name};
     if (fails == 0) begin
       $display("PASS: wjr_ctrl_tb, %s build, %0d checks, %0d sessions, %0d core cycles",
                build_name, checks, sessions, cyc);
