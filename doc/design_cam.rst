@@ -256,8 +256,10 @@ TRST, TCK, TMS and TDI unknown until 1 ns, TRST then low and TCK static. It
 checks that ``o_tap_req`` and the request arriving in the core domain stay a
 known zero, that ``o_tap_reset`` is one and TDO quiet, also after TRST is
 released with TCK still static, and that the first scan after TCK starts
-reads IDCODE. It runs without the concurrent assertions, which Icarus does not
-take.
+reads IDCODE. It runs in both orders, with TRST released before and after the
+core reset, and with TMS and TDI changing while TCK is static. Any change of
+TDO with TCK static is an error. It runs without the concurrent assertions,
+which Icarus does not take.
 
 The pin router testbench runs 40 sessions with a random channel mode, random
 non-overlapping pin bases, random active partitions and a random deskew on

@@ -48,18 +48,27 @@ endef
 test-cam-tap: test-cam-tap-lint test-cam-tap-x $(TAP_TB)
 	$(call cam_unit_run,tap,$(TAP_TB),$(TAP_BUILD),$(TAP_SEEDS))
 
-# Four-state power-up in Icarus: TRST, TCK, TMS and TDI start unknown. The
+# Four-state power-up in Icarus: TRST, TCK, TMS and TDI start unknown, and
+# TRST is released after the core reset and, with +TRST_FIRST, before it. The
 # concurrent assertions are left out, because Icarus does not take them.
+TAP_POWERUP_ORDERS := core-first trst-first
+
 test-cam-tap-x: $(TAP_RTL) dv/unit/tap/wjr_tap_powerup_tb.sv
 	@mkdir -p $(TAP_BUILD)
 	$(IVERILOG) -g2012 -DSYNTHESIS -s wjr_tap_powerup_tb -o $(TAP_BUILD)/powerup.vvp \
 	  $(TAP_RTL) dv/unit/tap/wjr_tap_powerup_tb.sv > $(TAP_BUILD)/powerup_build.log 2>&1 \
 	  || { tail -n 20 $(TAP_BUILD)/powerup_build.log; echo "FAIL test-cam-tap-x: build"; exit 1; }
-	@$(VVP) -n $(TAP_BUILD)/powerup.vvp > $(TAP_BUILD)/powerup.log 2>&1; status=$$?; \
-	if [ $$status -ne 0 ] || ! grep -q '^PASS tap_powerup' $(TAP_BUILD)/powerup.log; then \
-	  tail -n 20 $(TAP_BUILD)/powerup.log; echo "FAIL test-cam-tap-x"; exit 1; \
-	fi; \
-	echo "PASS test-cam-tap-x: four-state power-up"
+	@for order in $(TAP_POWERUP_ORDERS); do \
+	  for seed in $(TAP_SEEDS); do \
+	    log=$(TAP_BUILD)/powerup_$${order}_$$seed.log; \
+	    flag=; [ $$order = trst-first ] && flag=+TRST_FIRST; \
+	    $(VVP) -n $(TAP_BUILD)/powerup.vvp $$flag +SEED=$$seed > $$log 2>&1; status=$$?; \
+	    if [ $$status -ne 0 ] || ! grep -q '^PASS tap_powerup' $$log; then \
+	      tail -n 20 $$log; echo "FAIL test-cam-tap-x: $$order, seed $$seed"; exit 1; \
+	    fi; \
+	  done; \
+	done; \
+	echo "PASS test-cam-tap-x: four-state power-up, $(TAP_POWERUP_ORDERS), seeds $(TAP_SEEDS)"
 
 test-cam-tap-lint: $(TAP_RTL)
 	$(VERILATOR) --lint-only -Wall -Wno-UNUSEDPARAM --top-module wjr_tap $(TAP_RTL)

@@ -8,12 +8,15 @@ module wjr_tap_powerup_tb;
 
   localparam int CORE_HALF_PS = 1042;
   localparam int TCK_HALF_PS = 10000;
-  localparam int QUIET_CYCLES = 1000;
+  localparam int CORE_RESET_CYCLES = 20;
+  localparam int QUIET_CYCLES = 3000;
 
   // Value of the specification, typed here and not taken from the RTL
   localparam logic [31:0] SPEC_IDCODE = 32'h1574_A001;
 
   int          errors = 0;
+  bit          trst_first;
+  int          seed = 1;
 
   // ==========================================================================
   // Clocks and pins
@@ -60,20 +63,38 @@ module wjr_tap_powerup_tb;
   // ==========================================================================
   // Checks
   // ==========================================================================
-  bit watch_request = 1'b0;
+  // The access fields (o_tap_write, o_tap_addr, o_tap_wdata) have no reset
+  // and are read only with o_tap_req, so they are not checked for X here.
+  bit   watch_request = 1'b0;
+  bit   watch_static = 1'b0;
+  logic core_rst_seen = 1'b0;
+
+  always @(posedge core_clk) begin
+    if (!core_rst_n) core_rst_seen <= 1'b1;
+  end
 
   // No access request, known or unknown, at the core port or arriving in the
-  // core domain, once the core is out of reset
+  // core domain, once the core has seen its reset
   always @(posedge core_clk) begin
-    if (watch_request && (tap_req !== 1'b0 || u_dut.u_access.req_core !== 1'b0)) begin
+    if (watch_request && core_rst_seen &&
+        (tap_req !== 1'b0 || u_dut.u_access.req_core !== 1'b0)) begin
       errors++;
       $display("[%0t] FAIL: o_tap_req is %b, request in the core domain %b", $realtime, tap_req,
                u_dut.u_access.req_core);
     end
   end
 
-  task automatic check_quiet(input string phase);
-    repeat (QUIET_CYCLES) begin
+  // TDO must not move while TCK is static, so every change is an error and
+  // not only the values seen at the core edges.
+  always @(tdo or tdo_en) begin
+    if (watch_static) begin
+      errors++;
+      $display("[%0t] FAIL: o_tdo %b o_tdo_en %b changed with TCK static", $realtime, tdo, tdo_en);
+    end
+  end
+
+  task automatic check_quiet(input string phase, input int cycles);
+    repeat (cycles) begin
       @(posedge core_clk);
       #1;
       if (tap_reset !== 1'b1 || tdo !== 1'b0 || tdo_en !== 1'b0) begin
@@ -85,6 +106,27 @@ module wjr_tap_powerup_tb;
     end
   endtask
 
+  // ==========================================================================
+  // TMS and TDI wander while TCK is static
+  // ==========================================================================
+  bit wander = 1'b0;
+
+  initial begin
+    int unsigned gap;
+    wait (wander);
+    while (wander) begin
+      gap = 3000 + $unsigned($random(seed)) % 87000;
+      #(gap);
+      if (wander) begin
+        tms = 1'($random(seed));
+        tdi = 1'($random(seed));
+      end
+    end
+  end
+
+  // ==========================================================================
+  // TCK
+  // ==========================================================================
   task automatic tick(input bit t_ms, input bit t_di, output logic t_do);
     tms = t_ms;
     tdi = t_di;
@@ -95,26 +137,11 @@ module wjr_tap_powerup_tb;
     tck = 1'b0;
   endtask
 
-  initial begin
+  task automatic read_idcode();
     logic        out_bit;
     logic [31:0] idcode;
 
-    #(1000);
-    trst_n = 1'b0;
-    tck    = 1'b0;
-    tms    = 1'b1;
-    tdi    = 1'b0;
-    repeat (20) @(posedge core_clk);
-    core_rst_n    = 1'b1;
-    watch_request = 1'b1;
-    repeat (3) @(posedge core_clk);
-    check_quiet("TRST low, TCK static");
-
-    // Released with TCK still static: the TAP stays in reset
-    trst_n = 1'b1;
-    check_quiet("TRST released, TCK static");
-
-    // TCK starts, Test-Logic-Reset, then IDCODE in the first scan
+    // Test-Logic-Reset, then IDCODE in the first scan
     for (int i = 0; i < 6; i++) begin
       tick(1'b1, 1'b0, out_bit);
     end
@@ -137,12 +164,59 @@ module wjr_tap_powerup_tb;
       errors++;
       $display("[%0t] FAIL: o_tap_reset %b after leaving Test-Logic-Reset", $realtime, tap_reset);
     end
+  endtask
+
+  // ==========================================================================
+  // Power-up
+  // ==========================================================================
+  // With +TRST_FIRST, TRST is released while the core is still in reset, as
+  // in the camera test cam_trst_powerup on odd seeds. Otherwise the core
+  // leaves reset first and TRST is released afterwards.
+  initial begin
+    trst_first = $test$plusargs("TRST_FIRST");
+    void'($value$plusargs("SEED=%d", seed));
+
+    #(1000);
+    trst_n = 1'b0;
+    tck    = 1'b0;
+    tms    = 1'b1;
+    tdi    = 1'b0;
+    wander = 1'b1;
+    repeat (3) @(posedge core_clk);
+    watch_request = 1'b1;
+    #1;
+    if (tdo !== 1'b0 || tdo_en !== 1'b0) begin
+      errors++;
+      $display("[%0t] FAIL: TRST low: o_tdo %b o_tdo_en %b", $realtime, tdo, tdo_en);
+    end
+    watch_static = 1'b1;
+
+    if (trst_first) begin
+      check_quiet("TRST low, core in reset", CORE_RESET_CYCLES - 3);
+      trst_n = 1'b1;
+      check_quiet("TRST released, core in reset", 4);
+      @(negedge core_clk);
+      core_rst_n = 1'b1;
+      check_quiet("TRST released first, TCK static", QUIET_CYCLES);
+    end else begin
+      check_quiet("TRST low, core in reset", CORE_RESET_CYCLES - 3);
+      @(negedge core_clk);
+      core_rst_n = 1'b1;
+      check_quiet("TRST low, TCK static", QUIET_CYCLES);
+      trst_n = 1'b1;
+      check_quiet("TRST released, TCK static", QUIET_CYCLES);
+    end
+
+    watch_static = 1'b0;
+    wander       = 1'b0;
+    read_idcode();
 
     if (errors != 0) begin
       $display("FAIL tap_powerup errors=%0d", errors);
       $fatal(1);
     end
-    $display("PASS tap_powerup");
+    if (trst_first) $display("PASS tap_powerup: TRST released before the core reset");
+    else $display("PASS tap_powerup: TRST released after the core reset");
     $finish;
   end
 
