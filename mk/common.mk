@@ -74,9 +74,10 @@ endef
 define sim_seed
 $(1)/seed$(4): $(2)
 	@mkdir -p $(BUILD_DIR)/runs; log=$(BUILD_DIR)/runs/$(1)_seed$(4).log; \
-	rm -f $(BUILD_DIR)/runs/$(1)_seed$(4).status; \
+	rm -f $(BUILD_DIR)/runs/$(1)_seed$(4).status; start=$$$$(date +%s); \
 	$(2) +TEST=$(3) +SEED=$(4) +verilator+seed+$(4) +verilator+rand+reset+2 \
 	  +verilator+error+limit+1000 $(5) > $$$$log 2>&1; code=$$$$?; \
+	echo "$$$$(( $$$$(date +%s) - start )) $(1)/seed$(4)" > $(BUILD_DIR)/runs/$(1)_seed$(4).time; \
 	asserts=$$$$(grep -c -E '%Error' $$$$log); \
 	if grep -q '^PASS $(3):' $$$$log && [ $$$$asserts -eq 0 ] && [ $$$$code -eq 0 ]; then \
 	  grep '^PASS $(3):' $$$$log | sed "s/^PASS $(3):/PASS $(3) seed $(4):/"; \
