@@ -43,6 +43,11 @@ UNITS = {
     "fixture": "test-fixture",
 }
 
+# Files whose faults only the unit's own test reaches, by their ports
+FILE_TESTS = {
+    "rtl/slice/wjr_weight_fill.sv": "test-slice",
+}
+
 # Fixed operator list, tried in this order on each drawn line
 OPERATORS = [
     ("==", "!="),
@@ -86,12 +91,16 @@ def candidates(unit):
         if path.name.endswith("_pkg.sv"):
             continue
         in_body = False
+        in_checks = False
         for number, text in enumerate(path.read_text().splitlines(), start=1):
+            if "`ifndef SYNTHESIS" in text:
+                in_checks = True
+            if in_checks:
+                in_checks = "`endif" not in text
+                continue
             if re.match(r"^\s*\);", text):
                 in_body = True
                 continue
-            if "`ifndef SYNTHESIS" in text:
-                in_body = False
             if not in_body or SKIP.match(text) or not text.strip():
                 continue
             code = text.split("//")[0]
@@ -143,13 +152,35 @@ def write_table(rows):
         writer.writerows(rows)
 
 
-def draw(count, units):
+def added_lines(revision):
+    """Lines of rtl/ that were added or changed after the given revision."""
+    result = subprocess.run(
+        ["git", "diff", "-U0", revision, "--", "rtl"],
+        cwd=ROOT, capture_output=True, text=True, check=True,
+    )
+    lines = set()
+    file_name = None
+    for text in result.stdout.splitlines():
+        if text.startswith("+++ "):
+            file_name = text[6:] if text.startswith("+++ b/") else None
+        match = re.match(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", text)
+        if match and file_name:
+            start = int(match.group(1))
+            length = int(match.group(2)) if match.group(2) is not None else 1
+            lines.update((file_name, str(number)) for number in range(start, start + length))
+    return lines
+
+
+def draw(count, units, since=None):
     rows = read_table()
     taken = {(row["file"], row["line"]) for row in rows}
+    changed = added_lines(since) if since else None
     pool = {"control": [], "data": []}
     for unit in units or UNITS:
         for kind, key in candidates(unit):
             unit_name, file_name, number = key.split("|")
+            if changed is not None and (file_name, number) not in changed:
+                continue
             if (file_name, number) not in taken:
                 pool[kind].append(key)
     source = random_source()
@@ -165,7 +196,7 @@ def draw(count, units):
         unit, file_name, number = key.split("|")
         text = (ROOT / file_name).read_text().splitlines()[int(number) - 1]
         old, new = apply_operator(text.split("//")[0])
-        test = UNITS[unit]
+        test = FILE_TESTS.get(file_name, UNITS[unit])
         if unit == "common" and "fifo" not in file_name:
             test = "test-clk-prims"
         rows.append(
@@ -353,6 +384,8 @@ def main():
     draw_parser = sub.add_parser("draw")
     draw_parser.add_argument("count", type=int)
     draw_parser.add_argument("--units", nargs="*", default=[])
+    draw_parser.add_argument("--since", default=None,
+                             help="draw only from lines added after this git revision")
     run_parser = sub.add_parser("run")
     run_parser.add_argument("--ids", nargs="*", default=[])
     run_parser.add_argument("--units", nargs="*", default=[])
@@ -360,7 +393,7 @@ def main():
     run_parser.add_argument("--timeout", type=int, default=900)
     args = parser.parse_args()
     if args.command == "draw":
-        draw(args.count, args.units)
+        draw(args.count, args.units, args.since)
         return 0
     return run(args.ids, args.units, args.jobs, args.timeout)
 
