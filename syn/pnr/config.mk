@@ -24,8 +24,16 @@ WJR_PNR_TOP_log      = wjr_fail_log
 WJR_PNR_TOP_tap      = wjr_tap
 WJR_PNR_TOP_pin      = wjr_pin_router
 
+# Parts of the signature unit, laid out one by one from the same files
+WJR_PNR_TOP_sigwalk  = wjr_ckpt_walk
+WJR_PNR_TOP_sigwrite = wjr_snap_write
+WJR_PNR_TOP_sigread  = wjr_snap_read
+WJR_PNR_TOP_sigram   = wjr_ram_1r1w
+
 WJR_PNR_PARAMS_slice  = NUM_CHAINS 128
 WJR_PNR_PARAMS_clkcam = TESTER_CLOCK 1
+# Global snapshot RAM of the reduced build, 85 bits by 32 slots in flops
+WJR_PNR_PARAMS_sigram = WIDTH 85 DEPTH 32
 
 ifeq ($(WJR_PNR_TOP_$(WJR_PNR_UNIT)),)
   $(error WJR_PNR_UNIT '$(WJR_PNR_UNIT)' is not a layout unit)

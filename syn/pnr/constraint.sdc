@@ -30,6 +30,10 @@ set core_port [dict create \
   collect i_core_clk \
   log     i_clk \
   tap     i_core_clk \
+  sigwalk {} \
+  sigwrite {} \
+  sigread i_clk \
+  sigram  i_rd_clk \
   pin     {}]
 set shift_port [dict create \
   slice   i_clk \
@@ -43,6 +47,10 @@ set shift_port [dict create \
   collect i_clk \
   log     {} \
   tap     {} \
+  sigwalk i_clk \
+  sigwrite i_clk \
+  sigread {} \
+  sigram  i_wr_clk \
   pin     i_clk]
 
 set clock_ports {}
@@ -203,6 +211,10 @@ set core_ports [dict create \
   log     * \
   tap     {i_core_rst_n o_tap_reset o_tap_req o_tap_write o_tap_addr* o_tap_wdata*
            i_tap_ack i_tap_rdata* i_tap_err i_busy} \
+  sigwalk {} \
+  sigwrite {} \
+  sigread * \
+  sigram  {i_rd_en i_rd_addr* o_rd_data*} \
   pin     {}]
 
 set core_patterns [dict get $core_ports $unit]
