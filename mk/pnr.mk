@@ -5,11 +5,12 @@
 # The reduced build is laid out one unit at a time from one configuration
 # and one SDC, biggest unit first. Each unit gets its own work folder.
 PNR_UNITS  := regfile sig stream collect seq slice ctrl log clk clkcam pin tap
+PNR_SIG_PARTS := sigread sigwrite sigwalk sigram
 PNR_DIR    := $(BUILD_DIR)/pnr
 PNR_CORES  ?= 3
 PNR_CONFIG := $(CURDIR)/syn/pnr/config.mk
 
-.PHONY: pnr $(addprefix pnr-,$(PNR_UNITS))
+.PHONY: pnr $(addprefix pnr-,$(PNR_UNITS) $(PNR_SIG_PARTS))
 
 # Every unit runs even when one fails, and the check covers them all
 pnr:
@@ -35,4 +36,4 @@ pnr-$(1):
 	python3 syn/pnr/check.py $(PNR_DIR) $(1)
 endef
 
-$(foreach unit,$(PNR_UNITS),$(eval $(call pnr_unit,$(unit))))
+$(foreach unit,$(PNR_UNITS) $(PNR_SIG_PARTS),$(eval $(call pnr_unit,$(unit))))
