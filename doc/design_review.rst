@@ -9,7 +9,8 @@ Findings
 
 The architecture was reviewed before design work by reviewers who had only
 the requirements and the plan, and a second time later from the same
-material. Each finding below was checked against the plan and the plan was
+material. Weighted fill was reviewed in the same way before its design,
+and DR-30 and DR-31 come from that review. Each finding below was checked against the plan and the plan was
 fixed. The table gives the failing case, its severity, the fix, and the test
 or run that covers it with its current status.
 
@@ -386,6 +387,38 @@ or run that covers it with its current status.
        the RTL before the fix (13 pulses for 14 functional edges). ``make
        test-top-clock-stop`` and ``make test-top-clock-double`` pass on
        seeds 1 and 2.
+   * - DR-30
+     - medium
+     - Weight bits ``b`` and ``c`` planned as XORs of two ring stages. With
+       ``s10^s30`` for chain x and ``s11^s31`` for chain y the bits pass an
+       independence check at one instant, but the ring shift makes y's ``b``
+       at t+1 equal x's at t. Neighbouring cells then share bits, so two
+       1/4 cells are both one with probability 1/8 instead of 1/16, and a
+       pair across a feedback stage can equal a chain's ``a`` a cycle later.
+     - ``b`` and ``c`` are XORs of three ring stages, chosen under the phase
+       shifter's separation rule. All 1,536 functions (``a``, ``b`` and
+       ``c`` of every chain) are at least 256 ring cycles apart, and the
+       constant-table generator checks it.
+     - ``make test-slice-tables`` (the generator's check of the committed
+       tables, which fails on a table with two functions closer than 256
+       cycles). The one-density and pair checks of ``make
+       test-lbist-weighted`` (every weighted group within its binomial bound,
+       and the joint frequency of neighbouring weighted chains in one shift
+       cycle and one apart within its bound of the product). Pass.
+   * - DR-31
+     - medium
+     - Three-bit codes packed across byte lanes. A legal ``100`` at bits
+       8:6, then an APB write with ``PSTRB`` 0001 that sets bits 7:6 to
+       ``01``. The stored code becomes the reserved ``101`` while the field
+       in the write data is legal, so a check of the write data alone raises
+       no ``PSLVERR`` and the model and the RTL disagree.
+     - The reserved-code check is made on the word that the write would
+       store after its byte strobes are merged with the old contents. A
+       write that fails it completes with ``PSLVERR`` and changes nothing.
+     - ``make test-top-weight-regs`` (the case above, every single byte lane,
+       and random partial writes against a shadow of the specification's
+       rules) and ``make test-ctrl`` (the same case at unit level, also over
+       the TAP). Pass.
 
 Budgets
 =======

@@ -382,7 +382,8 @@ The codes act on pattern ``k`` when the session is in LBIST mode and bit
 ``e`` of ``WEIGHT_ENABLE`` is set, where ``e`` is the seed-table entry from
 which the rings were last seeded for load ``k`` (see `Seeds`_). Otherwise
 every chain takes ``a``. The selection follows the seed pointer, so a restart
-from a snapshot weights its patterns exactly as the original run did. Low-power
+from a snapshot weights its patterns exactly as the original run did. The
+final pass takes the weighting of pattern ``N-1``. Low-power
 fill holds the ring, so a weighted bit repeats on a held advance as a plain one
 does. Weighting changes neither the ring, the toggle-control LFSR nor the
 timing of any pattern.
