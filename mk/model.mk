@@ -2,9 +2,9 @@
 # model.mk : Reference model, galois checks and decompressor/MISR unit tests
 # ============================================================================
 
-MODEL_BUILD  := build/model
-DECOMP_BUILD := build/decomp
-MISR_BUILD   := build/misr
+MODEL_BUILD  := $(BUILD_DIR)/model
+DECOMP_BUILD := $(BUILD_DIR)/decomp
+MISR_BUILD   := $(BUILD_DIR)/misr
 MODEL_SEED   ?= 3
 MODEL_PYTHON ?= python3
 

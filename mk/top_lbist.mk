@@ -48,6 +48,11 @@ $(eval $(call lbist_test,test-lbist-fail-burst,lbist_fail_burst,burst_start burs
 $(eval $(call lbist_test,test-lbist-restart-reads,lbist_restart_reads,reads_full reads_busy))
 $(eval $(call lbist_test,test-lbist-keyon-full,lbist_keyon_full,keyon_full))
 
+# Weighted fill: phases, restarts and a stream session with weights set
+$(eval $(call lbist_test,test-lbist-weighted,lbist_weighted,weighted weighted_lp))
+$(eval $(call lbist_test,test-lbist-weighted-restart,lbist_weighted_restart,weight_full weight_restart_0 weight_restart_1))
+$(eval $(call top_test,test-stream-weighted,stream_weighted,$(LBIST_SEEDS)))
+
 # ============================================================================
 # Fixture core
 # ============================================================================

@@ -12,6 +12,7 @@ package wjr_ref_pkg;
   // ==========================================================================
   typedef logic [NUM_CHAINS-1:0] chain_bits_t;
   typedef logic [MAX_CHAIN_LEN-1:0] chain_cells_t[NUM_CHAINS];
+  typedef logic [MAX_GROUPS-1:0][WEIGHT_CODE_WIDTH-1:0] weight_codes_t;
 
   typedef struct packed {
     logic        last;
@@ -68,6 +69,46 @@ package wjr_ref_pkg;
       bits[c] = state[PS_TAPS[c][0]] ^ state[PS_TAPS[c][1]] ^ state[PS_TAPS[c][2]];
     end
     return bits;
+  endfunction
+
+  // Scan-in bits of one advance under weighted fill
+  function automatic chain_bits_t weight_shift(
+      input logic [RING_WIDTH-1:0] state, input logic [MAX_GROUPS-1:0][WEIGHT_CODE_WIDTH-1:0] codes,
+      input bit weighted, input int chains);
+    chain_bits_t bits = phase_shift(state, chains);
+    if (!weighted) return bits;
+    for (int x = 0; x < chains; x++) begin
+      logic a = bits[x];
+      logic b = state[WEIGHT_B_TAPS[x][0]] ^ state[WEIGHT_B_TAPS[x][1]] ^ state[WEIGHT_B_TAPS[x][2]];
+      logic c = state[WEIGHT_C_TAPS[x][0]] ^ state[WEIGHT_C_TAPS[x][1]] ^ state[WEIGHT_C_TAPS[x][2]];
+      case (codes[x/CHAINS_PER_GROUP])
+        WEIGHT_HALF: bits[x] = a;
+        WEIGHT_QUARTER: bits[x] = a & b;
+        WEIGHT_THREE_QUARTER: bits[x] = a | b;
+        WEIGHT_EIGHTH: bits[x] = a & b & c;
+        WEIGHT_SEVEN_EIGHTH: bits[x] = a | b | c;
+        default:
+        $fatal(
+            1,
+            "weight_shift: reserved code %0d in group %0d",
+            codes[x/CHAINS_PER_GROUP],
+            x / CHAINS_PER_GROUP
+        );
+      endcase
+    end
+    return bits;
+  endfunction
+
+  // Probability of a one under each code, zero for a reserved code
+  function automatic real weight_probability(input logic [WEIGHT_CODE_WIDTH-1:0] code);
+    case (code)
+      WEIGHT_HALF:          return 0.5;
+      WEIGHT_QUARTER:       return 0.25;
+      WEIGHT_THREE_QUARTER: return 0.75;
+      WEIGHT_EIGHTH:        return 0.125;
+      WEIGHT_SEVEN_EIGHTH:  return 0.875;
+      default:              return 0.0;
+    endcase
   endfunction
 
   function automatic logic [TOGGLE_WIDTH-1:0] toggle_step(input logic [TOGGLE_WIDTH-1:0] state);
@@ -161,31 +202,33 @@ package wjr_ref_pkg;
   // Partition slice
   // ==========================================================================
   class wjr_ref_slice;
-    int                             partition;
-    int                             chains;
-    int                             channels;
-    int                             warmup;
-    int                             chain_len;
-    int                             session_len;
-    int                             lens            [];
-    int                             lp_weight;
-    logic        [  MAX_GROUPS-1:0] static_mask;
+    int                               partition;
+    int                               chains;
+    int                               channels;
+    int                               warmup;
+    int                               chain_len;
+    int                               session_len;
+    int                               lens            [];
+    int                               lp_weight;
+    logic          [  MAX_GROUPS-1:0] static_mask;
 
-    logic        [  RING_WIDTH-1:0] ring;
-    logic        [TOGGLE_WIDTH-1:0] toggle;
-    wjr_ref_misr                    misr;
+    logic          [  RING_WIDTH-1:0] ring;
+    logic          [TOGGLE_WIDTH-1:0] toggle;
+    wjr_ref_misr                      misr;
 
     // LBIST schedule
-    logic        [            63:0] seeds           [NUM_SEEDS];
-    int unsigned                    reload_interval;
-    int unsigned                    pattern;
-    int unsigned                    seed_ptr;
-    bit                             prepared;
+    logic          [            63:0] seeds           [NUM_SEEDS];
+    logic          [   NUM_SEEDS-1:0] weight_enable;
+    weight_codes_t                    weight_codes;
+    int unsigned                      reload_interval;
+    int unsigned                      pattern;
+    int unsigned                      seed_ptr;
+    bit                               prepared;
 
     // Unknown bits that reached an unmasked compactor input
-    int                             x_count;
-    int                             x_first_step;
-    int                             x_first_chain;
+    int                               x_count;
+    int                               x_first_step;
+    int                               x_first_chain;
 
     function new(input int partition, input int chains, input int channels, input int warmup,
                  input int chain_len, input int lens[], input int lp_weight = 0,
@@ -211,6 +254,8 @@ package wjr_ref_pkg;
       this.misr        = new();
       ring             = '0;
       toggle           = '0;
+      weight_enable    = '0;
+      weight_codes     = '0;
       x_count          = 0;
       x_first_step     = -1;
       x_first_chain    = -1;
@@ -270,6 +315,18 @@ package wjr_ref_pkg;
       toggle = toggle_seed(entry, partition);
     endfunction
 
+    // Codes of this partition's groups and the enable bit of every seed entry
+    function void set_weights(input weight_codes_t codes, input logic [NUM_SEEDS-1:0] enable);
+      weight_codes  = codes;
+      weight_enable = enable;
+    endfunction
+
+    // The entry that last seeded the ring decides, so the enable follows
+    // reloads and restarts with the seed pointer
+    function bit weighted();
+      return weight_enable[seed_ptr];
+    endfunction
+
     function void lbist_start(input logic [63:0] seed_table[NUM_SEEDS],
                               input int unsigned reload_interval);
       seeds                = seed_table;
@@ -323,7 +380,7 @@ package wjr_ref_pkg;
       prepare_pattern();
       scan_in.delete();
       for (int j = 0; j < chain_len; j++) begin
-        scan_in.push_back(phase_shift(ring, chains));
+        scan_in.push_back(weight_shift(ring, weight_codes, weighted(), chains));
         hold = 1'b0;
         if (lp_weight != 0) begin
           hold   = toggle[2:0] < lp_weight[2:0];
@@ -336,8 +393,10 @@ package wjr_ref_pkg;
       prepared = 1'b0;
     endfunction
 
+    // The final pass keeps the weighting of the last pattern, because no
+    // reload moves the seed pointer before it
     function void lbist_final_bits(output chain_bits_t scan_in[$]);
-      chain_bits_t held = phase_shift(ring, chains);
+      chain_bits_t held = weight_shift(ring, weight_codes, weighted(), chains);
       scan_in.delete();
       repeat (chain_len) scan_in.push_back(held);
     endfunction
@@ -585,6 +644,8 @@ package wjr_ref_pkg;
     logic             [    MAX_GROUPS-1:0] static_mask       [  NUM_PARTITIONS];
     int                                    lp_weight;
     logic             [              63:0] seeds             [       NUM_SEEDS];
+    logic             [     NUM_SEEDS-1:0] weight_enable;
+    weight_codes_t                         weight_codes      [  NUM_PARTITIONS];
     int unsigned                           reload_interval;
     int unsigned                           snapshot_interval;
     int unsigned                           patterns;
@@ -621,6 +682,8 @@ package wjr_ref_pkg;
       snapshot_interval = 0;
       patterns          = 1;
       keep_states       = 1'b0;
+      weight_enable     = '0;
+      foreach (weight_codes[p]) weight_codes[p] = '0;
       foreach (seeds[e]) seeds[e] = '0;
       foreach (mask_table[e]) mask_table[e] = '0;
       foreach (checkpoints[e]) checkpoints[e] = '0;
@@ -639,6 +702,8 @@ package wjr_ref_pkg;
       clone.static_mask       = static_mask;
       clone.lp_weight         = lp_weight;
       clone.seeds             = seeds;
+      clone.weight_enable     = weight_enable;
+      clone.weight_codes      = weight_codes;
       clone.reload_interval   = reload_interval;
       clone.snapshot_interval = snapshot_interval;
       clone.patterns          = patterns;
@@ -656,6 +721,15 @@ package wjr_ref_pkg;
       foreach (partition_lens[c]) begin
         if (partition_lens[c] > chain_len[p]) chain_len[p] = partition_lens[c];
       end
+    endfunction
+
+    // Seed entry of pattern k and whether its loads are weighted
+    function int unsigned seed_entry(int unsigned k);
+      return (reload_interval == 0) ? 0 : (k / reload_interval) % NUM_SEEDS;
+    endfunction
+
+    function bit pattern_weighted(int unsigned k);
+      return weight_enable[seed_entry(k)];
     endfunction
 
     function int session_len();
@@ -702,6 +776,7 @@ package wjr_ref_pkg;
         slices[p] = null;
         if (!active[p]) continue;
         slices[p] = new(p, chains, 8, 0, chain_len[p], lens[p], lp_weight, static_mask[p], longest);
+        slices[p].set_weights(weight_codes[p], weight_enable);
         response_misr[p].delete();
         response_mask[p].delete();
         loads[p].delete();

@@ -73,6 +73,15 @@ module wjr_ref_selftest;
     return bits;
   endfunction
 
+  // Every code in the first five groups, the rest drawn
+  function automatic weight_codes_t random_codes();
+    weight_codes_t codes = '0;
+    for (int g = 0; g < CHAINS / CHAINS_PER_GROUP; g++) begin
+      codes[g] = (g < 5) ? WEIGHT_CODE_WIDTH'(g) : WEIGHT_CODE_WIDTH'($urandom_range(4));
+    end
+    return codes;
+  endfunction
+
   function automatic void write_bits(input string tag, input chain_bits_t bits);
     $fdisplay(fd, "%s %032h", tag, bits[CHAINS-1:0]);
   endfunction
@@ -117,21 +126,26 @@ module wjr_ref_selftest;
   // LBIST loads
   // ==========================================================================
   task automatic lbist_case(input int partition, input int lp_weight, input int reload,
-                            input int patterns, input int chain_len);
-    int                  lens         [];
-    logic         [63:0] seeds        [NUM_SEEDS];
-    chain_bits_t         scan_in      [$        ];
-    chain_cells_t        cells;
-    wjr_ref_slice        slice;
-    logic         [63:0] ring_state;
-    logic         [15:0] toggle_state;
+                            input int patterns, input int chain_len,
+                            input logic [NUM_SEEDS-1:0] weight_enable = '0);
+    int                   lens         [];
+    logic          [63:0] seeds        [NUM_SEEDS];
+    chain_bits_t          scan_in      [$        ];
+    chain_cells_t         cells;
+    wjr_ref_slice         slice;
+    logic          [63:0] ring_state;
+    logic          [15:0] toggle_state;
+    weight_codes_t        codes;
 
     random_lens(lens, chain_len, 1);
     foreach (seeds[e]) seeds[e] = {$urandom, $urandom};
+    codes = random_codes();
     slice = new(partition, CHAINS, 8, 0, chain_len, lens, lp_weight);
+    slice.set_weights(codes, weight_enable);
     slice.lbist_start(seeds, reload);
 
-    $fdisplay(fd, "LBIST %0d %0d %0d %0d %0d", partition, lp_weight, reload, patterns, chain_len);
+    $fdisplay(fd, "LBIST %0d %0d %0d %0d %0d %04h %024h", partition, lp_weight, reload, patterns,
+              chain_len, weight_enable, codes);
     foreach (seeds[e]) $fdisplay(fd, "E %016h", seeds[e]);
     for (int k = 0; k < patterns; k++) begin
       slice.start_state(ring_state, toggle_state);
@@ -143,6 +157,18 @@ module wjr_ref_selftest;
     write_bits("F", scan_in[0]);
     records++;
   endtask
+
+  // Without the enable every code must leave the phase-shifter bits
+  function automatic int unweighted_mismatches();
+    int errors = 0;
+    repeat (200) begin
+      logic          [RING_WIDTH-1:0] state = {$urandom, $urandom};
+      weight_codes_t                  codes = random_codes();
+      if (weight_shift(state, codes, 1'b0, CHAINS) != phase_shift(state, CHAINS)) errors++;
+    end
+    if (errors != 0) $display("ERROR weight_shift without enable differs in %0d states", errors);
+    return errors;
+  endfunction
 
   // ==========================================================================
   // Unload, observation and MISR
@@ -271,6 +297,7 @@ module wjr_ref_selftest;
     model.snapshot_interval = 4;
     model.lp_weight         = 3;
     model.keep_states       = 1'b1;
+    model.weight_enable     = 16'h9696;
     foreach (model.seeds[e]) model.seeds[e] = {$urandom, $urandom};
     foreach (session_parts[n]) begin
       int p = session_parts[n];
@@ -278,6 +305,7 @@ module wjr_ref_selftest;
       random_lens(lens, session_lengths[n], n + 2);
       model.active[p] = 1'b1;
       model.set_lengths(p, lens);
+      model.weight_codes[p]  = random_codes();
       capture_fn.lens[p]     = lens;
       capture_fn.x_source[p] = new[CHAINS];
       foreach (capture_fn.x_source[p][c]) capture_fn.x_source[p][c] = '0;
@@ -301,12 +329,14 @@ module wjr_ref_selftest;
               model.reload_interval, model.snapshot_interval, model.lp_weight, model.active,
               restart_from);
     foreach (model.seeds[e]) $fdisplay(fd, "E %016h", model.seeds[e]);
+    $fdisplay(fd, "WE %04h", model.weight_enable);
     for (int p = 0; p < NUM_PARTITIONS; p++) begin
       string line;
       if (!model.active[p]) continue;
       line = $sformatf("L %0d %08h", p, model.static_mask[p]);
       foreach (model.lens[p][c]) line = {line, $sformatf(" %0d", model.lens[p][c])};
       $fdisplay(fd, "%s", line);
+      $fdisplay(fd, "WC %0d %024h", p, model.weight_codes[p]);
       for (int c = 0; c < CHAINS; c++) begin
         if (cap.x_source[p][c] != '0) $fdisplay(fd, "XS %0d %0d %064h", p, c, cap.x_source[p][c]);
       end
@@ -468,6 +498,7 @@ module wjr_ref_selftest;
     cap.defect_level = 1'b1;
     bad              = session_model(cap);
     bad.seeds        = good.seeds;
+    bad.weight_codes = good.weight_codes;
     bad.golden       = good.golden;
     bad.checkpoints  = good.checkpoints;
     bad.run(cap);
@@ -501,12 +532,16 @@ module wjr_ref_selftest;
     lbist_case(6, 3, 2, 5, 19);
     lbist_case(7, 7, 1, 4, 9);
     lbist_case(2, 1, 3, 7, 40);
+    lbist_case(4, 0, 2, 9, 21, 16'hA5A5);
+    lbist_case(3, 5, 3, 8, 17, 16'h0006);
+    lbist_case(1, 0, 0, 2, 12, 16'h0001);
 
     observe_case(8, 24, 1, 4, 24);
     observe_case(4, 30, 6, 3, 37);
     observe_case(2, 17, 4, 3, 17);
 
     session_case(session_errors);
+    session_errors += unweighted_mismatches();
 
     care_checks = 0;
     care_errors = 0;

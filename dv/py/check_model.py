@@ -166,9 +166,22 @@ class Checker:
     # ------------------------------------------------------------------------
     # LBIST loads
     # ------------------------------------------------------------------------
+    def fill(self, state, enable, entry, codes):
+        """Scan-in word from a GF(2) ring state, weighted when the entry's enable is set."""
+        if (enable >> entry) & 1:
+            return self.tables.weighted_scan_in(self.model.value(state), self.chains, codes)
+        return self.model.scan_in(state)
+
+    @staticmethod
+    def codes(text):
+        value = int(text, 16)
+        return [(value >> (3 * g)) & 7 for g in range(32)]
+
     def lbist(self, trace, fields):
         partition, weight, reload, patterns, chain_len = (int(x) for x in fields[1:6])
-        name = "lbist p=%d w=%d R=%d" % (partition, weight, reload)
+        enable = int(fields[6], 16)
+        codes = self.codes(fields[7])
+        name = "lbist p=%d w=%d R=%d enable %04x" % (partition, weight, reload, enable)
         seeds = [int(trace.take("E")[1], 16) for _ in range(16)]
         salt = self.tables.part_salt[partition]
         state = toggle = None
@@ -183,7 +196,7 @@ class Checker:
                         "%s: start state of pattern %d" % (name, k))
             for j in range(chain_len):
                 got = int(trace.take("I")[1], 16)
-                self.expect(got == self.model.scan_in(state),
+                self.expect(got == self.fill(state, enable, entry, codes),
                             "%s: scan-in of pattern %d cycle %d" % (name, k, j))
                 hold = False
                 if weight:
@@ -192,7 +205,7 @@ class Checker:
                 if not hold:
                     state = self.model.step(state)
         got = int(trace.take("F")[1], 16)
-        self.expect(got == self.model.scan_in(state), "%s: final-pass scan-in" % name)
+        self.expect(got == self.fill(state, enable, entry, codes), "%s: final-pass scan-in" % name)
 
     # ------------------------------------------------------------------------
     # Unload, observation and MISR
@@ -267,12 +280,14 @@ class Checker:
         start = int(fields[8])
         name = "session %s" % tag
         seeds = [int(trace.take("E")[1], 16) for _ in range(16)]
+        enable = int(trace.take("WE")[1], 16)
         parts = [p for p in range(8) if (active >> p) & 1]
-        lens, static, xsrc, golden = {}, {}, {}, {}
+        lens, static, xsrc, golden, codes = {}, {}, {}, {}, {}
         for p in parts:
             line = trace.take("L")
             static[p] = int(line[2], 16)
             lens[p] = [int(x) for x in line[3:]]
+            codes[p] = self.codes(trace.take("WC")[2])
             xsrc[p] = {}
             while trace.peek()[0] == "XS":
                 line = trace.take("XS")
@@ -356,7 +371,7 @@ class Checker:
                     snap["parts"][p] = [ring[p], toggle[p]]
                 bits = []
                 for j in range(length[p]):
-                    bits.append(self.model.scan_in(self.model.vector(ring[p])))
+                    bits.append(self.fill(self.model.vector(ring[p]), enable, seed_ptr, codes[p]))
                     hold = False
                     if weight:
                         hold = (toggle[p] & 7) < weight
@@ -387,7 +402,7 @@ class Checker:
             if mask_ptr < 16 and not masks[mask_ptr][0]:
                 mask_ptr = 16
         for p in parts:
-            held = self.model.scan_in(self.model.vector(ring[p]))
+            held = self.fill(self.model.vector(ring[p]), enable, seed_ptr, codes[p])
             self.unload(p, patterns - 1, captured[p], [held] * length[p], lens[p], length[p],
                         longest, static[p] | pending[p], misr, ptr, checks, fails, length)
         for p in parts:

@@ -47,17 +47,25 @@ class Tables:
         self.part_salt = [int(salt, 16) for salt in data["part_salt"]]
 
         # Scan-in functional of each chain; XOR keeps a repeated stage honest
-        self.phase_masks = []
-        for row in self.phase_rows:
-            mask = 0
-            for stage in row:
-                mask ^= 1 << stage
-            self.phase_masks.append(mask)
+        self.phase_masks = [self.row_mask(row) for row in self.phase_rows]
+
+        # Weight networks b and c, absent from tables of an older generator
+        self.weight_masks = None
+        if "weight_b_taps" in data and "weight_c_taps" in data:
+            self.weight_masks = ([self.row_mask(row) for row in data["weight_b_taps"]],
+                                 [self.row_mask(row) for row in data["weight_c_taps"]])
 
         # Tap contributions grouped by source stage
         self._tap_by_src = {}
         for src, dst in self.ring_taps:
             self._tap_by_src[src] = self._tap_by_src.get(src, 0) ^ (1 << dst)
+
+    @staticmethod
+    def row_mask(row):
+        mask = 0
+        for stage in row:
+            mask ^= 1 << stage
+        return mask
 
     # ------------------------------------------------------------------------
     # Ring generator
@@ -80,6 +88,35 @@ class Tables:
 
     def scan_in(self, state, chains):
         return [parity(state & self.phase_masks[c]) for c in range(chains)]
+
+    # ------------------------------------------------------------------------
+    # Weighted fill
+    # ------------------------------------------------------------------------
+    def weighted_scan_in(self, state, chains, codes):
+        """Scan-in word of one advance, codes[g] the code of group g."""
+        if self.weight_masks is None:
+            raise SystemExit("FAIL: the constant tables hold no weight networks")
+        b_masks, c_masks = self.weight_masks
+        word = 0
+        for x in range(chains):
+            a = parity(state & self.phase_masks[x])
+            b = parity(state & b_masks[x])
+            c = parity(state & c_masks[x])
+            code = codes[x // 16]
+            if code == 0:
+                bit = a
+            elif code == 1:
+                bit = a & b
+            elif code == 2:
+                bit = a | b
+            elif code == 3:
+                bit = a & b & c
+            elif code == 4:
+                bit = a | b | c
+            else:
+                raise SystemExit("FAIL: reserved weight code %d in group %d" % (code, x // 16))
+            word |= bit << x
+        return word
 
     # ------------------------------------------------------------------------
     # MISR and toggle-control LFSR

@@ -61,6 +61,35 @@ module wjr_tb_partition
   end
 
   // ==========================================================================
+  // Scan-in statistics
+  // ==========================================================================
+  // With fill_enable set, every load that ends while the partition is under
+  // test leaves one record of the bits its chains took on the real load
+  // cycles, which are the last L_p advances of the load. A run of N
+  // patterns leaves N + 1 records, the last one of its final pass.
+  bit              fill_enable = 1'b0;
+  chain_bits_t     fill_cycles        [$];
+  wjr_tb_fill_load fill_loads         [$];
+
+  always @(posedge i_part_clk[0]) begin
+    if (fill_enable && i_test_mode && i_scan_en) fill_cycles.push_back(chain_bits_t'(i_scan_in));
+  end
+
+  always @(negedge i_scan_en) begin
+    if (fill_enable && i_test_mode && fill_cycles.size() != 0) begin
+      int unsigned     real_cycles = 0;
+      wjr_tb_fill_load record;
+      for (int c = 0; c < NUM_CHAINS; c++) begin
+        if (state.length[c] > real_cycles) real_cycles = state.length[c];
+      end
+      while (fill_cycles.size() > real_cycles) void'(fill_cycles.pop_front());
+      record = new(fill_cycles);
+      fill_loads.push_back(record);
+    end
+    fill_cycles.delete();
+  end
+
+  // ==========================================================================
   // Test control
   // ==========================================================================
   // Reloads the scan-out flops after the test changes the state directly
@@ -69,6 +98,11 @@ module wjr_tb_partition
       domain_out[d]     = NUM_CHAINS'(state.scan_out());
       domain_unknown[d] = NUM_CHAINS'(state.scan_out_unknown());
     end
+  endfunction
+
+  function automatic void fill_clear();
+    fill_cycles.delete();
+    fill_loads.delete();
   endfunction
 
   function automatic void reset_counts();

@@ -324,4 +324,44 @@ package wjr_tb_pkg;
     endfunction
   endclass
 
+  // ==========================================================================
+  // Scan-in statistics of one load
+  // ==========================================================================
+  // Ones of every chain over the real load cycles, and ones shared by chains
+  // c and c+1 in one shift cycle (same), with c one cycle ahead (up) and
+  // with c+1 one cycle ahead (down)
+  class wjr_tb_fill_load;
+    int unsigned cycles;
+    int unsigned ones   [NUM_CHAINS];
+    int unsigned same   [NUM_CHAINS];
+    int unsigned up     [NUM_CHAINS];
+    int unsigned down   [NUM_CHAINS];
+
+    function new(chain_bits_t bits[$]);
+      chain_bits_t previous = '0;
+      cycles = bits.size();
+      for (int c = 0; c < NUM_CHAINS; c++) begin
+        ones[c] = 0;
+        same[c] = 0;
+        up[c]   = 0;
+        down[c] = 0;
+      end
+      foreach (bits[j]) begin
+        chain_bits_t next_up = bits[j] >> 1;
+        chain_bits_t both_same = bits[j] & next_up;
+        chain_bits_t both_up = previous & next_up;
+        chain_bits_t both_down = (previous >> 1) & bits[j];
+        for (int c = 0; c < NUM_CHAINS; c++) begin
+          ones[c] += bits[j][c];
+          same[c] += both_same[c];
+          if (j > 0) begin
+            up[c] += both_up[c];
+            down[c] += both_down[c];
+          end
+        end
+        previous = bits[j];
+      end
+    endfunction
+  endclass
+
 endpackage

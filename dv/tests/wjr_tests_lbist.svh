@@ -508,6 +508,9 @@ endtask
 `include "wjr_test_lbist_reset_width.svh"
 `include "wjr_test_clock_reset.svh"
 `include "wjr_test_clock_watchdog.svh"
+`include "wjr_test_lbist_weight.svh"
+`include "wjr_test_lbist_weight_restart.svh"
+`include "wjr_test_stream_weight.svh"
 
 // ============================================================================
 // Dispatch
@@ -531,3 +534,6 @@ endtask
 `WJR_TEST("lbist_reset_width", test_lbist_reset_width())
 `WJR_TEST("clock_reset", test_clock_reset())
 `WJR_TEST("clock_watchdog", test_clock_watchdog())
+`WJR_TEST("lbist_weighted", test_lbist_weighted())
+`WJR_TEST("lbist_weighted_restart", test_lbist_weighted_restart())
+`WJR_TEST("stream_weighted", test_stream_weighted())
