@@ -41,7 +41,7 @@ COVERAGE_BINS     = $(patsubst $(BUILD_DIR)/%,$(COVERAGE_DIR)/%,$(TOP_BIN) $(CAM
 # The targets are found by their binary, so a new test joins by itself. The
 # inputs that the runs read but do not build with coverage come from the
 # build folder of make test.
-COVERAGE_SEEDS   := TOP_SEEDS=1 TOP_STREAM_SEEDS=1 LBIST_SEEDS=1 CAM_SEEDS=1
+COVERAGE_SEEDS   := TOP_SEEDS=1 TOP_STREAM_SEEDS=1 TOP_REG_SEEDS=1 LBIST_SEEDS=1 CAM_SEEDS=1
 COVERAGE_INPUTS  := FAULTCOV_BUILD=$(BUILD_DIR)/faultcov CAM_PATTERNS=$(BUILD_DIR)/cam/patterns
 COVERAGE_TESTS    = $(foreach target,$(sort $(TEST_TARGETS) $(TEST_KNOWN_ISSUES)),$(if \
                       $(filter $(TOP_BIN) $(CAM_BINARY),$(SIM_BINARY_$(target))),$(target)))

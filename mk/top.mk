@@ -122,3 +122,10 @@ TOP_STREAM_TARGETS := $(filter test-top-stream%,$(TEST_TARGETS))
 
 .PHONY: test-top-stream-all
 test-top-stream-all: $(TOP_STREAM_TARGETS)
+
+# ============================================================================
+# Register tests
+# ============================================================================
+TOP_REG_SEEDS ?= 1 2
+
+$(eval $(call top_test,test-top-weight-regs,weight_regs,$(TOP_REG_SEEDS)))

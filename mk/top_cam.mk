@@ -30,7 +30,7 @@ CAM_TB_MODELS := dv/tb/wjr_tb_pkg.sv \
 
 CAM_MODEL   := dv/model/wjr_ref_pkg.sv dv/tb/wjr_tb_predict_pkg.sv
 CAM_TESTS   := $(wildcard dv/tests/wjr_test_cam_*.svh) dv/tests/wjr_tests_cam.svh \
-               dv/tests/wjr_test_dispatch.svh
+               dv/tests/wjr_test_dispatch.svh dv/tests/wjr_test_weight_regs_lib.svh
 CAM_RTL_SRC := $(shell grep -hv '^\s*//' $(CAM_RTL_F) 2>/dev/null | grep '\.sv')
 CAM_BINARY  := $(CAM_BUILD)/tb/Vwjr_lbist_cam_tb
 
@@ -120,6 +120,9 @@ $(foreach seed,$(CAM_SEEDS),$(eval test-cam-abort-phases/seed$(seed): $(CAM_PATT
 $(eval $(call cam_test,test-cam-capture-phases,cam_capture_phases,$(CAM_RUN)))
 $(foreach seed,$(CAM_SEEDS),$(eval test-cam-capture-phases/seed$(seed): $(CAM_PATTERNS)/seed$(seed)/patterns_c8.txt))
 $(eval $(call cam_test,test-cam-capture-clock,cam_capture_clock))
+
+# Weights through the TAP, then a run with weighted and plain phases
+$(eval $(call cam_test,test-cam-weight,cam_weight))
 
 test-cam: $(CAM_TARGETS)
 

@@ -48,6 +48,15 @@ package wjr_cov_pkg;
   int unsigned loads_done = 0;
   longint last_advance_time = 0;
 
+  // ==========================================================================
+  // Weighted fill
+  // ==========================================================================
+  // The weight select of the slices, and the snapshot interval and pattern
+  // count of the session, kept for the weighted-phase cover module
+  bit weight_on = 1'b0;
+  int unsigned weight_snapshot_interval = 0;
+  int unsigned weight_patterns = 0;
+
   // Phase at the first abort event of each cause that the ports show
   bit event_seen[NUM_CAUSE_CODES];
   phase_e event_phase[NUM_CAUSE_CODES];

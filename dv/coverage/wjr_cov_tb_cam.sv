@@ -3,8 +3,10 @@
 // ============================================================================
 
 `include "wjr_cov_session_bind.svh"
+`include "wjr_cov_weight_bind.svh"
 
 `WJR_COV_SESSION_BIND(wjr_lbist_cam_tb)
+`WJR_COV_WEIGHT_BIND(wjr_lbist_cam_tb)
 
 bind wjr_lbist_cam_tb wjr_cov_tester u_cov_tester (
   .i_core_clk  (core_clk),

@@ -3,8 +3,10 @@
 // ============================================================================
 
 `include "wjr_cov_session_bind.svh"
+`include "wjr_cov_weight_bind.svh"
 
 `WJR_COV_SESSION_BIND(wjr_lbist_cc_tb)
+`WJR_COV_WEIGHT_BIND(wjr_lbist_cc_tb)
 
 bind wjr_lbist_cc_tb wjr_cov_stream u_cov_stream (
   .i_core_clk   (core_clk),

@@ -2,6 +2,7 @@
 // wjr_tests_cam.svh : Camera build tests and their dispatch
 // ============================================================================
 
+`include "wjr_test_weight_regs_lib.svh"
 `include "wjr_test_cam_session.svh"
 `include "wjr_test_cam_cubes.svh"
 `include "wjr_test_cam_lbist.svh"
@@ -16,6 +17,7 @@
 `include "wjr_test_cam_clock_reset.svh"
 `include "wjr_test_cam_network_reset.svh"
 `include "wjr_test_cam_capture_phases.svh"
+`include "wjr_test_cam_weight.svh"
 
 // ============================================================================
 // Dispatch
@@ -40,3 +42,4 @@
 `WJR_TEST("cam_network_reset", test_cam_network_reset())
 `WJR_TEST("cam_capture_phases", test_cam_capture_phases())
 `WJR_TEST("cam_capture_clock", test_cam_capture_clock())
+`WJR_TEST("cam_weight", test_cam_weight())
