@@ -336,38 +336,109 @@ Fault coverage
 --------------
 
 ``make faultcov`` measures the core after 16,384 LBIST patterns with the
-capture program ``0:4,1:4,2:4,3:4``. Its results are given in the table
-below, beside the targets of the requirements. kyupy simulates each fault of
-the list on the gate netlist through the capture program of every pattern.
-A fault that the captures leave undetected is then simulated through the
-shift of a load, the capture and the shift of the next load, and counts as
-detected when an unload bit that enters the MISR differs. Untestable faults
-stay in the denominator.
+capture program ``0:4,1:4,2:4,3:4``. kyupy simulates each fault of the list
+on the gate netlist through the capture program of every pattern. A fault
+that the captures leave undetected is then simulated through the shift of a
+load, the capture and the shift of the next load, and counts as detected when
+an unload bit that enters the MISR differs. Untestable faults stay in the
+denominator.
 
-========================================= ========== ===========
-Figure                                    Stuck-at   Transition
-========================================= ========== ===========
-Faults                                    88,766     83,156
-Detected by the capture simulation        76,947     65,937
-Detected by the shift simulation          10,599     8,742
-Coverage, capture and shift simulation    98.63%     89.81%
-Target                                    95%        80%
-Coverage, capture simulation alone        86.69%     79.29%
-========================================= ========== ===========
+Two pattern programs are measured with the seed table of the top-level test.
+The unweighted program is the default and loads every pattern from seed
+entry 0 without a reload. The weighted program reloads every 8,192 patterns
+(``RELOAD_INTERVAL`` 8,192) and sets bit 1 of ``WEIGHT_ENABLE``, so patterns
+0 to 8,191 are loaded unweighted from entry 0 and patterns 8,192 to 16,383
+weighted from entry 1, with the group codes of
+``dv/tests/cases/fixture_weights.txt``. It is measured by ``make faultcov
+FAULTCOV_WEIGHTS=dv/tests/cases/fixture_weights.txt FAULTCOV_WEIGHT_ENABLE=2
+FAULTCOV_RELOAD=8192``.
 
-Both targets are met. The shift simulation finds most of its faults in the
-unload of the response of the pattern before (10,195 stuck-at and 7,748
-transition faults). The rest (404 and 994) show only in the unload after the
-capture, through a faulty load or a faulty capture. The shift simulation
-covers the windows of patterns 1 to 1,024 and detects no new fault after
-pattern 256. The transition faults of the scan-enable network (6,174) stay
-undetected, because scan enable is constant within the shift and within the
-capture.
+The results of both programs are given in the table below, beside the
+targets of the requirements.
+
+========================================= ========== ========== ========== ==========
+Figure                                    Stuck-at   Stuck-at   Transition Transition
+                                          unweighted weighted   unweighted weighted
+========================================= ========== ========== ========== ==========
+Faults                                    88,766     88,766     83,156     83,156
+Detected by the capture simulation        76,947     76,947     65,937     65,951
+Detected by the shift simulation          10,599     10,599     8,742      8,740
+Coverage, capture and shift simulation    98.63%     98.63%     89.81%     89.82%
+Target                                    95%        95%        80%        80%
+Coverage, capture simulation alone        86.69%     86.69%     79.29%     79.31%
+========================================= ========== ========== ========== ==========
+
+Both targets are met by both programs. The weighted program detects 14 more
+transition faults in capture and 2 fewer in the shift, 12 in all, and leaves
+the same stuck-at faults undetected. With either program the transition
+coverage of the capture simulation alone stays under 80%. With two processes
+on a shared host the fault simulation took 606 s for the unweighted program
+and 459 s for the weighted one.
+
+The shift simulation finds most of its faults in the unload of the response
+of the pattern before (10,195 stuck-at and 7,748 transition faults in the
+unweighted program). The rest (404 and 994) show only in the unload after
+the capture, through a faulty load or a faulty capture. The shift simulation
+covers the windows of patterns 1 to 1,024, which are unweighted in both
+programs, and detects no new fault after pattern 256. The transition faults
+of the scan-enable network (6,174) stay undetected, because scan enable is
+constant within the shift and within the capture.
 
 With the capture program ``0:2,1:2,2:2,3:2``
-(``make faultcov FAULTCOV_PROGRAM=0:2,1:2,2:2,3:2``) the core reaches 98.71%
-stuck-at and 90.05% transition coverage, and 86.84% and 79.47% from the
-capture simulation alone.
+(``make faultcov FAULTCOV_PROGRAM=0:2,1:2,2:2,3:2``) the unweighted program
+reaches 98.71% stuck-at and 90.05% transition coverage, and 86.84% and
+79.47% from the capture simulation alone.
+
+Weights
+~~~~~~~
+
+The weights were chosen from the 760 faults that the unweighted program
+leaves undetected in capture although they are testable there, or detects in
+capture only after pattern 2,048. Most of them lie in the final adder of the
+multiplier (product bits 1 to 31 of both lanes), the accumulate adder and
+its write-back, the Booth partial products, and the queue, slot and grant
+control between domains 0 and 1. Chain group ``8d + j`` of domain ``d`` holds
+the bits ``b`` of that domain with ``floor((b mod 128) / 16) = j``, so every
+group holds a stripe of every field of its domain, and a code biases the
+control bits of its stripe together with data bits. The codes of each group
+were compared by a kyupy fault simulation of these faults under independent
+biased random bits, and a code other than 1/2 was kept only where it
+detected more of them. That comparison did not use the patterns of the
+reference model and is not part of ``make faultcov``. The codes are listed
+in the table below.
+
+============== ====== ======== ============================================ ================================
+Groups         Domain Code     Cells                                        Faults served
+============== ====== ======== ============================================ ================================
+0 to 7         0      0 (1/2)  Queues, input stages and wrapper cells       None. In the comparison, the
+                                                                            biased codes tried here lowered
+                                                                            the count when combined with
+                                                                            those below.
+8              1      3 (1/8)  The eight refill control cells, which at 0   As group 9
+                               let the first pulse refill the slots with
+                               the queue head itself
+9              1      3 (1/8)  Valid bits of slots 1, 4 and 7 and of the    Queue pop, counts and ready,
+                               lane 0 grant. An empty slot takes the queue  slot refill and the round-robin
+                               head on the next pulse.                      pointer, between domains 0 and 1
+10 to 13, 15   1      0 (1/2)  Slot and operand data                        None
+14             1      1 (1/4)  Valid bits of slots 3 and 6                  As group 9
+16 to 23       2      0 (1/2)  None. The four pulses of domain 2 replace    None
+                               its whole pipeline, so its load never
+                               reaches a captured cell.
+24, 25, 28, 29 3      0 (1/2)  Result registers and lower accumulator bits  None
+26, 27         3      4 (7/8)  Bits 11 to 40 of the lane 0 sum, bits 1 to   Accumulate adder and write-back
+                               32 of accumulator 2 and 6 to 37 of           of the accumulators
+                               accumulator 5
+30, 31         3      1 (1/4)  Bits 22 to 40 and the valid bit of the lane  As groups 26 and 27
+                               1 sum, bits 19 to 39 of accumulator 0, 24 to
+                               39 of accumulator 3 and 29 to 39 of
+                               accumulator 6
+============== ====== ======== ============================================ ================================
+
+The final adder of the multiplier cannot be reached through the weights.
+Under this capture program it adds sum and carry rows that the compressor
+forms from the operands captured by domain 1, and its carry-chain faults
+stay undetected with either program.
 
 Assertions
 ----------

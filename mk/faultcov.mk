@@ -28,10 +28,16 @@ FAULTCOV_CASE_DIR      := $(FAULTCOV_BUILD)/lbist_case
 FAULTCOV_CASE_LOADS    := $(FAULTCOV_CASE_DIR)/loads.hex
 FAULTCOV_CASE_CAPTURES := $(FAULTCOV_CASE_DIR)/captures.hex
 
-# Full measurement. The seed table is the one of the top-level test, and the
-# seeds are never reloaded, because 16 entries reloaded every R patterns
-# repeat the whole set after 16 x R patterns. No chain group is masked in the
-# LBIST run, so the MISR observes every cell.
+# The same with weighted fill on the loads of seed entry 1
+FAULTCOV_WCASE_ARGS     := dv/tests/cases/fixture_lbist_weighted.args
+FAULTCOV_WCASE_DIR      := $(FAULTCOV_BUILD)/lbist_weighted
+FAULTCOV_WCASE_LOADS    := $(FAULTCOV_WCASE_DIR)/loads.hex
+FAULTCOV_WCASE_CAPTURES := $(FAULTCOV_WCASE_DIR)/captures.hex
+
+# Full measurement. The seed table is the one of the top-level test, and by
+# default the seeds are never reloaded, because 16 entries reloaded every R
+# patterns repeat the whole set after 16 x R patterns. No chain group is
+# masked in the LBIST run, so the MISR observes every cell.
 FAULTCOV_PATTERNS ?= 16384
 FAULTCOV_RELOAD   ?= 0
 FAULTCOV_PROGRAM  ?= 0:4,1:4,2:4,3:4
@@ -39,6 +45,15 @@ FAULTCOV_JOBS     ?= 2
 FAULTCOV_MASKED   ?= 0
 FAULTCOV_FULL_DIR := $(FAULTCOV_BUILD)/full
 FAULTCOV_REPORT   := $(FAULTCOV_BUILD)/report.txt
+
+# Weighted fill: a case file of the 32 group codes and the WEIGHT_ENABLE bits
+# of the seed entries in hexadecimal. The weighted program loads patterns
+# 8192 and up weighted from entry 1:
+#   make faultcov FAULTCOV_WEIGHTS=$(FAULTCOV_WEIGHTED_CASE) FAULTCOV_WEIGHT_ENABLE=2 \
+#     FAULTCOV_RELOAD=8192
+FAULTCOV_WEIGHTED_CASE := dv/tests/cases/fixture_weights.txt
+FAULTCOV_WEIGHTS       ?=
+FAULTCOV_WEIGHT_ENABLE ?= 0
 
 # The shift simulation runs the windows of the first patterns only, each
 # window needing the scan inputs of its own load and of the next one
@@ -88,20 +103,32 @@ endef
 # ============================================================================
 # Top-level test files
 # ============================================================================
-faultcov-case: $(FAULTCOV_CASE_LOADS) $(FAULTCOV_CASE_CAPTURES)
+faultcov-case: $(FAULTCOV_CASE_LOADS) $(FAULTCOV_CASE_CAPTURES) $(FAULTCOV_WCASE_LOADS) \
+               $(FAULTCOV_WCASE_CAPTURES)
 
 $(FAULTCOV_CASE_LOADS): $(FAULTCOV_HARNESS) $(FAULTCOV_CASE_ARGS)
 	$(call faultcov_loads,$(FAULTCOV_CASE_DIR),$(shell cat $(FAULTCOV_CASE_ARGS)))
 
-$(FAULTCOV_CASE_CAPTURES): $(FAULTCOV_CASE_LOADS) $(FAULTCOV_NETLIST) $(FAULTCOV_SCRIPTS)
-	@rm -f $@
+# $(call faultcov_captures,DIR,ARGS): captures.hex in DIR from its loads.hex
+define faultcov_captures
+	@rm -f $(1)/captures.hex
 	@$(FAULTCOV_PYTHON) $(FAULTCOV_SCRIPT) capture --netlist $(FAULTCOV_NETLIST) \
-	  --layout $(FAULTCOV_CASE_DIR)/layout.txt --loads $(FAULTCOV_CASE_LOADS) \
-	  --args $(FAULTCOV_CASE_ARGS) --captures $@.tmp > $(FAULTCOV_CASE_DIR)/capture.log 2>&1; \
-	  status=$$?; grep -E '^(PASS|FAIL)' $(FAULTCOV_CASE_DIR)/capture.log; \
-	  if [ $$status -ne 0 ] || ! grep -q '^PASS faultcov capture' $(FAULTCOV_CASE_DIR)/capture.log; \
-	  then tail -n 20 $(FAULTCOV_CASE_DIR)/capture.log; echo "FAIL faultcov: captures"; exit 1; fi
-	@mv $@.tmp $@
+	  --layout $(1)/layout.txt --loads $(1)/loads.hex \
+	  --args $(2) --captures $(1)/captures.hex.tmp > $(1)/capture.log 2>&1; \
+	  status=$$?; grep -E '^(PASS|FAIL)' $(1)/capture.log; \
+	  if [ $$status -ne 0 ] || ! grep -q '^PASS faultcov capture' $(1)/capture.log; \
+	  then tail -n 20 $(1)/capture.log; echo "FAIL faultcov: captures"; exit 1; fi
+	@mv $(1)/captures.hex.tmp $(1)/captures.hex
+endef
+
+$(FAULTCOV_CASE_CAPTURES): $(FAULTCOV_CASE_LOADS) $(FAULTCOV_NETLIST) $(FAULTCOV_SCRIPTS)
+	$(call faultcov_captures,$(FAULTCOV_CASE_DIR),$(FAULTCOV_CASE_ARGS))
+
+$(FAULTCOV_WCASE_LOADS): $(FAULTCOV_HARNESS) $(FAULTCOV_WCASE_ARGS) $(FAULTCOV_WEIGHTED_CASE)
+	$(call faultcov_loads,$(FAULTCOV_WCASE_DIR),$(shell cat $(FAULTCOV_WCASE_ARGS)))
+
+$(FAULTCOV_WCASE_CAPTURES): $(FAULTCOV_WCASE_LOADS) $(FAULTCOV_NETLIST) $(FAULTCOV_SCRIPTS)
+	$(call faultcov_captures,$(FAULTCOV_WCASE_DIR),$(FAULTCOV_WCASE_ARGS))
 
 # ============================================================================
 # Captures against the RTL
@@ -124,10 +151,13 @@ define faultcov_rtl_check
 	    echo "FAIL $(4): the RTL does not end in the captured state"; exit 1; fi
 endef
 
-test-faultcov-rtl: $(FAULTCOV_CHECK) $(FAULTCOV_CASE_LOADS) $(FAULTCOV_CASE_CAPTURES)
+test-faultcov-rtl: $(FAULTCOV_CHECK) $(FAULTCOV_CASE_LOADS) $(FAULTCOV_CASE_CAPTURES) \
+                  $(FAULTCOV_WCASE_LOADS) $(FAULTCOV_WCASE_CAPTURES)
 	$(call faultcov_rtl_check,$(FAULTCOV_CASE_DIR),$(shell sed -n 's/^+PATTERNS=//p' \
 	  $(FAULTCOV_CASE_ARGS)),$(shell sed -n 's/^+PROGRAM=//p' $(FAULTCOV_CASE_ARGS)),$@)
-	@echo "PASS $@: the fixture RTL ends every pattern of the top-level case in the captured state"
+	$(call faultcov_rtl_check,$(FAULTCOV_WCASE_DIR),$(shell sed -n 's/^+PATTERNS=//p' \
+	  $(FAULTCOV_WCASE_ARGS)),$(shell sed -n 's/^+PROGRAM=//p' $(FAULTCOV_WCASE_ARGS)),$@)
+	@echo "PASS $@: the fixture RTL ends every pattern of both top-level cases in the captured state"
 
 # ============================================================================
 # Full measurement
@@ -136,26 +166,33 @@ faultcov-always:
 
 FAULTCOV_FULL_ARGS = +PATTERNS=$(FAULTCOV_PATTERNS) +RELOAD=$(FAULTCOV_RELOAD) \
                      +PROGRAM=$(FAULTCOV_PROGRAM) $(shell grep '^+SEEDS=' $(FAULTCOV_CASE_ARGS)) \
+                     $(if $(FAULTCOV_WEIGHTS),+WEIGHTS=$(FAULTCOV_WEIGHTS)) \
+                     +WEIGHT_ENABLE=$(FAULTCOV_WEIGHT_ENABLE) \
                      +SHIFT=$(FAULTCOV_FULL_DIR)/shift.hex \
                      +SHIFT_LOADS=$(shell echo $$(($(FAULTCOV_SHIFT_PATTERNS) + 1)))
 
 # Rebuilt on every run, because it depends on the make variables above
-$(FAULTCOV_FULL_DIR)/loads.hex: $(FAULTCOV_HARNESS) $(FAULTCOV_CASE_ARGS) faultcov-always
+$(FAULTCOV_FULL_DIR)/loads.hex: $(FAULTCOV_HARNESS) $(FAULTCOV_CASE_ARGS) $(FAULTCOV_WEIGHTS) \
+                                faultcov-always
 	$(call faultcov_loads,$(FAULTCOV_FULL_DIR),$(FAULTCOV_FULL_ARGS))
 
-# The first patterns of the full set under its own program
-FAULTCOV_SAMPLE     := 256
-FAULTCOV_SAMPLE_DIR := $(FAULTCOV_BUILD)/sample
+# The first and the last patterns of the full set under its own program. The
+# last ones are weighted in a program that ends with a weighted entry.
+FAULTCOV_SAMPLE       := 256
+FAULTCOV_SAMPLE_COUNT := 512
+FAULTCOV_SAMPLE_DIR   := $(FAULTCOV_BUILD)/sample
 
 faultcov-rtl-check: $(FAULTCOV_CHECK) $(FAULTCOV_FULL_DIR)/loads.hex $(FAULTCOV_NETLIST)
 	@mkdir -p $(FAULTCOV_SAMPLE_DIR)
-	@head -n $(FAULTCOV_SAMPLE) $(FAULTCOV_FULL_DIR)/loads.hex > $(FAULTCOV_SAMPLE_DIR)/loads.hex
+	@{ head -n $(FAULTCOV_SAMPLE) $(FAULTCOV_FULL_DIR)/loads.hex; \
+	  tail -n $(FAULTCOV_SAMPLE) $(FAULTCOV_FULL_DIR)/loads.hex; } \
+	  > $(FAULTCOV_SAMPLE_DIR)/loads.hex
 	@$(FAULTCOV_PYTHON) $(FAULTCOV_SCRIPT) capture --netlist $(FAULTCOV_NETLIST) \
 	  --layout $(FAULTCOV_FULL_DIR)/layout.txt --loads $(FAULTCOV_SAMPLE_DIR)/loads.hex \
 	  --program $(FAULTCOV_PROGRAM) --captures $(FAULTCOV_SAMPLE_DIR)/captures.hex \
 	  > $(FAULTCOV_SAMPLE_DIR)/capture.log 2>&1 \
 	  || { tail -n 20 $(FAULTCOV_SAMPLE_DIR)/capture.log; echo "FAIL faultcov: captures"; exit 1; }
-	$(call faultcov_rtl_check,$(FAULTCOV_SAMPLE_DIR),$(FAULTCOV_SAMPLE),$(FAULTCOV_PROGRAM),$@)
+	$(call faultcov_rtl_check,$(FAULTCOV_SAMPLE_DIR),$(FAULTCOV_SAMPLE_COUNT),$(FAULTCOV_PROGRAM),$@)
 
 faultcov: $(FAULTCOV_NETLIST) $(FAULTCOV_FULL_DIR)/loads.hex faultcov-rtl-check
 	@$(FAULTCOV_PYTHON) $(FAULTCOV_SCRIPT) coverage --netlist $(FAULTCOV_NETLIST) \

@@ -33,6 +33,7 @@ class wjr_faultcov_writer extends wjr_ref_pkg::wjr_ref_capture;
       output wjr_ref_pkg::chain_cells_t value, output wjr_ref_pkg::chain_cells_t unknown);
     logic        [TOTAL_CELLS-1:0] cells = '0;
     int unsigned                   offset = 0;
+    bit                            next_weighted;
 
     for (int d = 0; d < NUM_DOMAINS; d++) begin
       for (int b = 0; b < wjr_fixture_pkg::DOMAIN_CELLS[d]; b++) begin
@@ -45,13 +46,16 @@ class wjr_faultcov_writer extends wjr_ref_pkg::wjr_ref_capture;
 
     // The ring holds through the window after any reload at its first cycle,
     // so the scan inputs of the capture are those of the next load's first
-    // advance. No reload precedes the final pass.
+    // advance. No reload precedes the final pass, which keeps the weighting
+    // of the last pattern.
+    next_weighted = model.pattern_weighted(k + 1 < model.patterns ? k + 1 : k);
     if (scan_in_fd != 0) begin
       logic [  wjr_lbist_pkg::RING_WIDTH-1:0] ring;
       logic [wjr_lbist_pkg::TOGGLE_WIDTH-1:0] toggle;
       if (k + 1 < model.patterns) model.slices[p].start_state(ring, toggle);
       else ring = model.slices[p].ring;
-      $fdisplay(scan_in_fd, "%h", wjr_ref_pkg::phase_shift(ring, wjr_lbist_pkg::NUM_CHAINS));
+      $fdisplay(scan_in_fd, "%h", wjr_ref_pkg::weight_shift(
+                ring, model.slices[p].weight_codes, next_weighted, wjr_lbist_pkg::NUM_CHAINS));
     end
 
     // Scan inputs of every advance of load k + 1, pad advances of the
@@ -65,7 +69,8 @@ class wjr_faultcov_writer extends wjr_ref_pkg::wjr_ref_capture;
       if (k + 1 < model.patterns) model.slices[p].start_state(ring, toggle);
       else ring = model.slices[p].ring;
       for (int j = 0; j < model.chain_len[p]; j++) begin
-        $fdisplay(shift_fd, "%h", wjr_ref_pkg::phase_shift(ring, wjr_lbist_pkg::NUM_CHAINS));
+        $fdisplay(shift_fd, "%h", wjr_ref_pkg::weight_shift(
+                  ring, model.slices[p].weight_codes, next_weighted, wjr_lbist_pkg::NUM_CHAINS));
         if (k + 1 < model.patterns) ring = wjr_ref_pkg::ring_step(ring, '0, 0);
       end
     end
@@ -123,26 +128,58 @@ module wjr_faultcov_loads;
     end
   endfunction
 
+  // Lines "group code", each of the 32 groups once, '#' starts a comment line
+  function automatic void read_weights(input string name,
+                                       output logic [MAX_GROUPS-1:0][WEIGHT_CODE_WIDTH-1:0] codes);
+    bit    [MAX_GROUPS-1:0] seen = '0;
+    string                  line;
+    int                     number = 0;
+    int                     fd = $fopen(name, "r");
+    if (fd == 0) $fatal(1, "wjr_faultcov_loads: cannot read %s", name);
+    codes = '0;
+    while ($fgets(
+        line, fd
+    ) != 0) begin
+      int group;
+      int code;
+      number++;
+      if (line.len() == 0 || line[0] == "#" || line == "\n") continue;
+      if ($sscanf(
+              line, "%d %d", group, code
+          ) != 2 || group < 0 || group >= MAX_GROUPS || code < 0 || code > WEIGHT_SEVEN_EIGHTH ||
+              seen[group])
+        $fatal(1, "wjr_faultcov_loads: %s:%0d: bad weight line '%s'", name, number, line);
+      seen[group]  = 1'b1;
+      codes[group] = WEIGHT_CODE_WIDTH'(code);
+    end
+    $fclose(fd);
+    if (seen != '1) $fatal(1, "wjr_faultcov_loads: %s lacks groups %h", name, ~seen);
+  endfunction
+
   // ==========================================================================
   // Run
   // ==========================================================================
   initial begin
-    wjr_ref_lbist              model;
-    wjr_faultcov_writer        writer;
-    int unsigned               patterns;
-    int unsigned               reload;
-    string                     seeds_text;
-    string                     program_text;
-    string                     loads_name;
-    string                     layout_name;
-    string                     scan_in_name;
-    int                        scan_in_fd;
-    string                     shift_name;
-    int                        shift_fd;
-    int unsigned               shift_loads;
-    logic               [63:0] seeds        [NUM_SEEDS];
-    int                        lens         [       ];
-    int                        fd;
+    wjr_ref_lbist                                               model;
+    wjr_faultcov_writer                                         writer;
+    int unsigned                                                patterns;
+    int unsigned                                                reload;
+    string                                                      seeds_text;
+    string                                                      program_text;
+    string                                                      loads_name;
+    string                                                      layout_name;
+    string                                                      scan_in_name;
+    int                                                         scan_in_fd;
+    string                                                      shift_name;
+    int                                                         shift_fd;
+    int unsigned                                                shift_loads;
+    logic               [          63:0]                        seeds         [NUM_SEEDS];
+    string                                                      weights_name;
+    logic               [MAX_GROUPS-1:0][WEIGHT_CODE_WIDTH-1:0] weight_codes;
+    logic               [ NUM_SEEDS-1:0]                        weight_enable;
+    string                                                      enable_text;
+    int                                                         lens          [       ];
+    int                                                         fd;
 
     if (!$value$plusargs("PATTERNS=%d", patterns) || patterns == 0)
       $fatal(1, "wjr_faultcov_loads: +PATTERNS missing or zero");
@@ -155,6 +192,22 @@ module wjr_faultcov_loads;
       $fatal(1, "wjr_faultcov_loads: +LAYOUT missing");
     parse_seeds(seeds_text, seeds);
     check_program(program_text);
+
+    // Weighted fill
+    weight_codes = '0;
+    if ($value$plusargs("WEIGHTS=%s", weights_name)) read_weights(weights_name, weight_codes);
+    weight_enable = '0;
+    if ($value$plusargs("WEIGHT_ENABLE=%s", enable_text)) begin
+      if (enable_text.len() == 0 || enable_text.len() > NUM_SEEDS / 4)
+        $fatal(1, "wjr_faultcov_loads: bad +WEIGHT_ENABLE '%s'", enable_text);
+      for (int i = 0; i < enable_text.len(); i++) begin
+        if (!(enable_text[i] inside {["0" : "9"], ["a" : "f"], ["A" : "F"]}))
+          $fatal(1, "wjr_faultcov_loads: bad +WEIGHT_ENABLE '%s'", enable_text);
+      end
+      void'($sscanf(enable_text, "%h", weight_enable));
+    end
+    if (weight_enable != '0 && weights_name == "")
+      $fatal(1, "wjr_faultcov_loads: +WEIGHT_ENABLE without +WEIGHTS");
 
     // Chain d*128+m holds the bits m, m+128, ... of domain d
     lens = new[NUM_CHAINS];
@@ -171,6 +224,8 @@ module wjr_faultcov_loads;
     model.seeds           = seeds;
     model.reload_interval = reload;
     model.patterns        = patterns;
+    model.weight_enable   = weight_enable;
+    model.weight_codes[0] = weight_codes;
 
     fd                    = $fopen(layout_name, "w");
     if (fd == 0) $fatal(1, "wjr_faultcov_loads: cannot write %s", layout_name);
@@ -205,7 +260,8 @@ module wjr_faultcov_loads;
 
     if (writer.lines != patterns)
       $fatal(1, "wjr_faultcov_loads: %0d loads written for %0d patterns", writer.lines, patterns);
-    $display("PASS wjr_faultcov_loads: %0d patterns, L_p %0d", patterns, model.chain_len[0]);
+    $display("PASS wjr_faultcov_loads: %0d patterns, L_p %0d, reload %0d, weight enable %h",
+             patterns, model.chain_len[0], reload, weight_enable);
     $finish;
   end
 endmodule
