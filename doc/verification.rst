@@ -179,8 +179,9 @@ Test dispatch and build
 -----------------------
 
 Each test is a task in a file ``dv/tests/wjr_test_<area>_<name>.svh``. The
-file of its area (``wjr_tests_stream.svh``, ``wjr_tests_lbist.svh`` or
-``wjr_tests_cam.svh``) includes it and starts it with one ``WJR_TEST`` line.
+file of its area (``wjr_tests_stream.svh``, ``wjr_tests_lbist.svh``,
+``wjr_tests_regs.svh`` or ``wjr_tests_cam.svh``) includes it and starts it
+with one ``WJR_TEST`` line.
 That line is an ``initial`` process which waits one time step and runs the
 task when its name is the one given by ``+TEST``. A name that no process
 claims ends the run with a ``FAIL`` line.
@@ -252,6 +253,45 @@ and the capture function, written as ``GOLDEN[p]``, and checked against
 ``o_sm_pass`` high. A second run injects a stuck-at defect into the partition
 model and must end with ``o_sm_pass`` low, result FAIL and one golden fail
 record. Its PASS line gives the shift cycles per pattern in LBIST mode.
+
+weight_regs
+-----------
+
+The register test of weighted fill runs on the central-compute testbench
+(``make test-top-weight-regs``, seeds 1 and 2). It keeps a shadow of
+``WEIGHT_ENABLE`` and of every ``WEIGHT[p]`` word, computed from the access
+rules of the Interface Specification (Registers, Access and Fields), and
+compares every completion and read with it. The shadow merges the bytes whose
+strobe is high into the old word, drops the reserved bits and the fields of
+groups that the build lacks, and refuses the write when a stored field of the
+merged word holds a code of 5 to 7. The steps are listed below.
+
+1. Every word reads zero after reset.
+2. Full writes of legal codes to all 32 words and to ``WEIGHT_ENABLE``, with
+   random data in the reserved bits, read back without those bits. A reserved
+   code in an unused field of word 3 is dropped without ``PSLVERR``.
+3. A full write holding each reserved code (5, 6 and 7) gives ``PSLVERR`` and
+   leaves the word unchanged.
+4. The DR-31 case: with 100 in bits 8:6, a write with ``PSTRB`` 0001 and
+   bits 7:6 = 01 gives ``PSLVERR`` and no change, and the same write with
+   bits 7:6 = 00 is merged. Each single byte lane is written once, and
+   ``WEIGHT_ENABLE`` refuses all 15 partial strobe patterns.
+5. 400 random accesses: legal words, words with one reserved code, random
+   data, ``WEIGHT_ENABLE`` writes and reads, half of the writes with a random
+   strobe.
+6. An unweighted LBIST run with codes programmed is started, and while
+   ``STATUS.BUSY`` reads high a full, a partial and a reserved-code write to
+   one ``WEIGHT`` word and a full and a partial write to ``WEIGHT_ENABLE``
+   must each give ``PSLVERR`` and set ``ERROR.LOCKED_WRITE``. The run must
+   then pass with the model's signatures, so a locked write that took effect
+   in the design would also show there.
+7. Core resets with an APB transfer held in its access phase across the
+   release, so that it completes in the first cycle in which ``PREADY`` reads
+   high. A partial write there is merged with the reset value zero (bits 8:6
+   held 100 before the reset, and byte 0 with bits 7:6 = 01 must now store
+   001), a read there returns zero, and a ``WEIGHT_ENABLE`` write there is
+   stored. The transfer must complete at least 12 core cycles after the
+   release.
 
 Measured results
 ================
@@ -761,6 +801,28 @@ Test                    Make target                  Stimulus and checks
                                                      stopped domain must give no pulse. After each, the
                                                      clock runs again and a following run must pass
                                                      against the model.
+``cam_weight``          ``test-cam-weight``          Camera build. Three partitions, twelve patterns,
+                                                     a reload every ``R`` = 2 or 3 patterns, and the
+                                                     enable bits of seed entries 0 to 3 set to a, not
+                                                     a, a and a, so the run switches both ways. Groups
+                                                     0 to 4 of each active partition hold all five
+                                                     codes. The codes and enables are written through
+                                                     the TAP and read
+                                                     back through the TAP and over APB, and a TAP
+                                                     write of a reserved code must set the segment's
+                                                     ERROR and change nothing. Every load, capture and
+                                                     signature must match the model with the weights
+                                                     set on its slices, odd seeds must pass and even
+                                                     seeds fail on one wrong golden. The share of ones
+                                                     in the observed loads of each code must lie
+                                                     within 0.06 of the probability in the weight
+                                                     table, an expectation taken from the
+                                                     specification rather than from the model. With
+                                                     ``SNAPSHOT_INTERVAL`` = 5 - ``R`` one snapshot
+                                                     pattern is always weighted, and a restart from
+                                                     the first such snapshot must end with the same
+                                                     signatures and result and load every later
+                                                     pattern as the model does.
 ======================= ============================ ==================================================
 
 Coverage of review findings and corner cases
@@ -790,6 +852,170 @@ Each functional reset alone in mid-run       ``lbist_handshake``
 Functional reset of the minimum low time     ``lbist_reset_width``
 Register network kept through core resets    ``cam_network_reset``
 ============================================ =====================================================
+
+Weighted fill
+=============
+
+Reference model
+---------------
+
+``wjr_ref_pkg::weight_shift`` forms the scan-in bits of one advance from the
+ring state. Bit ``a`` comes from ``PS_TAPS``, ``b`` and ``c`` from
+``WEIGHT_B_TAPS`` and ``WEIGHT_C_TAPS``, and the code of the chain's group
+selects ``a``, ``a & b``, ``a | b``, ``a & b & c`` or ``a | b | c``. With the
+enable low it returns ``phase_shift``. A reserved code stops the simulation,
+because the register file never stores one. The slice model holds the codes
+of its partition and the 16 enable bits, and weights a load when the bit of
+its seed pointer is set, so the enable follows reloads (entry
+``floor(k / R) mod 16``) and restarts. The final pass keeps the weighting of
+pattern ``N-1``, because no reload moves the seed pointer before it.
+Compression loads never use the codes.
+
+``make test-model`` compares the model with ``check_model.py``, which forms
+``a``, ``b`` and ``c`` itself from ``doc/gen/tables.json``. The trace holds
+three LBIST slices with weights (enable ``A5A5`` with a reload every two
+patterns, ``0006`` with low-power fill, and ``0001`` without reloads) and the
+session of three partitions with enable ``9696`` and drawn codes. Groups 0
+to 4 of every weighted slice hold the five codes. The self-test restarts the
+weighted session from every snapshot and requires the later results of the
+uninterrupted run, and the Python check recomputes one of these restarts.
+The self-test also requires ``weight_shift`` with the enable low to equal
+``phase_shift`` for 200 random states and codes.
+
+Scan-in statistics
+------------------
+
+With ``fill_enable`` set, the partition model records for every load the
+bits that its chains took on the last ``L_p`` advances, which are the real
+load cycles. From these the test counts the ones of every chain group and,
+for every pair of neighbouring chains ``c`` and ``c+1``, the cycles in which
+both take a one in the same shift cycle, with ``c`` one cycle ahead, and with
+``c+1`` one cycle ahead. Loads of patterns whose seed entry has its enable
+bit set are summed apart from the others. A group count must lie within six
+standard deviations of ``n p`` for the probability ``p`` of its code (1/2 on
+plain loads), and a pair count within six standard deviations of ``n p1 p2``
+(DR-30). The bound and sizes are given in the table below.
+
+=============================== ==============================================
+Item                            Value
+=============================== ==============================================
+Bound                           6 standard deviations of the binomial count
+Weighted loads per run          64 of 128 (phases of 8 patterns, enable
+                                ``AAAA`` on odd seeds and ``5555`` on even)
+Cells per chain, weighted loads 4,096 to 4,608 (``L_p`` of 64 to 72)
+Cells per group, weighted loads 65,536 to 73,728
+Pairs of one cycle apart        4,032 or more per pair
+Counts compared per run         25,040 (8 partitions, 2 load classes,
+                                32 groups and 511 pairs of 3 kinds)
+Chance of a false failure       below 6e-4 per run, from the exact binomial
+                                tail of the least probable pair (p = 1/64),
+                                about 2e-8 per count
+=============================== ==============================================
+
+A two-stage network in which the ring shift copies ``b`` of one chain into
+its neighbour a cycle later gives the joint probabilities of the table
+below. The distances, in standard deviations, are for 4,032 pairs of one
+cycle apart.
+
+====== ===================== ==================== ==========
+Code   Joint probability     Expected             Distance
+====== ===================== ==================== ==========
+1/4    1/8                   1/16                 16.4
+1/8    1/16                  1/64                 24.0
+3/4    5/8                   9/16                 8.0
+7/8    13/16                 49/64                7.0
+====== ===================== ==================== ==========
+
+Note that the statistics assume independent cells. The low-power run is not
+counted, because a held advance repeats every bit.
+
+Tests
+-----
+
+The three tests run on the central-compute testbench, on seeds 1 and 2. The
+table below gives their stimulus and checks.
+
+============================== ================================= ==================================================
+Test                           Make target                       Stimulus and checks
+============================== ================================= ==================================================
+``lbist_weighted``             ``test-lbist-weighted``           Eight partitions, chains of 64 to 72 cells with
+                                                                 every fifth chain shorter, 128 patterns, a reload
+                                                                 every 8 patterns, alternating enable bits, groups
+                                                                 0 to 4 of every partition holding all five codes
+                                                                 and the others drawn, eight mask entries. Every
+                                                                 load, capture, signature and the fail log against
+                                                                 the model, the signatures through the polynomial
+                                                                 division, and the scan-in statistics above. A
+                                                                 second run with the same weights and low-power
+                                                                 fill weight 2 to 6 is checked the same way
+                                                                 without the statistics. The ``WEIGHT`` words and
+                                                                 ``WEIGHT_ENABLE`` are read back after the writes.
+``lbist_weighted_restart``     ``test-lbist-weighted-restart``   Partitions 0 and 7 and drawn others, chains of 40
+                                                                 to 56 cells, snapshots every S = 3 to 5 patterns
+                                                                 and reloads every 2S, alternating enable bits,
+                                                                 checkpoints. After the uninterrupted run, a
+                                                                 restart from the snapshot S patterns into the
+                                                                 first weighted phase and one from the reload that
+                                                                 ends that phase. Loads, snapshots, fail log and
+                                                                 signatures against the model, the signatures
+                                                                 through the division, and the design's MISR of
+                                                                 each restart against that of the uninterrupted
+                                                                 run.
+``stream_weighted``            ``test-stream-weighted``          Every enable bit set and all five codes
+                                                                 programmed, then two stream sessions of three
+                                                                 partitions (8 channels, then 4 or 2), four
+                                                                 patterns each. Loads, captures, responses and
+                                                                 signatures must be those of the model, which
+                                                                 does not weight compression loads.
+============================== ================================= ==================================================
+
+Results
+-------
+
+The runs below were made on the central-compute testbench built from the
+present files. ``make test-model`` passed with 19 records and 2,279 checks
+against the matrix model. The results of the three tests are given in the
+table below.
+
+================================= ===== ====== =========================================================
+Make target                       Seed  Result Figures
+================================= ===== ====== =========================================================
+``test-lbist-weighted``           1     pass   Enable ``AAAA``, fill weight 2, worst count 4.51 standard
+                                               deviations, 4,288 weighted cycles per chain at least
+``test-lbist-weighted``           2     pass   Enable ``5555``, fill weight 4, worst count 4.59 standard
+                                               deviations, 4,096 weighted cycles per chain at least
+``test-lbist-weighted``           both  pass   32 signatures match the polynomial division
+``test-lbist-weighted-restart``   1     pass   S = 5, R = 10, restarts from patterns 15 and 20
+``test-lbist-weighted-restart``   2     pass   S = 3, R = 6, restarts from patterns 15 and 18
+``test-lbist-weighted-restart``   both  pass   33 signatures match the polynomial division
+``test-stream-weighted``          1, 2  pass   8 and 4 channels on both seeds
+================================= ===== ====== =========================================================
+
+Each test was also run on seed 1 against a copy of the model, outside the
+repository, that carried one deliberate test bug. These faults were never
+part of the model. The outcomes are given in the table below.
+
+=============================================== ================================= =======================
+Deliberate fault in the copy                    Test                              Outcome
+=============================================== ================================= =======================
+Codes ignored, every chain takes ``a``          ``test-lbist-weighted``           fail, 2,072 of 13,430
+                                                                                  checks
+Enable of entry 0 used for the whole run        ``test-lbist-weighted``           fail, 2,072 of 13,430
+                                                                                  checks
+Plain fill after a restart until the next       ``test-lbist-weighted-restart``   fail, 71 of 2,998
+reload                                                                            checks
+Compression loads weighted with code 1          ``test-stream-weighted``          fail, 78 of 209 checks
+Shifted-copy weight tables in the RTL and the   ``test-lbist-weighted``           fail, 8 of 13,430
+model (the row of chain x+1 is that of chain x                                    checks
+moved by one stage)
+=============================================== ================================= =======================
+
+On seed 1 the enable of entry 0 is clear, so the second fault leaves every
+load plain, as the first does. With the shifted-copy tables every load,
+capture and signature still matched the model, because both read the same
+tables, and only the scan-in statistics failed, in every partition. The
+worst pair of two 1/4 chains lay 18.7 standard deviations from its
+expectation and the worst count 32.1.
 
 Stream mode
 ===========
@@ -1100,7 +1326,10 @@ for every pattern, so the patterns are the PRPG, phase shifter and seed
 schedule of the specification. The full measurement uses the seed table of
 ``dv/tests/cases/fixture_lbist.args``, 16,384 patterns and no seed reload,
 because 16 entries reloaded every ``R`` patterns repeat after ``16R``
-patterns. Low-power fill, static masks and the mask table are off.
+patterns. Low-power fill, static masks and the mask table are off. The
+weighted program of the Fixture Core document reloads once, after 8,192
+patterns, and the harness then weights the loads with the group codes of
+``dv/tests/cases/fixture_weights.txt`` through the model's ``weight_shift``.
 
 The harness writes two further files. The first holds, for every pattern,
 the scan inputs of the capture window, which are the phase-shifter output of
@@ -1253,8 +1482,9 @@ The good machine is checked against the RTL. The fixture RTL runs in
 Verilator, is loaded through its scan chains from the load file, runs the
 capture program and is unloaded through its chains, and every unloaded state
 must equal the line of the captures file that kyupy computed on the
-netlist. ``make faultcov`` runs this check on the first 256 patterns of the
-full set before the fault simulation.
+netlist. ``make faultcov`` runs this check on the first and the last 256
+patterns of the full set before the fault simulation, so the weighted
+patterns of the weighted program are checked too.
 
 Results
 -------
@@ -1276,7 +1506,11 @@ Transition, capture simulation alone      none     79.29%       79.47%
 Run time, two processes on a shared host  none     594 s        275 s
 ========================================= ======== ============ ============
 
-Both targets are met with either program. The faults of the four-pulse run
+Both targets are met with either program. The weighted program
+(unweighted patterns 0 to 8,191, weighted 8,192 to 16,383) gives 98.63%
+stuck-at and 89.82% transition coverage with the four-pulse program, 79.31%
+of transition faults from the capture simulation alone. Its weights and the
+reason for them are in the Fixture Core document. The faults of the four-pulse run
 are counted in the table below. A fault found by the shift simulation is
 counted under the first unload that shows it.
 
@@ -1319,11 +1553,12 @@ Files for the top-level test
 ``make faultcov-case`` builds the loads (``FAULTCOV_CASE_LOADS``) and the
 good-machine captures (``FAULTCOV_CASE_CAPTURES``) of the configuration in
 ``dv/tests/cases/fixture_lbist.args`` under ``build/faultcov/lbist_case``,
-from the same netlist and capture model. Both files hold one line per
+from the same netlist and capture model, and the same for the weighted
+case ``dv/tests/cases/fixture_lbist_weighted.args``. Both files hold one line per
 pattern with the bit of every cell, bit 0 of domain 0 in the least
 significant position, as hexadecimal digits. The top-level fixture test
 depends on them, so this path runs in CI. ``test-faultcov-rtl`` runs the RTL
-check above on every pattern of that configuration.
+check above on every pattern of both configurations.
 
 Code coverage
 =============
@@ -1491,6 +1726,14 @@ Covergroup          Sampled                         Bins
                                                     by the static mask and one
                                                     held by the pattern mask
                                                     alone
+``cg_weight_code``  ``CMD.START`` in LBIST mode     Each of the five codes held
+                    when a seed entry that the run  by an active partition
+                    uses is weighted
+``cg_weight_phase`` The end of every full load      Switch to weighted and to
+                                                    plain at a reload, snapshot
+                                                    pattern loaded weighted,
+                                                    restart whose first load is
+                                                    weighted
 =================== =============================== ===========================
 
 ``cg_proto`` is bound into the central-compute testbench only. The camera
@@ -1502,6 +1745,34 @@ beat or had none offered in some cycle, so that the response side was moving.
 ``c_last_shift_stall`` still covers both together inside the sequencer. An
 all-X chain group is a group whose 16 chains all present an unknown bit at
 the same observation step.
+
+``cg_weight_code`` is bound into the register file and takes the entries
+that a run uses from ``PATTERN_COUNT`` and ``RELOAD_INTERVAL`` (entry
+``floor(k / R) mod 16`` for every pattern ``k``). ``cg_weight_phase`` takes
+the weighting of each load from the ``i_weight_on`` input of the partition
+slices (``wjr_cov_weight_slice``), read on the advances of the load, and
+counts loads from the last ``CMD.START`` or ``CMD.RESTART`` accepted over
+APB. A snapshot pattern is load ``k`` with ``k`` a nonzero multiple of
+``SNAPSHOT_INTERVAL`` below ``PATTERN_COUNT``, and the first load of a
+restart. A start or restart written through the TAP is not seen, so the
+camera tests hit these bins only from runs started over APB.
+
+The run ``make coverage COVERAGE_TESTS='test-top-weight-regs test-cam-weight
+test-lbist-weighted test-lbist-weighted-restart'`` (seed 1 of each) hit the
+bins as given in the table below. Its line, branch and other covergroup
+figures cover these four tests only and are not results of the plan.
+
+=============================== ======= =========== ======== ==========
+Test                            Codes   Switches    Snapshot Restart
+=============================== ======= =========== ======== ==========
+``test-cam-weight``             all 5   both ways   hit      hit
+``test-lbist-weighted``         all 5   both ways   not hit  not hit
+``test-lbist-weighted-restart`` all 5   both ways   hit      hit
+``test-top-weight-regs``        none    none        not hit  not hit
+=============================== ======= =========== ======== ==========
+
+``test-top-weight-regs`` hits none of them, because its only run has every
+enable bit clear.
 
 Session phase
 -------------
