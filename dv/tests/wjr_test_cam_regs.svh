@@ -25,6 +25,7 @@ function automatic void rw_registers(ref reg_field_t list[$]);
   list.push_back('{12'h060, 32'h0000_001F, 1'b1});
   list.push_back('{12'h068, 32'h0000_003F, 1'b0});
   list.push_back('{12'h070, 32'hFFFF_FFFF, 1'b1});
+  list.push_back('{12'h074, 32'h0000_FFFF, 1'b1});
   list.push_back('{12'h0C0, 32'h7777_7777, 1'b1});
   list.push_back('{12'h0C4, 32'h7777_7777, 1'b1});
   for (int p = 0; p < NUM_PARTITIONS; p++) begin
@@ -299,7 +300,7 @@ task automatic test_cam_regs();
   // ==========================================================================
   begin
     logic [11:0] addresses[$] = '{
-        12'h074,
+        12'h078,
         12'h07C,
         12'h0C8,
         12'h0FC,
@@ -309,7 +310,7 @@ task automatic test_cam_regs();
         12'h009,
         12'h102
     };
-    addresses.push_back(12'h600 + 12'(4 * generator.range(0, 639)));
+    addresses.push_back(12'h680 + 12'(4 * generator.range(0, 607)));
     foreach (addresses[i]) begin
       tap_read(addresses[i], data, 1'b1);
       tap_write(addresses[i], generator.next(), 1'b1);
