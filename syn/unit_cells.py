@@ -16,6 +16,7 @@ UNITS = [
     (2, "Ring generator", "wjr_ring_gen"),
     (2, "Phase shifter", "wjr_phase_shifter"),
     (2, "Toggle control", "wjr_toggle_ctl"),
+    (1, "Weighted fill", "wjr_weight_fill"),
     (1, "Compactor", "wjr_compactor"),
     (1, "MISR", "wjr_misr"),
     (1, "Signature compare", "wjr_sig_compare"),
