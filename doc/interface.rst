@@ -1651,7 +1651,9 @@ A write to ``WEIGHT`` takes any ``PSTRB``. The bytes whose strobe is low keep
 their old contents, and the reserved-code check is made on the word that the
 write would store after this merge, so a partial write that would join the
 bits of two byte lanes into a reserved code is refused as well. A write that
-is refused for more than one reason completes with one ``PSLVERR``.
+is refused for more than one reason completes with one ``PSLVERR``. Of these
+refusals only a write to a locked register sets an ``ERROR`` bit
+(``LOCKED_WRITE``).
 
 Reads of write-only bits return zero. Every configuration register resets to
 zero. An address that is not word aligned completes with ``PSLVERR``.
@@ -1898,7 +1900,8 @@ expected signature high.
 Bits 31:30 of every word and bits 31:6 of word 3 are reserved. Fields of
 groups that the build lacks (group ``NUM_CHAINS/16`` and above) read zero and
 ignore writes, so a reserved code written to such a field is not stored and
-does not refuse the write.
+does not refuse the write. The same holds for every field of the ``WEIGHT``
+words of partitions that the build lacks.
 
 ``PIN_MAP`` bits ``4p+3:4p`` hold the first tester pin of partition ``p``.
 Partition ``p`` uses scan-in pins and scan-out pins ``base`` to ``base+C-1``

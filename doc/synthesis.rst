@@ -104,6 +104,16 @@ walkers take 5,504, and the flat ASAP7 netlist has 193,346 to 194,161 cells in t
 signature unit is still over twice its estimate, mostly because of the
 snapshot RAMs built from flops.
 
+Weighted fill was measured by a later run of ``make synth``. The flat ASAP7
+netlists grow to 233,616 cells (``wjr_lbist_cc``) and 198,423 cells
+(``wjr_lbist_cam``), 40,036 and 40,496 more than before. The hierarchical
+run counts 48,032 generic cells and 1,024 flops in the eight
+``wjr_weight_fill`` instances, 6,004 cells and 128 select flops per
+partition, against the architecture's estimate of about 3,600 cells and 160
+flops. The two networks take 2,048 two-input XORs per partition, and the
+selection of each chain is a five-term AND-OR of about seven generic gates.
+The register file grows to 22,962 generic cells with 5,976 flops.
+
 The parts of the larger units are measured as below, in generic cells, with
 flops in parentheses.
 
@@ -240,9 +250,9 @@ Build             Start         Result
 ``wjr_lbist_cam`` Pin high      Pass, as ``wjr_lbist_cc``
 ================= ============= ============================================
 
-The netlists have 193,580 cells with 25 macros (``wjr_lbist_cc``) and
-157,927 cells with 9 macros (``wjr_lbist_cam``). Each build takes 1 to 1.6
-minutes in ``make gls-reset``, compile included.
+The netlists of the present files have 233,616 cells with 25 macros
+(``wjr_lbist_cc``) and 198,423 cells with 9 macros (``wjr_lbist_cam``), and
+all four starts passed on them.
 
 Gate-Level Top-Level Test
 =========================
@@ -435,7 +445,7 @@ sig        ``wjr_sig``              24,604    2       2,819        40%
 stream     ``wjr_stream_port``      12,247    4       373          40%
 collect    ``wjr_fail_collect``     6,949     0       539          40%
 seq        ``wjr_seq``              5,497     0       1,249        40%
-slice      ``wjr_partition_slice``  2,794     0       796          40%
+slice      ``wjr_partition_slice``  3,989     0       821          40%
 ctrl       ``wjr_lbist_ctrl``       1,913     0       4,224        2%
 log        ``wjr_fail_log``         1,155     1       248          25%
 clk        ``wjr_clk_ctrl``         1,119     0       70           40%
@@ -587,7 +597,7 @@ sig        24,604   2      -          -       -         -     not routed
 stream     12,502   4      3,017.3    12,908  0         0     pass
 collect    6,968    0      1,084.7    7,442   0         0     pass
 seq        5,497    0      782.0      7,423   0         0     pass
-slice      2,794    0      426.8      3,600   0         0     pass
+slice      3,989    0      567.7      4,741   0         0     pass
 ctrl       1,913    0      358.3      2,552   0         0     pass
 log        1,155    1      446.2      1,542   0         0     pass
 clk        1,119    0      206.6      1,327   0         0     pass
@@ -639,7 +649,7 @@ Clock           Setup WC   Hold WC    Setup BC   Hold BC
 =============== ========== ========== ========== ==========
 Clock           Setup WC   Hold WC    Setup BC   Hold BC
 =============== ========== ========== ========== ==========
-``clk_shift``   +1,880.4   +67.2      +2,218.1   +34.9
+``clk_shift``   +1,889.5   +42.8      +2,219.7   +33.1
 =============== ========== ========== ========== ==========
 
 ``ctrl`` (``wjr_lbist_ctrl``), measured by ``make pnr-ctrl``:
@@ -706,14 +716,38 @@ Clock           Setup WC   Hold WC    Setup BC   Hold BC
 Signature Unit
 --------------
 
-The signature unit (24,604 cells, two macros, 41% utilization after
-placement) was placed and its clock tree built, but its detailed routing
-did not converge in the time given to it. The first pass of the detailed
-router ended with 6,993 violations after 76 minutes, and the second pass
-still held 5,178 midway, 130 minutes into the routing, when the run was
-stopped. An earlier run had also not finished routing. The unit has no
-slack figures. A lower utilization for this unit is the next step and has
-not been tried.
+The signature unit (24,604 cells, two macros) was first laid out whole at
+40% utilization. Its global routing finished with no overflow on any layer,
+with M2 and M3 at 40.8% and 37.1% of their derated tracks and M4 to M7
+under 15%. The overflow of its fifth congestion iteration was 9 gcells, 8 of
+them horizontal, in the lower left of the die, where the ports of
+``i_checkpoint``, ``i_ring_state``, ``i_toggle_state``, ``i_misr`` and
+``o_ckpt_signature`` and the read data of the two macros meet. The detailed
+router then could not clear its violations. Its first pass ended with 6,993
+violations after 76 minutes and its second pass still held 5,178 midway,
+when the run was stopped.
+
+At 28% utilization, the figure at which the register file routes, the
+global router again ended with no overflow (M2 32.3%, M3 28.6%), and the
+first detailed pass still ended with 6,697 violations. Of these, 5,950 are
+on M2 and M3, mostly end-of-line keep-out (2,997 on M2), shorts and spacing,
+so a lower density did not remove them. The second pass had brought the
+count down to 3,659 when the router, at 11 GB, was stopped by the machine's
+memory limit beside other runs. A restart of the detailed routing from the
+saved global route was stopped in the same way. The whole unit is therefore
+not routed.
+
+The unit was then laid out as its parts, each as a unit of its own from the
+same configuration and SDC: the snapshot read (``sigread``), the snapshot
+write (``sigwrite``), one checkpoint walker (``sigwalk``, the same module as
+the other) and the global snapshot RAM of 85 bits by 32 slots built from
+flops (``sigram``). The two partition snapshot RAMs are the
+``fakeregfile_128x64`` macros. The logic of ``wjr_sig`` outside these modules
+is not laid out. It holds the checkpoint table views (the valid chain,
+the observability and pattern compares of the 16 entries), the shared fetch
+port of the expected signatures, the clear synchronizer and the snapshot
+count toggles. The paths between the parts and from that logic are timed
+only by the port budgets of the parts.
 
 Limits of the Unit Layout
 -------------------------

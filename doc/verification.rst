@@ -1851,7 +1851,11 @@ Cover point                Hits     Note
 A later full run of ``make coverage`` on a clean clone of the final files
 passed with 98.3% of lines and 97.8% of branches, every cover point hit
 (``c_abort_in_double`` 10 times) and 185 of the 198 covergroup bins hit,
-the other 13 excluded with the reasons above. The unit table and the hit
+the other 13 excluded with the reasons above. With weighted fill, the run
+of ``make coverage`` in ``.ci/run`` on a clean clone passed with 98.3% of
+lines and 97.7% of branches, every cover point hit (``c_abort_in_double``
+9 times) and 194 of the 207 covergroup bins hit, the nine weighted-fill bins
+among them, and the same 13 excluded. The unit table and the hit
 counts in this section come from the earlier full run and from the runs
 of the added targets described below.
 

@@ -10,12 +10,18 @@ PNR_DIR    := $(BUILD_DIR)/pnr
 PNR_CORES  ?= 3
 PNR_CONFIG := $(CURDIR)/syn/pnr/config.mk
 
-.PHONY: pnr $(addprefix pnr-,$(PNR_UNITS) $(PNR_SIG_PARTS))
+.PHONY: pnr pnr-sig-parts $(addprefix pnr-,$(PNR_UNITS) $(PNR_SIG_PARTS))
 
 # Every unit runs even when one fails, and the check covers them all
 pnr:
 	@$(MAKE) --no-print-directory -k $(addprefix pnr-,$(PNR_UNITS)); \
 	python3 syn/pnr/check.py $(PNR_DIR) $(PNR_UNITS)
+
+# The signature unit's parts, each as its own top, for the case in which the
+# whole unit does not route
+pnr-sig-parts:
+	@$(MAKE) --no-print-directory -k $(addprefix pnr-,$(PNR_SIG_PARTS)); \
+	python3 syn/pnr/check.py $(PNR_DIR) $(PNR_SIG_PARTS)
 
 # $(call pnr_unit,UNIT)
 # Runs the whole flow, then the routed-net and slack report on the final

@@ -9,9 +9,13 @@ compressed patterns over 64-bit AXI4-Stream, with APB registers and a
 safety-manager handshake. The camera build adds an IEEE 1149.1 TAP and 16+16
 tester pins.
 
-This is release 1.0. Both builds carry every feature listed below, and no
-data corruption or hang is known. What is still unmet is in the known
-issues at the end.
+This is release 1.0 with weighted-random fill per chain group added. Both
+builds carry every feature listed below, and no data corruption or hang is
+known. What is still unmet is in the known issues at the end. The later
+features of the requirements that are not built yet are on-chip
+expected-response compare for the stream build, staggered per-partition
+capture, deterministic in-field patterns streamed from flash and ordered
+inter-domain transition capture.
 
 The specification is `doc/interface.rst`. The microarchitecture of each unit
 is in `doc/design_*.rst`, the test plan in `doc/verification.rst` and the
@@ -65,6 +69,11 @@ build.
 - Eight partitions of up to 131,072 scan cells (512 chains of up to 256 cells).
 - Ring generator with 2, 4 or 8 channel injectors, phase shifter to 512 chains,
   seed table with reload every R patterns and toggle-limited low-power fill.
+- Weighted-random fill in LBIST: a 3-bit code per chain group and partition
+  (probability of a one 1/2, 1/4, 3/4, 1/8 or 7/8) from two more XOR
+  networks over the ring, enabled per seed-table entry, so a run can
+  alternate unweighted and weighted phases at its reloads. Weights never act
+  in compression mode.
 - Static, per-pattern and mask-table chain-group X masks, XOR compaction 512
   to 8, fold to 4 or 2 outputs.
 - 64-bit MISR with golden compare, per-partition checkpoints and a fail log of
@@ -118,7 +127,7 @@ cores by default). The sizes are set in `rtl/pkg/wjr_lbist_pkg.sv`. A reduced
 build of two partitions of 128 chains is made with
 `+define+WJR_NUM_PARTITIONS=2` and `+define+WJR_NUM_CHAINS=128`.
 
-The reduced build synthesizes to 84,995 ASAP7 cells (`make synth-gls-top`),
+The reduced build synthesized to 84,995 ASAP7 cells before weighted fill (`make synth-gls-top`),
 more than the 40,000 at which layout is done at reduced size or unit by
 unit and more than a 24 GB machine can lay out whole, so `make pnr` lays out
 each unit of the reduced build as its own top (the Layout section of the
@@ -142,7 +151,7 @@ Each figure was measured by the make target beside it.
 | Low-power fill, scan-in toggle rate at weight 5 and 2 | reported | 15.1% and 31.8% | `make test-lbist-keyon` |
 | Functional clocks back after an abort (stream, software abort mid-shift, and cutting a four-pulse capture train of a 50 MHz domain) | within 64 core cycles | 7.0 and 36.1 core cycles | `make test-top-stream-abort-shift`, `-abort-pulse` |
 | Functional clocks back after a TAP reset | within 64 core cycles | 7.7 core cycles | `make test-cam-tap-reset` |
-| Gate-level reset from an all-X start, both builds (193,580 and 157,927 ASAP7 cells), reset pin low from time zero and high first | every control output known after reset | pass | `make gls-reset` |
+| Gate-level reset from an all-X start, both builds (233,616 and 198,423 ASAP7 cells), reset pin low from time zero and high first | every control output known after reset | pass | `make gls-reset` |
 | Restart from a snapshot while `SNAP_DATA` is read in every cycle | the specification's nine core cycles for the snapshot read | first advance 25 to 26 core cycles after the command with and without reads (the divider phase moves it by a cycle) | `make test-lbist-restart-reads` |
 | Functional clocks back after an abort, clock controller alone | within 64 core cycles | at most 39 core cycles, and 49 with the tester clock stopped | `make test-clk` |
 | First take after a core reset (pin release to the clocks taken) | at most 147 core cycles with functional clocks of 48 MHz and faster (specification) | at most 141 core cycles at 50 MHz, 20 at 480 MHz | `make test-clk` |
@@ -154,13 +163,20 @@ Each figure was measured by the make target beside it.
 | Encoding rate, 1% and 1.5% care bits, 4 and 2 channels | reported | 0% (fewer channel variables than care bits) | `make encoding` |
 | Stuck-at coverage of the fixture core after 16,384 LBIST patterns, capture program `0:4,1:4,2:4,3:4`, kyupy simulation of capture and shift | at least 95% | 98.63% (capture simulation alone 86.69%); 98.71% with the two-pulse program `0:2,1:2,2:2,3:2` | `make faultcov`, `make faultcov FAULTCOV_PROGRAM=0:2,1:2,2:2,3:2` |
 | Launch-on-capture transition coverage of the fixture core, same runs | at least 80% | 89.81% (capture simulation alone 79.29%); 90.05% with the two-pulse program | `make faultcov` |
-| Cells and `fakeregfile_128x64` macros, `wjr_lbist_cc` | reported (the design review budgets 25 macros) | 193,580 cells, 25 macros | `make synth` |
-| Cells and macros, `wjr_lbist_cam` | reported (9 macros budgeted) | 157,927 cells, 9 macros | `make synth` |
-| Worst setup slack before placement, ASAP7 slow corner, `wjr_lbist_cc` | no negative slack | core +548.6 ps, shift +879.8 ps, functional +736.2 ps, no failing endpoint | `make synth` |
-| Worst setup slack before placement, ASAP7 slow corner, `wjr_lbist_cam` | no negative slack | core +350.8 ps, shift from the divider +845.0 ps, shift from the tester clock +7646.8 ps, tester +7896.9 ps, TCK +9674.0 ps, functional +746.2 ps, no failing endpoint | `make synth` |
-| Line and branch coverage of the shipped RTL over every top-level test | at least 90% | 98.3% of lines, 97.8% of branches | `make coverage` |
+| Stuck-at and transition coverage of the fixture core, weighted program (patterns 0 to 8,191 unweighted from seed entry 0, 8,192 to 16,383 weighted from entry 1, codes of `dv/tests/cases/fixture_weights.txt`), capture program `0:4,1:4,2:4,3:4` | at least 95% and 80% (no new target) | 98.63% and 89.82% (capture simulation alone 86.69% and 79.31%); the unweighted program on the same files 98.63% and 89.81% | `make faultcov FAULTCOV_WEIGHTS=dv/tests/cases/fixture_weights.txt FAULTCOV_WEIGHT_ENABLE=2 FAULTCOV_RELOAD=8192` |
+| Separation of the 1,536 scan-in functions (`a`, `b` and `c` of every chain) in the ring's sequence | at least 256 cycles (specification) | every pair at least 256 cycles apart; phase-shifter rows more than 1,024 apart | `make test-slice-tables` |
+| Weighted key-on LBIST, eight partitions, phases alternating at reloads, all five codes, and a run with low-power fill | loads and signatures match the model and the polynomial division; one-density of every group and pair frequency of neighbouring chains within 6 standard deviations | pass on seeds 1 and 2, worst count 4.51 and 4.59 standard deviations | `make test-lbist-weighted` |
+| Restart from a snapshot inside a weighted phase and from the reload that switches phases | later signatures bit for bit | pass on seeds 1 and 2 | `make test-lbist-weighted-restart` |
+| Stream sessions with every weight code and enable programmed | responses of the model without weights | pass on seeds 1 and 2 (8, 4 and 2 channels) | `make test-stream-weighted` |
+| Weights and enables written through the TAP, weighted LBIST run, camera build | signatures and result match the model | pass on seeds 1 and 2 | `make test-cam-weight` |
+| Weight-table writes: reserved codes, partial strobes that would join a reserved code (DR-31), locked writes, first cycle after a core reset | `PSLVERR` and no change as specified | pass on seeds 1 and 2 | `make test-top-weight-regs` |
+| Cells and `fakeregfile_128x64` macros, `wjr_lbist_cc` | reported (the design review budgets 25 macros) | 233,616 cells, 25 macros (193,580 before weighted fill) | `make synth` |
+| Cells and macros, `wjr_lbist_cam` | reported (9 macros budgeted) | 198,423 cells, 9 macros (157,927 before weighted fill) | `make synth` |
+| Worst setup slack before placement, ASAP7 slow corner, `wjr_lbist_cc` | no negative slack | core +679.2 ps, shift +954.8 ps, functional +733.0 ps, no failing endpoint | `make synth` |
+| Worst setup slack before placement, ASAP7 slow corner, `wjr_lbist_cam` | no negative slack | core +329.3 ps, shift from the divider +721.9 ps, shift from the tester clock +7460.5 ps, tester +7896.9 ps, TCK +9684.5 ps, functional +750.7 ps, no failing endpoint | `make synth` |
+| Line and branch coverage of the shipped RTL over every top-level test | at least 90% | 98.3% of lines, 97.7% of branches | `make coverage` |
 | Cover points of the corner cases and the checkpoint walk | every point hit | 5 of 5 | `make coverage` |
-| Covergroup bins | every bin hit or excluded with a reason | 185 of 198 hit, 13 excluded with a reason, none left | `make coverage` |
+| Covergroup bins | every bin hit or excluded with a reason | 194 of 207 hit (the nine weighted-fill bins among them), 13 excluded with a reason, none left | `make coverage` |
 | TAP line and branch coverage over the camera tests | at least 90% | 226 of 229 lines (98.7%), 80 of 80 branches | `make coverage COVERAGE_TESTS='$(CAM_TARGETS)'` |
 | Functional reset of exactly two periods of its clock, 50 MHz domain in each of its four capture pulses, 480 MHz domain in shift and during another train | aborts with `FUNC_RESET` (specification) | 6 of 6 aborted on each of seeds 1 to 6 | `make test-lbist-reset-width` |
 | `CMD.ABORT` swept around the rise of `o_sm_done` at the end of an LBIST run | `INCOMPL` while `o_sm_done` is low at the write, no effect after (specification) | as specified on both seeds, 9 write points each | `make test-lbist-abort-phases` |
@@ -169,13 +185,13 @@ Each figure was measured by the make target beside it.
 | Stream mode at 2 and 4 channels and 240, 120 and 60 MHz shift, 60% source valid, random sink stalls | scoreboard clean, order and exactly-once | pass | `make test-top-stream-modes-c2`, `-c4` |
 | Key-on LBIST at 120 and 60 MHz shift | signatures match the model and the polynomial division | pass | `make test-lbist-keyon-s120`, `-s60` |
 | TAP reset by TRST and by five TMS-high clocks from six state groups during a tester session | outcome as the specification gives it | pass, access in flight performed in 11 of 12 resets | `make test-cam-tap-groups` |
-| Gate-level top-level test, reduced build (84,995 ASAP7 cells, 7 macros), `lbist_single` | passes on the netlist against the reference model and the polynomial division | pass, 163 checks, 11,553 core cycles and 213 shift cycles per 200-cell pattern, the same as the RTL | `make synth-gls-top`, `make gls-top` |
+| Gate-level top-level test, reduced build (84,995 ASAP7 cells, 7 macros), `lbist_single`, on the RTL before weighted fill | passes on the netlist against the reference model and the polynomial division | pass, 163 checks, 11,553 core cycles and 213 shift cycles per 200-cell pattern, the same as the RTL; not run again on the present files | `make synth-gls-top`, `make gls-top` |
 | Mutants | every row killed or proved equivalent, at most two waived | 36 rows: 33 killed, 3 proved equivalent by eqy (M17, M33, M38), none waived, no survivor | `make mutants` |
 | Layout of the reduced build, unit `wjr_regfile` (26,074 cells, no macro, 3,711 um2), earlier run | every net routed, no router DRC, no negative setup or hold slack at WC and BC | pass: 0 unrouted, 0 DRC; core setup +191.4 / +803.9 ps, hold +56.6 / +34.6 ps (WC / BC) | `make pnr-regfile` |
 | Layout, unit `wjr_stream_port` (12,502 cells, 4 macros, 3,017 um2) | as above, and every driven net annotated | pass: 0 unrouted, 0 DRC; shift setup +935.3 / +1321.5 ps, hold +63.2 / +11.4 ps; core setup +640.4 / +1055.0 ps, hold +58.7 / +17.0 ps | `make pnr-stream` |
 | Layout, unit `wjr_fail_collect` (6,968 cells, 1,085 um2) | as above | pass: 0 unrouted, 0 DRC; shift setup +954.9 / +1340.2 ps, hold +21.4 / +28.9 ps; core setup +1071.4 / +1170.0 ps, hold +68.1 / +31.0 ps | `make pnr-collect` |
 | Layout, unit `wjr_seq` (5,497 cells, 782 um2) | as above | pass: 0 unrouted, 0 DRC; shift setup +558.1 / +782.5 ps, hold +29.2 / +24.9 ps; core setup +1365.4 / +1532.1 ps, hold +99.9 / +35.8 ps | `make pnr-seq` |
-| Layout, unit `wjr_partition_slice` (2,794 cells, 426.8 um2) | as above | pass: 0 unrouted, 0 DRC; shift setup +1880.4 / +2218.1 ps, hold +67.2 / +34.9 ps | `make pnr-slice` |
+| Layout, unit `wjr_partition_slice` with weighted fill (3,989 cells, 567.7 um2) | as above | pass: 0 unrouted, 0 DRC; shift setup +1889.5 / +2219.7 ps, hold +42.8 / +33.1 ps | `make pnr-slice` |
 | Layout, unit `wjr_lbist_ctrl` (1,913 cells, 358.3 um2) | as above | pass: 0 unrouted, 0 DRC; core setup +495.0 / +907.6 ps, hold +53.1 / +25.9 ps | `make pnr-ctrl` |
 | Layout, unit `wjr_fail_log` (1,155 cells, 1 macro, 446.2 um2) | as above | pass: 0 unrouted, 0 DRC; core setup +865.8 / +1142.1 ps, hold +57.5 / +18.0 ps | `make pnr-log` |
 | Layout, unit `wjr_clk_ctrl` (1,119 cells, 206.6 um2) | as above | pass: 0 unrouted, 0 DRC; shift setup +640.4 / +1029.1 ps, hold +36.0 / +15.7 ps; core setup +968.9 / +981.8 ps, hold +43.4 / +33.4 ps; functional setup +741.3 / +912.7 ps, hold +23.3 / +23.3 ps (worst of four) | `make pnr-clk` |
@@ -201,7 +217,7 @@ fails and every known weakness. No feature of the release is missing.
 - Both clock controller layouts build their clock trees without insertion delay (`-no_insertion_delay`), and `clkcam` repairs hold after clock tree synthesis with a buffer cap of 50% of its cells instead of the flow's 20%, because its partition gate enables need about 350 ps of hold buffers each. With the flow's cap that repair stopped at 70 ps of hold left.
 - `make synth` times the full netlists before placement with ideal clocks and no wire parasitics. Its port delays (20% of the period as maximum, 5% as minimum) are assumed, since no document states them; `make pnr` uses a hold budget of 25 ps instead, stated in the Synthesis document.
 - The two bits of each OCC take count must reach its synchronizer within one 480 MHz period of each other. OpenSTA has no skew check and the asynchronous clock groups cut these paths, so neither `make synth` nor `make pnr` checks the rule; both SDC files state it.
-- `wjr_lbist_cc` synthesizes to 193,580 ASAP7 cells (`make synth`) against the architecture's estimate of about 50,000. The largest parts are the stream port, the signature unit (snapshot RAMs built from flops), the partition slices and the register file. Each unit over twice its estimate has its reason in the Synthesis document, and the fixes listed there are not made.
+- `wjr_lbist_cc` synthesizes to 233,616 ASAP7 cells (`make synth`) against the architecture's estimate of about 50,000. The largest parts are the stream port, the signature unit (snapshot RAMs built from flops), the partition slices and the register file. Each unit over twice its estimate has its reason in the Synthesis document, and the fixes listed there are not made.
 - `make gls-top` runs the netlist's flops and clock gate on the project's own models (`dv/gls/cells`), because Verilator runs the platform's UDP tables in blocking order, so a flop wired straight to another flop's output can take that flop's new value on the same edge. With the platform's models the netlist ran each LBIST pattern 4 core cycles shorter than the RTL (211 against 213 shift cycles). No target compares the project's models with the platform's tables, and which flops took the early value was not traced cell by cell.
 - `make gls-top` is a two-state run without the design assertions, which the netlist does not contain; unknown values are checked by `make gls-reset` only. It took 53 minutes on a shared host, 46 of them to build the netlist testbench at `-O0`.
 - In `make gls-reset` with the core reset pin low from time zero, `o_part_clk` is unknown for about 7 core cycles after the pin release, while the internal reset still holds, because in a four-state simulation the divider phase becomes known only at its restart after the release. The check therefore counts outputs other than those the reset holds low only from 17 core cycles after the release. Silicon is not affected.
@@ -216,7 +232,8 @@ fails and every known weakness. No feature of the release is missing.
 - The minimum functional reset of two periods of its clock rests on the synchronizer argument in the Clock Controller Design. A two-state simulation has no metastable sample, so `test-lbist-reset-width` shows that the minimum aborts a run, but not that a shorter reset can be missed in silicon. It places the 480 MHz minimum reset in shift and during another domain's train, not inside its own pulse train.
 - The abort phase of the coverage model is taken at the ports. For a protocol error or the run watchdog it is the phase where activity stopped, and an abort just before a first pulse can count as the phase before.
 - A module whose assertions look one edge back (`LOOK_BACK` of `wjr_assert_off`) starts checking one edge late when its first reset lasts a single edge of its clock, because that edge's `$past` value is still the power-up state.
-- `cam_trst_powerup` fails on seed 3, which is not a seed of `make test`: `o_tdo` or `o_tdo_en` is high without TCK when TRST is released before the core reset. By reading the TAP reset path (not confirmed by a run), the cause is the two-state start: where the random initial value of the TAP's internal reset is already low, TRST gives it no falling edge, so the flops that it resets asynchronously keep their random values until TCK runs. A level-sensitive reset in silicon or a four-state simulation does not have this.
+- `cam_trst_powerup` fails on seed 3, which is not a seed of `make test`: `o_tdo` and `o_tdo_en` are high in every core cycle without TCK when TRST is released before the core reset. The cause is the two-state start of Verilator, not the TAP, and runs confirm it. On that seed the random initial value of the TAP's internal reset is already low, so TRST gives it no falling edge and the flops that it resets asynchronously keep their random values. With only that value set high (a probe on a copy), seed 3 passes, and `make test-cam-tap-x` runs the same sequence four-state in Icarus and sees every control output of the TAP known and inactive without TCK. The test stays listed until it passes on seed 3.
+- On seeds where the TAP's internal reset starts low in Verilator (1 and 3 of seeds 1 to 4), the camera testbench also keeps a random pending register access, which the core performs about 44 core cycles after its reset. It was a refused access on both seeds, so no register changed. `cam_trst_powerup` checks registers and session outputs, not `o_tap_req`, so on such seeds its check that no access is made holds by chance. `make test-cam-tap-x` checks the request directly.
 - Mutants M17, M33 and M38 are equivalent to the design, proved by eqy in `make mutants`; the table counts them apart from the waivers, of which there are none. M31 is killed by the four-state ingress run of `make test-stream`. No camera test sets `OVERRUN` (an access started while the previous one is busy), so those two lines of the TAP network are not covered.
 - The four-cycle guard on the tester-clock shift-gate status rests on analysis only, since `test-clk` also passes with a guard of two. A tester clock stopped low holds that status until the loss is detected, which brings the return after an abort at the moment of the stop to an estimated 60 core cycles at 50 MHz (51 measured at worst by `make test-clk`).
 - The ASAP7 branches of the clock gate, clock mux and RAM wrappers are checked by `make synth`, `make gls-reset`, `make gls-top` and `make pnr` only, not by `make lint`, and the `fakeregfile_128x64` enable polarities are assumed. The simulation models of the macro and of the three sequential cells (`dv/gls`) are the project's own, so `make gls-top` checks how the clock-gate cell is wired but not the platform's model of it.
@@ -239,3 +256,10 @@ fails and every known weakness. No feature of the release is missing.
 - The 16-cycle capture window has no margin: every synchronizer hand-over that loses a destination cycle costs 0.35 points of shift efficiency. The done toggle of each slot leaves on the falling edge that ends its last pulse, so that a clock stopped high can never let the shift branch open behind it, and this half functional period per slot took the stream figure from 270 to 271 shift cycles per pattern (94.5%).
 - The dual-clock FIFO does not support a reset of one side alone, and `wjr_sync_pulse` needs its source pulses spaced by at least three destination periods plus one source period.
 - A checkpoint table whose entries of one partition are closer than the specified 16 observation steps may have entries skipped without a compare, as the specification allows, and such a skip is not counted anywhere.
+- The one-density and pair checks of `test-lbist-weighted` count only the run without low-power fill, because a held advance repeats every bit. The pair check covers neighbouring chains in the same shift cycle and one cycle apart; correlation across wider chain distances or more cycles is not measured.
+- The weighted fixture program (`make faultcov FAULTCOV_WEIGHTS=dv/tests/cases/fixture_weights.txt FAULTCOV_WEIGHT_ENABLE=2 FAULTCOV_RELOAD=8192`) adds 12 transition faults (89.82% against 89.81%) and no stuck-at fault, and its transition figure from capture simulation alone (79.31%) stays under 80%. Most of the random-pattern-resistant faults left are in the multiplier's final adder, whose inputs no scan load reaches under the capture program `0:4,1:4,2:4,3:4`.
+- The fixture weight codes were chosen by a kyupy comparison with independent biased random bits that is not in the repository, so the choice cannot be rerun from a clone. Only the measurement of the chosen codes is a make target. Its shift simulation covers the windows of patterns 1 to 1,024, which are unweighted, so no weighted pattern is shift-simulated.
+- No test compares the weighted loads of the slice RTL with the model on the fixture core. `test-faultcov-rtl` checks the fixture RTL's captures of the model's weighted loads against kyupy, and `test-lbist-fixture` runs the unweighted case only. The slice's weighted loads are checked against the model by `test-slice`, `test-lbist-weighted`, `test-lbist-weighted-restart` and `test-cam-weight`.
+- The weighted-phase covergroup bins sample starts and restarts written over APB only, so sessions started through the TAP are not counted, and the bins of codes in use count a start that the configuration check later refuses, as the existing LBIST-start bins do.
+- The weight registers of groups and partitions that the reduced build lacks are checked by `make test-ctrl` (reduced register configuration) only, not by a top-level test.
+- The weighted fill adds 40,036 cells to `wjr_lbist_cc` (`make synth`, 233,616 against 193,580), against the architecture's estimate of about 29,000 for the networks and the selection and 786 register-file flops.
