@@ -2487,8 +2487,11 @@ text and new text, and names the test that must catch it. The script
 ``scripts/mutants.py`` copies the tracked tree for each row, applies the row
 to the copy and runs the row's test there, several rows side by side. A row
 is killed when its test fails through one of its checks, an assertion or its
-cycle watchdog. A failed build and a run past the wall-clock limit are
-reported as such, are no kill, and fail the target. The options
+cycle watchdog. A failed build and a run past the wall-clock limit (1,800 s
+per row, which covers the three builds of ``test-ctrl`` beside seven other
+rows on a loaded host) are reported as such, are no kill, and fail the
+target. The draw can be limited to the lines changed since a git revision
+(``--since``), which is how the rows of weighted fill were drawn. The options
 ``--ids`` and ``--units`` of ``scripts/mutants.py run`` select rows.
 
 A row that has a setup ``dv/mutants/eqy/<id>.eqy`` is proved instead of run.

@@ -390,7 +390,7 @@ def main():
     run_parser.add_argument("--ids", nargs="*", default=[])
     run_parser.add_argument("--units", nargs="*", default=[])
     run_parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
-    run_parser.add_argument("--timeout", type=int, default=900)
+    run_parser.add_argument("--timeout", type=int, default=1800)
     args = parser.parse_args()
     if args.command == "draw":
         draw(args.count, args.units, args.since)
