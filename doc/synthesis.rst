@@ -440,13 +440,13 @@ flow's synthesis step.
 ========== ======================== ========= ======= ============ ==============
 Unit       Top                      Cells     Macros  Port bits    Utilization
 ========== ======================== ========= ======= ============ ==============
-regfile    ``wjr_regfile``          26,074    0       4,556        28%
+regfile    ``wjr_regfile``          26,190    0       4,620        28%
 sig        ``wjr_sig``              24,604    2       2,819        40%
 stream     ``wjr_stream_port``      12,247    4       373          40%
 collect    ``wjr_fail_collect``     6,949     0       539          40%
 seq        ``wjr_seq``              5,497     0       1,249        40%
 slice      ``wjr_partition_slice``  3,989     0       821          40%
-ctrl       ``wjr_lbist_ctrl``       1,913     0       4,224        2%
+ctrl       ``wjr_lbist_ctrl``       1,913     0       4,288        2%
 log        ``wjr_fail_log``         1,155     1       248          25%
 clk        ``wjr_clk_ctrl``         1,119     0       70           40%
 clkcam     ``wjr_clk_ctrl``         1,227     0       70           40%
@@ -584,21 +584,19 @@ The table below gives the figures that ``make pnr-<unit>`` prints for each
 unit: the synthesized cells, the macros, the final area (cells and macros),
 the signal nets, the unrouted nets and the router DRC count. A unit without
 figures had not finished its layout when the table was last updated.
-The figures of regfile are from an earlier run of ``make pnr-regfile``,
-made before the sign-off report counted drivers without parasitics, and its
-net count was not recorded. The run of that unit on the present files was
-not made. The layout of sig did not finish (see `Signature Unit`_).
+The layout of sig did not finish, and its parts are laid out instead (see
+`Signature Unit`_).
 
 ========== ======== ====== ========== ======= ========= ===== =================
 Unit       Cells    Macros Area (um2) Nets    Unrouted  DRC   Result
 ========== ======== ====== ========== ======= ========= ===== =================
-regfile    26,074   0      3,711.3    -       0         0     pass, earlier run
+regfile    26,190   0      3,749.7    25,740  0         0     pass
 sig        24,604   2      -          -       -         -     not routed
 stream     12,502   4      3,017.3    12,908  0         0     pass
 collect    6,968    0      1,084.7    7,442   0         0     pass
 seq        5,497    0      782.0      7,423   0         0     pass
 slice      3,989    0      567.7      4,741   0         0     pass
-ctrl       1,913    0      358.3      2,552   0         0     pass
+ctrl       1,913    0      354.8      2,531   0         0     pass
 log        1,155    1      446.2      1,542   0         0     pass
 clk        1,119    0      206.6      1,327   0         0     pass
 clkcam     1,227    0      240.5      1,547   0         0     pass
@@ -609,12 +607,12 @@ tap        1,377    0      214.0      1,380   0         0     pass
 The worst setup and hold slack of every clock of a unit at each corner
 follows, in picoseconds, one table per unit.
 
-``regfile`` (``wjr_regfile``), measured by ``make pnr-regfile`` in the earlier run:
+``regfile`` (``wjr_regfile``), measured by ``make pnr-regfile``:
 
 =============== ========== ========== ========== ==========
 Clock           Setup WC   Hold WC    Setup BC   Hold BC
 =============== ========== ========== ========== ==========
-``core_clk``    +191.4     +56.6      +803.9     +34.6
+``core_clk``    +273.1     +61.2      +882.6     +38.9
 =============== ========== ========== ========== ==========
 
 ``stream`` (``wjr_stream_port``), measured by ``make pnr-stream``:
@@ -657,7 +655,7 @@ Clock           Setup WC   Hold WC    Setup BC   Hold BC
 =============== ========== ========== ========== ==========
 Clock           Setup WC   Hold WC    Setup BC   Hold BC
 =============== ========== ========== ========== ==========
-``core_clk``    +495.0     +53.1      +907.6     +25.9
+``core_clk``    +479.8     +53.1      +902.3     +25.9
 =============== ========== ========== ========== ==========
 
 ``log`` (``wjr_fail_log``), measured by ``make pnr-log``:
@@ -717,15 +715,17 @@ Signature Unit
 --------------
 
 The signature unit (24,604 cells, two macros) was first laid out whole at
-40% utilization. Its global routing finished with no overflow on any layer,
+40% utilization. The reports of those runs were not kept, so the same
+configuration was run again through global routing to read its congestion
+report. Its global routing finished with no overflow on any layer,
 with M2 and M3 at 40.8% and 37.1% of their derated tracks and M4 to M7
 under 15%. The overflow of its fifth congestion iteration was 9 gcells, 8 of
 them horizontal, in the lower left of the die, where the ports of
 ``i_checkpoint``, ``i_ring_state``, ``i_toggle_state``, ``i_misr`` and
-``o_ckpt_signature`` and the read data of the two macros meet. The detailed
-router then could not clear its violations. Its first pass ended with 6,993
-violations after 76 minutes and its second pass still held 5,178 midway,
-when the run was stopped.
+``o_ckpt_signature`` and the read data of the two macros meet. In the
+earlier runs the detailed router then could not clear its violations. Its
+first pass ended with 6,993 violations after 76 minutes and its second pass
+still held 5,178 midway, when the run was stopped.
 
 At 28% utilization, the figure at which the register file routes, the
 global router again ended with no overflow (M2 32.3%, M3 28.6%), and the
@@ -747,7 +747,26 @@ is not laid out. It holds the checkpoint table views (the valid chain,
 the observability and pattern compares of the 16 entries), the shared fetch
 port of the expected signatures, the clear synchronizer and the snapshot
 count toggles. The paths between the parts and from that logic are timed
-only by the port budgets of the parts.
+only by the port budgets of the parts. The parts give the results below,
+measured by ``make pnr-sigread``, ``make pnr-sigwrite``, ``make pnr-sigwalk``
+and ``make pnr-sigram`` (``make pnr-sig-parts`` runs all four). Every part
+has no unrouted net and no router DRC violation.
+
+========== ================== ====== ========== ====================== ======================
+Part       Top                Cells  Area (um2) Setup WC / BC (ps)     Hold WC / BC (ps)
+========== ================== ====== ========== ====================== ======================
+sigread    ``wjr_snap_read``  1,901  345.2      core +785.4 / +1,031.2 core +28.0 / +25.0
+sigwrite   ``wjr_snap_write`` 626    145.5      shift +2,013.5 /       shift +62.3 / +37.0
+                                                +2,277.2
+sigwalk    ``wjr_ckpt_walk``  1,151  200.1      shift +2,140.6 /       shift +56.8 / +33.7
+                                                +2,334.3
+sigram     ``wjr_ram_1r1w``   14,671 2,108.4    shift +2,493.4 /       shift +72.3 / +45.0,
+                                                +2,970.0, core +687.3  core +101.3 / +34.2
+                                                / +1,169.3
+========== ================== ====== ========== ====================== ======================
+
+The global snapshot RAM of 85 bits by 32 slots takes 14,671 of the unit's
+cells, because it is built from flops with a 32-to-1 read selection.
 
 Limits of the Unit Layout
 -------------------------
