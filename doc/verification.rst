@@ -2485,20 +2485,61 @@ Mutants
 deliberate test bug, a one-line fault of the RTL given by its file, line, old
 text and new text, and names the test that must catch it. The script
 ``scripts/mutants.py`` copies the tracked tree for each row, applies the row
-to the copy and runs the row's test there, several rows side by side. A row
-is killed when its test fails through one of its checks, an assertion or its
-cycle watchdog. A failed build and a run past the wall-clock limit (1,800 s
-per row, which covers the three builds of ``test-ctrl`` beside seven other
-rows on a loaded host) are reported as such, are no kill, and fail the
-target. The draw can be limited to the lines changed since a git revision
-(``--since``), which is how the rows of weighted fill were drawn. The options
-``--ids`` and ``--units`` of ``scripts/mutants.py run`` select rows.
+to the copy and runs the row's full test there with ``make``. The draw can
+be limited to the lines changed since a git revision (``--since``), which is
+how the rows of weighted fill were drawn. The options ``--ids`` and
+``--units`` of ``scripts/mutants.py run`` select rows.
+
+Each test named by a selected row first runs once on an unmutated copy of
+the tree. A row is judged only against a test that passes there. The verdicts
+of a row are listed in the table below.
+
+========================= ==================================================
+Verdict                   Meaning
+========================= ==================================================
+``killed``                The test failed through one of its checks, an
+                          assertion or its cycle watchdog
+``equivalent``            eqy proved the copy equivalent (see below)
+``survived``              The test passed. This fails the target unless the
+                          row is waived
+``build error``           The copy did not build. This is no kill
+``timeout``               The row ran past the wall-clock limit of 1,800 s,
+                          which covers the three builds of ``test-ctrl``
+                          beside seven other rows on a loaded host. This is
+                          no kill
+``unmutated test failed`` The test failed on the unmutated copy, so the row
+                          was not run
+``line gone``             The old text is no longer in its file
+========================= ==================================================
+
+Every verdict but ``killed``, ``equivalent`` and a waived ``survived`` fails
+the target unless the row is listed as a known issue. A run past the limit
+is stopped with all of its processes.
+
+Rows and unmutated runs share the ``--jobs`` slots (all cores for ``make
+mutants``). The longest test starts first, by a table of the CPU time of
+each test in the script, and a row starts once its unmutated run has ended.
+Each ``make`` gets ``-j`` and a load limit ``-l`` of the number of slots, so
+that the testbench builds of the last rows spread over the cores that the
+slots leave free without loading a full host further. The five longest runs
+are printed, and the wall and CPU time of every run is written to
+``build/mutants/times.txt``.
+
+When ccache is installed, every compile of the runner goes through one cache
+in ``build/mutants/ccache`` (Verilator's ``OBJCACHE``, with the folder of the
+copies as ``CCACHE_BASEDIR``). The unmutated runs fill it, so a row only
+recompiles the C++ files that its fault changes and takes the rest, with the
+Verilator runtime, from the cache. Verilator still converts every build in
+full. The cache is keyed by the contents of each C++ file and its headers,
+so an object of the unmutated tree is never used for a changed file. Without
+ccache the runner compiles every row in full and prints a note. ``.ci/run``
+installs ccache.
 
 A row that has a setup ``dv/mutants/eqy/<id>.eqy`` is proved instead of run.
 The script writes the setup with the tracked tree as the gold design and the
-mutated copy as the gate design, runs eqy on it after the test runs, and the
-row passes only when eqy reports the two designs equivalent. Its reason
-stands in the waiver column of the table.
+mutated copy as the gate design and runs eqy on it with two jobs, in a slot
+of its own beside the test runs. The row passes only when eqy reports the
+two designs equivalent. Its reason stands in the waiver column of the table.
 
 Row M21 (the functional-branch line of ``wjr_occ``) left the table because
 its line is gone: the take filter of the OCC rewrote that line, and a row

@@ -17,10 +17,12 @@ import hashlib
 import os
 import re
 import shutil
+import signal
 import subprocess
 import sys
 import tempfile
-from concurrent.futures import ThreadPoolExecutor
+import threading
+import time
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent
@@ -74,6 +76,24 @@ SKIP = re.compile(
     r"import|package|endpackage|`|assert|assume|cover|\.|genvar|function|endfunction)"
 )
 SEED = b"wajir-lbist mutants"
+
+# CPU seconds of one build and run of each test on the unmutated tree, which
+# set the order of the runs, longest first
+TEST_SECONDS = {
+    "test-clk":       365,
+    "test-ctrl":      304,
+    "test-slice":     174,
+    "test-stream":    122,
+    "test-seq":        50,
+    "test-cam-tap":    32,
+    "test-sig":        29,
+    "test-cam-pin":    28,
+    "test-fixture":    26,
+    "test-clk-prims":  12,
+}
+DEFAULT_SECONDS = 100
+EQY_SECONDS     = 110
+EQY_JOBS        = 2
 
 
 def apply_operator(text):
@@ -259,15 +279,20 @@ def locate(lines, row):
     return matches[0] if len(matches) == 1 else None
 
 
-def make_copy(row, work):
-    """Copy of the tracked tree with the row applied, or None if its line is gone."""
-    copy = work / row["id"]
+def copy_tree(name, work):
+    copy = work / name
     if copy.exists():
         shutil.rmtree(copy)
-    for name in tracked_files():
-        target = copy / name
+    for file_name in tracked_files():
+        target = copy / file_name
         target.parent.mkdir(parents=True, exist_ok=True)
-        shutil.copy2(ROOT / name, target)
+        shutil.copy2(ROOT / file_name, target)
+    return copy
+
+
+def make_copy(row, work):
+    """Copy of the tracked tree with the row applied, or None if its line is gone."""
+    copy = copy_tree(row["id"], work)
     path = copy / row["file"]
     if not path.exists():
         return None
@@ -281,57 +306,157 @@ def make_copy(row, work):
     return copy
 
 
+# ============================================================================
+# Builds and runs
+# ============================================================================
+def build_environment(work):
+    """Environment of every make in the copies, with a compiler cache that
+    all copies share when ccache is installed."""
+    env = dict(os.environ)
+    if shutil.which("ccache") is None:
+        return env, False
+    # Paths inside the copies are hashed relative to the compile folder, so
+    # an unchanged C++ file hits across copies. The key is the file and
+    # header contents, so a file that the fault changes always compiles anew.
+    env.update(
+        OBJCACHE="ccache",
+        CCACHE_DIR=str(work / "ccache"),
+        CCACHE_BASEDIR=str(work),
+        CCACHE_NOHASHDIR="1",
+    )
+    return env, True
+
+
+def cache_summary(env):
+    result = subprocess.run(["ccache", "--print-stats"], env=env, capture_output=True, text=True)
+    stats = dict(line.split("\t", 1) for line in result.stdout.splitlines() if "\t" in line)
+    hits = sum(int(stats.get(key, 0)) for key in ("direct_cache_hit", "preprocessed_cache_hit"))
+    return f"ccache: {hits} hits, {stats.get('cache_miss', '?')} misses"
+
+
+def run_command(command, log_path, env, timeout):
+    """Exit code (None after a time-out), wall seconds and CPU seconds of the
+    command and every process it waited for."""
+    start = time.monotonic()
+    with log_path.open("w") as log:
+        process = subprocess.Popen(
+            command, stdout=log, stderr=subprocess.STDOUT, env=env, start_new_session=True
+        )
+    expired = threading.Event()
+
+    # A time-out stops the whole process group, so that no simulation or
+    # compiler of the row runs on beside the next rows.
+    def stop():
+        expired.set()
+        try:
+            os.killpg(process.pid, signal.SIGKILL)
+        except ProcessLookupError:
+            pass
+
+    timer = threading.Timer(timeout, stop)
+    timer.start()
+    _, status, usage = os.wait4(process.pid, 0)
+    timer.cancel()
+    process.returncode = os.waitstatus_to_exitcode(status)
+    wall = time.monotonic() - start
+    cpu = usage.ru_utime + usage.ru_stime
+    return (None if expired.is_set() else process.returncode), wall, cpu
+
+
+def make_test(copy, test, log_path, jobs, env, timeout):
+    # The job count lets the last rows spread over the cores that the pool
+    # leaves free, and the load limit holds each make to one job while the
+    # host is full.
+    command = ["make", f"-j{jobs}", f"-l{jobs}", "--output-sync=target", "-C", str(copy), test]
+    return run_command(command, log_path, env, timeout)
+
+
+def run_base(test, work, jobs, env, timeout):
+    """The test on the unmutated tree, which also fills the compiler cache."""
+    copy = copy_tree(f"base_{test}", work)
+    code, wall, cpu = make_test(copy, test, work / f"base_{test}.log", jobs, env, timeout)
+    verdict = "passed" if code == 0 else ("timeout" if code is None else "failed")
+    return verdict, wall, cpu
+
+
 def prove_one(row, work, jobs, timeout):
     """Equivalence of the tracked tree (gold) and the mutated copy (gate)."""
     copy = make_copy(row, work)
     if copy is None:
-        return row, "line gone", ""
+        return "line gone", 0.0, 0.0
     config = (EQY_DIR / f"{row['id']}.eqy").read_text()
     config = config.replace("{gold}", str(ROOT)).replace("{gate}", str(copy))
     config_path = work / f"{row['id']}.eqy"
     config_path.write_text(config)
-    env = dict(os.environ, TMPDIR="/tmp")
+    command = ["eqy", "-f", "-j", str(jobs), "-d", str(work / f"{row['id']}_eqy"), str(config_path)]
+    log_path = work / f"{row['id']}_eqy.log"
     try:
-        result = subprocess.run(
-            ["eqy", "-f", "-j", str(jobs), "-d", str(work / f"{row['id']}_eqy"), str(config_path)],
-            capture_output=True,
-            text=True,
-            timeout=timeout,
-            env=env,
-        )
-    except subprocess.TimeoutExpired:
-        return row, "eqy timeout", ""
+        code, wall, cpu = run_command(command, log_path, dict(os.environ, TMPDIR="/tmp"), timeout)
     except OSError as error:
-        return row, f"eqy error ({error})", ""
-    log = result.stdout + result.stderr
-    (work / f"{row['id']}_eqy.log").write_text(log)
-    if result.returncode == 0 and "DONE (PASS" in log:
-        return row, "equivalent", log
+        return f"eqy error ({error})", 0.0, 0.0
+    if code is None:
+        return "eqy timeout", wall, cpu
+    log = log_path.read_text(errors="replace")
+    if code == 0 and "DONE (PASS" in log:
+        return "equivalent", wall, cpu
     if "DONE (FAIL" in log:
-        return row, "not equivalent", log
-    return row, "eqy error", log
+        return "not equivalent", wall, cpu
+    return "eqy error", wall, cpu
 
 
-def run_one(row, work, timeout):
+def run_one(row, work, jobs, env, timeout):
     copy = make_copy(row, work)
     if copy is None:
-        return row, "line gone", ""
-    try:
-        result = subprocess.run(
-            ["make", "-C", str(copy), row["test"]],
-            capture_output=True,
-            text=True,
-            timeout=timeout,
-        )
-    except subprocess.TimeoutExpired:
-        return row, "timeout", ""
-    log = result.stdout + result.stderr
-    (work / f"{row['id']}.log").write_text(log)
-    if result.returncode == 0:
-        return row, "survived", log
+        return "line gone", 0.0, 0.0
+    log_path = work / f"{row['id']}.log"
+    code, wall, cpu = make_test(copy, row["test"], log_path, jobs, env, timeout)
+    if code is None:
+        return "timeout", wall, cpu
+    log = log_path.read_text(errors="replace")
+    if code == 0:
+        return "survived", wall, cpu
     if "Exiting due to" in log or ": error:" in log:
-        return row, "build error", log
-    return row, "killed", log
+        return "build error", wall, cpu
+    return "killed", wall, cpu
+
+
+def run_longest_first(tasks, jobs, finished):
+    """Runs the tasks on jobs threads. Each task is a dict with its name,
+    expected seconds, function and the name of the task it waits for (or
+    None). The longest ready task starts first, and finished(task, result)
+    is called, one at a time, as each task ends."""
+    condition = threading.Condition()
+    queue = list(tasks)
+    done = set()
+
+    def ready():
+        waiting = [task for task in queue if task["after"] is None or task["after"] in done]
+        return max(waiting, key=lambda task: task["seconds"]) if waiting else None
+
+    def worker():
+        while True:
+            with condition:
+                task = ready()
+                while task is None and queue:
+                    condition.wait()
+                    task = ready()
+                if task is None:
+                    return
+                queue.remove(task)
+            try:
+                result = task["function"]()
+            except Exception as error:  # reported as the task's verdict
+                result = (f"runner error ({error})", 0.0, 0.0)
+            with condition:
+                finished(task, result)
+                done.add(task["name"])
+                condition.notify_all()
+
+    threads = [threading.Thread(target=worker) for _ in range(max(1, jobs))]
+    for thread in threads:
+        thread.start()
+    for thread in threads:
+        thread.join()
 
 
 def run(ids, units, jobs, timeout):
@@ -345,12 +470,20 @@ def run(ids, units, jobs, timeout):
         return 1
     work = ROOT / "build" / "mutants"
     work.mkdir(parents=True, exist_ok=True)
-    # A row with an eqy setup is proved rather than run, one proof at a time
-    # with all job slots, after the test runs.
+    env, cached = build_environment(work)
+    if cached:
+        subprocess.run(["ccache", "--zero-stats"], env=env, capture_output=True)
+    else:
+        print("ccache not found: every row compiles its testbench in full", flush=True)
+
+    # A row with an eqy setup is proved rather than run
     proved = [row for row in rows if (EQY_DIR / f"{row['id']}.eqy").exists()]
     tested = [row for row in rows if row not in proved]
+    tests = sorted({row["test"] for row in tested})
     counts = {}
     failures = 0
+    bases = {}
+    times = []
 
     def report(row, verdict):
         nonlocal failures
@@ -366,12 +499,61 @@ def run(ids, units, jobs, timeout):
         test = "eqy" if row in proved else row["test"]
         print(f"{row['id']} {row['unit']:7s} {test:14s} {verdict}{note}", flush=True)
 
-    with ThreadPoolExecutor(max_workers=jobs) as pool:
-        for row, verdict, _ in pool.map(lambda r: run_one(r, work, timeout), tested):
-            report(row, verdict)
-    for row in proved:
-        row, verdict, _ = prove_one(row, work, jobs, timeout)
-        report(row, verdict)
+    # A row is judged only against a test that passes on the unmutated tree
+    def tested_row(row):
+        if bases[row["test"]] != "passed":
+            return "unmutated test failed", 0.0, 0.0
+        return run_one(row, work, jobs, env, timeout)
+
+    def finished(task, result):
+        verdict, wall, cpu = result
+        times.append((wall, cpu, task["name"], verdict))
+        if "row" in task:
+            report(task["row"], verdict)
+        else:
+            bases[task["test"]] = verdict
+
+    # Unmutated runs first, then the rows of each test, longest first
+    tasks = [
+        {
+            "name": f"base {test}",
+            "test": test,
+            "seconds": TEST_SECONDS.get(test, DEFAULT_SECONDS),
+            "after": None,
+            "function": lambda test=test: run_base(test, work, jobs, env, timeout),
+        }
+        for test in tests
+    ]
+    tasks += [
+        {
+            "name": row["id"],
+            "row": row,
+            "seconds": TEST_SECONDS.get(row["test"], DEFAULT_SECONDS),
+            "after": f"base {row['test']}",
+            "function": lambda row=row: tested_row(row),
+        }
+        for row in tested
+    ]
+    tasks += [
+        {
+            "name": row["id"],
+            "row": row,
+            "seconds": EQY_SECONDS,
+            "after": None,
+            "function": lambda row=row: prove_one(row, work, EQY_JOBS, timeout),
+        }
+        for row in proved
+    ]
+    run_longest_first(tasks, jobs, finished)
+
+    with (work / "times.txt").open("w") as handle:
+        for wall, cpu, name, verdict in sorted(times, reverse=True):
+            handle.write(f"{wall:8.1f} {cpu:8.1f}  {name}  {verdict}\n")
+    print("Longest runs (wall s, CPU s):")
+    for wall, cpu, name, _ in sorted(times, reverse=True)[:5]:
+        print(f"{wall:8.0f} {cpu:8.0f}  {name}")
+    if cached:
+        print(cache_summary(env))
     print("mutants: " + ", ".join(f"{counts[key]} {key}" for key in sorted(counts)))
     print(f"{failures} of {len(rows)} mutants neither killed, proved equivalent, waived nor"
           " listed as known issues")
