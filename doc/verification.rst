@@ -2531,9 +2531,11 @@ copies as ``CCACHE_BASEDIR``). The unmutated runs fill it, so a row only
 recompiles the C++ files that its fault changes and takes the rest, with the
 Verilator runtime, from the cache. Verilator still converts every build in
 full. The cache is keyed by the contents of each C++ file and its headers,
-so an object of the unmutated tree is never used for a changed file. Without
-ccache the runner compiles every row in full and prints a note. ``.ci/run``
-installs ccache.
+so an object of the unmutated tree is never used for a changed file. The
+object files and binaries of ``test-ctrl`` for M01, built through a cache
+filled from the unmutated tree, were byte for byte the same as those of a
+build of the same copy without ccache. Without ccache the runner compiles
+every row in full and prints a note. ``.ci/run`` installs ccache.
 
 A row that has a setup ``dv/mutants/eqy/<id>.eqy`` is proved instead of run.
 The script writes the setup with the tracked tree as the gold design and the
@@ -2653,6 +2655,46 @@ M38    eqy              Equivalent
 
 The proofs took 4 s (M17), 106 s (M33) and 111 s (M38), and the eight
 stream rows 11 minutes with two rows at a time.
+
+Run time
+--------
+
+``make mutants MUTANT_JOBS=2`` ran the whole table in one run on the shared
+host while a layout run used six of its eight cores (load average 12 to
+14). It killed 41 rows and proved 3 equivalent, in 2,173 s of wall time and
+4,183 s of CPU time, of which 1,158 s went to the ten unmutated runs. ccache
+reported 1,141 hits and 348 misses. With two slots on that host each
+``make`` mostly ran one job at a time, so a row's wall time is close to its
+CPU time. The run on eight idle cores was not measured. Its CPU time over
+eight cores gives a lower bound of 523 s.
+
+The table below compares ten rows, one of each test, with the previous
+runner, which ran each row serially with no cache. Those rows were run one
+at a time with ``scripts/mutants.py run --jobs 1 --ids <row>`` on the same
+loaded host. CPU time is user and system time of the row's ``make`` and
+everything it started.
+
+====== ================== ============ =========== ============ ===========
+Row    Test               Before wall  Before CPU  After wall   After CPU
+====== ================== ============ =========== ============ ===========
+M01    ``test-ctrl``      191 s        287 s       156 s        153 s
+M05    ``test-clk``       220 s        316 s       189 s        188 s
+M41    ``test-slice``     99 s         110 s       135 s        137 s
+M06    ``test-stream``    90 s         131 s       27 s         23 s
+M02    ``test-seq``       32 s         56 s        10 s         9 s
+M35    ``test-cam-tap``   0.5 s        0.5 s       0.6 s        0.4 s
+M32    ``test-sig``       21 s         34 s        10 s         9 s
+M36    ``test-cam-pin``   16 s         26 s        9 s          8 s
+M39    ``test-fixture``   17 s         29 s        10 s         9 s
+M22    ``test-clk-prims`` 7 s          12 s        4 s          4 s
+====== ================== ============ =========== ============ ===========
+
+The 14 rows of ``test-ctrl`` took 133 s to 153 s of CPU time each. Verilator
+joins the C++ of each ``test-ctrl`` and ``test-clk`` build into two files
+(one per build job), so a fault there still recompiles about half of each
+model. M41 took more CPU time than before because ``make -j`` builds both
+testbenches of ``test-slice`` before the failing run of the first ends the
+target, while a serial ``make`` stops before the second build.
 
 Faults planted for single checks
 --------------------------------
