@@ -360,7 +360,8 @@ def run_command(command, log_path, env, timeout):
     process.returncode = os.waitstatus_to_exitcode(status)
     wall = time.monotonic() - start
     cpu = usage.ru_utime + usage.ru_stime
-    return (None if expired.is_set() else process.returncode), wall, cpu
+    timed_out = expired.is_set() and os.WIFSIGNALED(status)
+    return (None if timed_out else process.returncode), wall, cpu
 
 
 def make_test(copy, test, log_path, jobs, env, timeout):
