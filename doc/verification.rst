@@ -1017,6 +1017,144 @@ tables, and only the scan-in statistics failed, in every partition. The
 worst pair of two 1/4 chains lay 18.7 standard deviations from its
 expectation and the worst count 32.1.
 
+Tests against broken copies
+---------------------------
+
+Each weighted-fill test was also run against copies of the tracked tree in
+which one small edit breaks the part of the feature that the test covers.
+These are deliberate test bugs, applied to copies outside the repository,
+and none of them is a switch in the design. Each copy was built on its own,
+and only the named test was run in it with ``make -j2``, on the seeds of its
+make target. A build error or a wall-clock time-out would have counted as no
+result. The copies for ``test-top-weight-regs`` and ``test-cam-weight`` were
+compiled without C++ optimization (``OPT_FAST``, ``OPT_SLOW`` and
+``OPT_GLOBAL`` set to ``-O0``) to shorten the build, which changes only the
+speed of the simulation. The edits and outcomes are given in the table
+below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 40 16 30
+
+   * - Copy
+     - Edit
+     - Test
+     - Outcome
+   * - No weighting
+     - ``rtl/top/wjr_lbist_core.sv``, old ``assign weight_on  = (cfg.mode ==
+       MODE_LBIST) & cfg.weight_enable[seed_ptr];``, new ``assign weight_on  =
+       1'b0;``
+     - ``test-lbist-weighted``
+     - Fail on seeds 1 and 2, 2,080 of 13,430 checks each (loads, captures,
+       signatures, result and the one-density counts, worst 311.7 standard
+       deviations). No assertion.
+   * - Neighbour ``b``
+     - ``rtl/pkg/wjr_lbist_tables_pkg.sv`` and ``doc/gen/tables.json``, row
+       ``x`` of ``WEIGHT_B_TAPS`` replaced by row ``x+1`` of ``PS_TAPS`` (row
+       511 by row 0), so ``b`` of chain ``x`` is ``a`` of chain ``x+1``. Row
+       0, for example, old ``'{20, 35, 48}``, new ``'{5, 59, 62}``.
+     - ``test-lbist-weighted``
+     - Fail on seeds 1 and 2, 8 of 13,430 checks each, one pair count per
+       partition (pairs in the same shift cycle, worst 26.6 and 25.8 standard
+       deviations). Every load, capture and signature matched the model, which
+       reads the same table. No assertion.
+   * - Neighbour ``b``
+     - As above.
+     - ``test-slice-tables``
+     - Fail, 512 function pairs closer than 256 cycles (``a[x+1]`` and
+       ``b[x]`` 0 cycles apart).
+   * - Codes 1 and 2 swapped
+     - ``rtl/slice/wjr_weight_fill.sv``, two lines. Old ``WEIGHT_QUARTER:
+       select_nxt[group][SEL_AND_B] = 1'b1;``, new ``... [SEL_OR_B] ...``, and
+       old ``WEIGHT_THREE_QUARTER: select_nxt[group][SEL_OR_B] = 1'b1;``, new
+       ``... [SEL_AND_B] ...``.
+     - ``test-lbist-weighted``
+     - Fail on seeds 1 and 2, 2,080 of 13,430 checks each (loads, captures,
+       signatures, result and one-density counts, worst 315.6 standard
+       deviations). No assertion.
+   * - Enable of entry 0 after a restart
+     - ``rtl/top/wjr_lbist_core.sv``, old ``cfg.weight_enable[seed_ptr]``, new
+       ``cfg.weight_enable[seq_restart ? '0 : seed_ptr]`` in the ``weight_on``
+       line.
+     - ``test-lbist-weighted-restart``
+     - Fail on seeds 1 and 2. The uninterrupted run passed, and both restarts
+       failed on loads, captures, snapshots, fail records, signatures and
+       result, 268 of 2,998 checks on seed 1 and 270 of 2,806 on seed 2. No
+       assertion.
+   * - Weights in compression mode
+     - ``rtl/top/wjr_lbist_core.sv``, old ``assign weight_on  = (cfg.mode ==
+       MODE_LBIST) & cfg.weight_enable[seed_ptr];``, new ``assign weight_on  =
+       cfg.weight_enable[seed_ptr];``
+     - ``test-stream-weighted``
+     - Fail on seeds 1 and 2 through the slice assertion
+       ``a_no_weight_with_channels``, which stopped each run at the error
+       limit of 1,000. The same binary run again with the limit raised failed
+       78 of 209 checks of the test on both seeds (loads, captures,
+       responses and signatures).
+   * - Reserved check on the write data
+     - ``rtl/ctrl/wjr_reg_access.sv``, old ``reserved_r  <=
+       weight_refused(i_apb_paddr, setup_merged);``, new ``reserved_r  <=
+       weight_refused(i_apb_paddr, i_apb_pwdata);``
+     - ``test-top-weight-regs``
+     - Fail on seeds 1 and 2. The DR-31 write of byte 0 completed without
+       ``PSLVERR`` and stored code 101, then random partial writes were
+       refused for codes in lanes whose strobe was low. The register-file
+       assertion ``a_weight_legal`` followed and stopped seed 1 at the error
+       limit, and seed 2 ended with 27 of 761 checks failed.
+   * - Locked write stored
+     - ``rtl/ctrl/wjr_reg_access.sv``, old ``assign apb_write_fire =
+       access_done & write_r & ~access_error;``, new ``assign apb_write_fire =
+       access_done & write_r & (~access_error | (locked_write &
+       is_weight(addr_r) & ~reserved_r));``, so a locked ``WEIGHT`` write
+       still gives ``PSLVERR`` and ``LOCKED_WRITE`` but is stored.
+     - ``test-top-weight-regs``
+     - Fail on seeds 1 and 2, 2 of 761 checks each (the read-back of the word
+       during and after the session) and the register-file assertion
+       ``a_locked_stable``. The signatures of the unweighted run still
+       matched.
+   * - First write after a core reset lost
+     - ``rtl/ctrl/wjr_regfile.sv``, the configuration flops take a reset
+       delayed by one cycle. Old ``if (!i_rst_n) begin`` in the
+       configuration-write block, new ``if (!cfg_rst_n_r) begin``, with
+       ``logic cfg_rst_n_r;`` and ``always_ff @(posedge i_clk) cfg_rst_n_r <=
+       i_rst_n;`` added above it.
+     - ``test-top-weight-regs``
+     - Fail on seeds 1 and 2, 2 of 761 checks each. The ``WEIGHT`` word and
+       ``WEIGHT_ENABLE`` written in the first cycle after a core reset read
+       zero. No assertion.
+   * - TAP writes to ``WEIGHT`` dropped
+     - ``rtl/ctrl/wjr_reg_access.sv``, old ``assign o_wr_fire        =
+       apb_write_fire | (tap_go & tap_write_r & ~tap_error);``, new ``assign
+       o_wr_fire        = apb_write_fire | (tap_go & tap_write_r & ~tap_error
+       & ~is_weight(tap_addr_r));``
+     - ``test-cam-weight``
+     - Fail on seeds 1 and 2, 59 of 309 checks on seed 1 and 104 of 315 on
+       seed 2. Every nonzero ``WEIGHT`` word read zero through the TAP and
+       over APB, and the weighted loads, captures, signatures, result and
+       code densities differed from the model. No assertion.
+   * - Code 3 decoded as code 1
+     - ``rtl/slice/wjr_weight_fill.sv``, old ``WEIGHT_EIGHTH:
+       select_nxt[group][SEL_AND_BC] = 1'b1;``, new ``WEIGHT_EIGHTH:
+       select_nxt[group][SEL_AND_B] = 1'b1;``
+     - ``test-slice``
+     - Fail. ``test-slice-tables`` and ``test-slice-lint`` passed and
+       ``test-slice-512`` failed 2,149 of 51,654 checks. Make stopped there,
+       and ``test-slice-128`` run on its own failed 1,994 of 51,635. The first
+       20 errors of each, which the testbench prints, are weighted scan-in
+       bits of code-3 chains against the model.
+
+The neighbour-``b`` copy passes every comparison with the model in
+``test-lbist-weighted``, because the model and the RTL read the same
+constant table, and only the pair counts of the scan-in statistics catch it.
+``make test-slice-tables`` catches the same table before any simulation.
+The copy that weights compression loads is caught first by a design
+assertion of the partition slice, and the raised error limit shows that the
+checks of ``test-stream-weighted`` catch it as well. In the locked-write copy
+the signatures of the session still match, because that run is unweighted
+and a code acts only through its enable bit. The read-back of the word
+during the session is the check of ``test-top-weight-regs`` that catches
+this fault. No test passed on its broken copy.
+
 Stream mode
 ===========
 
