@@ -283,8 +283,9 @@ merged word holds a code of 5 to 7. The steps are listed below.
    ``STATUS.BUSY`` reads high a full, a partial and a reserved-code write to
    one ``WEIGHT`` word and a full and a partial write to ``WEIGHT_ENABLE``
    must each give ``PSLVERR`` and set ``ERROR.LOCKED_WRITE``. The run must
-   then pass with the model's signatures, so a locked write that took effect
-   in the design would also show there.
+   then pass with the model's signatures, so a locked ``WEIGHT_ENABLE`` write
+   that took effect would also show there. The run is unweighted, so a locked
+   ``WEIGHT`` write that took effect shows only in the read-back.
 7. Core resets with an APB transfer held in its access phase across the
    release, so that it completes in the first cycle in which ``PREADY`` reads
    high. A partial write there is merged with the reset value zero (bits 8:6
