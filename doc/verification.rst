@@ -1707,14 +1707,26 @@ which is every file of the two build lists except the fixture core, and the
 cover points and covergroups of the test plan. It runs in CI after ``make
 test``. It builds the central-compute and the camera testbench once each
 with Verilator line and user coverage under ``build/coverage``, split and
-compiled side by side as in ``make test``, and at C++ optimization ``-O1``.
-It then runs every target of ``make test`` whose binary is one of the two
-testbenches once on seed 1, each as its own job (``COVERAGE_JOBS``, by
-default ``TEST_JOBS``), and merges the data files of the passing runs with
+compiled side by side as in ``make test``. The model code is compiled at
+``-O1`` and the code that runs once at start-up at ``-O0``. It then runs
+every target of ``make test`` whose binary is one of the two testbenches
+once on seed 1, each as its own job (``COVERAGE_JOBS``, by default
+``TEST_JOBS``), and merges the data files of the passing runs with
 ``verilator_coverage``. The runs keep their own options and checks, and
 they read the fault-coverage case and the camera cube sets from the build
-folder of ``make test``. The testbench, the reference model and the fixture
-core are compiled without coverage points.
+folder of ``make test``.
+
+The targets are started longest first, in the order of the run times that
+``make test`` and the previous coverage run left in the build folder (the
+longest seed of each target). Targets without a time follow by name. The
+testbench of the longest run is therefore built first, and no long run is
+left to start at the end.
+
+The testbench, the reference model and the fixture core are compiled
+without coverage points. The cover modules of ``dv/coverage`` are compiled
+without line and branch points, because the report reads those of the
+shipped RTL alone. Their cover statements and covergroup bins are still
+counted.
 
 Measures
 --------

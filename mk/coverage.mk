@@ -23,8 +23,9 @@ COVERAGE_CAM_ONLY := dv/coverage/wjr_cov_tap_fsm.sv dv/coverage/wjr_cov_tb_cam.s
 COVERAGE_CC_ONLY  := dv/coverage/wjr_cov_tb_cc.sv dv/coverage/wjr_cov_stream.sv
 
 # Block and branch points of the RTL, and the cover points bound into it. The
-# C++ is built at low optimization, because the build takes far longer than
-# a run.
+# C++ is built at low optimization, because the two builds take twice the CPU
+# time of all runs together. The model code stays at -O1, because at -O0 the
+# runs take seven to twelve times as long.
 COVERAGE_VFLAGS    := --coverage-line --coverage-user -Idv/coverage $(COVERAGE_VLT)
 COVERAGE_MAKE_ARGS := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 
@@ -45,6 +46,16 @@ COVERAGE_SEEDS   := TOP_SEEDS=1 TOP_STREAM_SEEDS=1 TOP_REG_SEEDS=1 LBIST_SEEDS=1
 COVERAGE_INPUTS  := FAULTCOV_BUILD=$(BUILD_DIR)/faultcov CAM_PATTERNS=$(BUILD_DIR)/cam/patterns
 COVERAGE_TESTS    = $(foreach target,$(sort $(TEST_TARGETS) $(TEST_KNOWN_ISSUES)),$(if \
                       $(filter $(TOP_BIN) $(CAM_BINARY),$(SIM_BINARY_$(target))),$(target)))
+
+# Longest runs first, by the run times that make test and the last coverage
+# run left (the longest seed of each target), then the targets without a
+# time by name. Make starts the goals in this order, so the testbench of the
+# longest run is built first and no long run is left to start last.
+COVERAGE_TIMED    = $(shell cat $(BUILD_DIR)/runs/*.time $(COVERAGE_DIR)/runs/*.time 2>/dev/null \
+                      | sed 's@/seed[0-9]*$$@@; s@-runs$$@@' | sort -k1,1nr \
+                      | awk '!seen[$$2]++ { print $$2 }')
+COVERAGE_ORDER    = $(filter $(COVERAGE_TESTS),$(COVERAGE_TIMED)) \
+                    $(filter-out $(COVERAGE_TIMED),$(COVERAGE_TESTS))
 
 .PHONY: coverage coverage-report
 
@@ -92,7 +103,7 @@ coverage:
 	nice -n 10 $(MAKE) --no-print-directory --output-sync=target -k -j$(COVERAGE_JOBS) \
 	  COVERAGE_RUN=1 BUILD_DIR=$(COVERAGE_DIR) COVERAGE_DIR=$(COVERAGE_DIR) $(COVERAGE_SEEDS) \
 	  $(COVERAGE_INPUTS) \
-	  $(COVERAGE_TESTS) 2>&1 | tee $(COVERAGE_DIR)/runs.log; \
+	  $(COVERAGE_ORDER) 2>&1 | tee $(COVERAGE_DIR)/runs.log; \
 	runs_status=$${PIPESTATUS[0]}; \
 	$(MAKE) --no-print-directory coverage-report; report_status=$$?; \
 	echo "coverage wall time: $$(( $$(date +%s) - start )) s"; \
