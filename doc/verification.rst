@@ -2121,6 +2121,77 @@ first advance after a capture window        and ``stream_egress_full`` with
                                             the sink stopped at a window close
 =========================================== ==================================
 
+Run time
+--------
+
+The two instrumented builds take most of the time of ``make coverage``, and
+the runs are short. The figures in the table below were measured with
+``COVERAGE_JOBS=2`` on the shared machine, whose other jobs held the load
+average at 11 to 16 on eight cores, so the CPU times are the figures to
+compare. Each build was made alone, and the runs, merge and report were
+then timed by ``make coverage`` with both binaries in place. These figures
+were taken before the changes described in this section.
+
+================================ ========== ==========
+Step                             Wall time  CPU time
+================================ ========== ==========
+Central-compute build, Verilator 129 s      131 s
+Central-compute build, C++       453 s      783 s
+Camera build, Verilator          61 s       62 s
+Camera build, C++                251 s      445 s
+78 runs (longest 47 s)           412 s      705 s
+Merge                            0.9 s      0.8 s
+Report                           0.3 s      0.2 s
+================================ ========== ==========
+
+The C++ of each build is compiled in the job slots of the calling make, one
+file per job. The changes in the table below were measured against this
+state. The merge and the report take about a second, so they were left as
+they are.
+
+================================== =========================================== ==========
+Change                             Measured                                    Outcome
+================================== =========================================== ==========
+All C++ at ``-O0``                 Central-compute C++ 783 s to 453 s of CPU   Not taken
+                                   time, but six runs took 7 to 13 times as
+                                   long (``lbist_abort_phases`` 14 s to 116 s)
+Model code at ``-O2``              The first 39 central-compute files took     Not taken
+                                   1.95 times the CPU time of ``-O1`` (743 s
+                                   against 381 s). The runs were not timed.
+Cover modules without line and     Central-compute C++ source 141.4 MB to      Taken
+branch points                      134.8 MB, CPU time of the eight longest
+                                   central-compute runs 236.8 s to 228.7 s
+                                   (the same runs on both binaries, side by
+                                   side), reports of those runs identical
+Longest runs first                 Not timed alone, because it changes only    Taken
+                                   the order of the goals
+================================== =========================================== ==========
+
+With cover-module points off, the central-compute build took 937 s of CPU
+time against 914 s, which is within the spread of the shared machine. The
+time that Verilator alone took for the same work rose from 131 s to 147 s
+over the same period.
+
+After these changes, ``make coverage COVERAGE_JOBS=4`` was run whole, with
+the build folders of both testbenches removed. It passed in 1,549 s of wall
+time and 2,681 s of CPU time, under a load average of 8 to 22 (15.6 on
+average) on eight cores from other jobs. Verilator took 572 s of wall time
+and 217 s of CPU time for the central-compute testbench, against 129 s and
+131 s before, so this run measures the load of the machine rather than the
+target, and the saving on eight idle cores is not measured. Its report
+equals that of the run before the changes in every figure. The table below
+gives both.
+
+==================== ========================= =========================
+Figure               Before                    After
+==================== ========================= =========================
+Lines                2909/2959 (98.3%)         2909/2959 (98.3%)
+Branches             799/818 (97.7%)           799/818 (97.7%)
+Cover points         5 of 5 hit                5 of 5 hit
+Covergroup bins      194 hit, 13 excluded      194 hit, 13 excluded
+                     of 207                    of 207
+==================== ========================= =========================
+
 Fixture core at the top level
 =============================
 

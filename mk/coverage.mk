@@ -25,7 +25,7 @@ COVERAGE_CC_ONLY  := dv/coverage/wjr_cov_tb_cc.sv dv/coverage/wjr_cov_stream.sv
 # Block and branch points of the RTL, and the cover points bound into it. The
 # C++ is built at low optimization, because the two builds take twice the CPU
 # time of all runs together. The model code stays at -O1, because at -O0 the
-# runs take seven to twelve times as long.
+# runs take seven to thirteen times as long.
 COVERAGE_VFLAGS    := --coverage-line --coverage-user -Idv/coverage $(COVERAGE_VLT)
 COVERAGE_MAKE_ARGS := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 
