@@ -6,6 +6,7 @@ SHELL := /bin/bash
 
 TEST_TARGETS      :=
 TEST_KNOWN_ISSUES :=
+TEST_BUILDS       :=
 
 include mk/common.mk
 include $(filter-out mk/common.mk,$(sort $(wildcard mk/*.mk)))
@@ -39,9 +40,20 @@ lint:
 # ============================================================================
 # Every target runs even after a failure, side by side, and the known issues
 # never fail the target. A target listed in both runs as a known issue.
+#
+# make -j starts the goals in the order given. The testbench builds that
+# gate most runs go first, then the targets of the longest runs, longest
+# first, so that no long run is left alone at the end.
+TEST_LONG := test-top-clock-reset test-lbist-weighted test-top-stream-egress-step \
+             test-top-stream-timeout-phases test-lbist-keyon-s60 test-top-stream-egress-last \
+             test-top-clock-race test-lbist-keyon-s120 test-lbist-weighted-restart \
+             test-top-stream-eight-s60 test-top-stream-eight-s120 test-cam-tap-groups
+TEST_ORDER = $(TEST_BUILDS) $(filter $(TEST_TARGETS),$(TEST_LONG)) \
+             $(filter-out $(TEST_LONG),$(TEST_TARGETS))
+
 test:
 	@$(MAKE) --no-print-directory --output-sync=target -k -j$(TEST_JOBS) \
-	  $(filter-out $(TEST_KNOWN_ISSUES),$(TEST_TARGETS)); \
+	  $(filter-out $(TEST_KNOWN_ISSUES),$(TEST_ORDER)); \
 	status=$$?; \
 	if [ -n "$(strip $(TEST_KNOWN_ISSUES))" ]; then \
 	  $(MAKE) --no-print-directory --output-sync=target -k -j$(TEST_JOBS) $(TEST_KNOWN_ISSUES) \

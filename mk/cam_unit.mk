@@ -20,7 +20,7 @@ PIN_RTL   := rtl/pkg/wjr_lbist_pkg.sv \
 IVERILOG ?= iverilog
 VVP      ?= vvp
 
-CAM_UNIT_VFLAGS := --binary --timing --assert --timescale 1ps/1ps -j 2 \
+CAM_UNIT_VFLAGS := $(TB_CC_FLAGS) --assert --timescale 1ps/1ps -j 2 \
                    --x-assign unique --x-initial unique \
                    -Wno-fatal -Wno-lint -Wno-style
 
@@ -79,6 +79,7 @@ $(TAP_TB): $(TAP_RTL) dv/unit/tap/wjr_tap_tb.sv rtl/tap.f mk/cam_unit.mk
 	$(VERILATOR) $(CAM_UNIT_VFLAGS) --top-module wjr_tap_tb -Mdir $(TAP_BUILD)/obj \
 	  $(TAP_RTL) dv/unit/tap/wjr_tap_tb.sv > $(TAP_BUILD)/build.log 2>&1 \
 	  || { tail -n 30 $(TAP_BUILD)/build.log; exit 1; }
+	+@$(call tb_make,$(TAP_BUILD)/obj,Vwjr_tap_tb,)
 
 # ============================================================================
 # Pin router
@@ -95,3 +96,4 @@ $(PIN_TB): $(PIN_RTL) dv/unit/pin/wjr_pin_tb.sv rtl/pin.f mk/cam_unit.mk
 	$(VERILATOR) $(CAM_UNIT_VFLAGS) --top-module wjr_pin_tb -Mdir $(PIN_BUILD)/obj \
 	  $(PIN_RTL) dv/unit/pin/wjr_pin_tb.sv > $(PIN_BUILD)/build.log 2>&1 \
 	  || { tail -n 30 $(PIN_BUILD)/build.log; exit 1; }
+	+@$(call tb_make,$(PIN_BUILD)/obj,Vwjr_pin_tb,)

@@ -7,7 +7,7 @@ CLK_SEED  ?= 7
 
 # The C++ is built without optimization, because the build takes far longer
 # than the run
-CLK_VFLAGS := --binary --timing --assert --timescale 1ps/1ps \
+CLK_VFLAGS := $(TB_CC_FLAGS) --assert --timescale 1ps/1ps \
               --x-assign unique --x-initial unique -O2 -j 2 -CFLAGS -O0 \
               -Wno-fatal -Wno-lint -Wno-style -Wno-MULTIDRIVEN -Wno-ZERODLY \
               -Wno-TIMESCALEMOD -Wno-INITIALDLY
@@ -31,6 +31,7 @@ $(CLK_BUILD)/%/Vwjr_clk_ctrl_tb: $(CLK_RTL) $(CLK_TB) rtl/clk.f rtl/common.f mk/
 	$(VERILATOR) $(CLK_VFLAGS) $(CLK_PARAM_$*) --top-module wjr_clk_ctrl_tb -Mdir $(@D)/obj \
 	  -o ../Vwjr_clk_ctrl_tb $(CLK_RTL) $(CLK_TB) > $(@D)/build.log 2>&1 \
 	  || { tail -40 $(@D)/build.log; exit 1; }
+	+@$(call tb_make,$(@D)/obj,Vwjr_clk_ctrl_tb,)
 
 # Every variant must print its PASS line
 test-clk: $(foreach variant,$(CLK_VARIANTS),$(CLK_BUILD)/$(variant)/Vwjr_clk_ctrl_tb)

@@ -35,16 +35,26 @@ FORMAT_SOURCES := $(shell find rtl dv formal -name '*.sv' 2>/dev/null | sort)
 # ============================================================================
 # Testbench builds
 # ============================================================================
-# A top-level testbench is written as many C++ files of moderate size, one
+# A testbench model is written as many C++ files of moderate size, one
 # compiler job each. Verilator would otherwise concatenate them into as many
 # files as its -j, which serializes the compile again.
 TB_SPLIT_FLAGS := --output-split 20000 --output-split-cfuncs 20000 --output-groups 0
 
 # $(call tb_make,DIR,PREFIX,ARGS) compiles and links the model that
-# Verilator wrote into DIR. It is a sub-make, so its files take the job
-# slots of the calling make, and its output goes to DIR/build.log.
-tb_make = $(MAKE) --no-print-directory -C $(1) -f $(2).mk $(3) $(2) >> $(1)/build.log 2>&1 \
-          || { tail -40 $(1)/build.log; exit 1; }
+# Verilator wrote into DIR, to the binary named by its -o. It is a sub-make,
+# so its files take the job slots of the calling make, and its output goes
+# to DIR/build.log.
+tb_make = $(MAKE) --no-print-directory -C $(1) -f $(2).mk $(tb_jobs) $(3) default \
+          >> $(1)/build.log 2>&1 || { tail -40 $(1)/build.log; exit 1; }
+
+# A make started without -j has no job slots to share, and its sub-make
+# then compiles two files at a time
+tb_jobs = $(if $(findstring --jobserver-auth,$(MAKEFLAGS)),,-j2)
+
+# Unit testbenches are verilated with TB_CC_FLAGS instead of --binary and
+# compiled with tb_make. Under --binary Verilator runs a make -j of its own
+# outside the job slots and joins the model into as many files as that -j.
+TB_CC_FLAGS := --cc --exe --main --timing $(TB_SPLIT_FLAGS)
 
 # ============================================================================
 # Simulation runs

@@ -12,7 +12,7 @@ CTRL_TB       := dv/unit/ctrl/wjr_ctrl_tb_clk.sv dv/unit/ctrl/wjr_ctrl_tb_seq.sv
 CTRL_DEPS     := $(CTRL_PKG) rtl/common.f rtl/ctrl.f $(CTRL_TB) \
                  $(shell grep -hv '^//' rtl/common.f rtl/ctrl.f)
 CTRL_SEED     := 11
-CTRL_VFLAGS   := --binary --timing --assert --build-jobs 2 --top-module wjr_ctrl_tb \
+CTRL_VFLAGS   := $(TB_CC_FLAGS) --assert -j 2 --top-module wjr_ctrl_tb \
                  --x-assign unique --x-initial unique \
                  -Wno-lint -Wno-style -Wno-TIMESCALEMOD
 CTRL_RUNFLAGS := +verilator+rand+reset+2 +verilator+seed+$(CTRL_SEED)
@@ -24,12 +24,14 @@ $(CTRL_BUILD)/cc/Vwjr_ctrl_tb: $(CTRL_DEPS)
 	verilator $(CTRL_VFLAGS) --Mdir $(@D) -o Vwjr_ctrl_tb \
 	  $(CTRL_PKG) -f rtl/common.f -f rtl/ctrl.f $(CTRL_TB) > $(@D)/build.log 2>&1 \
 	  || (tail -40 $(@D)/build.log; exit 1)
+	+@$(call tb_make,$(@D),Vwjr_ctrl_tb,)
 
 $(CTRL_BUILD)/camera/Vwjr_ctrl_tb: $(CTRL_DEPS)
 	@mkdir -p $(@D)
 	verilator $(CTRL_VFLAGS) -DWJR_CAMERA --Mdir $(@D) -o Vwjr_ctrl_tb \
 	  $(CTRL_PKG) -f rtl/common.f -f rtl/ctrl.f $(CTRL_TB) > $(@D)/build.log 2>&1 \
 	  || (tail -40 $(@D)/build.log; exit 1)
+	+@$(call tb_make,$(@D),Vwjr_ctrl_tb,)
 
 # The reduced build lacks partitions and chain groups, which the weight table
 # must read as zero
@@ -38,6 +40,7 @@ $(CTRL_BUILD)/reduced/Vwjr_ctrl_tb: $(CTRL_DEPS)
 	verilator $(CTRL_VFLAGS) -DWJR_NUM_PARTITIONS=2 -DWJR_NUM_CHAINS=128 --Mdir $(@D) \
 	  -o Vwjr_ctrl_tb $(CTRL_PKG) -f rtl/common.f -f rtl/ctrl.f $(CTRL_TB) > $(@D)/build.log 2>&1 \
 	  || (tail -40 $(@D)/build.log; exit 1)
+	+@$(call tb_make,$(@D),Vwjr_ctrl_tb,)
 
 # Every build must run to the end and print PASS
 test-ctrl: $(CTRL_BUILD)/cc/Vwjr_ctrl_tb $(CTRL_BUILD)/camera/Vwjr_ctrl_tb \

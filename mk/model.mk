@@ -8,8 +8,8 @@ MISR_BUILD   := $(BUILD_DIR)/misr
 MODEL_SEED   ?= 3
 MODEL_PYTHON ?= python3
 
-MODEL_VFLAGS := --binary --timing --assert --timescale 1ns/1ps \
-                --x-assign unique --x-initial unique -O2 -j 0 \
+MODEL_VFLAGS := $(TB_CC_FLAGS) --assert --timescale 1ns/1ps \
+                --x-assign unique --x-initial unique -O2 -j 2 \
                 -Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD
 
 MODEL_RUN := +verilator+rand+reset+2 +verilator+seed+$(MODEL_SEED) +SEED=$(MODEL_SEED)
@@ -46,6 +46,7 @@ $(MODEL_BUILD)/selftest/Vwjr_ref_selftest: $(MODEL_PKGS) dv/model/wjr_ref_selfte
 	verilator $(MODEL_VFLAGS) --top-module wjr_ref_selftest -Mdir $(MODEL_BUILD)/selftest/obj \
 	  -o ../Vwjr_ref_selftest $^ > $(MODEL_BUILD)/selftest/build.log 2>&1 \
 	  || { tail -40 $(MODEL_BUILD)/selftest/build.log; exit 1; }
+	+@$(call tb_make,$(MODEL_BUILD)/selftest/obj,Vwjr_ref_selftest,)
 
 test-model: $(MODEL_BUILD)/selftest/Vwjr_ref_selftest
 	$(MODEL_PYTHON) dv/py/encode.py patterns --lengths 20,13 --chains 128 --patterns 3 --ragged 4 \
@@ -65,6 +66,7 @@ $(DECOMP_BUILD)/Vwjr_decomp_tb: $(MODEL_PKGS) $(MODEL_SLICE) rtl/slice.f dv/unit
 	verilator $(MODEL_VFLAGS) --top-module wjr_decomp_tb -Mdir $(DECOMP_BUILD)/obj \
 	  -o ../Vwjr_decomp_tb $(MODEL_SLICE) dv/model/wjr_ref_pkg.sv dv/unit/decomp/wjr_decomp_tb.sv \
 	  > $(DECOMP_BUILD)/build.log 2>&1 || { tail -40 $(DECOMP_BUILD)/build.log; exit 1; }
+	+@$(call tb_make,$(DECOMP_BUILD)/obj,Vwjr_decomp_tb,)
 
 test-decomp: $(DECOMP_BUILD)/Vwjr_decomp_tb
 	$< $(MODEL_RUN) +trace=$(DECOMP_BUILD)/trace.txt > $(DECOMP_BUILD)/test.log 2>&1; \
@@ -80,6 +82,7 @@ $(MISR_BUILD)/Vwjr_misr_tb: $(MODEL_PKGS) $(MODEL_SLICE) rtl/slice.f dv/unit/mis
 	verilator $(MODEL_VFLAGS) --top-module wjr_misr_tb -Mdir $(MISR_BUILD)/obj \
 	  -o ../Vwjr_misr_tb $(MODEL_SLICE) dv/model/wjr_ref_pkg.sv dv/unit/misr/wjr_misr_tb.sv \
 	  > $(MISR_BUILD)/build.log 2>&1 || { tail -40 $(MISR_BUILD)/build.log; exit 1; }
+	+@$(call tb_make,$(MISR_BUILD)/obj,Vwjr_misr_tb,)
 
 test-misr: $(MISR_BUILD)/Vwjr_misr_tb
 	$< $(MODEL_RUN) +dump=$(MISR_BUILD)/misr.dump > $(MISR_BUILD)/test.log 2>&1; \

@@ -8,8 +8,8 @@ PRIMS_SEEDS ?= 1 2 3 4 5 6 7 8
 PRIMS_SOURCES := $(shell grep -v '^//' rtl/common.f)
 
 # Random initial state, assertions on
-PRIMS_VFLAGS := --binary --timing --no-sched-zero-delay --assert --timescale 1ps/1ps \
-                --x-assign unique --x-initial unique -O2 --build-jobs 4
+PRIMS_VFLAGS := $(TB_CC_FLAGS) --no-sched-zero-delay --assert --timescale 1ps/1ps \
+                --x-assign unique --x-initial unique -O2
 
 # FIFO configurations as depth x width: RAM storage and flop storage
 FIFO_DC_CONFIGS ?= 128x64 4x8
@@ -29,6 +29,7 @@ $(PRIMS_BUILD)/fifo_dc_%/sim: $(PRIMS_SOURCES) $(FIFO_DC_TB) mk/prims.mk
 	  -GDEPTH=$(word 1,$(subst x, ,$*)) -GWIDTH=$(word 2,$(subst x, ,$*)) \
 	  -Mdir $(@D)/obj -o ../sim $(PRIMS_SOURCES) $(FIFO_DC_TB) > $(@D)/build.log 2>&1 \
 	  || { tail -n 40 $(@D)/build.log; exit 1; }
+	+@$(call tb_make,$(@D)/obj,Vwjr_fifo_dc_tb,)
 
 test-fifo-dc: $(foreach config,$(FIFO_DC_CONFIGS),$(PRIMS_BUILD)/fifo_dc_$(config)/sim)
 	@for config in $(FIFO_DC_CONFIGS); do for seed in $(PRIMS_SEEDS); do \
@@ -49,6 +50,7 @@ $(PRIMS_BUILD)/clk_prims/sim: $(PRIMS_SOURCES) $(CLK_PRIMS_TB) mk/prims.mk
 	$(VERILATOR) $(PRIMS_VFLAGS) --top-module wjr_clk_prims_tb \
 	  -Mdir $(@D)/obj -o ../sim $(PRIMS_SOURCES) $(CLK_PRIMS_TB) > $(@D)/build.log 2>&1 \
 	  || { tail -n 40 $(@D)/build.log; exit 1; }
+	+@$(call tb_make,$(@D)/obj,Vwjr_clk_prims_tb,)
 
 test-clk-prims: $(PRIMS_BUILD)/clk_prims/sim
 	@for seed in $(PRIMS_SEEDS); do \

@@ -12,7 +12,7 @@ SEQ_RTL   := rtl/pkg/wjr_lbist_pkg.sv \
              rtl/common/wjr_sync_toggle.sv \
              $(shell grep -hv '^\s*//' rtl/seq.f | grep '\.sv')
 
-SEQ_VFLAGS := --binary --timing --assert --timescale 1ps/1ps -j 2 \
+SEQ_VFLAGS := $(TB_CC_FLAGS) --assert --timescale 1ps/1ps -j 2 \
               --x-assign unique --x-initial unique \
               -Wno-fatal -Wno-lint -Wno-style
 
@@ -43,3 +43,4 @@ $(SEQ_TB): $(SEQ_RTL) dv/unit/seq/wjr_seq_tb.sv rtl/seq.f mk/seq.mk
 	$(VERILATOR) $(SEQ_VFLAGS) --top-module wjr_seq_tb -Mdir $(SEQ_BUILD)/obj \
 	  $(SEQ_RTL) dv/unit/seq/wjr_seq_tb.sv > $(SEQ_BUILD)/build.log 2>&1 \
 	  || { tail -n 30 $(SEQ_BUILD)/build.log; exit 1; }
+	+@$(call tb_make,$(SEQ_BUILD)/obj,Vwjr_seq_tb,)

@@ -5,9 +5,10 @@
 SIG_BUILD := build/sig
 SIG_SEEDS ?= 1 2
 
-SIG_VFLAGS := --binary --timing --assert --timescale 1ns/1ps -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" \
+SIG_VFLAGS := $(TB_CC_FLAGS) --assert --timescale 1ns/1ps \
               --x-assign unique --x-initial unique -O2 -j 2 \
               -Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD
+SIG_MAKE_ARGS := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 
 SIG_RTL := rtl/pkg/wjr_lbist_pkg.sv rtl/pkg/wjr_lbist_tables_pkg.sv rtl/pkg/wjr_lbist_regs_pkg.sv \
            rtl/sig/wjr_sig_pkg.sv rtl/common/wjr_assert_off.sv rtl/common/wjr_sync_bit.sv \
@@ -31,6 +32,7 @@ $(SIG_BUILD)/Vwjr_sig_tb: $(SIG_RTL) $(SIG_TB)
 	@mkdir -p $(SIG_BUILD)
 	verilator $(SIG_VFLAGS) --top-module wjr_sig_tb -Mdir $(SIG_BUILD)/obj -o ../Vwjr_sig_tb \
 	  $(SIG_RTL) $(SIG_TB) > $(SIG_BUILD)/build.log 2>&1 || { tail -40 $(SIG_BUILD)/build.log; exit 1; }
+	+@$(call tb_make,$(SIG_BUILD)/obj,Vwjr_sig_tb,$(SIG_MAKE_ARGS))
 
 # Each seed fails unless its PASS line appears and no assertion fired
 $(foreach seed,$(SIG_SEEDS),test-sig-seed$(seed)): test-sig-seed%: $(SIG_BUILD)/Vwjr_sig_tb

@@ -5,7 +5,7 @@
 SLICE_BUILD := build/slice
 SLICE_SEED  ?= 5
 
-SLICE_VFLAGS := --binary --timing --assert --timescale 1ns/1ps \
+SLICE_VFLAGS := $(TB_CC_FLAGS) --assert --timescale 1ns/1ps \
                 --x-assign unique --x-initial unique -O2 -j 2 \
                 -Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD
 
@@ -40,6 +40,7 @@ $(SLICE_BUILD)/%/Vwjr_slice_tb: $(SLICE_RTL) $(SLICE_TB) rtl/slice.f
 	verilator $(SLICE_VFLAGS) --top-module wjr_slice_tb -GNUM_CHAINS=$* -Mdir $(SLICE_BUILD)/$*/obj \
 	  $(SLICE_PARAMS_$*) -o ../Vwjr_slice_tb $(SLICE_RTL) $(SLICE_TB) > $(SLICE_BUILD)/$*/build.log 2>&1 \
 	  || { tail -40 $(SLICE_BUILD)/$*/build.log; exit 1; }
+	+@$(call tb_make,$(SLICE_BUILD)/$*/obj,Vwjr_slice_tb,)
 
 # Each run fails unless its PASS line appears
 test-slice-512 test-slice-128: test-slice-%: $(SLICE_BUILD)/%/Vwjr_slice_tb

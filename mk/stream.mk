@@ -12,8 +12,8 @@ STREAM_SOURCES := rtl/pkg/wjr_lbist_pkg.sv \
                   $(shell grep -v '^//' rtl/stream.f)
 
 # Random initial state, assertions on
-STREAM_VFLAGS := --binary --timing --no-sched-zero-delay --assert --timescale 1ps/1ps \
-                 --x-assign unique --x-initial unique -O2 --build-jobs 4
+STREAM_VFLAGS := $(TB_CC_FLAGS) --no-sched-zero-delay --assert --timescale 1ps/1ps \
+                 --x-assign unique --x-initial unique -O2
 
 # Shipped sizes and the reduced layout sizes
 STREAM_DEFINES_full    :=
@@ -28,6 +28,7 @@ $(STREAM_BUILD)/%/sim: $(STREAM_SOURCES) $(STREAM_TB) mk/stream.mk
 	$(VERILATOR) $(STREAM_VFLAGS) $(STREAM_DEFINES_$*) --top-module wjr_stream_port_tb \
 	  -Mdir $(@D)/obj -o ../sim $(STREAM_SOURCES) $(STREAM_TB) > $(@D)/build.log 2>&1 \
 	  || { tail -n 40 $(@D)/build.log; exit 1; }
+	+@$(call tb_make,$(@D)/obj,Vwjr_stream_port_tb,)
 
 # Every run must exit cleanly and print PASS
 test-stream: test-stream-x $(STREAM_BUILD)/full/sim $(STREAM_BUILD)/reduced/sim

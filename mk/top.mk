@@ -42,6 +42,8 @@ TOP_FIXTURE_SRC := $(filter-out $(TOP_RTL_SRC),$(shell grep -hv '^\s*//' $(TOP_F
 # every area runs on it, chosen with +TEST and +SEED.
 TOP_BIN := $(TOP_BUILD)/tb/Vwjr_lbist_cc_tb
 
+TEST_BUILDS += $(TOP_BIN)
+
 TEST_TARGETS += test-top-selftest
 
 # ============================================================================

@@ -63,6 +63,8 @@ test-cam:
 
 else
 
+TEST_BUILDS += $(CAM_BINARY)
+
 $(CAM_BINARY): $(CAM_RTL_F) $(CAM_RTL_SRC) $(CAM_MODEL) $(CAM_TB_MODELS) \
                dv/tb/wjr_lbist_cam_tb.sv $(CAM_TESTS)
 	@mkdir -p $(CAM_BUILD)/tb
