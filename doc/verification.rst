@@ -2957,17 +2957,16 @@ Step         Checks
 The figures below give the time of each step. ``lint``, ``elab``,
 ``formal`` and ``mutants`` were measured by one run of ``.ci/run`` on eight
 cores before ``coverage`` joined it and before the testbenches were split,
-and the split does not change them. ``test`` and ``coverage`` are estimates
-for eight idle cores from the build and run times measured on the shared
-machine, given in the next section. No complete run of the present
-``.ci/run`` has been timed.
+and the split does not change them. ``test`` is the last complete ``make
+test`` on eight cores before the order of the next section, and
+``coverage`` is an estimate for eight idle cores. No complete run of the
+present ``.ci/run`` has been timed.
 
 ============ ========= ===========================================
 Step         Time      Source
 ============ ========= ===========================================
 ``lint``     51 s      Measured
-``test``     about     Estimate, the measured 1,835 s less the
-             640 s     central-compute build saved (about 1,200 s)
+``test``     885 s     Measured, ``TEST_JOBS=8``
 ``elab``     22 s      Measured
 ``coverage`` about     Estimate, coverage builds and 48 runs
              330 s
@@ -2975,32 +2974,77 @@ Step         Time      Source
 ``mutants``  about     Measured
              670 s
 Total        about     Estimate, against the aim of 1,800 s
-             1,810 s
+             2,050 s
 ============ ========= ===========================================
 
-Testbench build time
---------------------
+Test time
+---------
 
-The three binaries of ``make test`` that the split concerns (the
-central-compute and camera testbenches and the model self-test) were built
-from a clean folder with ``taskset -c 0,1 make -j2``. The two cores were
-shared with other jobs (load average 10 to 17 on eight cores), so the wall
-time is close to the CPU time rather than half of it. The results are in the
+``make test`` hands its goals to one ``make -j`` in a fixed order. The
+central-compute and camera testbenches come first, because they gate 111
+and 42 of the 156 simulation runs, then the targets of the longest runs
+(``TEST_LONG`` in the Makefile, longest first), then the rest. The unit
+testbenches are verilated with ``--cc --exe --main`` and compiled by the
+same sub-make as the top-level ones, so every C++ file of every build takes
+a job slot of ``make -j``. With ``--binary`` Verilator would run a make of
+its own with two to eight jobs outside the slots and compile each unit model
+as one or two joined files (about 70 s each for the clock controller).
+
+Every testbench of ``make test`` was built once from a clean folder, one
+build at a time with ``make -j2``, on the shared machine (load average 12 to
+14 on eight cores from other jobs). The largest builds are given in the
 table below.
 
-=========================== =============== ===============================
-Figure                      Value           Note
-=========================== =============== ===============================
-Wall time, two cores        1,053 s         Shared cores
-CPU time, all three         1,119 s         User and system
-Verilator, central-compute  124 s CPU       244 s of wall time
-Verilator, camera           36 s CPU        73 s of wall time
-=========================== =============== ===============================
+=============================== ====== ======= =====================================
+Build                           Wall   CPU     Note
+=============================== ====== ======= =====================================
+Central-compute testbench       564 s  946 s   Verilator 125 s, then 153 C++ files
+Camera testbench                322 s  506 s
+Clock controller, two variants  190 s  339 s   C++ at ``-O0``
+Register file and control,      190 s  320 s
+three variants
+Slice, two sizes                71 s   126 s
+Fault-coverage case files       61 s   107 s   Loads and gate-level captures
+All 20 build steps                     2,872 s
+=============================== ====== ======= =====================================
 
-On two idle cores the build therefore takes about 600 s. On eight idle cores
-it is bound by Verilator on the central-compute testbench and the largest
-C++ files, each under 100 s of CPU time, so about 3.5 minutes. With every
-test in the one dispatch process the central-compute testbench alone took
-1,701 s of CPU time, of which one compiler job took about 1,330 s for the
-file that held the two dispatch coroutines (20.7 MB), and that job bounded
-``make test``.
+Every target was then run once, one run at a time while one other job of
+this work ran beside it. The 156 simulation runs took 2,190 s and the unit targets
+171 s. The central-compute runs took 1,779 s of it and the camera runs
+409 s. The longest runs are given in the table below.
+
+=================================== ====== =================================
+Run                                 Time   Core cycles
+=================================== ====== =================================
+``test-top-clock-reset``, seed 1    95 s   124,069
+``test-top-clock-reset``, seed 2    85 s   124,217
+``test-lbist-weighted``, seed 1     85 s   48,746
+``test-lbist-weighted``, seed 2     83 s   49,698
+``test-top-stream-egress-step``     45 s   49,299
+``test-top-stream-timeout-phases``  44 s   81,147
+=================================== ====== =================================
+
+On eight cores ``make test`` is therefore bound by its total CPU time of
+about 5,200 s rather than by one run. The central-compute build takes
+about four minutes before its runs can start. The longest runs take 0.5 to
+1.7 ms of wall time per core cycle. Their waits are those that the checks
+need (the expiry of the run watchdog in ``stream_timeout_phases``, for
+example), and the low-power run of ``lbist_weighted`` is a check of its own
+beside the sample of the scan-in statistics, so no stimulus was shortened.
+In a ``stream_eight`` run 47% of the samples of
+``perf`` fell in one combinational block of the fixture core, which
+Verilator evaluates at every core-clock edge of every top-level test,
+because the testbench forces bank cells for the stuck-at of
+``lbist_fixture``. A copy of the testbench without these forces, built
+outside the repository, ran ``stream_eight`` seed 1 in 5.3 s instead of
+12 s and ``lbist_weighted`` seed 1 in 57 s instead of 85 s, with the same
+checks.
+
+The ``test`` figure of the table above predates this order. A ``make test``
+of the present files from a clean folder with ``TEST_JOBS=4`` passed all 98
+targets in 2,681 s (6,339 s of CPU time) beside other jobs, at a load
+average of 8 to 20 on eight cores for its first 35 minutes and 4 to 7
+after. Its central-compute build ended after 34 minutes, the runs of
+``TEST_LONG`` started in their order within 280 s of it, and the last run ended 611 s
+after it. No ``make test`` of the present files has been timed on idle
+cores.
