@@ -268,6 +268,7 @@ module wjr_lbist_cc_tb;
   logic                     fixture_rst_n = 1'b0;
   logic [  NUM_DOMAINS-1:0] fixture_clk;
   logic [   NUM_CHAINS-1:0] fixture_scan_out;
+  logic [FIXTURE_CELLS-1:0] fixture_banks;
   logic [FIXTURE_CELLS-1:0] fixture_loaded             [$];
   logic [FIXTURE_CELLS-1:0] fixture_captured           [$];
   bit                       fixture_window_open = 1'b0;
@@ -276,27 +277,110 @@ module wjr_lbist_cc_tb;
 
   assign fixture_clk = fixture_on ? part_clk[0] : '0;
 
-  wjr_fixture_core u_fixture (
-    .i_clk          (fixture_clk),
-    .i_rst_n        (fixture_rst_n),
-    .i_test_mode    (test_mode[0]),
-    .i_scan_en      (scan_en[0]),
-    .i_scan_in      (scan_in[0]),
-    .o_scan_out     (fixture_scan_out),
-    .i_req_valid    ('0),
-    .i_req_id       ('0),
-    .i_req_negate   ('0),
-    .i_req_load     ('0),
-    .i_req_tag      ('0),
-    .i_req_a        ('0),
-    .i_req_b        ('0),
-    .o_req_ready    (),
-    .o_res_valid    (),
-    .o_res_id       (),
-    .o_res_tag      (),
-    .o_res_value    (),
-    .o_res_saturated()
-  );
+  // The core has 128 chains per domain, so only builds of 512 chains can
+  // carry it. A reduced build leaves partition 0 to its model.
+  localparam bit FIXTURE_FITS = NUM_CHAINS == NUM_DOMAINS * FIXTURE_CHAINS_PER_DOMAIN;
+
+  // Candidate cells for a stuck-at, spread over chains and cell positions
+  function automatic int unsigned fixture_stuck_cell(int unsigned domain, int unsigned choice);
+    return (choice * 41 + domain * 7) % FIXTURE_DOMAIN_CELLS[domain];
+  endfunction
+
+  int unsigned fixture_stuck_domain = 0;
+  int unsigned fixture_stuck_choice = 0;
+  int unsigned fixture_stuck_index = 0;
+  logic        fixture_stuck_level = 1'b0;
+  bit          fixture_stuck_on = 1'b0;
+  event        fixture_stuck_apply;
+
+  if (FIXTURE_FITS) begin : g_fixture
+    wjr_fixture_core u_fixture (
+      .i_clk          (fixture_clk),
+      .i_rst_n        (fixture_rst_n),
+      .i_test_mode    (test_mode[0]),
+      .i_scan_en      (scan_en[0]),
+      .i_scan_in      (scan_in[0]),
+      .o_scan_out     (fixture_scan_out),
+      .i_req_valid    ('0),
+      .i_req_id       ('0),
+      .i_req_negate   ('0),
+      .i_req_load     ('0),
+      .i_req_tag      ('0),
+      .i_req_a        ('0),
+      .i_req_b        ('0),
+      .o_req_ready    (),
+      .o_res_valid    (),
+      .o_res_id       (),
+      .o_res_tag      (),
+      .o_res_value    (),
+      .o_res_saturated()
+    );
+
+    assign fixture_banks = {
+      u_fixture.u_bank3.cells_r,
+      u_fixture.u_bank2.cells_r,
+      u_fixture.u_bank1.cells_r,
+      u_fixture.u_bank0.cells_r
+    };
+
+    // Bank state at the end of every load and after every capture
+    always @(negedge scan_en[0]) begin
+      if (fixture_on && test_mode[0]) begin
+        fixture_loaded.push_back(fixture_banks);
+        fixture_window_open = 1'b1;
+      end
+    end
+
+    always @(posedge scan_en[0]) begin
+      if (fixture_on && fixture_window_open) fixture_captured.push_back(fixture_banks);
+      fixture_window_open = 1'b0;
+    end
+
+    // The stuck cell is written again 1 ps after every edge of its bank. A
+    // force would make Verilator evaluate the fixture core's logic on every
+    // core edge of every test, at about half the run time.
+    always @(fixture_stuck_apply) begin
+      case (fixture_stuck_domain)
+        0:       u_fixture.u_bank0.cells_r[fixture_stuck_index] <= fixture_stuck_level;
+        1:       u_fixture.u_bank1.cells_r[fixture_stuck_index] <= fixture_stuck_level;
+        2:       u_fixture.u_bank2.cells_r[fixture_stuck_index] <= fixture_stuck_level;
+        default: u_fixture.u_bank3.cells_r[fixture_stuck_index] <= fixture_stuck_level;
+      endcase
+    end
+
+    always @(posedge fixture_clk[0]) begin
+      if (fixture_stuck_on && fixture_stuck_domain == 0) begin
+        #1 u_fixture.u_bank0.cells_r[fixture_stuck_index] <= fixture_stuck_level;
+      end
+    end
+
+    always @(posedge fixture_clk[1]) begin
+      if (fixture_stuck_on && fixture_stuck_domain == 1) begin
+        #1 u_fixture.u_bank1.cells_r[fixture_stuck_index] <= fixture_stuck_level;
+      end
+    end
+
+    always @(posedge fixture_clk[2]) begin
+      if (fixture_stuck_on && fixture_stuck_domain == 2) begin
+        #1 u_fixture.u_bank2.cells_r[fixture_stuck_index] <= fixture_stuck_level;
+      end
+    end
+
+    always @(posedge fixture_clk[3]) begin
+      if (fixture_stuck_on && fixture_stuck_domain == 3) begin
+        #1 u_fixture.u_bank3.cells_r[fixture_stuck_index] <= fixture_stuck_level;
+      end
+    end
+
+  end else begin : g_no_fixture
+    assign fixture_scan_out = '0;
+    assign fixture_banks    = '0;
+
+    initial begin
+      if ($test$plusargs("FIXTURE"))
+        $fatal(1, "the fixture core needs %0d chains", NUM_DOMAINS * FIXTURE_CHAINS_PER_DOMAIN);
+    end
+  end
 
   always_comb begin
     scan_out         = model_scan_out;
@@ -307,28 +391,6 @@ module wjr_lbist_cc_tb;
     end
   end
 
-  function automatic logic [FIXTURE_CELLS-1:0] fixture_state();
-    return {
-      u_fixture.u_bank3.cells_r,
-      u_fixture.u_bank2.cells_r,
-      u_fixture.u_bank1.cells_r,
-      u_fixture.u_bank0.cells_r
-    };
-  endfunction
-
-  // Bank state at the end of every load and after every capture
-  always @(negedge scan_en[0]) begin
-    if (fixture_on && test_mode[0]) begin
-      fixture_loaded.push_back(fixture_state());
-      fixture_window_open = 1'b1;
-    end
-  end
-
-  always @(posedge scan_en[0]) begin
-    if (fixture_on && fixture_window_open) fixture_captured.push_back(fixture_state());
-    fixture_window_open = 1'b0;
-  end
-
   always @(negedge test_mode[0]) fixture_window_open = 1'b0;
 
   function automatic void fixture_clear_records();
@@ -336,62 +398,22 @@ module wjr_lbist_cc_tb;
     fixture_captured.delete();
   endfunction
 
-  // Candidate cells for a stuck-at, spread over chains and cell positions.
-  // A force needs a constant bit select, so each candidate has its own
-  // statement.
-  function automatic int unsigned fixture_stuck_cell(int unsigned domain, int unsigned choice);
-    return (choice * 41 + domain * 7) % FIXTURE_DOMAIN_CELLS[domain];
-  endfunction
-
-  int unsigned fixture_stuck_domain = 0;
-  int unsigned fixture_stuck_choice = 0;
-  logic        fixture_stuck_level = 1'b0;
-  event        fixture_stuck_apply;
-  event        fixture_stuck_remove;
-
-  for (genvar n = 0; n < FIXTURE_STUCK_CHOICES; n++) begin : g_stuck
-    localparam int unsigned CELL0 = fixture_stuck_cell(0, n);
-    localparam int unsigned CELL1 = fixture_stuck_cell(1, n);
-    localparam int unsigned CELL2 = fixture_stuck_cell(2, n);
-    localparam int unsigned CELL3 = fixture_stuck_cell(3, n);
-
-    always @(fixture_stuck_apply) begin
-      if (fixture_stuck_choice == n) begin
-        case (fixture_stuck_domain)
-          0:       force u_fixture.u_bank0.cells_r[CELL0] = fixture_stuck_level;
-          1:       force u_fixture.u_bank1.cells_r[CELL1] = fixture_stuck_level;
-          2:       force u_fixture.u_bank2.cells_r[CELL2] = fixture_stuck_level;
-          default: force u_fixture.u_bank3.cells_r[CELL3] = fixture_stuck_level;
-        endcase
-      end
-    end
-
-    always @(fixture_stuck_remove) begin
-      if (fixture_stuck_choice == n) begin
-        case (fixture_stuck_domain)
-          0:       release u_fixture.u_bank0.cells_r[CELL0];
-          1:       release u_fixture.u_bank1.cells_r[CELL1];
-          2:       release u_fixture.u_bank2.cells_r[CELL2];
-          default: release u_fixture.u_bank3.cells_r[CELL3];
-        endcase
-      end
-    end
-  end
-
   // The design's assertions are off while a cell is stuck, because the shift
-  // assertion of the bank reports the forced cell and $assertoff in this
+  // assertion of the bank reports the stuck cell and $assertoff in this
   // simulator ignores a scope.
   task automatic fixture_stuck_set(int unsigned domain, int unsigned choice, logic level);
     $assertoff(0);
     fixture_stuck_domain = domain;
     fixture_stuck_choice = choice;
+    fixture_stuck_index  = fixture_stuck_cell(domain, choice);
     fixture_stuck_level  = level;
+    fixture_stuck_on     = 1'b1;
     ->fixture_stuck_apply;
     #1;
   endtask
 
   task automatic fixture_stuck_clear();
-    ->fixture_stuck_remove;
+    fixture_stuck_on = 1'b0;
     #1;
     $asserton(0);
   endtask

@@ -370,7 +370,7 @@ task automatic test_lbist_fixture();
   lbist_go(1'b0, "stuck run", pass_seen, status);
   fixture_stuck_clear();
 
-  // Every load shows the stuck level, so the force took effect
+  // Every load shows the stuck level
   foreach (fixture_loaded[k]) begin
     if (fixture_loaded[k][stuck_position] == stuck_level) stuck_loads++;
   end
