@@ -348,36 +348,34 @@ Results
 -------
 
 The results below are from ``make synth-gls-top``, ``make gls-top`` and
-``make gls-top-rtl`` on the design with the take filter and the heartbeat
-count of seven, run side by side with other jobs on a shared eight-core host
-(load average about 20). The run with the platform's models was made from
-the same netlist with ``make gls-top`` as it stood before the project's cell
-models were added.
+``make gls-top-rtl`` on the present files, with weighted fill, run with
+``SYNTH_CORES=2`` and ``make -j3`` beside other jobs on a shared eight-core
+host. The run with the platform's models was made before weighted fill, from
+the netlist of that time, with ``make gls-top`` as it stood before the
+project's cell models were added.
 
 ================================ ============================================
 Item                             Result
 ================================ ============================================
-Netlist                          84,995 ASAP7 cells, of which 13,085 flops
+Netlist                          87,426 ASAP7 cells, of which 13,214 flops
                                  (4 on the falling edge), 16 clock gates and
                                  7 ``fakeregfile_128x64`` macros
-Synthesis                        1,658 s with ``SYNTH_CORES=4``, of which
-                                 286 s of Yosys CPU time
+Synthesis                        160 s with ``SYNTH_CORES=2``
 Gate-level run                   Pass, 163 checks and no failure, both
                                  signatures equal to the polynomial division,
                                  11,553 core cycles, 213 shift cycles per
                                  200-cell pattern
-Gate-level run with the          Pass, 163 checks and no failure, both
-platform's sequential models     signatures equal to the polynomial division,
-                                 11,450 core cycles, 211 shift cycles per
-                                 200-cell pattern, 91 minutes of which 30 to
-                                 simulate
+Gate-level run with the          Before weighted fill: pass, 163 checks and
+platform's sequential models     no failure, both signatures equal to the
+                                 polynomial division, 11,450 core cycles,
+                                 211 shift cycles per 200-cell pattern, 91
+                                 minutes of which 30 to simulate
 RTL run                          Pass, 163 checks and no failure, both
                                  signatures equal to the polynomial division,
                                  11,553 core cycles, 213 shift cycles per
                                  200-cell pattern
-``make gls-top`` time            53 minutes with ``make -j2``: 46 to build
-                                 the netlist testbench and 7 to simulate
-``make gls-top-rtl`` time        26 minutes with ``make -j2``, build included
+``make gls-top-rtl gls-top``     475 s with ``make -j3``, both testbench
+time                             builds included
 ================================ ============================================
 
 With the project's models the netlist runs the test in exactly as many core

@@ -2278,8 +2278,11 @@ Good        Result PASS, ``o_sm_pass`` high, ``RESULT`` 0x0001, ``MISR[0]``
             after every capture equals the line of ``captures.hex``, so the
             RTL and the gate-level netlist capture alike. Every window gives
             each domain its programmed pulses.
-Stuck       One bank cell (``cells_r`` bit) is forced to a level that differs
-            from its good capture in at least one pattern. The cell is one of
+Stuck       One bank cell (``cells_r`` bit) is held at a level that differs
+            from its good capture in at least one pattern. The testbench
+            writes the level into the cell when the run starts and again 1 ps
+            after every edge of the cell's clock, so every reader samples it
+            at the next edge. The cell is one of
             16 candidates per domain, spread over chains and cell positions,
             and the seed chooses the domain, the candidate and the pattern
             whose capture sets the level. The cell holds the level at every
@@ -2294,14 +2297,14 @@ Results
 
 ``make test-lbist-fixture`` passes on seeds 1 and 2 with the results below.
 Both seeds read the same good signature, because the configuration file
-fixes the patterns, and each run of the binary takes about 7 s.
+fixes the patterns, and each run of the binary takes about 4 s.
 
 ====== ===================== ============================== =====================
 Seed   Good signature        Stuck cell and level           Good captures that
                                                             differ from the level
 ====== ===================== ============================== =====================
-1      0xF92235DAFB0E2B09    ``u_bank2.cells_r[465]``, 1    29 of 48
-2      0xF92235DAFB0E2B09    ``u_bank0.cells_r[205]``, 0    27 of 48
+1      0x1D993A3620A64103    ``u_bank2.cells_r[465]``, 1    22 of 48
+2      0x1D993A3620A64103    ``u_bank0.cells_r[205]``, 1    24 of 48
 ====== ===================== ============================== =====================
 
 Limits
@@ -2313,7 +2316,7 @@ gate-level capture of that state is not computed, so the stuck run checks
 the failing result and the fail record but no signature. The design
 assertions are off during the stuck run, because Verilator applies
 ``$assertoff`` to every assertion rather than to the fixture core alone, and
-the shift assertion of the scan bank reports the forced cell. The X monitor
+the shift assertion of the scan bank reports the stuck cell. The X monitor
 and the clock monitor stay on. Only partition 0 is active in both runs, so
 the check that the defective partition fails alone rests on ``RESULT``.
 Isolation between active partitions is covered by ``lbist_defect`` with the
@@ -3033,12 +3036,13 @@ example), and the low-power run of ``lbist_weighted`` is a check of its own
 beside the sample of the scan-in statistics, so no stimulus was shortened.
 In a ``stream_eight`` run 47% of the samples of
 ``perf`` fell in one combinational block of the fixture core, which
-Verilator evaluates at every core-clock edge of every top-level test,
-because the testbench forces bank cells for the stuck-at of
-``lbist_fixture``. A copy of the testbench without these forces, built
-outside the repository, ran ``stream_eight`` seed 1 in 5.3 s instead of
-12 s and ``lbist_weighted`` seed 1 in 57 s instead of 85 s, with the same
-checks.
+Verilator evaluated at every core-clock edge of every top-level test,
+because the testbench forced bank cells for the stuck-at of
+``lbist_fixture``. A copy of the testbench without these forces ran
+``stream_eight`` seed 1 in 5.3 s instead of 12 s and ``lbist_weighted`` seed
+1 in 57 s instead of 85 s, with the same checks. The testbench therefore
+writes the stuck cell after every edge of its clock instead of forcing it
+(see `Fixture core at the top level`_).
 
 The ``test`` figure of the table above predates this order. A ``make test``
 of the present files from a clean folder with ``TEST_JOBS=4`` passed all 98
