@@ -2178,9 +2178,11 @@ time and 2,681 s of CPU time, under a load average of 8 to 22 (15.6 on
 average) on eight cores from other jobs. Verilator took 572 s of wall time
 and 217 s of CPU time for the central-compute testbench, against 129 s and
 131 s before, so this run measures the load of the machine rather than the
-target, and the saving on eight idle cores is not measured. Its report
-equals that of the run before the changes in every figure. The table below
-gives both.
+target. Its report equals that of the run before the changes in every
+figure. The table below gives both. In the ``.ci/run`` of the Continuous
+Integration section, alone on eight cores, ``make coverage`` took 390 s
+against 714 s before, with the stuck cell of ``lbist_fixture`` also written
+instead of forced.
 
 ==================== ========================= =========================
 Figure               Before                    After
@@ -2890,8 +2892,9 @@ host while a layout run used six of its eight cores (load average 12 to
 4,183 s of CPU time, of which 1,158 s went to the ten unmutated runs. ccache
 reported 1,141 hits and 348 misses. With two slots on that host each
 ``make`` mostly ran one job at a time, so a row's wall time is close to its
-CPU time. The run on eight idle cores was not measured. Its CPU time over
-eight cores gives a lower bound of 523 s.
+CPU time. In the ``.ci/run`` of the Continuous Integration section, alone
+on eight cores and after the unit testbenches had moved into the job slots
+of make, ``make mutants`` took 440 s with 1,965 cache hits and 608 misses.
 
 The table below compares ten rows, one of each test, with the previous
 runner, which ran each row serially with no cache. Those rows were run one
@@ -2957,28 +2960,21 @@ Step         Checks
              them
 ============ ==================================================================
 
-The figures below give the time of each step. ``lint``, ``elab``,
-``formal`` and ``mutants`` were measured by one run of ``.ci/run`` on eight
-cores before ``coverage`` joined it and before the testbenches were split,
-and the split does not change them. ``test`` is the last complete ``make
-test`` on eight cores before the order of the next section, and
-``coverage`` is an estimate for eight idle cores. No complete run of the
-present ``.ci/run`` has been timed.
+The figures below give the time of each step in one run of ``.ci/run``
+on a clean clone of the present files with an empty HOME, alone on an
+eight-core host. The run passed every step.
 
-============ ========= ===========================================
-Step         Time      Source
-============ ========= ===========================================
-``lint``     51 s      Measured
-``test``     885 s     Measured, ``TEST_JOBS=8``
-``elab``     22 s      Measured
-``coverage`` about     Estimate, coverage builds and 48 runs
-             330 s
-``formal``   96 s      Measured
-``mutants``  about     Measured
-             670 s
-Total        about     Estimate, against the aim of 1,800 s
-             2,050 s
-============ ========= ===========================================
+============ ========= ==================================================
+Step         Time      Note
+============ ========= ==================================================
+``lint``     107 s
+``test``     693 s     98 targets, ``TEST_JOBS=8``
+``elab``     66 s
+``coverage`` 390 s     Both instrumented builds and every top-level run
+``formal``   366 s
+``mutants``  440 s     44 rows, ccache with 1,965 hits and 608 misses
+Total        2,062 s   Against the aim of about 1,800 s
+============ ========= ==================================================
 
 Test time
 ---------
@@ -3044,11 +3040,7 @@ because the testbench forced bank cells for the stuck-at of
 writes the stuck cell after every edge of its clock instead of forcing it
 (see `Fixture core at the top level`_).
 
-The ``test`` figure of the table above predates this order. A ``make test``
-of the present files from a clean folder with ``TEST_JOBS=4`` passed all 98
-targets in 2,681 s (6,339 s of CPU time) beside other jobs, at a load
-average of 8 to 20 on eight cores for its first 35 minutes and 4 to 7
-after. Its central-compute build ended after 34 minutes, the runs of
-``TEST_LONG`` started in their order within 280 s of it, and the last run ended 611 s
-after it. No ``make test`` of the present files has been timed on idle
-cores.
+With this order and the stuck cell of ``lbist_fixture`` written instead of
+forced, ``make test`` took 693 s in the ``.ci/run`` of the table above,
+against 885 s on eight cores before, and its longest runs were
+``lbist_weighted`` (68 s per seed) and ``clock_reset`` (39 and 38 s).

@@ -98,7 +98,7 @@ build.
 
 The tools are Verilator 5, slang, Yosys with `read_slang`, Icarus Verilog,
 SymbiYosys, eqy and Python 3 with `galois` 0.4.11, `numpy` and `kyupy` 0.0.5
-(with `numba` and `lark-parser`). The OpenROAD flow's ASAP7 platform and
+(with `numba` and `lark-parser`). `make mutants` shares compiled objects between its copies through ccache where it is installed. The OpenROAD flow's ASAP7 platform and
 OpenSTA are needed only for the targets marked outside CI. `.ci/run` installs what is
 missing and then runs the test command:
 
@@ -127,7 +127,7 @@ cores by default). The sizes are set in `rtl/pkg/wjr_lbist_pkg.sv`. A reduced
 build of two partitions of 128 chains is made with
 `+define+WJR_NUM_PARTITIONS=2` and `+define+WJR_NUM_CHAINS=128`.
 
-The reduced build synthesized to 84,995 ASAP7 cells before weighted fill (`make synth-gls-top`),
+The reduced build synthesizes to 87,426 ASAP7 cells and 7 macros (`make synth-gls-top`),
 more than the 40,000 at which layout is done at reduced size or unit by
 unit and more than a 24 GB machine can lay out whole, so `make pnr` lays out
 each unit of the reduced build as its own top (the Layout section of the
@@ -185,33 +185,37 @@ Each figure was measured by the make target beside it.
 | Stream mode at 2 and 4 channels and 240, 120 and 60 MHz shift, 60% source valid, random sink stalls | scoreboard clean, order and exactly-once | pass | `make test-top-stream-modes-c2`, `-c4` |
 | Key-on LBIST at 120 and 60 MHz shift | signatures match the model and the polynomial division | pass | `make test-lbist-keyon-s120`, `-s60` |
 | TAP reset by TRST and by five TMS-high clocks from six state groups during a tester session | outcome as the specification gives it | pass, access in flight performed in 11 of 12 resets | `make test-cam-tap-groups` |
-| Gate-level top-level test, reduced build (84,995 ASAP7 cells, 7 macros), `lbist_single`, on the RTL before weighted fill | passes on the netlist against the reference model and the polynomial division | pass, 163 checks, 11,553 core cycles and 213 shift cycles per 200-cell pattern, the same as the RTL; not run again on the present files | `make synth-gls-top`, `make gls-top` |
-| Mutants | every row killed or proved equivalent, at most two waived | 36 rows: 33 killed, 3 proved equivalent by eqy (M17, M33, M38), none waived, no survivor | `make mutants` |
-| Layout of the reduced build, unit `wjr_regfile` (26,074 cells, no macro, 3,711 um2), earlier run | every net routed, no router DRC, no negative setup or hold slack at WC and BC | pass: 0 unrouted, 0 DRC; core setup +191.4 / +803.9 ps, hold +56.6 / +34.6 ps (WC / BC) | `make pnr-regfile` |
+| Gate-level top-level test, reduced build (87,426 ASAP7 cells, 7 macros), `lbist_single` | passes on the netlist against the reference model and the polynomial division | pass, 163 checks, 11,553 core cycles and 213 shift cycles per 200-cell pattern, the same as the RTL (`make gls-top-rtl`) | `make synth-gls-top`, `make gls-top` |
+| Mutants | every row killed or proved equivalent, at most two waived | 44 rows: 41 killed, 3 proved equivalent by eqy (M17, M33, M38), none waived, no survivor | `make mutants` |
+| Layout of the reduced build, unit `wjr_regfile` (26,190 cells, no macro, 3,749.7 um2) | every net routed, no router DRC, no negative setup or hold slack at WC and BC | pass: 0 unrouted, 0 DRC; core setup +273.1 / +882.6 ps, hold +61.2 / +38.9 ps (WC / BC) | `make pnr-regfile` |
 | Layout, unit `wjr_stream_port` (12,502 cells, 4 macros, 3,017 um2) | as above, and every driven net annotated | pass: 0 unrouted, 0 DRC; shift setup +935.3 / +1321.5 ps, hold +63.2 / +11.4 ps; core setup +640.4 / +1055.0 ps, hold +58.7 / +17.0 ps | `make pnr-stream` |
 | Layout, unit `wjr_fail_collect` (6,968 cells, 1,085 um2) | as above | pass: 0 unrouted, 0 DRC; shift setup +954.9 / +1340.2 ps, hold +21.4 / +28.9 ps; core setup +1071.4 / +1170.0 ps, hold +68.1 / +31.0 ps | `make pnr-collect` |
 | Layout, unit `wjr_seq` (5,497 cells, 782 um2) | as above | pass: 0 unrouted, 0 DRC; shift setup +558.1 / +782.5 ps, hold +29.2 / +24.9 ps; core setup +1365.4 / +1532.1 ps, hold +99.9 / +35.8 ps | `make pnr-seq` |
 | Layout, unit `wjr_partition_slice` with weighted fill (3,989 cells, 567.7 um2) | as above | pass: 0 unrouted, 0 DRC; shift setup +1889.5 / +2219.7 ps, hold +42.8 / +33.1 ps | `make pnr-slice` |
-| Layout, unit `wjr_lbist_ctrl` (1,913 cells, 358.3 um2) | as above | pass: 0 unrouted, 0 DRC; core setup +495.0 / +907.6 ps, hold +53.1 / +25.9 ps | `make pnr-ctrl` |
+| Layout, unit `wjr_lbist_ctrl` (1,913 cells, 354.8 um2) | as above | pass: 0 unrouted, 0 DRC; core setup +479.8 / +902.3 ps, hold +53.1 / +25.9 ps | `make pnr-ctrl` |
 | Layout, unit `wjr_fail_log` (1,155 cells, 1 macro, 446.2 um2) | as above | pass: 0 unrouted, 0 DRC; core setup +865.8 / +1142.1 ps, hold +57.5 / +18.0 ps | `make pnr-log` |
 | Layout, unit `wjr_clk_ctrl` (1,119 cells, 206.6 um2) | as above | pass: 0 unrouted, 0 DRC; shift setup +640.4 / +1029.1 ps, hold +36.0 / +15.7 ps; core setup +968.9 / +981.8 ps, hold +43.4 / +33.4 ps; functional setup +741.3 / +912.7 ps, hold +23.3 / +23.3 ps (worst of four) | `make pnr-clk` |
 | Layout, unit `wjr_clk_ctrl` with the tester clock, camera build (1,227 cells, 240.5 um2) | as above | pass: 0 unrouted, 0 DRC; shift setup +693.4 / +1046.5 ps, hold +33.8 / +17.4 ps; core setup +760.2 / +907.2 ps, hold +65.5 / +33.8 ps; functional setup +748.3 / +914.9 ps, hold +25.7 / +23.9 ps (worst of four); tester setup +7389.0 / +7708.0 ps, hold +33.6 / +31.1 ps | `make pnr-clkcam` |
 | Layout, unit `wjr_pin_router`, camera build (1,272 cells, 205.5 um2) | as above | pass: 0 unrouted, 0 DRC; shift setup +1250.0 / +1472.6 ps, hold +46.2 / +33.5 ps; tester setup +7863.6 / +7938.7 ps, hold +18.6 / +21.3 ps | `make pnr-pin` |
 | Layout, unit `wjr_tap`, camera build (1,377 cells, 214.0 um2) | as above | pass: 0 unrouted, 0 DRC; core setup +1304.6 / +1503.7 ps, hold +51.9 / +37.1 ps; TCK setup +5839.0 / +5931.9 ps, hold +28.9 / +23.5 ps | `make pnr-tap` |
-| Layout, unit `wjr_sig` (24,604 cells, 2 macros) | as above | not routed: detailed routing left 6,993 violations after its first pass (76 min) and 5,178 midway through the second when stopped | `make pnr-sig` |
+| Layout, unit `wjr_sig` (24,604 cells, 2 macros), 28% utilization | as above | not routed: first detailed pass 6,697 violations, second pass at 3,659 when stopped by the memory limit (6,993 and 5,178 at 40% in the earlier runs) | `make pnr-sig` |
+| Layout, part `wjr_snap_read` of `wjr_sig` (1,901 cells, 345.2 um2) | as above | pass: 0 unrouted, 0 DRC; core setup +785.4 / +1031.2 ps, hold +28.0 / +25.0 ps | `make pnr-sigread` |
+| Layout, part `wjr_snap_write` of `wjr_sig` (626 cells, 145.5 um2) | as above | pass: 0 unrouted, 0 DRC; shift setup +2013.5 / +2277.2 ps, hold +62.3 / +37.0 ps | `make pnr-sigwrite` |
+| Layout, part `wjr_ckpt_walk` of `wjr_sig` (1,151 cells, 200.1 um2) | as above | pass: 0 unrouted, 0 DRC; shift setup +2140.6 / +2334.3 ps, hold +56.8 / +33.7 ps | `make pnr-sigwalk` |
+| Layout, part global snapshot RAM of `wjr_sig`, `wjr_ram_1r1w` of 85 bits by 32 slots in flops (14,671 cells, 2,108.4 um2) | as above | pass: 0 unrouted, 0 DRC; shift setup +2493.4 / +2970.0 ps, hold +72.3 / +45.0 ps; core setup +687.3 / +1169.3 ps, hold +101.3 / +34.2 ps | `make pnr-sigram` |
 
 ## Known issues
 
 The list below names every missed or unmeasured target, every test that
 fails and every known weakness. No feature of the release is missing.
 
-- `.ci/run` was not run through in one piece on this release. On a clean clone with an empty HOME, on an eight-core host shared with layout runs and other test jobs (load 17 to 33), lint passed (65 s) and test failed (2,516 s) only because the two model unit tests of the slice did not build: their file list lacked the shared assertion module. That was fixed, and on clean clones of the fixed commit `make test-decomp test-misr` passed (119 s), `make elab` passed (38 s), `make coverage` passed (1,652 s: 98.3% of lines, 97.8% of branches, every cover point and every covergroup bin hit or excluded) and `make formal` passed (570 s), run side by side. The rest of `make test` was not repeated on the fixed commit. `make mutants` on the fixed commit (2,026 s) killed 27 rows and proved 3 equivalent, and failed because six rows (M01, M04, M09, M20 on `test-ctrl`, M05, M23 on `test-clk`) reached the 900 s wall-clock limit of the mutant runner on that loaded host, which counts as no kill. Run again on the idle host with `python3 scripts/mutants.py run --ids ...`, all six were killed (316 s and 351 s), so every row is killed or proved equivalent, but not in one run of the target.
+- `.ci/run` takes 2,062 s (34 minutes) on eight cores, four minutes over the aim of half an hour. It passed in one piece on a clean clone of the present files with an empty HOME, alone on an eight-core host. Its five longest steps were test (693 s), mutants (440 s), coverage (390 s), formal (366 s) and lint (107 s), with elab at 66 s, and its longest simulation runs were `test-lbist-weighted` (68 s on each seed) and `test-top-clock-reset` (39 and 38 s). Before the changes below the steps had taken 885 s (test), about 1,620 s (mutants, on a loaded host) and 714 s (coverage). Run time was moved out of them without dropping a check. The mutant runner shares compiled objects between its copies through ccache, starts the longest rows first and lets each row's make use the cores that the others leave free. The central-compute testbench writes the stuck cell of `lbist_fixture` after every edge instead of forcing it, because the force made every central-compute run evaluate the fixture core at every core edge. The unit testbenches compile in the job slots of make, and `make test` and `make coverage` start their longest runs first. No stimulus was shortened (the Test time section of the Verification Plan).
 - The fixture transition figure (89.81%, `make faultcov`) counts 8,742 faults that only the shift detects, at the 240 MHz shift clock, as the coverage rule of the fixture requires. From launch-on-capture pairs alone it is 79.29%, under the 80% target. The 6,174 transition faults of the scan-enable network stay undetected in the denominator, because scan enable never changes between two at-speed edges.
 - The fixture fault list is not collapsed, has no clock-network transition faults, and MISR aliasing is neglected. The shift simulation runs the windows of patterns 1 to 1,024 of 16,384 (no new detection after pattern 256 with four pulses, one stuck-at fault between 257 and 512 with two), each window starts from the good response of the pattern before, and a transition fault acts where the good machine makes the transition.
 - `scripts/faultcov*.py` (1,512 lines) keeps its own three-valued observability pass for the fault classes and limits each kyupy `c_prop` to the gates that the fault or a differing cell reaches, because a whole-netlist `c_prop` takes about 9 ms per cycle at 256 patterns and the list has 171,922 faults.
 - The fixture core has 2,801 cells (the requirements give about 3,000) and no synthesis or timing target of its own. Its 512 chains do not fit the 128-chain ports of the reduced build, so `make gls-top` does not use it.
-- In `test-lbist-fixture` the signature of the stuck-cell run is not predicted, only its FAIL result and fail record, and the design assertions are off during that run because the fixture's shift assertion reports the forced cell.
-- `make pnr` has not passed as a whole, after two attempts. Of the twelve units (the eleven of the reduced build and the camera clock controller `clkcam`), eleven pass every criterion; `wjr_fail_collect`, `wjr_seq`, `wjr_partition_slice`, `wjr_lbist_ctrl`, `wjr_fail_log`, `wjr_clk_ctrl` in both variants, `wjr_pin_router`, `wjr_tap` and `wjr_stream_port` on the present files, and `wjr_regfile` from the earlier run (before the sign-off report counted drivers without parasitics; its run on the present files was not made). The signature unit `wjr_sig` (24,604 cells, two macros, 41% utilization) is not routed: in both attempts its detailed routing had not converged when the run ended, with 5,178 violations midway through the second pass in this one. A lower utilization for that unit has not been tried. The logic of `wjr_lbist_core` outside its units is not laid out, because it has no module of its own (the Layout section of the Synthesis document).
+- In `test-lbist-fixture` the signature of the stuck-cell run is not predicted, only its FAIL result and fail record, and the design assertions are off during that run because the fixture's shift assertion reports the stuck cell.
+- `make pnr` has not passed as a whole. The signature unit `wjr_sig` (24,604 cells, two macros) is not routed after three attempts. In the third, at 28% utilization instead of 40%, global routing again ended with no overflow and the first detailed pass with 6,697 violations (6,993 at 40%), 5,950 of them on M2 and M3, so the density was not their cause; the second pass was at 3,659 when the router, at 11 GB, was stopped by the machine's memory limit beside other runs, and a restart from the saved global route was stopped the same way (the Signature Unit section of the Synthesis document). Its parts were then laid out as units of their own from the same configuration and SDC (`make pnr-sig-parts`): `sigread` (snapshot read), `sigwrite` (snapshot write), `sigwalk` (one checkpoint walker) and `sigram` (the global snapshot RAM in flops, 14,671 cells) pass every criterion, and the two partition snapshot RAMs are macros. The logic of `wjr_sig` outside its parts (checkpoint table views, the expected-signature fetch port, the clear synchronizer and the snapshot count toggles) is not laid out, and the paths between the parts are timed only by their port budgets. Of the other units, `wjr_partition_slice` (with weighted fill), `wjr_regfile` (with the weight table) and `wjr_lbist_ctrl` (whose configuration port gained 64 weight bits that it does not use) pass on the present files, and `wjr_fail_collect`, `wjr_seq`, `wjr_fail_log`, `wjr_clk_ctrl` in both variants, `wjr_pin_router`, `wjr_tap` and `wjr_stream_port` pass on files that weighted fill did not change. The logic of `wjr_lbist_core` outside its units is not laid out, because it has no module of its own (the Layout section of the Synthesis document).
 - The unit layouts give each port 20% of the period outside the unit, so a path between two units may take up to 80% of the period in each of them. No run adds the two parts, so `make pnr` does not show that the paths between units meet timing.
 - Units with both a core and a shift clock port (`wjr_seq`, `wjr_sig`, `wjr_fail_collect`, `wjr_stream_port`) time the shift clock as rising with the core clock. In the build it starts at the divider flop, and in the `clkcam` layout its latency at the registers is 223 to 646 ps against 47 to 115 ps for the core clock, so the core-to-shift and shift-to-core paths inside those units are timed without that offset.
 - Both clock controller layouts build their clock trees without insertion delay (`-no_insertion_delay`), and `clkcam` repairs hold after clock tree synthesis with a buffer cap of 50% of its cells instead of the flow's 20%, because its partition gate enables need about 350 ps of hold buffers each. With the flow's cap that repair stopped at 70 ps of hold left.
@@ -219,7 +223,8 @@ fails and every known weakness. No feature of the release is missing.
 - The two bits of each OCC take count must reach its synchronizer within one 480 MHz period of each other. OpenSTA has no skew check and the asynchronous clock groups cut these paths, so neither `make synth` nor `make pnr` checks the rule; both SDC files state it.
 - `wjr_lbist_cc` synthesizes to 233,616 ASAP7 cells (`make synth`) against the architecture's estimate of about 50,000. The largest parts are the stream port, the signature unit (snapshot RAMs built from flops), the partition slices and the register file. Each unit over twice its estimate has its reason in the Synthesis document, and the fixes listed there are not made.
 - `make gls-top` runs the netlist's flops and clock gate on the project's own models (`dv/gls/cells`), because Verilator runs the platform's UDP tables in blocking order, so a flop wired straight to another flop's output can take that flop's new value on the same edge. With the platform's models the netlist ran each LBIST pattern 4 core cycles shorter than the RTL (211 against 213 shift cycles). No target compares the project's models with the platform's tables, and which flops took the early value was not traced cell by cell.
-- `make gls-top` is a two-state run without the design assertions, which the netlist does not contain; unknown values are checked by `make gls-reset` only. It took 53 minutes on a shared host, 46 of them to build the netlist testbench at `-O0`.
+- Top-level testbench code is built with `-Wno-lint`, so an undriven testbench net compiles without a warning and carries random data, which shows only as a model or monitor mismatch in the runs. The RTL is linted with `-Wall` by `make lint`; the testbench is not.
+- `make gls-top` is a two-state run without the design assertions, which the netlist does not contain; unknown values are checked by `make gls-reset` only. On the present files `make gls-top-rtl gls-top` took 475 s on a shared host after the 160 s synthesis.
 - In `make gls-reset` with the core reset pin low from time zero, `o_part_clk` is unknown for about 7 core cycles after the pin release, while the internal reset still holds, because in a four-state simulation the divider phase becomes known only at its restart after the release. The check therefore counts outputs other than those the reset holds low only from 17 core cycles after the release. Silicon is not affected.
 - `make test-clk` does not show that the heartbeat count of seven is needed: a copy with a count of 3 passes and only a count of 2 fails. A two-state simulation has no metastable sample or path delay, so the count rests on its derivation in the Clock Controller Design and on the gate-exclusion proof.
 - `test-top-clock-reset` and `test-cam-clock-reset` pass, but they do not recreate the sequence that the heartbeat count guards against: with a running clock the new take comes only after the internal reset hold and the register writes, and the stopped-clock sweeps stop the clock before the OCC samples the zero of the reset. The camera test also passed on the clock controller without the heartbeat count. `make test-clk` and the `retake` proof cover the case.
