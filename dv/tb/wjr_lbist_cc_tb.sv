@@ -336,39 +336,21 @@ module wjr_lbist_cc_tb;
       fixture_window_open = 1'b0;
     end
 
-    // The stuck cell is written again 1 ps after every edge of its bank. A
-    // force would make Verilator evaluate the fixture core's logic on every
-    // core edge of every test, at about half the run time.
-    always @(fixture_stuck_apply) begin
-      case (fixture_stuck_domain)
-        0:       u_fixture.u_bank0.cells_r[fixture_stuck_index] <= fixture_stuck_level;
-        1:       u_fixture.u_bank1.cells_r[fixture_stuck_index] <= fixture_stuck_level;
-        2:       u_fixture.u_bank2.cells_r[fixture_stuck_index] <= fixture_stuck_level;
-        default: u_fixture.u_bank3.cells_r[fixture_stuck_index] <= fixture_stuck_level;
-      endcase
-    end
-
-    always @(posedge fixture_clk[0]) begin
-      if (fixture_stuck_on && fixture_stuck_domain == 0) begin
-        #1 u_fixture.u_bank0.cells_r[fixture_stuck_index] <= fixture_stuck_level;
-      end
-    end
-
-    always @(posedge fixture_clk[1]) begin
-      if (fixture_stuck_on && fixture_stuck_domain == 1) begin
-        #1 u_fixture.u_bank1.cells_r[fixture_stuck_index] <= fixture_stuck_level;
-      end
-    end
-
-    always @(posedge fixture_clk[2]) begin
-      if (fixture_stuck_on && fixture_stuck_domain == 2) begin
-        #1 u_fixture.u_bank2.cells_r[fixture_stuck_index] <= fixture_stuck_level;
-      end
-    end
-
-    always @(posedge fixture_clk[3]) begin
-      if (fixture_stuck_on && fixture_stuck_domain == 3) begin
-        #1 u_fixture.u_bank3.cells_r[fixture_stuck_index] <= fixture_stuck_level;
+    // The stuck cell is written 1 ps after the stuck-at is set and after
+    // every edge of its bank. A force would make Verilator evaluate the
+    // fixture core's logic on every core edge of every test, at about half
+    // the run time.
+    for (genvar d = 0; d < NUM_DOMAINS; d++) begin : g_stuck
+      always @(fixture_stuck_apply or posedge fixture_clk[d]) begin
+        if (fixture_stuck_on && fixture_stuck_domain == d) begin
+          #1;
+          case (d)
+            0:       u_fixture.u_bank0.cells_r[fixture_stuck_index] <= fixture_stuck_level;
+            1:       u_fixture.u_bank1.cells_r[fixture_stuck_index] <= fixture_stuck_level;
+            2:       u_fixture.u_bank2.cells_r[fixture_stuck_index] <= fixture_stuck_level;
+            default: u_fixture.u_bank3.cells_r[fixture_stuck_index] <= fixture_stuck_level;
+          endcase
+        end
       end
     end
 
