@@ -74,6 +74,11 @@ tester     3     Ring generators are fed from the tester pins and responses
 Stream and tester mode are together called compression mode. A start in a
 mode that the build lacks is refused with ``ERROR.CONFIG``.
 
+A stream session of the central-compute build can compare the compacted
+response on chip instead of sending it out, when ``CTRL.COMPARE`` is set (see
+`Expected-response compare`_). Such a session is a compare session. It is a
+stream session in every respect not stated there.
+
 Ports
 =====
 
@@ -983,7 +988,8 @@ After the final observation step scan enable falls, every OCC returns to its
 functional branch and ``o_test_mode`` falls. In LBIST mode the golden compare
 follows. In stream mode the block then waits until every egress FIFO and
 packer and the fail-record path are empty and the last egress packet has
-left. Then the clear step runs (see `Clear step`_), and the status reads done
+left. A compare session waits as given under `Session end`_. Then the clear
+step runs (see `Clear step`_), and the status reads done
 with its result.
 
 Results
@@ -995,11 +1001,13 @@ Results
 Value     Name     Meaning
 ========= ======== ==============================================================
 0         NONE     No session has ended since reset
-1         PASS     LBIST run with every active partition matching its golden
-2         FAIL     LBIST run with at least one active partition mismatching
+1         PASS     LBIST run with every active partition matching its golden, or
+                   compare session with no mismatch
+2         FAIL     LBIST run with at least one active partition mismatching, or
+                   compare session with a mismatch
 3         INCOMPL  Session aborted (cause in ``STATUS.CAUSE``)
 4         GNT_TO   LBIST run ended by the grant timeout
-5         COMPLETE Compression session ended normally
+5         COMPLETE Compression session without compare ended normally
 ========= ======== ==============================================================
 
 Clear step
@@ -1159,14 +1167,15 @@ A packet is a header of two beats followed by its payload. Bit 0 of
 ====== ======== ====================================================
 Beat   Bits     Field
 ====== ======== ====================================================
-0      3:0      Type: 1 pattern, 2 end of set, 8 response
+0      3:0      Type: 1 pattern, 2 end of set, 3 unload, 8 response
 0      7:4      Reserved, zero
 0      10:8     Partition
 0      15:11    Reserved, zero
 0      27:16    Payload beat count
 0      28       Last pattern (pattern packets)
 0      31:29    Reserved, zero
-0      63:32    Pattern index (end of set: number of patterns)
+0      63:32    Pattern index (end of set: number of patterns,
+                unload: index of the last pattern)
 1      31:0     Group mask of this pattern's response (pattern)
 1      63:32    Reserved, zero
 ====== ======== ====================================================
@@ -1182,6 +1191,7 @@ holds ``W + L_p`` cycles of ``C`` channel bits. Channel bit ``b`` of cycle
 payload beat ``(t*C + b) / 64``. Cycles 0 to ``W-1`` are the warm-up and cycle
 ``W + j`` is real load cycle ``j``. The payload beat count must be
 ``ceil((W + L_p) * C / 64)``, and unused bits of the last beat are ignored.
+A compare session uses another payload, given under `Compare packets`_.
 The group mask in beat 1 is applied to the response of pattern ``k``
 (see `Per-pattern masks`_). The last-pattern flag is set on pattern ``N-1`` of every active
 partition. ``tlast`` is set on the last payload beat only.
@@ -1250,23 +1260,203 @@ The parser checks every beat. The errors below abort the session with cause
 Code  Error
 ===== ========================================================================
 1     Unknown packet type
-2     Pattern packet for a partition that is not active
-3     Pattern index differs from the next index expected for that partition
-4     Payload beat count differs from ``ceil((W + L_p) * C / 64)``
-5     ``tlast`` on a header beat of a pattern packet, before the last payload
-      beat, or missing on the last payload beat, or missing on beat 1 of an
-      end-of-set packet
+2     Pattern or unload packet for a partition that is not active
+3     Pattern index differs from the next index expected for that partition,
+      or the index of an unload packet differs from the partition's last
+      pattern
+4     Payload beat count differs from the size for the session, which is
+      ``ceil((W + L_p) * C / 64)`` outside a compare session and is given
+      under `Compare packets`_ in one
+5     ``tlast`` on a header beat of a pattern or unload packet, before the
+      last payload beat, or missing on the last payload beat, or missing on
+      beat 1 of an end-of-set packet
 6     Pattern packet after a partition's last-pattern packet, or last-pattern
       flags on different pattern indices
 7     End-of-set count differs from the patterns received by an active
       partition
+8     Unload packet in a session without compare
+9     Unload packet before its partition's last-pattern packet or after its
+      partition's unload packet, or end-of-set packet before the unload
+      packet of every active partition (compare session)
+10    Header of pattern ``k+1``, or unload packet after pattern ``k``, before
+      the packet of pattern ``k`` of every active partition has been accepted
+      (compare session)
 ===== ========================================================================
+
+A header that breaks several rules reports the lowest code. The checks of
+codes 9 and 10 are made on the header beat 0.
 
 After a protocol error, or whenever no stream session is running, the ingress
 keeps ``o_s_axis_tready`` high and discards beats until the next stream
 session starts, so the DMA never hangs. Discarded beats are counted in
 ``INGRESS_DROPPED``. Beats discarded outside a session also set
 ``ERROR.STRAY_DATA``.
+
+Expected-response compare
+=========================
+
+Compare session
+---------------
+
+A stream session with ``CTRL.COMPARE`` set is a compare session. The
+expected compacted response travels in the ingress packets beside the
+stimulus, and each active partition compares its folded compactor output with
+it in every observation step. The egress port sends nothing in a compare
+session, so ``o_m_axis_tvalid`` stays low from the start to the end of the
+session. The MISRs compact the unload as in every stream session, and
+checkpoints are compared as in every session. ``CTRL.COMPARE`` exists in
+the central-compute build only, and a start with it set in a mode other than
+stream is refused with ``ERROR.CONFIG``.
+
+The expected bits of an observation step are the response bits that the same
+step would send in a response packet outside a compare session: bit ``b``
+of the expected cycle of step ``i`` is folded compactor output ``b`` of that
+step (see `Compactor`_), with the static mask and the pattern mask of the
+response applied. Masks remove every unknown value before the compactor, so
+the expected response has no care mask.
+
+Compare packets
+---------------
+
+In a compare session the pattern packet of pattern ``k`` carries the stimulus
+of load ``k`` and, for ``k`` of 1 or more, the expected response of pattern
+``k-1``, which load ``k`` unloads. Its payload is one bit stream in the order
+in which the partition consumes it, packed from payload bit 0 as in
+`Pattern packet`_:
+
+1. the ``W`` warm-up cycles of ``C`` stimulus bits,
+2. then for each advance ``i`` = 0 to ``L-1`` of the load, first the ``C``
+   expected bits of observation step ``i`` when ``i < L_p`` and ``k >= 1``,
+   then the ``C`` stimulus bits of real load cycle ``i - (L - L_p)`` when
+   ``i >= L - L_p``.
+
+A pad cycle that is not an unload cycle carries nothing. The packet of
+pattern 0 carries no expected bits, because the first load is not observed,
+and has the size of a pattern packet outside a compare session. The header is
+that of every pattern packet, and its group mask still applies to the
+response of pattern ``k`` itself.
+
+The unload packet (type 3) carries the expected response of the last pattern
+``N-1`` of one partition, which the final pass unloads: ``L_p`` cycles of
+``C`` expected bits, cycle ``i`` for observation step ``i``, packed from
+payload bit 0. Beat 0 holds the type, the partition, the payload beat count
+and the pattern index ``N-1``. Bit 28 and beat 1 are reserved and ignored.
+``tlast`` is set on the last payload beat only. Every active partition sends
+exactly one unload packet, after its last-pattern packet and before the
+end-of-set packet.
+
+The payload beat counts are given in the table below. Unused bits of the last
+beat are ignored.
+
+========================== ==================================== =======================
+Packet                     Payload bits                         Payload beats
+========================== ==================================== =======================
+Pattern ``k = 0``          ``(W + L_p) * C``                    ``ceil((W + L_p) * C / 64)``
+Pattern ``k >= 1``         ``(W + 2 * L_p) * C``                ``ceil((W + 2 * L_p) * C / 64)``
+Unload                     ``L_p * C``                          ``ceil(L_p * C / 64)``
+========================== ==================================== =======================
+
+The examples below show the payload beat count of each packet, for the
+central case and the largest one.
+
+=============================== =============== ================ ==========
+Configuration                   Pattern ``k=0`` Pattern ``k>=1`` Unload
+=============================== =============== ================ ==========
+``C`` = 8, ``L_p`` = 256, W = 16 34              66               32
+``C`` = 8, ``L_p`` = 256, W = 63 40              72               32
+``C`` = 4, ``L_p`` = 256, W = 16 17              33               16
+``C`` = 2, ``L_p`` = 256, W = 16 9               17               8
+``C`` = 2, ``L_p`` = 3, W = 1    1               1                1
+=============================== =============== ================ ==========
+
+As a bit-level example, take ``L`` = 4, ``L_p`` = 3, ``C`` = 2 and ``W`` = 1,
+with ``S_t`` the stimulus of channel cycle ``t`` and ``E_i`` the expected
+bits of observation step ``i``. Advance 0 is an unload cycle only, advances 1
+and 2 are both, and advance 3 is a real load cycle only. The payload of a
+pattern packet with ``k >= 1`` is ``S_0 E_0 E_1 S_1 E_2 S_2 S_3``, 14 bits in
+one beat: ``S_0`` in bits 1:0, ``E_0`` in bits 3:2, ``E_1`` in bits 5:4,
+``S_1`` in bits 7:6 and so on, where ``S_1`` is the first real load cycle.
+The unload packet of the same partition is ``E_0 E_1 E_2`` in bits 5:0.
+
+Each packet occupies one word of its partition's ingress FIFO for its header
+plus its payload beats. An unload packet takes no mask entry. The largest
+compare packet (``C`` = 8, ``L_p`` = 256, ``W`` = 63) needs 73 of the 128
+words, so every compare packet fits an empty FIFO. Two pattern packets of
+256-cell chains at 8 channels do not fit together, which is why a compare
+session needs the order below.
+
+Packet order
+------------
+
+In a compare session the DMA must send the packets of pattern ``k`` for every
+active partition before any packet of pattern ``k+1``, and the unload packets
+count as the packets of pattern ``N``. The packets of one pattern may come in
+any partition order, and the end-of-set packet follows the last unload
+packet. The parser counts the active partitions whose packet of the current
+pattern has been accepted, and a header of a later pattern before the count
+is complete is protocol error 10, so a DMA that keeps the order of
+`Ordering and flow control`_ gets an abort instead of a hang.
+
+Under this order the block never deadlocks. A header of pattern ``k+1`` that
+waits for room waits only for load ``k`` to consume its partition's packet of
+pattern ``k``, and load ``k`` needs only packets that have already been
+accepted. With whole-packet credit this holds as long as one packet fits the
+FIFO, which the sizes above show.
+
+Compare and mismatches
+----------------------
+
+The sequencer issues an advance only when, besides the conditions of
+`Advances`_, every active partition that unloads on it holds the expected bits
+of that unload cycle. A stall therefore still stops every partition in the
+same cycle, and the expected bits meet the compactor output one advance later
+at the observation step, in the final pass as in every load.
+
+In every observation step ``i < L_p`` of partition ``p`` that the MISR
+absorbs, the ``C`` folded outputs are compared with the expected bits. A step
+whose difference (folded output XOR expected bits) is not zero is a mismatch.
+Each mismatch writes a compare record (kind 3, see `Fail log`_) with the
+partition, the pattern ``k`` whose response is being unloaded, the step ``i``
+and the difference.
+
+Each partition also keeps its first mismatch (pattern and step) and a count of
+its mismatches, which saturates at ``0xFFFF_FFFF``. Neither is ever lost, also
+when compare records are. A partition fails from its first mismatch, and an
+active partition with no mismatch passes.
+
+Session end
+-----------
+
+A compare session ends only after the last observation step of the final pass
+has been compared and every compare record, checkpoint record and
+per-partition state that the session produced has reached the core domain.
+Then the result is formed, the clear step runs, and ``STATUS.BUSY`` falls.
+``STATUS.RESULT`` reads ``PASS`` when no active partition failed and
+``FAIL`` otherwise. ``RESULT`` holds the pass and fail bit of every active
+partition, and ``CMP_STATUS[p]`` the first mismatch and count of partition
+``p`` (see `Fields`_). Checkpoint records do not change the result.
+
+Abort, every reset and the clear step act as in a stream session, and the
+clear step also empties the expected bits held in the sequencer and the
+slices. After an aborted compare session ``STATUS.RESULT`` reads
+``INCOMPL``, ``RESULT`` and ``CMP_STATUS`` read zero, and the fail log keeps
+the records that reached it.
+
+Bandwidth
+---------
+
+A compare pattern packet carries about twice the bits of a stream packet. At
+eight partitions of 4 channels and 256-cell chains, ``W`` = 16 and 240 MHz
+shift, a pattern takes 35 beats per partition with its header, 280 beats in a
+pattern period of 272 shift cycles (544 core cycles). That is 51.5% of the
+port, within the 60% that the DMA offers, so such a session reaches the same
+shift efficiency as a stream session (at least 94%).
+
+At 8 channels the same pattern takes 68 beats per partition, 544 beats per
+544-core-cycle pattern, and the DMA's 60% limits it to about 907 core cycles
+per pattern, a shift efficiency of about 56.5% at 240 MHz. At 120 MHz shift
+the pattern period is 1,088 core cycles, the packets need 50% of the beats,
+and the session does not stall on stimulus.
 
 Test access port
 ================
@@ -1574,23 +1764,27 @@ further response bits and read zero once the clear step has run, and
 Fail log
 ========
 
-A fail record is written for every checkpoint mismatch, and for every active
+A fail record is written for every checkpoint mismatch, for every active
 partition whose MISR differs from its ``GOLDEN[p]`` at the end of an LBIST
-run. The record fields are given below.
+run, and for every mismatch of a compare session. The record fields are
+given below.
 
-============== ================================= ================================
-Field          Checkpoint record (kind 1)        Golden record (kind 2)
-============== ================================= ================================
-Partition      ``p`` of the entry                The partition
-Pattern        ``k`` of the entry                ``PATTERN_COUNT - 1``
-Step           ``i`` of the entry                ``L_p - 1``
-Signature      MISR just after step ``i``        MISR at the end of the run
-============== ================================= ================================
+========== ========================== =========================== ===========================
+Field      Checkpoint record (kind 1) Golden record (kind 2)      Compare record (kind 3)
+========== ========================== =========================== ===========================
+Partition  ``p`` of the entry         The partition               The partition
+Pattern    ``k`` of the entry         ``PATTERN_COUNT - 1``       Pattern of the response
+Step       ``i`` of the entry         ``L_p - 1``                 Observation step ``i``
+Signature  MISR just after step ``i`` MISR at the end of the run  Difference in bits
+                                                                  ``C-1:0``, zero above
+========== ========================== =========================== ===========================
 
 Mismatches of several partitions in one shift cycle are queued, and each one
-writes its own record. Records enter the log in the order of their compares,
-and records of one cycle in the order of their partitions. The golden records
-of a run come after all its checkpoint records. The log stores 64 records.
+writes its own record. Records of one kind enter the log in the order of their
+compares, and records of one kind and one cycle in the order of their
+partitions. The golden records of a run come after all its checkpoint
+records. The order of a compare record and a checkpoint record of nearby
+steps is free. The log stores 64 records.
 ``FAIL_COUNT`` holds the number of records stored, and each stored record
 raises ``EVENT.FAIL``. The log is read through ``FAIL_SELECT`` and the window
 at ``FAIL_DATA``. ``CMD.START`` clears the log, ``FAIL_COUNT`` and
@@ -1600,8 +1794,8 @@ those of the runs before it.
 Every record that the fail-record path cannot keep is not stored, is counted
 in ``FAIL_LOST`` and sets ``ERROR.FAIL_OVERFLOW``, the same as a record beyond
 the log's 64-record capacity. Nothing is dropped silently. Once a session has
-ended, ``FAIL_COUNT + FAIL_LOST`` equals the number of mismatches, checkpoint
-and golden, since the last accepted ``CMD.START``. ``FAIL_LOST`` saturates at
+ended, ``FAIL_COUNT + FAIL_LOST`` equals the number of mismatches, checkpoint,
+golden and compare, since the last accepted ``CMD.START``. ``FAIL_LOST`` saturates at
 ``0xFFFFFFFF``. A record is lost in the cases below and in no other.
 
 ============================================ ===============================================
@@ -1611,9 +1805,17 @@ The log already holds 64 records             Every further record
 A checkpoint mismatch of partition ``p``     The new record. The waiting record is kept.
 while the previous checkpoint record of
 ``p`` still waits in the collector
+A compare mismatch of partition ``p`` while  The new record. The waiting record is kept.
+the previous compare record of ``p`` still
+waits in the collector
 The clear step of an aborted session         Every record that is still on its way to the
                                              log when the clear step begins
 ============================================ ===============================================
+
+A partition that mismatches in consecutive observation steps therefore keeps
+only some of its compare records, and the rest are counted in
+``FAIL_LOST``. Its first mismatch and its count in ``CMP_STATUS[p]`` are kept
+in full.
 
 A record waits in the collector from the shift cycle of its compare until it
 moves on towards the core domain. The collector passes on at most one record
@@ -1722,12 +1924,14 @@ Offset    Register               Access  Purpose
 0x400     ``SNAP_DATA``          RO      Snapshot read window, 0x400 to 0x4FF
 0x500     ``FAIL_DATA``          RO      Fail record read window, 0x500 to 0x50F
 0x600     ``WEIGHT[p]``          RW, L   Weight codes of partition p, four words at 0x600 + 16p
+0x680     ``CMP_STATUS[p]``      RO      Compare result of partition p, four words at 0x680 + 16p
 ========= ====================== ======= =====================================
 
-Offsets of ``CHAIN_LEN``, ``STATIC_MASK``, ``GOLDEN``, ``MISR`` and ``WEIGHT`` for
-partitions that the build lacks read zero and ignore writes. Every address not
-listed, and every register of a unit that the build lacks (``PIN_MAP`` and
-``DESKEW`` in the central-compute build), completes with ``PSLVERR``.
+Offsets of ``CHAIN_LEN``, ``STATIC_MASK``, ``GOLDEN``, ``MISR``, ``WEIGHT`` and
+``CMP_STATUS`` for partitions that the build lacks read zero and ignore
+writes. Every address not listed, and every register of a unit that the build
+lacks (``PIN_MAP`` and ``DESKEW`` in the central-compute build,
+``CMP_STATUS`` in the camera build), completes with ``PSLVERR``.
 
 Fields
 ------
@@ -1752,6 +1956,9 @@ Bits    Field          Value
 Bits    Field          Meaning
 ======= ============== ================================================
 1:0     MODE           Mode of the next session (see `Modes`_)
+2       COMPARE        The next stream session is a compare session
+                       (central-compute build, reserved in the camera
+                       build)
 ======= ============== ================================================
 
 ``CMD`` starts and stops sessions. A write of one to a bit acts once.
@@ -1773,7 +1980,8 @@ a restart. A start with an invalid configuration is refused and sets
 ``CHAIN_LEN`` of an active partition of 0 or above ``MAX_CHAIN_LEN``, a
 ``PATTERN_COUNT`` of 0 in LBIST or tester mode, an invalid capture program, a
 ``SHIFT_CFG.SHIFT_DIV`` or ``SHIFT_CFG.CHAN_MODE`` of 3, a ``WINDOW_MIN``
-below ``W + 1`` in tester mode, a mode the build lacks, or, in tester mode,
+below ``W + 1`` in tester mode, a mode the build lacks, ``CTRL.COMPARE``
+set in a mode other than stream, or, in tester mode,
 pins of an active partition that overlap those of another active partition
 or lie past pin 15. Fields of inactive partitions are not checked. Every
 check except the pin mapping is made in the cycle of
@@ -1873,8 +2081,9 @@ Bits    Field          Meaning
 
 ``PATTERN_COUNT``, ``RELOAD_INTERVAL``, ``SNAPSHOT_INTERVAL``,
 ``GRANT_TIMEOUT``, ``RUN_WATCHDOG`` and ``PATTERN_INDEX`` are 32-bit values.
-``RESULT`` bits 7:0 are set for partitions that passed the golden compare and
-bits 15:8 for partitions that failed it. ``PROTO_INFO`` holds the error code in
+``RESULT`` bits 7:0 are set for partitions that passed the golden compare
+(LBIST) or had no mismatch (compare session) and bits 15:8 for partitions
+that failed it. It reads zero after any other session. ``PROTO_INFO`` holds the error code in
 bits 3:0, the partition in bits 10:8 and the number of headers accepted
 before the error in bits 31:16. ``CHAIN_LEN[p]`` bits 8:0 hold ``L_p``.
 ``STATIC_MASK[p]`` bit ``g`` masks group ``g``. ``SEED[e]``, ``GOLDEN[p]`` and
@@ -1920,7 +2129,16 @@ at 0x410 + 24p: +0 and +4 ring state, +8 toggle-control state in bits 15:0,
 
 ``FAIL_DATA`` shows fail record ``FAIL_SELECT``: +0 partition in bits 2:0, kind
 in bits 5:4 and observation step in bits 23:16, +4 pattern index, +8 and +12
-observed signature.
+observed signature (compare record: the difference in bits 7:0 of +8, and
+zero above).
+
+``CMP_STATUS[p]`` holds the compare result of partition ``p`` in four words:
++0 pattern of the first mismatch, +4 observation step of the first mismatch
+in bits 7:0 and FOUND in bit 31, +8 mismatch count, +12 reserved. FOUND is
+set when the partition had a mismatch, and the first two words read zero
+otherwise. The words are written when the result of a compare session is
+formed, and every accepted start or restart clears them, so they read zero after
+every session other than a compare session that ended normally.
 
 Stimulus and response bandwidth
 ===============================

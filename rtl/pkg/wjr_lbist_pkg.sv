@@ -117,6 +117,7 @@ package wjr_lbist_pkg;
   typedef enum logic [3:0] {
     PKT_PATTERN  = 4'h1,
     PKT_END      = 4'h2,
+    PKT_UNLOAD   = 4'h3,
     PKT_RESPONSE = 4'h8
   } pkt_type_e;
 

@@ -52,6 +52,7 @@ package wjr_lbist_regs_pkg;
   localparam reg_addr_t ADDR_SNAP_DATA = 12'h400;
   localparam reg_addr_t ADDR_FAIL_DATA = 12'h500;
   localparam reg_addr_t ADDR_WEIGHT = 12'h600;
+  localparam reg_addr_t ADDR_CMP_STATUS = 12'h680;
 
   function automatic logic in_range(input reg_addr_t addr, input reg_addr_t base,
                                     input int unsigned bytes);
@@ -78,6 +79,10 @@ package wjr_lbist_regs_pkg;
   localparam int unsigned BUILD_CHAINS_LSB = 8;
   localparam int unsigned BUILD_MAX_LEN_LSB = 20;
   localparam int unsigned BUILD_CAMERA_BIT = 31;
+
+  // CTRL
+  localparam int unsigned CTRL_MODE_LSB = 0;
+  localparam int unsigned CTRL_COMPARE_BIT = 2;
 
   // CMD
   localparam int unsigned CMD_START_BIT = 0;
@@ -134,6 +139,14 @@ package wjr_lbist_regs_pkg;
   localparam int unsigned CKPT_STEP_LSB = 0;
   localparam int unsigned CKPT_PART_LSB = 8;
   localparam int unsigned STEP_WIDTH = 8;
+
+  // CMP_STATUS entry words: first pattern, first step and found flag, count
+  localparam int unsigned CMP_WORD_PATTERN = 0;
+  localparam int unsigned CMP_WORD_STEP = 1;
+  localparam int unsigned CMP_WORD_COUNT = 2;
+  localparam int unsigned CMP_STEP_LSB = 0;
+  localparam int unsigned CMP_FOUND_BIT = 31;
+  localparam int unsigned CMP_COUNT_WIDTH = 32;
 
   // WEIGHT, ten codes per word and two in the last word of a partition
   localparam int unsigned WEIGHT_WORDS = 4;
@@ -256,6 +269,7 @@ package wjr_lbist_regs_pkg;
   // ==========================================================================
   typedef struct packed {
     mode_e                                             mode;
+    logic                                              compare;
     logic [NUM_PARTITIONS-1:0]                         part_en;
     shift_div_e                                        shift_div;
     chan_mode_e                                        chan_mode;
@@ -299,7 +313,8 @@ package wjr_lbist_regs_pkg;
   typedef enum logic [1:0] {
     FAIL_KIND_NONE       = 2'd0,
     FAIL_KIND_CHECKPOINT = 2'd1,
-    FAIL_KIND_GOLDEN     = 2'd2
+    FAIL_KIND_GOLDEN     = 2'd2,
+    FAIL_KIND_COMPARE    = 2'd3
   } fail_kind_e;
 
   typedef struct packed {
@@ -314,5 +329,15 @@ package wjr_lbist_regs_pkg;
   } fail_rec_t;
 
   localparam int unsigned FAIL_REC_WIDTH = $bits(fail_rec_t);
+
+  // ==========================================================================
+  // Compare result of one partition, static once the collector has settled
+  // ==========================================================================
+  typedef struct packed {
+    logic                       found;
+    logic [PATTERN_WIDTH-1:0]   pattern;
+    logic [STEP_WIDTH-1:0]      step;
+    logic [CMP_COUNT_WIDTH-1:0] count;
+  } cmp_status_t;
 
 endpackage

@@ -63,7 +63,10 @@ package wjr_stream_pkg;
     PROTO_BEATS = 4'd4,
     PROTO_TLAST = 4'd5,
     PROTO_LAST  = 4'd6,
-    PROTO_COUNT = 4'd7
+    PROTO_COUNT = 4'd7,
+    PROTO_UNLOAD_MODE = 4'd8,
+    PROTO_UNLOAD_ORDER = 4'd9,
+    PROTO_STRICT_ORDER = 4'd10
   } proto_code_e;
 
   // ==========================================================================
