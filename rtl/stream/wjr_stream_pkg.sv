@@ -26,8 +26,10 @@ package wjr_stream_pkg;
   localparam int unsigned HDR_CHAN_LSB = 16;
   localparam int unsigned HDR_CHAN_WIDTH = 4;
 
-  // Ingress FIFO mask word: mask in the low bits, last-pattern flag above
+  // Ingress FIFO mask word: mask in the low bits, flags above
   localparam int unsigned MASK_WORD_LAST_BIT = MASK_WIDTH;
+  localparam int unsigned MASK_WORD_EXPECT_BIT = MASK_WIDTH + 1;
+  localparam int unsigned MASK_WORD_UNLOAD_BIT = MASK_WIDTH + 2;
 
   // ==========================================================================
   // Widths
