@@ -12,6 +12,7 @@ module wjr_stream_ingress
   import wjr_lbist_pkg::WARMUP_WIDTH;
   import wjr_lbist_pkg::PKT_END;
   import wjr_lbist_pkg::PKT_PATTERN;
+  import wjr_lbist_pkg::PKT_UNLOAD;
   import wjr_lbist_pkg::chan_mode_e;
   import wjr_stream_pkg::*;
 #(
@@ -29,6 +30,7 @@ module wjr_stream_ingress
   input  chan_mode_e                                               i_chan_mode,
   input  logic       [      WARMUP_WIDTH-1:0]                      i_warmup,
   input  logic       [    NUM_PARTITIONS-1:0][CHAIN_LEN_WIDTH-1:0] i_chain_len,
+  input  logic                                                     i_compare,
   // Session
   input  logic                                                     i_session_open,
   // Ingress FIFO write sides
@@ -73,13 +75,25 @@ module wjr_stream_ingress
   // ==========================================================================
   // Per-partition sizes
   // ==========================================================================
-  beats_t [NUM_PARTITIONS-1:0] payload_beats_r;
-  room_t  [NUM_PARTITIONS-1:0] room_limit_r;
+  beats_t  [NUM_PARTITIONS-1:0] payload_beats_r;
+  room_t   [NUM_PARTITIONS-1:0] room_limit_r;
+  cycles_t [NUM_PARTITIONS-1:0] compare_cycles_r;
+  beats_t  [NUM_PARTITIONS-1:0] compare_beats_r;
+  room_t   [NUM_PARTITIONS-1:0] compare_room_r;
+  beats_t  [NUM_PARTITIONS-1:0] unload_beats_r;
+  room_t   [NUM_PARTITIONS-1:0] unload_room_r;
 
   always_ff @(posedge i_clk) begin
     for (int p = 0; p < NUM_PARTITIONS; p++) begin
       payload_beats_r[p] <= beats_for(cycles_t'(i_warmup) + cycles_t'(i_chain_len[p]), i_chan_mode);
       room_limit_r[p] <= room_t'(FIFO_DEPTH) - room_t'(payload_beats_r[p]) - room_t'(1);
+
+      // Compare session: pattern k >= 1 and unload packets
+      compare_cycles_r[p] <= cycles_t'(i_warmup) + (cycles_t'(i_chain_len[p]) << 1);
+      compare_beats_r[p] <= beats_for(compare_cycles_r[p], i_chan_mode);
+      compare_room_r[p] <= room_t'(FIFO_DEPTH) - room_t'(compare_beats_r[p]) - room_t'(1);
+      unload_beats_r[p] <= beats_for(cycles_t'(i_chain_len[p]), i_chan_mode);
+      unload_room_r[p] <= room_t'(FIFO_DEPTH) - room_t'(unload_beats_r[p]) - room_t'(1);
     end
   end
 
@@ -142,6 +156,10 @@ module wjr_stream_ingress
   parse_state_e                       state_nxt;
   index_t        [NUM_PARTITIONS-1:0] expected_r;
   logic          [NUM_PARTITIONS-1:0] done_r;
+  logic          [NUM_PARTITIONS-1:0] started_r;
+  logic          [NUM_PARTITIONS-1:0] unloaded_r;
+  logic          [NUM_PARTITIONS-1:0] round_r;
+  logic          [NUM_PARTITIONS-1:0] round_nxt;
   mask_count_t   [NUM_PARTITIONS-1:0] mask_used_r;
   logic          [NUM_PARTITIONS-1:0] credit_ok_r;
   logic                               last_known_r;
@@ -153,8 +171,11 @@ module wjr_stream_ingress
   proto_code_e                        head_code_r;
   logic          [HDR_PART_WIDTH-1:0] head_part_r;
   logic                               head_is_end_r;
+  logic                               head_is_unload_r;
+  logic                               head_expect_r;
   logic                               head_flag_r;
   index_t                             head_index_r;
+  beats_t                             head_beats_r;
 
   // ==========================================================================
   // Header beat 0 checks
@@ -167,14 +188,22 @@ module wjr_stream_ingress
   logic                               part_valid;
   logic                               part_active;
   logic                               part_done;
+  logic                               part_started;
+  logic                               part_unloaded;
+  logic                               part_round;
   index_t                             part_expected;
   beats_t                             part_beats;
+  beats_t                             part_compare_beats;
+  beats_t                             part_unload_beats;
+  beats_t                             part_pattern_beats;
   logic                               index_match;
   logic                               index_is_last;
   logic                               index_past_last;
   logic                               last_conflict;
   logic          [NUM_PARTITIONS-1:0] count_mismatch;
   logic          [HDR_PART_WIDTH-1:0] mismatch_part;
+  logic          [NUM_PARTITIONS-1:0] unload_missing;
+  logic          [HDR_PART_WIDTH-1:0] missing_part;
   proto_code_e                        beat0_code;
   logic          [HDR_PART_WIDTH-1:0] beat0_part;
 
@@ -186,21 +215,34 @@ module wjr_stream_ingress
 
   // Partition lookups
   always_comb begin
-    part_valid    = 1'b0;
-    part_active   = 1'b0;
-    part_done     = 1'b0;
-    part_expected = '0;
-    part_beats    = '0;
+    part_valid         = 1'b0;
+    part_active        = 1'b0;
+    part_done          = 1'b0;
+    part_started       = 1'b0;
+    part_unloaded      = 1'b0;
+    part_round         = 1'b0;
+    part_expected      = '0;
+    part_beats         = '0;
+    part_compare_beats = '0;
+    part_unload_beats  = '0;
     for (int p = 0; p < NUM_PARTITIONS; p++) begin
       if (beat_part == HDR_PART_WIDTH'(p)) begin
-        part_valid    = 1'b1;
-        part_active   = i_part_en[p];
-        part_done     = done_r[p];
-        part_expected = expected_r[p];
-        part_beats    = payload_beats_r[p];
+        part_valid         = 1'b1;
+        part_active        = i_part_en[p];
+        part_done          = done_r[p];
+        part_started       = started_r[p];
+        part_unloaded      = unloaded_r[p];
+        part_round         = round_r[p];
+        part_expected      = expected_r[p];
+        part_beats         = payload_beats_r[p];
+        part_compare_beats = compare_beats_r[p];
+        part_unload_beats  = unload_beats_r[p];
       end
     end
   end
+
+  // Pattern 0 carries no expected bits
+  assign part_pattern_beats = (i_compare && part_started) ? part_compare_beats : part_beats;
 
   // Each compare below is one 32-bit operation on registered inputs
   assign index_match = (beat_index == part_expected);
@@ -221,6 +263,17 @@ module wjr_stream_ingress
     end
   end
 
+  // End-of-set against the unload packets of a compare session
+  always_comb begin
+    missing_part = '0;
+    for (int p = NUM_PARTITIONS - 1; p >= 0; p--) begin
+      unload_missing[p] = i_part_en[p] & ~unloaded_r[p];
+      if (unload_missing[p]) begin
+        missing_part = HDR_PART_WIDTH'(p);
+      end
+    end
+  end
+
   // Lowest code wins
   always_comb begin
     beat0_code = PROTO_NONE;
@@ -230,12 +283,30 @@ module wjr_stream_ingress
         beat0_code = PROTO_PART;
       end else if (!index_match) begin
         beat0_code = PROTO_INDEX;
-      end else if (beat_beats != part_beats) begin
+      end else if (beat_beats != part_pattern_beats) begin
         beat0_code = PROTO_BEATS;
       end else if (head.last) begin
         beat0_code = PROTO_TLAST;
       end else if (last_conflict) begin
         beat0_code = PROTO_LAST;
+      end else if (i_compare && part_round) begin
+        beat0_code = PROTO_STRICT_ORDER;
+      end
+    end else if (beat_type == PKT_UNLOAD) begin
+      if (!(part_valid && part_active)) begin
+        beat0_code = PROTO_PART;
+      end else if (part_done && !index_is_last) begin
+        beat0_code = PROTO_INDEX;
+      end else if (beat_beats != part_unload_beats) begin
+        beat0_code = PROTO_BEATS;
+      end else if (head.last) begin
+        beat0_code = PROTO_TLAST;
+      end else if (!i_compare) begin
+        beat0_code = PROTO_UNLOAD_MODE;
+      end else if (!part_done || part_unloaded) begin
+        beat0_code = PROTO_UNLOAD_ORDER;
+      end else if (part_round) begin
+        beat0_code = PROTO_STRICT_ORDER;
       end
     end else if (beat_type == PKT_END) begin
       if (beat_beats != '0) begin
@@ -245,6 +316,9 @@ module wjr_stream_ingress
       end else if (|count_mismatch) begin
         beat0_code = PROTO_COUNT;
         beat0_part = mismatch_part;
+      end else if (i_compare && (|unload_missing)) begin
+        beat0_code = PROTO_UNLOAD_ORDER;
+        beat0_part = missing_part;
       end
     end else begin
       beat0_code = PROTO_TYPE;
@@ -256,7 +330,9 @@ module wjr_stream_ingress
   // ==========================================================================
   logic                             drop;
   logic                             take_head0;
+  logic                             accept_packet;
   logic                             accept_pattern;
+  logic                             accept_unload;
   logic                             accept_end;
   logic                             write_payload;
   logic                             error_now;
@@ -276,15 +352,15 @@ module wjr_stream_ingress
   end
 
   always_comb begin
-    state_nxt      = state_r;
-    head_take      = 1'b0;
-    drop           = 1'b0;
-    take_head0     = 1'b0;
-    accept_pattern = 1'b0;
-    accept_end     = 1'b0;
-    write_payload  = 1'b0;
-    error_now      = 1'b0;
-    error_code     = PROTO_NONE;
+    state_nxt     = state_r;
+    head_take     = 1'b0;
+    drop          = 1'b0;
+    take_head0    = 1'b0;
+    accept_packet = 1'b0;
+    accept_end    = 1'b0;
+    write_payload = 1'b0;
+    error_now     = 1'b0;
+    error_code    = PROTO_NONE;
 
     if (!i_session_open) begin
       state_nxt = ST_HEAD0;
@@ -316,8 +392,8 @@ module wjr_stream_ingress
                 accept_end = 1'b1;
                 state_nxt  = ST_HEAD0;
               end else if (head_credit) begin
-                accept_pattern = 1'b1;
-                state_nxt      = ST_PAYLOAD;
+                accept_packet = 1'b1;
+                state_nxt     = ST_PAYLOAD;
               end
             end else begin
               head_take  = 1'b1;
@@ -350,25 +426,44 @@ module wjr_stream_ingress
     end
   end
 
+  assign accept_pattern = accept_packet & ~head_is_unload_r;
+  assign accept_unload  = accept_packet & head_is_unload_r;
+
   // FIFO writes
   always_comb begin
     o_fifo_valid = '0;
-    if (accept_pattern || write_payload) begin
+    if (accept_packet || write_payload) begin
       o_fifo_valid = part_onehot;
     end
   end
 
-  assign o_fifo_data = accept_pattern ?
-      AXIS_WIDTH'({head_flag_r, head.data[HDR_MASK_LSB+:MASK_WIDTH]}) : head.data;
+  // Header word: group mask and flags, or the unload flag alone
+  beat_t header_word;
+
+  always_comb begin
+    header_word = '0;
+    if (head_is_unload_r) begin
+      header_word[MASK_WORD_UNLOAD_BIT] = 1'b1;
+    end else begin
+      header_word[MASK_WIDTH-1:0]       = head.data[HDR_MASK_LSB+:MASK_WIDTH];
+      header_word[MASK_WORD_LAST_BIT]   = head_flag_r;
+      header_word[MASK_WORD_EXPECT_BIT] = head_expect_r;
+    end
+  end
+
+  assign o_fifo_data = accept_packet ? header_word : head.data;
 
   // Header beat 0 registers
   always_ff @(posedge i_clk) begin
     if (take_head0) begin
-      head_code_r   <= beat0_code;
-      head_part_r   <= beat0_part;
-      head_is_end_r <= (beat_type == PKT_END);
-      head_flag_r   <= beat_flag;
-      head_index_r  <= beat_index;
+      head_code_r      <= beat0_code;
+      head_part_r      <= beat0_part;
+      head_is_end_r    <= (beat_type == PKT_END);
+      head_is_unload_r <= (beat_type == PKT_UNLOAD);
+      head_expect_r    <= i_compare & part_started;
+      head_flag_r      <= beat_flag;
+      head_index_r     <= beat_index;
+      head_beats_r     <= beat_beats;
     end
   end
 
@@ -379,6 +474,9 @@ module wjr_stream_ingress
       state_r      <= ST_HEAD0;
       expected_r   <= '0;
       done_r       <= '0;
+      started_r    <= '0;
+      unloaded_r   <= '0;
+      round_r      <= '0;
       last_known_r <= 1'b0;
       last_index_r <= '0;
       headers_r    <= '0;
@@ -386,31 +484,72 @@ module wjr_stream_ingress
     end else begin
       state_r <= state_nxt;
 
+      // The beat count was checked on beat 0
+      if (accept_packet) begin
+        beats_left_r <= head_beats_r;
+      end else if (write_payload) begin
+        beats_left_r <= beats_left_r - beats_t'(1);
+      end
+
       if (accept_pattern) begin
         for (int p = 0; p < NUM_PARTITIONS; p++) begin
           if (part_onehot[p]) begin
             expected_r[p] <= head_index_r + index_t'(1);
             done_r[p]     <= head_flag_r;
-            beats_left_r  <= payload_beats_r[p];
+            started_r[p]  <= 1'b1;
           end
         end
         if (head_flag_r && !last_known_r) begin
           last_known_r <= 1'b1;
           last_index_r <= head_index_r;
         end
-      end else if (write_payload) begin
-        beats_left_r <= beats_left_r - beats_t'(1);
       end
 
-      if ((accept_pattern || accept_end) && (headers_r != '1)) begin
+      if (accept_unload) begin
+        unloaded_r <= unloaded_r | part_onehot;
+      end
+
+      round_r <= round_nxt;
+
+      if ((accept_packet || accept_end) && (headers_r != '1)) begin
         headers_r <= headers_r + header_count_t'(1);
       end
+    end
+  end
+
+  // Partitions whose packet of the current pattern has been accepted. The set
+  // empties once it holds every active partition, so the next pattern starts.
+  always_comb begin
+    round_nxt = round_r;
+    if (accept_packet) begin
+      round_nxt = round_r | part_onehot;
+    end
+    if ((round_nxt & i_part_en) == i_part_en) begin
+      round_nxt = '0;
     end
   end
 
   // ==========================================================================
   // Credits
   // ==========================================================================
+  // The next packet of a partition in a compare session is an unload packet
+  // once its last-pattern packet is in, and any other type fails on beat 0
+  logic  [NUM_PARTITIONS-1:0] unload_next;
+  room_t [NUM_PARTITIONS-1:0] room_next;
+
+  always_comb begin
+    for (int p = 0; p < NUM_PARTITIONS; p++) begin
+      unload_next[p] = i_compare & done_r[p];
+      if (unload_next[p]) begin
+        room_next[p] = unload_room_r[p];
+      end else if (i_compare && started_r[p]) begin
+        room_next[p] = compare_room_r[p];
+      end else begin
+        room_next[p] = room_limit_r[p];
+      end
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     for (int p = 0; p < NUM_PARTITIONS; p++) begin
       if (!i_rst_n || !i_session_open) begin
@@ -425,11 +564,12 @@ module wjr_stream_ingress
           default: mask_used_r[p] <= mask_used_r[p];
         endcase
 
-        // Words still owed by the packet being written count as used
-        credit_ok_r[p] <= (mask_used_r[p] < mask_count_t'(MASK_QUEUE_DEPTH)) &
+        // Words still owed by the packet being written count as used. An
+        // unload packet takes no mask entry.
+        credit_ok_r[p] <= (unload_next[p] | (mask_used_r[p] < mask_count_t'(MASK_QUEUE_DEPTH))) &
             ((room_t'(i_fifo_level[p]) +
               ((state_r == ST_PAYLOAD && part_onehot[p]) ? room_t'(beats_left_r) : '0))
-             <= room_limit_r[p]) & ~room_limit_r[p][ROOM_WIDTH-1];
+             <= room_next[p]) & ~room_next[p][ROOM_WIDTH-1];
       end
     end
   end
@@ -516,6 +656,43 @@ module wjr_stream_ingress
 
   a_payload_count :
   assert property (@(posedge i_clk) disable iff (check_off) write_payload |-> beats_left_r != '0);
+
+  // Unload packets
+  a_unload_compare :
+  assert property (@(posedge i_clk) disable iff (check_off) accept_unload |-> i_compare);
+
+  a_unload_after_last :
+  assert property (@(posedge i_clk) disable iff (check_off)
+    accept_unload |-> (part_onehot & done_r & ~unloaded_r) != '0);
+
+  a_unload_word :
+  assert property (@(posedge i_clk) disable iff (check_off)
+    accept_unload |-> o_fifo_data == (beat_t'(1) << MASK_WORD_UNLOAD_BIT));
+
+  a_unload_no_mask :
+  assert property (@(posedge i_clk) disable iff (check_off) accept_unload |=> $stable(
+      mask_used_r
+  ) || (i_mask_free != '0) || !i_session_open);
+
+  a_expect_compare :
+  assert property (@(posedge i_clk) disable iff (check_off)
+    accept_pattern && o_fifo_data[MASK_WORD_EXPECT_BIT] |-> i_compare);
+
+  a_end_unloaded :
+  assert property (@(posedge i_clk) disable iff (check_off)
+    accept_end && i_compare |-> (i_part_en & ~unloaded_r) == '0);
+
+  // Strict packet order
+  a_round_active :
+  assert property (@(posedge i_clk) disable iff (check_off) (round_r & ~i_part_en) == '0);
+
+  a_round_open :
+  assert property (@(posedge i_clk) disable iff (check_off)
+    (i_part_en != '0) |-> (round_r != i_part_en));
+
+  a_strict_order :
+  assert property (@(posedge i_clk) disable iff (check_off)
+    accept_packet && i_compare |-> (part_onehot & round_r) == '0);
 `endif
 `endif
 

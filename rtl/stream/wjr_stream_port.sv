@@ -110,6 +110,7 @@ module wjr_stream_port
     .i_chan_mode    (i_chan_mode),
     .i_warmup       (i_warmup),
     .i_chain_len    (i_chain_len),
+    .i_compare      (1'b0),
     .i_session_open (i_session_open),
     .o_fifo_valid   (in_wr_valid),
     .i_fifo_ready   (in_wr_ready),

@@ -64,6 +64,7 @@ module wjr_stream_ingress_x_tb;
     .i_chan_mode    (MODE_CHAN_8),
     .i_warmup       (6'(WARMUP)),
     .i_chain_len    (chain_len),
+    .i_compare      (1'b0),
     .i_session_open (session_open),
     .o_fifo_valid   (fifo_valid),
     .i_fifo_ready   ({PARTS{1'b1}}),

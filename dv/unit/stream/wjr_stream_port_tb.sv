@@ -981,7 +981,7 @@ module wjr_stream_port_tb;
     part   = int'(source_q[victim].data[10:8]);
     beats  = int'(source_q[victim].data[27:16]);
     case (inject)
-      INJECT_TYPE:          source_q[victim].data[3:0] = 4'h3 + 4'($urandom_range(4, 0));
+      INJECT_TYPE:          source_q[victim].data[3:0] = 4'h4 + 4'($urandom_range(3, 0));
       INJECT_PART: begin
         int idle_part;
         idle_part = 0;
