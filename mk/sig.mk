@@ -2,7 +2,7 @@
 # sig.mk : Snapshot store, checkpoint compare and fail collector unit test
 # ============================================================================
 
-SIG_BUILD := build/sig
+SIG_BUILD := $(BUILD_DIR)/sig
 SIG_SEEDS ?= 1 2
 
 SIG_VFLAGS := $(TB_CC_FLAGS) --assert --timescale 1ns/1ps \

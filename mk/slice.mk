@@ -2,7 +2,7 @@
 # slice.mk : Partition slice tables, lint and smoke test
 # ============================================================================
 
-SLICE_BUILD := build/slice
+SLICE_BUILD := $(BUILD_DIR)/slice
 SLICE_SEED  ?= 5
 
 SLICE_VFLAGS := $(TB_CC_FLAGS) --assert --timescale 1ns/1ps \

@@ -9,44 +9,55 @@ module wjr_fail_collect
   parameter int unsigned RECORD_DEPTH = 8
 ) (
   // Shift domain
-  input  logic                                                i_clk,
-  input  logic                                                i_rst_n,
+  input  logic                                                   i_clk,
+  input  logic                                                   i_rst_n,
   // Core domain
-  input  logic                                                i_core_clk,
-  input  logic                                                i_core_rst_n,
+  input  logic                                                   i_core_clk,
+  input  logic                                                   i_core_rst_n,
   // Static configuration
-  input  mode_e                                               i_mode,
-  input  logic      [NUM_PARTITIONS-1:0]                      i_part_en,
-  input  logic      [NUM_PARTITIONS-1:0][CHAIN_LEN_WIDTH-1:0] i_chain_len,
-  input  logic      [ PATTERN_WIDTH-1:0]                      i_pattern_count,
+  input  mode_e                                                  i_mode,
+  input  logic        [ NUM_PARTITIONS-1:0]                      i_part_en,
+  input  logic        [ NUM_PARTITIONS-1:0][CHAIN_LEN_WIDTH-1:0] i_chain_len,
+  input  logic        [  PATTERN_WIDTH-1:0]                      i_pattern_count,
   // Golden compare, with the MISR static from the compare to the clear
-  input  logic      [NUM_PARTITIONS-1:0]                      i_compare_valid,
-  input  logic      [NUM_PARTITIONS-1:0]                      i_compare_match,
-  input  logic      [NUM_PARTITIONS-1:0][     MISR_WIDTH-1:0] i_misr,
+  input  logic        [ NUM_PARTITIONS-1:0]                      i_compare_valid,
+  input  logic        [ NUM_PARTITIONS-1:0]                      i_compare_match,
+  input  logic        [ NUM_PARTITIONS-1:0][     MISR_WIDTH-1:0] i_misr,
   // Checkpoint compare
-  input  logic      [NUM_PARTITIONS-1:0]                      i_ckpt_valid,
-  input  logic      [NUM_PARTITIONS-1:0]                      i_ckpt_match,
-  input  logic      [NUM_PARTITIONS-1:0][  PATTERN_WIDTH-1:0] i_ckpt_pattern,
-  input  logic      [NUM_PARTITIONS-1:0][     STEP_WIDTH-1:0] i_ckpt_step,
-  input  logic      [NUM_PARTITIONS-1:0][     MISR_WIDTH-1:0] i_ckpt_signature,
-  // Golden results, static once o_settled is seen
-  output logic      [NUM_PARTITIONS-1:0]                      o_golden_pass,
-  output logic      [NUM_PARTITIONS-1:0]                      o_golden_fail,
+  input  logic        [ NUM_PARTITIONS-1:0]                      i_ckpt_valid,
+  input  logic        [ NUM_PARTITIONS-1:0]                      i_ckpt_match,
+  input  logic        [ NUM_PARTITIONS-1:0][  PATTERN_WIDTH-1:0] i_ckpt_pattern,
+  input  logic        [ NUM_PARTITIONS-1:0][     STEP_WIDTH-1:0] i_ckpt_step,
+  input  logic        [ NUM_PARTITIONS-1:0][     MISR_WIDTH-1:0] i_ckpt_signature,
+  // Expected-response compare, the step and index one cycle ahead of the difference
+  input  logic                                                   i_compare,
+  input  logic        [  PATTERN_WIDTH-1:0]                      i_unload_index,
+  input  logic        [SHIFT_CNT_WIDTH-1:0]                      i_obs_step,
+  input  logic        [ NUM_PARTITIONS-1:0]                      i_cmp_valid,
+  input  logic        [ NUM_PARTITIONS-1:0][  COMPACT_WIDTH-1:0] i_cmp_diff,
+  // Golden and compare results, static once o_settled is seen
+  output logic        [ NUM_PARTITIONS-1:0]                      o_golden_pass,
+  output logic        [ NUM_PARTITIONS-1:0]                      o_golden_fail,
+  output cmp_status_t [ NUM_PARTITIONS-1:0]                      o_cmp_status,
+  output logic        [ NUM_PARTITIONS-1:0]                      o_cmp_fail,
   // Core side
-  output logic                                                o_settled,
-  input  logic                                                i_clear,
-  output logic                                                o_clear_ack,
-  output logic                                                o_rec_valid,
-  input  logic                                                i_rec_ready,
-  output fail_rec_t                                           o_rec_data
+  output logic                                                   o_settled,
+  input  logic                                                   i_clear,
+  output logic                                                   o_clear_ack,
+  output logic                                                   o_rec_valid,
+  input  logic                                                   i_rec_ready,
+  output fail_rec_t                                              o_rec_data
 );
 
   localparam int unsigned NUM_SLOTS = 2 * NUM_PARTITIONS;
   localparam int unsigned SLOT_WIDTH = $clog2(NUM_SLOTS);
   localparam int unsigned LEVEL_WIDTH = $clog2(RECORD_DEPTH) + 1;
   localparam int unsigned GROUP_PTR_WIDTH = $clog2(NUM_SLOTS);
-  localparam int unsigned DROP_WIDTH = $clog2(NUM_SLOTS + 1);
-  localparam int unsigned LOST_WIDTH = 8;
+  localparam int unsigned CMP_QUEUE_DEPTH = 2 ** $clog2(NUM_PARTITIONS);
+  localparam int unsigned CMP_PTR_WIDTH = $clog2(CMP_QUEUE_DEPTH);
+  localparam int unsigned DROP_WIDTH = $clog2(NUM_SLOTS + NUM_PARTITIONS + 1);
+  localparam int unsigned LOST_WIDTH = 32;
+  localparam logic [CMP_COUNT_WIDTH-1:0] CMP_COUNT_MAX = '1;
   localparam logic [LOST_WIDTH-1:0] LOST_MAX = '1;
 
   // ==========================================================================
@@ -97,10 +108,51 @@ module wjr_fail_collect
   assign drop   = mismatch & pending_r & ~freed;
   assign arrive = mismatch & ~drop;
 
+  // ==========================================================================
+  // Compare slots
+  // ==========================================================================
+  // Compare records have a slot per partition and a group queue of their
+  // own. The difference of a step comes one cycle after the sequencer shows
+  // that step, so the step and the unload index are delayed by one register.
+  logic [ PATTERN_WIDTH-1:0]                    cmp_index_r;
+  logic [    STEP_WIDTH-1:0]                    cmp_step_in_r;
+  logic [NUM_PARTITIONS-1:0]                    cmp_mismatch;
+  logic [NUM_PARTITIONS-1:0]                    cmp_pending_r;
+  logic [NUM_PARTITIONS-1:0]                    cmp_freed;
+  logic [NUM_PARTITIONS-1:0]                    cmp_drop;
+  logic [NUM_PARTITIONS-1:0]                    cmp_arrive;
+  logic [NUM_PARTITIONS-1:0][PATTERN_WIDTH-1:0] cmp_pattern_r;
+  logic [NUM_PARTITIONS-1:0][   STEP_WIDTH-1:0] cmp_step_r;
+  logic [NUM_PARTITIONS-1:0][COMPACT_WIDTH-1:0] cmp_diff_r;
+
+  always_comb begin
+    for (int unsigned p = 0; p < NUM_PARTITIONS; p++) begin
+      cmp_mismatch[p] = ~clear & i_compare & i_part_en[p] & i_cmp_valid[p] & (i_cmp_diff[p] != '0);
+    end
+  end
+
+  assign cmp_drop   = cmp_mismatch & cmp_pending_r & ~cmp_freed;
+  assign cmp_arrive = cmp_mismatch & ~cmp_drop;
+
+  always_ff @(posedge i_clk) begin
+    cmp_index_r   <= i_unload_index;
+    cmp_step_in_r <= STEP_WIDTH'(i_obs_step);
+    for (int unsigned p = 0; p < NUM_PARTITIONS; p++) begin
+      if (cmp_arrive[p]) begin
+        cmp_pattern_r[p] <= cmp_index_r;
+        cmp_step_r[p]    <= cmp_step_in_r;
+        cmp_diff_r[p]    <= i_cmp_diff[p];
+      end
+    end
+  end
+
   always_comb begin
     drop_count = '0;
     for (int unsigned s = 0; s < NUM_SLOTS; s++) begin
       drop_count = drop_count + DROP_WIDTH'(drop[s]);
+    end
+    for (int unsigned p = 0; p < NUM_PARTITIONS; p++) begin
+      drop_count = drop_count + DROP_WIDTH'(cmp_drop[p]);
     end
   end
 
@@ -171,11 +223,51 @@ module wjr_fail_collect
   end
 
   // ==========================================================================
+  // Compare groups in arrival order
+  // ==========================================================================
+  // The same scheme as above, for the compare slots alone. Checkpoint and
+  // golden records go ahead of compare records, so a partition failing on
+  // every step cannot hold back the checkpoint records.
+  logic      [NUM_PARTITIONS-1:0] cmp_group_r      [CMP_QUEUE_DEPTH];
+  logic      [   CMP_PTR_WIDTH:0] cmp_group_wr_r;
+  logic      [   CMP_PTR_WIDTH:0] cmp_group_rd_r;
+  logic      [NUM_PARTITIONS-1:0] cmp_current_r;
+  logic      [NUM_PARTITIONS-1:0] cmp_current_left;
+  logic                           cmp_group_empty;
+  logic                           cmp_group_push;
+  logic                           cmp_group_pop;
+  logic                           cmp_group_bypass;
+  logic                           cmp_select_any;
+  logic      [    PART_WIDTH-1:0] cmp_select;
+  fail_rec_t                      cmp_select_rec;
+
+  assign cmp_group_empty = (cmp_group_wr_r == cmp_group_rd_r);
+
+  always_comb begin
+    cmp_select_any = |cmp_current_r;
+    cmp_select     = '0;
+    for (int p = NUM_PARTITIONS - 1; p >= 0; p--) begin
+      if (cmp_current_r[p]) begin
+        cmp_select = PART_WIDTH'(p);
+      end
+    end
+  end
+
+  always_comb begin
+    cmp_select_rec           = '0;
+    cmp_select_rec.part      = 3'(cmp_select);
+    cmp_select_rec.kind      = FAIL_KIND_COMPARE;
+    cmp_select_rec.pattern   = cmp_pattern_r[cmp_select];
+    cmp_select_rec.step      = cmp_step_r[cmp_select];
+    cmp_select_rec.signature = MISR_WIDTH'(cmp_diff_r[cmp_select]);
+  end
+
+  // ==========================================================================
   // Lost records
   // ==========================================================================
-  // Records go first, and the count leaves when no record waits. A run has
-  // at most 16 checkpoint and 8 golden compares, so the count never nears
-  // its limit.
+  // Records go first, and the count leaves when no record waits. A partition
+  // that mismatches on every compare step loses most of its compare records,
+  // so the count is as wide as FAIL_LOST and saturates like it.
   logic      [LOST_WIDTH-1:0] lost_r;
   logic      [  LOST_WIDTH:0] lost_sum;
   logic                       lost_load;
@@ -197,29 +289,54 @@ module wjr_fail_collect
   logic      wr_empty;
   logic      load;
 
-  assign out_free     = ~out_valid_r | wr_ready;
-  assign load         = select_any & out_free;
-  assign lost_load    = ~select_any & (lost_r != '0) & out_free;
-  assign freed        = NUM_SLOTS'(load) << select;
+  logic      cmp_load;
 
-  assign lost_sum     = {1'b0, (lost_load ? '0 : lost_r)} + (LOST_WIDTH + 1)'(drop_count);
+  assign out_free         = ~out_valid_r | wr_ready;
+  assign load             = select_any & out_free;
+  assign cmp_load         = ~select_any & cmp_select_any & out_free;
+  assign lost_load        = ~select_any & ~cmp_select_any & (lost_r != '0) & out_free;
+  assign freed            = NUM_SLOTS'(load) << select;
+  assign cmp_freed        = NUM_PARTITIONS'(cmp_load) << cmp_select;
+
+  assign lost_sum         = {1'b0, (lost_load ? '0 : lost_r)} + (LOST_WIDTH + 1)'(drop_count);
 
   // The current group refills in the cycle its last record leaves
-  assign current_left = current_r & ~freed;
-  assign group_pop    = (current_left == '0) && !group_empty;
-  assign group_bypass = (current_left == '0) && group_empty && (arrive != '0);
-  assign group_push   = (arrive != '0) && !group_bypass;
+  assign current_left     = current_r & ~freed;
+  assign group_pop        = (current_left == '0) && !group_empty;
+  assign group_bypass     = (current_left == '0) && group_empty && (arrive != '0);
+  assign group_push       = (arrive != '0) && !group_bypass;
+
+  assign cmp_current_left = cmp_current_r & ~cmp_freed;
+  assign cmp_group_pop    = (cmp_current_left == '0) && !cmp_group_empty;
+  assign cmp_group_bypass = (cmp_current_left == '0) && cmp_group_empty && (cmp_arrive != '0);
+  assign cmp_group_push   = (cmp_arrive != '0) && !cmp_group_bypass;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      pending_r   <= '0;
-      current_r   <= '0;
-      group_wr_r  <= '0;
-      group_rd_r  <= '0;
-      out_valid_r <= 1'b0;
-      lost_r      <= '0;
+      pending_r      <= '0;
+      current_r      <= '0;
+      group_wr_r     <= '0;
+      group_rd_r     <= '0;
+      out_valid_r    <= 1'b0;
+      lost_r         <= '0;
+      cmp_pending_r  <= '0;
+      cmp_current_r  <= '0;
+      cmp_group_wr_r <= '0;
+      cmp_group_rd_r <= '0;
     end else begin
-      pending_r <= (pending_r & ~freed) | arrive;
+      pending_r     <= (pending_r & ~freed) | arrive;
+      cmp_pending_r <= (cmp_pending_r & ~cmp_freed) | cmp_arrive;
+      if (cmp_group_pop) begin
+        cmp_current_r  <= cmp_group_r[cmp_group_rd_r[CMP_PTR_WIDTH-1:0]];
+        cmp_group_rd_r <= cmp_group_rd_r + 1'b1;
+      end else if (cmp_group_bypass) begin
+        cmp_current_r <= cmp_arrive;
+      end else begin
+        cmp_current_r <= cmp_current_left;
+      end
+      if (cmp_group_push) begin
+        cmp_group_wr_r <= cmp_group_wr_r + 1'b1;
+      end
       if (group_pop) begin
         current_r  <= group_r[group_rd_r[GROUP_PTR_WIDTH-1:0]];
         group_rd_r <= group_rd_r + 1'b1;
@@ -231,7 +348,7 @@ module wjr_fail_collect
       if (group_push) begin
         group_wr_r <= group_wr_r + 1'b1;
       end
-      if (load || lost_load) begin
+      if (load || cmp_load || lost_load) begin
         out_valid_r <= 1'b1;
       end else if (wr_ready) begin
         out_valid_r <= 1'b0;
@@ -244,11 +361,16 @@ module wjr_fail_collect
     if (group_push) begin
       group_r[group_wr_r[GROUP_PTR_WIDTH-1:0]] <= arrive;
     end
+    if (cmp_group_push) begin
+      cmp_group_r[cmp_group_wr_r[CMP_PTR_WIDTH-1:0]] <= cmp_arrive;
+    end
   end
 
   always_ff @(posedge i_clk) begin
     if (load) begin
       out_rec_r <= select_rec;
+    end else if (cmp_load) begin
+      out_rec_r <= cmp_select_rec;
     end else if (lost_load) begin
       out_rec_r <= lost_rec;
     end
@@ -283,6 +405,41 @@ module wjr_fail_collect
   );
 
   // ==========================================================================
+  // Compare state
+  // ==========================================================================
+  // Every compare mismatch counts here, also one whose record is lost
+  logic        [NUM_PARTITIONS-1:0] cmp_found;
+  cmp_status_t [NUM_PARTITIONS-1:0] cmp_status_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || clear) begin
+      cmp_status_r <= '0;
+    end else begin
+      for (int unsigned p = 0; p < NUM_PARTITIONS; p++) begin
+        if (cmp_mismatch[p]) begin
+          if (!cmp_status_r[p].found) begin
+            cmp_status_r[p].found   <= 1'b1;
+            cmp_status_r[p].pattern <= cmp_index_r;
+            cmp_status_r[p].step    <= cmp_step_in_r;
+          end
+          if (cmp_status_r[p].count != CMP_COUNT_MAX) begin
+            cmp_status_r[p].count <= cmp_status_r[p].count + 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned p = 0; p < NUM_PARTITIONS; p++) begin
+      cmp_found[p] = cmp_status_r[p].found;
+    end
+  end
+
+  assign o_cmp_status = cmp_status_r;
+  assign o_cmp_fail   = cmp_found;
+
+  // ==========================================================================
   // Golden results and settle status
   // ==========================================================================
   logic [NUM_PARTITIONS-1:0] seen_r;
@@ -290,8 +447,10 @@ module wjr_fail_collect
   logic [NUM_PARTITIONS-1:0] fail_r;
   logic                      settled_r;
   logic                      empty;
+  logic                      arriving;
 
-  assign empty = ~|pending_r & ~out_valid_r & wr_empty & (lost_r == '0);
+  assign empty    = ~|pending_r & ~|cmp_pending_r & ~out_valid_r & wr_empty & (lost_r == '0);
+  assign arriving = |mismatch | |cmp_mismatch | |(i_compare_valid & i_part_en);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -315,8 +474,10 @@ module wjr_fail_collect
         end
       end
 
-      // The results are complete and every record has reached the core side
-      settled_r   <= ((i_mode != MODE_LBIST) | (&(seen_r | ~i_part_en))) & empty & ~clear;
+      // The results are complete and every record has reached the core side.
+      // A mismatch clears the flag in the cycle it arrives, so the compare
+      // state never changes under a settled flag.
+      settled_r <= ((i_mode != MODE_LBIST) | (&(seen_r | ~i_part_en))) & empty & ~arriving & ~clear;
       clear_ack_r <= clear & empty;
     end
   end
@@ -352,24 +513,31 @@ module wjr_fail_collect
     .o_off  (check_off)
   );
 
-  // Mismatches since reset equal the records passed on, those still
-  // queued and those counted as lost
-  logic [          31:0] sva_mismatches;
-  logic [          31:0] sva_passed;
-  logic [          31:0] sva_held;
+  // Mismatches since reset, compare mismatches included, equal the records
+  // passed on, those still queued and those counted as lost
+  logic [          63:0] sva_mismatches;
+  logic [          63:0] sva_passed;
+  logic [          63:0] sva_held;
   logic [DROP_WIDTH-1:0] mismatch_count;
+  logic                  sva_saturated;
 
   always_comb begin
     mismatch_count = '0;
     for (int unsigned s = 0; s < NUM_SLOTS; s++) begin
       mismatch_count = mismatch_count + DROP_WIDTH'(mismatch[s]);
     end
-    sva_held = 32'(lost_r);
+    for (int unsigned p = 0; p < NUM_PARTITIONS; p++) begin
+      mismatch_count = mismatch_count + DROP_WIDTH'(cmp_mismatch[p]);
+    end
+    sva_held = 64'(lost_r);
     for (int unsigned s = 0; s < NUM_SLOTS; s++) begin
-      sva_held = sva_held + 32'(pending_r[s]);
+      sva_held = sva_held + 64'(pending_r[s]);
+    end
+    for (int unsigned p = 0; p < NUM_PARTITIONS; p++) begin
+      sva_held = sva_held + 64'(cmp_pending_r[p]);
     end
     if (out_valid_r) begin
-      sva_held = sva_held + ((out_rec_r.kind == FAIL_KIND_NONE) ? out_rec_r.pattern : 32'd1);
+      sva_held = sva_held + ((out_rec_r.kind == FAIL_KIND_NONE) ? 64'(out_rec_r.pattern) : 64'd1);
     end
   end
 
@@ -377,29 +545,102 @@ module wjr_fail_collect
     if (!i_rst_n) begin
       sva_mismatches <= '0;
       sva_passed     <= '0;
+      sva_saturated  <= 1'b0;
     end else begin
-      sva_mismatches <= sva_mismatches + 32'(mismatch_count);
+      sva_mismatches <= sva_mismatches + 64'(mismatch_count);
       if (out_valid_r && wr_ready) begin
-        sva_passed <= sva_passed + ((out_rec_r.kind == FAIL_KIND_NONE) ? out_rec_r.pattern : 32'd1);
+        sva_passed <= sva_passed + ((out_rec_r.kind == FAIL_KIND_NONE) ? 64'(out_rec_r.pattern) : 64'd1);
+      end
+      if (lost_sum[LOST_WIDTH]) begin
+        sva_saturated <= 1'b1;
       end
     end
   end
 
+  // Exact until the lost count first saturates
   a_records_conserved :
-  assert property (@(posedge i_clk) disable iff (check_off) sva_mismatches == sva_passed + sva_held);
+  assert property (@(posedge i_clk) disable iff (check_off || sva_saturated)
+    sva_mismatches == sva_passed + sva_held);
 
-  // The lost count never saturates
-  a_drop_counted :
-  assert property (@(posedge i_clk) disable iff (check_off) !lost_sum[LOST_WIDTH]);
+  // The lost count only grows until it leaves, and it saturates instead of wrapping
+  a_lost_grows :
+  assert property (@(posedge i_clk) disable iff (check_off) !lost_load |=> lost_r >= $past(lost_r));
+
+  a_lost_saturates :
+  assert property (@(posedge i_clk) disable iff (check_off)
+    !lost_load && (lost_r == LOST_MAX) |=> (lost_r == LOST_MAX));
+
+  // Only one source loads the output stage
+  a_one_load :
+  assert property (@(posedge i_clk) disable iff (check_off) $onehot0({load, cmp_load, lost_load}));
 
   // The group queue never overflows
   a_group_room :
   assert property (@(posedge i_clk) disable iff (check_off)
     group_push |-> (group_wr_r - group_rd_r) < (GROUP_PTR_WIDTH + 1)'(NUM_SLOTS));
 
+  a_cmp_group_room :
+  assert property (@(posedge i_clk) disable iff (check_off)
+    cmp_group_push |-> (cmp_group_wr_r - cmp_group_rd_r) < (CMP_PTR_WIDTH + 1)'(CMP_QUEUE_DEPTH));
+
   // Every record of the current group is still pending
   a_current_pending :
   assert property (@(posedge i_clk) disable iff (check_off) (current_r & ~pending_r) == '0);
+
+  a_cmp_current_pending :
+  assert property (@(posedge i_clk) disable iff (check_off) (cmp_current_r & ~cmp_pending_r) == '0);
+
+  // Compare records carry the difference in the low bits only
+  a_cmp_record_diff :
+  assert property (@(posedge i_clk) disable iff (check_off)
+    out_valid_r && (out_rec_r.kind == FAIL_KIND_COMPARE)
+      |-> (out_rec_r.signature[MISR_WIDTH-1:COMPACT_WIDTH] == '0) && (out_rec_r.signature != '0));
+
+  // Differences arrive only in a compare session
+  a_cmp_in_session :
+  assert property (@(posedge i_clk) disable iff (check_off) |(i_cmp_valid & i_part_en) |-> i_compare);
+
+  // The compare state of a partition moves only on its own mismatch, keeps
+  // its first mismatch and saturates its count
+  for (genvar p = 0; p < NUM_PARTITIONS; p++) begin : g_cmp_check
+    a_cmp_state_on_mismatch :
+    assert property (@(posedge i_clk) disable iff (check_off)
+      !clear && !cmp_mismatch[p] |=> $stable(
+        cmp_status_r[p]
+    ));
+
+    a_cmp_first_kept :
+    assert property (@(posedge i_clk) disable iff (check_off)
+      !clear && cmp_status_r[p].found |=> cmp_status_r[p].found
+        && $stable(
+        cmp_status_r[p].pattern
+    ) && $stable(
+        cmp_status_r[p].step
+    ));
+
+    a_cmp_count_step :
+    assert property (@(posedge i_clk) disable iff (check_off)
+      !clear && cmp_mismatch[p] |=> cmp_status_r[p].found && ((cmp_status_r[p].count == $past(
+        cmp_status_r[p].count
+    ) + 1'b1) || (cmp_status_r[p].count == CMP_COUNT_MAX)));
+
+    a_cmp_count_found :
+    assert property (@(posedge i_clk) disable iff (check_off)
+      cmp_status_r[p].found == (cmp_status_r[p].count != '0));
+
+    a_cmp_clear :
+    assert property (@(posedge i_clk) disable iff (check_off) clear |=> (cmp_status_r[p] == '0));
+  end
+
+  // Nothing the core samples moves under a settled flag
+  a_settled_static :
+  assert property (@(posedge i_clk) disable iff (check_off) settled_r |-> $stable(
+      cmp_status_r
+  ) && $stable(
+      pass_r
+  ) && $stable(
+      fail_r
+  ));
 
   // A loaded record is held until the FIFO takes it
   a_out_hold :
@@ -411,7 +652,7 @@ module wjr_fail_collect
   // The acknowledge is given only with nothing left on the shift side
   a_ack_empty :
   assert property (@(posedge i_clk) disable iff (check_off) clear_ack_r |-> $past(
-      ~|pending_r && !out_valid_r && (lost_r == '0)
+      ~|pending_r && ~|cmp_pending_r && !out_valid_r && (lost_r == '0)
   ));
 `endif
 

@@ -125,20 +125,36 @@ module wjr_fail_log
     .o_off  (check_off)
   );
 
-  // Every record taken since the log clear is stored, being stored or lost
-  logic [31:0] sva_taken;
+  // Every record taken since the log clear is stored, being stored or lost.
+  // A collector count of kind NONE can be as large as FAIL_LOST itself.
+  logic [63:0] sva_taken;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_log_clear) begin
       sva_taken <= '0;
     end else if (pop) begin
-      sva_taken <= sva_taken + (lost_count ? 32'(i_rec_data.pattern) : 32'd1);
+      sva_taken <= sva_taken + (lost_count ? 64'(i_rec_data.pattern) : 64'd1);
     end
   end
 
   a_records_accounted :
   assert property (@(posedge i_clk) disable iff (check_off || i_log_clear)
-    (lost_r != LOST_MAX) |-> sva_taken == 32'(count_r) + 32'(second_r) + lost_r);
+    (lost_r != LOST_MAX) |-> sva_taken == 64'(count_r) + 64'(second_r) + 64'(lost_r));
+
+  // Saturated only when the records taken reach the limit
+  a_lost_saturated :
+  assert property (@(posedge i_clk) disable iff (check_off || i_log_clear)
+    (lost_r == LOST_MAX) |-> sva_taken >= 64'(LOST_MAX));
+
+  // Stored records are of kinds 1 to 3, and a compare record carries its
+  // difference in the low bits only
+  a_stored_kind :
+  assert property (@(posedge i_clk) disable iff (check_off) store |-> !lost_count);
+
+  a_compare_record :
+  assert property (@(posedge i_clk) disable iff (check_off)
+    store && (i_rec_data.kind == FAIL_KIND_COMPARE)
+      |-> (i_rec_data.signature[MISR_WIDTH-1:COMPACT_WIDTH] == '0));
 
   a_count_max :
   assert property (@(posedge i_clk) disable iff (check_off)

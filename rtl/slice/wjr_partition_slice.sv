@@ -6,7 +6,7 @@ module wjr_partition_slice
   import wjr_lbist_pkg::RING_WIDTH, wjr_lbist_pkg::TOGGLE_WIDTH, wjr_lbist_pkg::MAX_CHANNELS;
   import wjr_lbist_pkg::LP_WEIGHT_WIDTH, wjr_lbist_pkg::chan_mode_e, wjr_lbist_pkg::CHAINS_PER_GROUP;
   import wjr_lbist_pkg::COMPACT_WIDTH, wjr_lbist_pkg::MISR_WIDTH, wjr_lbist_pkg::NUM_PARTITIONS;
-  import wjr_lbist_pkg::weight_code_e;
+  import wjr_lbist_pkg::weight_code_e, wjr_lbist_pkg::CHAN_8, wjr_lbist_pkg::CHAN_4;
   import wjr_lbist_tables_pkg::*;
 #(
     parameter  int unsigned NUM_CHAINS      = 512,
@@ -55,7 +55,13 @@ module wjr_partition_slice
     input  logic [MISR_WIDTH-1:0] i_expected,
     output logic                  o_compare_valid,
     output logic                  o_compare_match,
-    output logic [MISR_WIDTH-1:0] o_compare_signature
+    output logic [MISR_WIDTH-1:0] o_compare_signature,
+
+    // Expected-response compare
+    input  logic                     i_cmp_en,
+    input  logic [COMPACT_WIDTH-1:0] i_cmp_expected,
+    output logic                     o_cmp_valid,
+    output logic [COMPACT_WIDTH-1:0] o_cmp_diff
 );
 
   if (PARTITION_INDEX >= NUM_PARTITIONS) begin : g_index_check
@@ -151,6 +157,44 @@ module wjr_partition_slice
   );
 
   // ==========================================================================
+  // Expected-response compare
+  // ==========================================================================
+  localparam logic [COMPACT_WIDTH-1:0] USED_8 = '1;
+  localparam logic [COMPACT_WIDTH-1:0] USED_4 = COMPACT_WIDTH'((1 << (COMPACT_WIDTH / 2)) - 1);
+  localparam logic [COMPACT_WIDTH-1:0] USED_2 = COMPACT_WIDTH'((1 << (COMPACT_WIDTH / 4)) - 1);
+
+  logic [COMPACT_WIDTH-1:0] cmp_used;
+  logic [COMPACT_WIDTH-1:0] cmp_diff_nxt;
+  logic                     cmp_valid_r;
+  logic [COMPACT_WIDTH-1:0] cmp_diff_r;
+
+  // Channel mode encoding 3 folds like 2 channels, so it compares 2 bits
+  always_comb begin
+    case (i_chan_mode)
+      CHAN_8:  cmp_used = USED_8;
+      CHAN_4:  cmp_used = USED_4;
+      default: cmp_used = USED_2;
+    endcase
+  end
+
+  assign cmp_diff_nxt = i_cmp_en ? ((o_fold ^ i_cmp_expected) & cmp_used) : '0;
+
+  // Both registers follow i_cmp_en in every cycle, so they are empty one
+  // cycle into the clear step, which issues no observation step
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cmp_valid_r <= 1'b0;
+      cmp_diff_r  <= '0;
+    end else begin
+      cmp_valid_r <= i_cmp_en;
+      cmp_diff_r  <= cmp_diff_nxt;
+    end
+  end
+
+  assign o_cmp_valid = cmp_valid_r;
+  assign o_cmp_diff  = cmp_diff_r;
+
+  // ==========================================================================
   // Assertions
   // ==========================================================================
 `ifndef SYNTHESIS
@@ -171,6 +215,22 @@ module wjr_partition_slice
   a_weight_select_settled :
   assert property (@(posedge i_clk) disable iff (check_off)
     i_ring_advance |-> (u_weight_fill.select_r == u_weight_fill.select_nxt));
+
+  // The compare runs only on observation steps that the MISR absorbs
+  a_cmp_on_absorb :
+  assert property (@(posedge i_clk) disable iff (check_off) i_cmp_en |-> i_misr_absorb);
+
+  a_cmp_valid_follows :
+  assert property (@(posedge i_clk) disable iff (check_off) i_cmp_en |=> o_cmp_valid);
+
+  a_cmp_empty_without_en :
+  assert property (@(posedge i_clk) disable iff (check_off)
+    !i_cmp_en |=> !o_cmp_valid && (o_cmp_diff == '0));
+
+  // No difference above the C folded outputs
+  a_cmp_diff_in_used :
+  assert property (@(posedge i_clk) disable iff (check_off)
+    (o_cmp_diff & ~$past(cmp_used)) == '0);
 
   a_no_weight_with_channels :
   assert property (@(posedge i_clk) disable iff (check_off) i_ring_advance && i_inject |-> !i_weight_on);

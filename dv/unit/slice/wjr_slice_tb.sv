@@ -57,6 +57,10 @@ module wjr_slice_tb;
   logic                               compare_valid;
   logic                               compare_match;
   logic         [     MISR_WIDTH-1:0] compare_signature;
+  logic                               cmp_en;
+  logic         [  COMPACT_WIDTH-1:0] cmp_expected;
+  logic                               cmp_valid;
+  logic         [  COMPACT_WIDTH-1:0] cmp_diff;
 
   always #5 clk = ~clk;
 
@@ -98,7 +102,11 @@ module wjr_slice_tb;
       .i_expected         (expected),
       .o_compare_valid    (compare_valid),
       .o_compare_match    (compare_match),
-      .o_compare_signature(compare_signature)
+      .o_compare_signature(compare_signature),
+      .i_cmp_en           (cmp_en),
+      .i_cmp_expected     (cmp_expected),
+      .o_cmp_valid        (cmp_valid),
+      .o_cmp_diff         (cmp_diff)
   );
 
   // ==========================================================================
@@ -151,6 +159,8 @@ module wjr_slice_tb;
     misr_absorb     = 1'b0;
     compare_strobe  = 1'b0;
     expected        = '0;
+    cmp_en          = 1'b0;
+    cmp_expected    = '0;
   endtask
 
   // One clock edge; inputs change and outputs are checked at the falling edge
