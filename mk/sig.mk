@@ -1,5 +1,5 @@
 # ============================================================================
-# sig.mk : Snapshot store, checkpoint compare and fail collector unit test
+# sig.mk : Snapshot store, checkpoint compare and fail path unit tests
 # ============================================================================
 
 SIG_BUILD := $(BUILD_DIR)/sig
@@ -17,16 +17,24 @@ SIG_RTL := rtl/pkg/wjr_lbist_pkg.sv rtl/pkg/wjr_lbist_tables_pkg.sv rtl/pkg/wjr_
            rtl/sig/wjr_snap_write.sv rtl/sig/wjr_snap_read.sv rtl/sig/wjr_sig.sv \
            rtl/ctrl/wjr_fail_collect.sv
 SIG_TB  := dv/unit/sig/wjr_sig_tb.sv
+COLLECT_TB := dv/unit/sig/wjr_fail_collect_tb.sv
+COLLECT_RTL := $(filter-out rtl/sig/%,$(SIG_RTL)) rtl/ctrl/wjr_fail_log.sv
 
-.PHONY: test-sig test-sig-lint $(foreach seed,$(SIG_SEEDS),test-sig-seed$(seed))
+.PHONY: test-sig test-sig-lint $(foreach seed,$(SIG_SEEDS),test-sig-seed$(seed)) \
+        $(foreach seed,$(SIG_SEEDS),test-collect-seed$(seed))
 TEST_TARGETS += test-sig
 
-test-sig: test-sig-lint $(foreach seed,$(SIG_SEEDS),test-sig-seed$(seed))
+test-sig: test-sig-lint $(foreach seed,$(SIG_SEEDS),test-sig-seed$(seed)) \
+          $(foreach seed,$(SIG_SEEDS),test-collect-seed$(seed))
 
 test-sig-lint: $(SIG_RTL)
 	verilator --lint-only -Wall -Wno-UNUSEDPARAM --top-module wjr_sig $(SIG_RTL)
 	verilator --lint-only -Wall -Wno-UNUSEDPARAM --top-module wjr_sig -DWJR_NUM_PARTITIONS=2 $(SIG_RTL)
 	slang --top wjr_sig $(SIG_RTL)
+	verilator --lint-only -Wall -Wno-UNUSEDPARAM --top-module wjr_fail_collect $(COLLECT_RTL)
+	verilator --lint-only -Wall -Wno-UNUSEDPARAM --top-module wjr_fail_collect -DWJR_NUM_PARTITIONS=2 \
+	  $(COLLECT_RTL)
+	slang --top wjr_fail_collect $(COLLECT_RTL)
 
 $(SIG_BUILD)/Vwjr_sig_tb: $(SIG_RTL) $(SIG_TB)
 	@mkdir -p $(SIG_BUILD)
@@ -40,3 +48,16 @@ $(foreach seed,$(SIG_SEEDS),test-sig-seed$(seed)): test-sig-seed%: $(SIG_BUILD)/
 	  grep -E '^(PASS|FAIL|ERROR)|%Error|%Warning' $(SIG_BUILD)/seed$*.log | head -40; \
 	  grep -q '^PASS wjr_sig_tb:' $(SIG_BUILD)/seed$*.log && ! grep -q '%Error' $(SIG_BUILD)/seed$*.log \
 	  || { echo "FAIL wjr_sig_tb seed $*: no PASS line or an assertion fired (exit $$status)"; exit 1; }
+
+$(SIG_BUILD)/Vwjr_fail_collect_tb: $(COLLECT_RTL) $(COLLECT_TB)
+	@mkdir -p $(SIG_BUILD)
+	verilator $(SIG_VFLAGS) --top-module wjr_fail_collect_tb -Mdir $(SIG_BUILD)/collect_obj \
+	  -o ../Vwjr_fail_collect_tb $(COLLECT_RTL) $(COLLECT_TB) > $(SIG_BUILD)/collect_build.log 2>&1 \
+	  || { tail -40 $(SIG_BUILD)/collect_build.log; exit 1; }
+	+@$(call tb_make,$(SIG_BUILD)/collect_obj,Vwjr_fail_collect_tb,$(SIG_MAKE_ARGS))
+
+$(foreach seed,$(SIG_SEEDS),test-collect-seed$(seed)): test-collect-seed%: $(SIG_BUILD)/Vwjr_fail_collect_tb
+	$< +SEED=$* +verilator+seed+$* +verilator+rand+reset+2 > $(SIG_BUILD)/collect_seed$*.log 2>&1; status=$$?; \
+	  grep -E '^(PASS|FAIL|ERROR)|%Error|%Warning' $(SIG_BUILD)/collect_seed$*.log | head -40; \
+	  grep -q '^PASS wjr_fail_collect_tb:' $(SIG_BUILD)/collect_seed$*.log && ! grep -q '%Error' $(SIG_BUILD)/collect_seed$*.log \
+	  || { echo "FAIL wjr_fail_collect_tb seed $*: no PASS line or an assertion fired (exit $$status)"; exit 1; }
