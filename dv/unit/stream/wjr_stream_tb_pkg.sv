@@ -11,6 +11,11 @@ package wjr_stream_tb_pkg;
     bit        last;
   } beat_s;
 
+  // Words that the reference parser writes into each ingress FIFO: the
+  // header word of every accepted packet, then its payload beats up to the
+  // first error
+  bit [63:0] ref_fifo_words[MAX_PARTS][$];
+
   // First protocol error of a beat sequence
   typedef struct {
     bit found;
@@ -60,6 +65,21 @@ package wjr_stream_tb_pkg;
     return ceil_div(len * chans, 64);
   endfunction
 
+  // Header word of an accepted packet in its ingress FIFO
+  function automatic bit [63:0] fifo_header(int kind, bit compare, longint unsigned index,
+                                            bit last_flag, bit [31:0] mask);
+    bit [63:0] word;
+    word = '0;
+    if (kind == 3) begin
+      word[34] = 1'b1;
+    end else begin
+      word[31:0] = mask;
+      word[32]   = last_flag;
+      word[33]   = compare && (index >= 1);
+    end
+    return word;
+  endfunction
+
   // Payload beats of a pattern packet of pattern k in a session
   function automatic int pattern_beats(bit compare, int k, int warmup, int len, int chans);
     return (compare && k >= 1) ? compare_beats(warmup, len, chans) : stim_beats(warmup, len, chans);
@@ -98,6 +118,7 @@ package wjr_stream_tb_pkg;
       unloaded[p] = 0;
       if (p < parts && part_en[p]) active++;
     end
+    foreach (ref_fifo_words[p]) ref_fifo_words[p].delete();
     pos = 0;
 
     while (pos < beats.size()) begin
@@ -179,6 +200,15 @@ package wjr_stream_tb_pkg;
               error_beat = pos + 2 + b;
             end
           end
+        end
+      end
+
+      // FIFO words of an accepted packet, up to the failing beat
+      if ((kind == 1 || kind == 3) && (code == 0 || error_beat > pos + 1)) begin
+        ref_fifo_words[part].push_back(fifo_header(
+                                       kind, compare, index, last_flag, beats[pos+1].data[31:0]));
+        for (int b = pos + 2; b < pos + 2 + count && b < beats.size(); b++) begin
+          if (code == 0 || b <= error_beat) ref_fifo_words[part].push_back(beats[b].data);
         end
       end
 
