@@ -116,10 +116,24 @@ during reset. Each entry also records whether its beat was taken while
 The parser takes one beat per cycle from the head of the buffer. Header beat
 0 is decoded and checked in the cycle it is taken, and the result is
 registered. In the next state the parser reports a beat-0 error at once, or
-waits for beat 1 and for credit, writes the mask word and moves on to the
+waits for beat 1 and for credit, writes the header word and moves on to the
 payload. Every 32-bit compare (index against the expected index, index
 against the last index, and the end-of-set count against each partition) is a
 single operation on registered values.
+
+The payload sizes of each partition are registered from the locked
+configuration and are given in the table below. ``i_compare`` is the locked
+``CTRL.COMPARE`` bit.
+
+========= ================================ ==========================================
+Size      Value                            Packet
+========= ================================ ==========================================
+``nb_p``  ``ceil((W + L_p) * C / 64)``     Pattern packet outside a compare session,
+                                           and pattern 0 in one
+``nc_p``  ``ceil((W + 2 * L_p) * C / 64)`` Pattern packet ``k >= 1`` in a compare
+                                           session
+``nu_p``  ``ceil(L_p * C / 64)``           Unload packet
+========= ================================ ==========================================
 
 Checks
 ------
@@ -130,29 +144,68 @@ beat the lowest code wins.
 ===== ================================================= ==================
 Code  Condition                                         Found on
 ===== ================================================= ==================
-1     Type other than 1 or 2                            beat 0
+1     Type other than 1, 2 or 3                         beat 0
 2     Partition not below ``NUM_PARTITIONS``, or idle   beat 0
-3     Index differs from the partition's next index     beat 0
-4     Beat count differs from the configured size, or   beat 0
-      is nonzero in an end-of-set packet
+3     Pattern index differs from the partition's next   beat 0
+      index, or unload index differs from the index of
+      the partition's last-pattern packet
+4     Beat count differs from the size of the packet    beat 0
+      (``nb_p``, ``nc_p`` or ``nu_p``), or is nonzero
+      in an end-of-set packet
 5     ``tlast`` on beat 0                               beat 0
-6     Packet after the partition's last-pattern         beat 0
-      packet, last flag on an index other than that
-      of the first last flag, or no last flag on an
-      index equal to or past it
+6     Pattern packet after the partition's              beat 0
+      last-pattern packet, last flag on an index other
+      than that of the first last flag, or no last
+      flag on an index equal to or past it
 7     An active partition whose count differs from the  beat 0
       end-of-set count, or that has not had its last
       packet
-5     ``tlast`` on beat 1 of a pattern packet, or       beat 1
-      missing on beat 1 of an end-of-set packet
+8     Unload packet with ``i_compare`` low              beat 0
+9     Unload packet before the partition's              beat 0
+      last-pattern packet or after its unload packet,
+      or end-of-set packet while an active partition
+      has sent no unload packet (compare session)
+10    Pattern or unload packet whose partition's        beat 0
+      packet of the current pattern is already in
+      (compare session)
+5     ``tlast`` on beat 1 of a pattern or unload        beat 1
+      packet, or missing on beat 1 of an end-of-set
+      packet
 5     ``tlast`` before the last payload beat, or        payload beat
       missing on it
 ===== ================================================= ==================
 
 ``o_proto_part`` is the header's partition, and for code 7 the lowest
-partition that fails the count. ``o_proto_headers`` counts the pattern and
-end-of-set headers accepted in the session before the error. It includes the
-header of a packet whose payload fails, and it saturates at 65535.
+partition that fails the count. For code 9 on an end-of-set packet it is the
+lowest active partition with no unload packet. ``o_proto_headers`` counts the
+pattern, unload and end-of-set headers accepted in the session before the
+error. It includes the header of a packet whose payload fails, and it
+saturates at 65535.
+
+An unload packet is checked against the index of its partition's last-pattern
+packet only once that packet is in. Before it, the unload packet fails with
+code 9. Outside a compare session an unload packet is checked for codes 2 to
+5 with the size ``nu_p`` and then fails with code 8.
+
+Strict order
+------------
+
+In a compare session the parser keeps one round flag per partition. The flag
+is set when a pattern or unload packet of the partition is accepted. In the
+cycle in which the flags of every active partition are set they are all
+cleared, which starts the next pattern. The flags are never set for an idle
+partition, so the number of flags set is the count of the active partitions
+whose packet of the current pattern has been accepted.
+
+A header that passes code 3 is of the current pattern or of the next one,
+because the packets of the current pattern have all been accepted before any
+of the next. It is of the next pattern exactly when its partition's flag is
+set, and it then fails with code 10. The unload packets count as pattern
+``N``. The check is made on beat 0, before the header waits for credit, so a
+DMA that sends a partition's packet of pattern ``k+1`` ahead of another
+partition's packet of pattern ``k`` gets the error and never waits on a
+credit that only load ``k`` could free. Outside a compare session the flags
+are kept but not checked.
 
 After an error the parser discards every beat that follows the beat on which
 the error was found, with ``tready`` high, until the session closes and
@@ -164,13 +217,22 @@ Credits
 -------
 
 A header is accepted only when its partition has room for the whole packet
-and a free mask entry. Both conditions are registered per partition:
+and, for a pattern packet, a free mask entry. Both conditions are registered
+per partition:
 
-* room: ``level + owed <= 128 - (nb_p + 1)``, where ``level`` is the write-side
+* room: ``level + owed <= 128 - (n + 1)``, where ``level`` is the write-side
   level of the FIFO, ``owed`` the payload words still to come for a packet of
-  that partition being written, and ``nb_p`` the payload beat count,
-* mask entry: fewer than four accepted headers whose masks have not been
-  freed.
+  that partition being written, and ``n`` the payload beat count of the
+  partition's next packet,
+* mask entry: fewer than four accepted pattern headers whose masks have not
+  been freed.
+
+In a compare session the next packet of a partition is its unload packet once
+its last-pattern packet is in, so ``n`` is ``nu_p`` and no mask entry is
+needed. After its first pattern packet ``n`` is ``nc_p``, and before it, or
+outside a compare session, ``nb_p``. A header of another type for the
+partition fails on beat 0 before its credit is used. An unload packet
+therefore needs ``nu_p + 1`` free words and never waits for a mask entry.
 
 The mask count rises when a header is accepted and falls on a pulse from the
 shift side, sent through ``wjr_sync_pulse`` when the sequencer pops a mask.
@@ -182,15 +244,21 @@ only after the clear step.
 Ingress FIFO words
 ------------------
 
-Each accepted pattern packet writes the words below into its partition's
-FIFO.
+Each accepted pattern or unload packet writes one header word and then its
+payload beats into its partition's FIFO, with the fields below. An unload
+packet takes no mask entry, and the unpacker pushes no mask for it.
 
 ========== ========= =================================================
 Word       Bits      Content
 ========== ========= =================================================
-mask       31:0      Group mask from header beat 1
-mask       32        Last-pattern flag from header beat 0
-mask       63:33     Zero
+header     31:0      Group mask from header beat 1 (pattern packet),
+                     zero (unload packet)
+header     32        Last-pattern flag from header beat 0 (pattern
+                     packet)
+header     33        Pattern packet with expected bits (compare
+                     session, ``k >= 1``)
+header     34        Unload packet
+header     63:35     Zero
 payload    63:0      Payload beat as received
 ========== ========= =================================================
 
@@ -348,6 +416,13 @@ Random sessions                  ``C``, ``W``, ``L_p``, active partitions, patte
                                  source and sink rates drawn at random
 Protocol errors                  Codes 1 to 7 with every ``tlast`` case, against a
                                  reference parser written from the specification
+Compare protocol errors          Codes 3, 4, 8, 9 and 10 on pattern, unload and end-of-set
+                                 headers, without the sequencer model. The ordinary order
+                                 at full size (partition 0 a pattern ahead) must end with
+                                 code 10 and never wait
+Compare sets at the parser       ``C`` = 2, 4 and 8, four patterns and the unload packets in
+                                 the strict order, without the sequencer model, so every
+                                 mask entry is in use when the unload packets arrive
 Abort                            Sink stalled inside a packet, abort, clear, then drain. Also
                                  with the sink held until the clear has ended, and with
                                  responses that go on after the abort until a packet
@@ -361,7 +436,10 @@ Core reset                       Reset in mid-traffic, the next session's first 
 Stray beats                      Beats outside a session dropped and flagged
 ================================ =============================================================
 
-In every session the scoreboard checks each channel cycle in order and
+In every session a monitor compares each word written into an ingress FIFO
+with the words of the reference parser, which are the header word of every
+accepted packet and its payload beats up to the first error. In every session
+the scoreboard checks each channel cycle in order and
 exactly once per partition, the ``o_last`` flag at every last advance, the
 mask at every response push, every response packet header and payload word,
 and the stimulus and response totals at the end. A stall of a warm-up pop
