@@ -26,6 +26,7 @@ module wjr_seq
 
   // Static configuration
   input mode_e                                                   i_mode,
+  input logic                                                    i_compare,
   input logic        [  NUM_PARTITIONS-1:0]                      i_part_en,
   input logic        [  NUM_PARTITIONS-1:0][CHAIN_LEN_WIDTH-1:0] i_chain_len,
   input logic        [    WARMUP_WIDTH-1:0]                      i_warmup,
@@ -49,30 +50,35 @@ module wjr_seq
   input  logic i_tester_go,
 
   // Channel interface
-  output logic [NUM_PARTITIONS-1:0]                 o_stim_pop,
-  output logic [NUM_PARTITIONS-1:0]                 o_resp_push,
-  output logic [NUM_PARTITIONS-1:0]                 o_mask_pop,
-  output logic                                      o_stream_clear,
-  input  logic [NUM_PARTITIONS-1:0]                 i_stim_ok,
-  input  logic [NUM_PARTITIONS-1:0]                 i_next_ok,
-  input  logic [NUM_PARTITIONS-1:0]                 i_last,
-  input  logic [NUM_PARTITIONS-1:0]                 i_resp_ok,
-  input  logic [NUM_PARTITIONS-1:0][MAX_GROUPS-1:0] i_mask,
-  input  logic                                      i_stream_clear_done,
+  output logic [NUM_PARTITIONS-1:0]                   o_stim_pop,
+  output logic [NUM_PARTITIONS-1:0]                   o_resp_push,
+  output logic [NUM_PARTITIONS-1:0]                   o_mask_pop,
+  output logic                                        o_stream_clear,
+  input  logic [NUM_PARTITIONS-1:0]                   i_stim_ok,
+  output logic [NUM_PARTITIONS-1:0]                   o_exp_pop,
+  input  logic [NUM_PARTITIONS-1:0]                   i_pair_ok,
+  input  logic [NUM_PARTITIONS-1:0][MAX_CHANNELS-1:0] i_exp_data,
+  input  logic [NUM_PARTITIONS-1:0]                   i_next_ok,
+  input  logic [NUM_PARTITIONS-1:0]                   i_last,
+  input  logic [NUM_PARTITIONS-1:0]                   i_resp_ok,
+  input  logic [NUM_PARTITIONS-1:0][  MAX_GROUPS-1:0] i_mask,
+  input  logic                                        i_stream_clear_done,
 
   // Slice control
-  output logic                                      o_ring_clear,
-  output logic                                      o_seed_load,
-  output logic                                      o_state_load,
-  output logic [SEED_PTR_WIDTH-1:0]                 o_seed_ptr,
-  output logic [NUM_PARTITIONS-1:0]                 o_ring_advance,
-  output logic                                      o_inject,
-  output logic                                      o_obs_capture,
-  output logic [NUM_PARTITIONS-1:0]                 o_misr_absorb,
-  output logic                                      o_misr_clear,
-  output logic                                      o_mask_all,
-  output logic [NUM_PARTITIONS-1:0][MAX_GROUPS-1:0] o_pattern_mask,
-  output logic                                      o_compare_strobe,
+  output logic                                         o_ring_clear,
+  output logic                                         o_seed_load,
+  output logic                                         o_state_load,
+  output logic [SEED_PTR_WIDTH-1:0]                    o_seed_ptr,
+  output logic [NUM_PARTITIONS-1:0]                    o_ring_advance,
+  output logic                                         o_inject,
+  output logic                                         o_obs_capture,
+  output logic [NUM_PARTITIONS-1:0]                    o_misr_absorb,
+  output logic                                         o_misr_clear,
+  output logic                                         o_mask_all,
+  output logic [NUM_PARTITIONS-1:0][   MAX_GROUPS-1:0] o_pattern_mask,
+  output logic                                         o_compare_strobe,
+  output logic [NUM_PARTITIONS-1:0]                    o_cmp_en,
+  output logic [NUM_PARTITIONS-1:0][COMPACT_WIDTH-1:0] o_cmp_expected,
 
   // Snapshot and checkpoint events
   output logic o_snap_start,
@@ -140,6 +146,7 @@ module wjr_seq
   logic                            issue;
   logic                            mask_pop;
   logic                            compress;
+  logic                            compare;
   logic      [CHAIN_LEN_WIDTH-1:0] load_len;
   logic                            table_mode;
   logic                            session_start;
@@ -161,6 +168,7 @@ module wjr_seq
     .o_clear_ack          (clear_ack),
     .o_capture_miss       (capture_miss),
     .i_mode               (i_mode),
+    .i_compare            (i_compare),
     .i_part_en            (i_part_en),
     .i_chain_len          (i_chain_len),
     .i_warmup             (i_warmup),
@@ -180,6 +188,7 @@ module wjr_seq
     .o_issue              (issue),
     .o_mask_pop           (mask_pop),
     .o_compress           (compress),
+    .o_compare            (compare),
     .o_load_len           (load_len),
     .i_tester_go          (i_tester_go),
     .o_start_wait         (o_start_wait),
@@ -250,18 +259,25 @@ module wjr_seq
       .i_chain_len   (i_chain_len[p]),
       .i_load_len    (load_len),
       .i_compress    (compress),
+      .i_compare     (compare),
+      .i_clear       (clearing),
       .i_step        (step),
       .i_issue       (issue),
       .i_mask_pop    (mask_pop),
       .i_stim_ok     (i_stim_ok[p]),
+      .i_pair_ok     (i_pair_ok[p]),
+      .i_exp_data    (i_exp_data[p]),
       .i_resp_ok     (i_resp_ok[p]),
       .o_ready       (part_ready[p]),
       .o_full_len    (full_len[p]),
       .o_stim_pop    (o_stim_pop[p]),
+      .o_exp_pop     (o_exp_pop[p]),
       .o_ring_advance(o_ring_advance[p]),
       .o_misr_absorb (o_misr_absorb[p]),
       .o_resp_push   (o_resp_push[p]),
-      .o_mask_pop    (o_mask_pop[p])
+      .o_mask_pop    (o_mask_pop[p]),
+      .o_cmp_en      (o_cmp_en[p]),
+      .o_cmp_expected(o_cmp_expected[p])
     );
   end
 
@@ -294,6 +310,26 @@ module wjr_seq
   assert property (@(posedge i_clk) disable iff (check_off)
     o_snap_misr |-> !o_advance && (o_misr_absorb == '0));
 
+
+  // The slices register the difference of a compare one cycle after it, and
+  // both cycles fall before the run is reported done
+  logic sva_compare_late;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sva_compare_late <= 1'b0;
+    end else begin
+      sva_compare_late <= (o_cmp_en != '0);
+    end
+  end
+
+  a_done_after_compare :
+  assert property (@(posedge i_clk) disable iff (check_off)
+    ((o_cmp_en != '0) || sva_compare_late) |-> !run_done);
+
+  a_no_expected_outside_compare :
+  assert property (@(posedge i_clk) disable iff (check_off)
+    !compare |-> (o_exp_pop == '0) && (o_cmp_en == '0));
 
   a_no_pop_outside_compression :
   assert property (@(posedge i_clk) disable iff (check_off)

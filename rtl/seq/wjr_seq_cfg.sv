@@ -8,6 +8,7 @@ module wjr_seq_cfg
   input  logic                                             i_clk,
   input  logic                                             i_rst_n,
   input  mode_e                                            i_mode,
+  input  logic                                             i_compare,
   input  logic  [ NUM_PARTITIONS-1:0]                      i_part_en,
   input  logic  [ NUM_PARTITIONS-1:0][CHAIN_LEN_WIDTH-1:0] i_chain_len,
   input  logic  [  PATTERN_WIDTH-1:0]                      i_pattern_count,
@@ -15,6 +16,7 @@ module wjr_seq_cfg
   output logic                                             o_stream,
   output logic                                             o_tester,
   output logic                                             o_compress,
+  output logic                                             o_compare,
   output logic  [CHAIN_LEN_WIDTH-1:0]                      o_len,
   output logic  [CHAIN_LEN_WIDTH-1:0]                      o_last_adv,
   output logic  [  PATTERN_WIDTH-1:0]                      o_last_index
@@ -24,6 +26,7 @@ module wjr_seq_cfg
   logic                       stream_r;
   logic                       tester_r;
   logic                       compress_r;
+  logic                       compare_r;
   logic [CHAIN_LEN_WIDTH-1:0] len_r;
   logic [CHAIN_LEN_WIDTH-1:0] last_adv_r;
   logic [  PATTERN_WIDTH-1:0] last_index_r;
@@ -57,6 +60,7 @@ module wjr_seq_cfg
       stream_r     <= 1'b0;
       tester_r     <= 1'b0;
       compress_r   <= 1'b0;
+      compare_r    <= 1'b0;
       len_r        <= '0;
       last_adv_r   <= '0;
       last_index_r <= '0;
@@ -65,6 +69,7 @@ module wjr_seq_cfg
       stream_r     <= (i_mode == MODE_STREAM);
       tester_r     <= (i_mode == MODE_TESTER);
       compress_r   <= (i_mode == MODE_STREAM) || (i_mode == MODE_TESTER);
+      compare_r    <= (i_mode == MODE_STREAM) && i_compare;
       len_r        <= len_max;
       last_adv_r   <= len_r - 1'b1;
       last_index_r <= i_pattern_count - 1'b1;
@@ -75,6 +80,7 @@ module wjr_seq_cfg
   assign o_stream     = stream_r;
   assign o_tester     = tester_r;
   assign o_compress   = compress_r;
+  assign o_compare    = compare_r;
   assign o_len        = len_r;
   assign o_last_adv   = last_adv_r;
   assign o_last_index = last_index_r;
@@ -100,6 +106,9 @@ module wjr_seq_cfg
   // Compression is stream or tester mode
   a_compress_mode :
   assert property (@(posedge i_clk) disable iff (check_off) compress_r == (stream_r || tester_r));
+
+  a_compare_stream :
+  assert property (@(posedge i_clk) disable iff (check_off) compare_r |-> stream_r);
 `endif
 
 endmodule

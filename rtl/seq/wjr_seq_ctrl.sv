@@ -23,6 +23,7 @@ module wjr_seq_ctrl
 
   // Static configuration
   input mode_e                                           i_mode,
+  input logic                                            i_compare,
   input logic  [NUM_PARTITIONS-1:0]                      i_part_en,
   input logic  [NUM_PARTITIONS-1:0][CHAIN_LEN_WIDTH-1:0] i_chain_len,
   input logic  [  WARMUP_WIDTH-1:0]                      i_warmup,
@@ -44,6 +45,7 @@ module wjr_seq_ctrl
   output logic                            o_issue,
   output logic                            o_mask_pop,
   output logic                            o_compress,
+  output logic                            o_compare,
   output logic      [CHAIN_LEN_WIDTH-1:0] o_load_len,
 
   // Tester start
@@ -106,6 +108,7 @@ module wjr_seq_ctrl
   logic                       stream_r;
   logic                       tester_r;
   logic                       compress_r;
+  logic                       compare_session_r;
   logic [CHAIN_LEN_WIDTH-1:0] len_r;
   logic [CHAIN_LEN_WIDTH-1:0] last_adv_r;
   logic [  PATTERN_WIDTH-1:0] last_index_r;
@@ -114,6 +117,7 @@ module wjr_seq_ctrl
     .i_clk          (i_clk),
     .i_rst_n        (i_rst_n),
     .i_mode         (i_mode),
+    .i_compare      (i_compare),
     .i_part_en      (i_part_en),
     .i_chain_len    (i_chain_len),
     .i_pattern_count(i_pattern_count),
@@ -121,12 +125,14 @@ module wjr_seq_ctrl
     .o_stream       (stream_r),
     .o_tester       (tester_r),
     .o_compress     (compress_r),
+    .o_compare      (compare_session_r),
     .o_len          (len_r),
     .o_last_adv     (last_adv_r),
     .o_last_index   (last_index_r)
   );
 
   assign o_compress   = compress_r;
+  assign o_compare    = compare_session_r;
   assign o_load_len   = len_r;
   assign o_table_mode = !stream_r;
 

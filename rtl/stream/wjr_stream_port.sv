@@ -33,6 +33,9 @@ module wjr_stream_port
   input  logic       [    NUM_PARTITIONS-1:0]                      i_stim_pop,
   output logic       [    NUM_PARTITIONS-1:0][   MAX_CHANNELS-1:0] o_stim_data,
   output logic       [    NUM_PARTITIONS-1:0]                      o_stim_ok,
+  output logic       [    NUM_PARTITIONS-1:0]                      o_pair_ok,
+  input  logic       [    NUM_PARTITIONS-1:0]                      i_exp_pop,
+  output logic       [    NUM_PARTITIONS-1:0][   MAX_CHANNELS-1:0] o_exp_data,
   output logic       [    NUM_PARTITIONS-1:0]                      o_next_ok,
   output logic       [    NUM_PARTITIONS-1:0]                      o_last,
   input  logic       [    NUM_PARTITIONS-1:0]                      i_resp_push,
@@ -47,6 +50,7 @@ module wjr_stream_port
   input  chan_mode_e                                               i_chan_mode,
   input  logic       [      WARMUP_WIDTH-1:0]                      i_warmup,
   input  logic       [    NUM_PARTITIONS-1:0][CHAIN_LEN_WIDTH-1:0] i_chain_len,
+  input  logic                                                     i_compare,
   // Session control (core)
   input  logic                                                     i_session_open,
   input  logic                                                     i_abort,
@@ -110,7 +114,7 @@ module wjr_stream_port
     .i_chan_mode    (i_chan_mode),
     .i_warmup       (i_warmup),
     .i_chain_len    (i_chain_len),
-    .i_compare      (1'b0),
+    .i_compare      (i_compare),
     .i_session_open (i_session_open),
     .o_fifo_valid   (in_wr_valid),
     .i_fifo_ready   (in_wr_ready),
@@ -173,6 +177,7 @@ module wjr_stream_port
       .i_chan_mode (i_chan_mode),
       .i_warmup    (i_warmup),
       .i_chain_len (i_chain_len[p]),
+      .i_compare   (i_compare),
       .i_fifo_valid(in_rd_valid[p]),
       .o_fifo_ready(in_rd_ready[p]),
       .i_fifo_data (in_rd_data[p]),
@@ -181,8 +186,11 @@ module wjr_stream_port
       .o_mask      (mask_in),
       .i_mask_room (mask_room),
       .i_pop       (i_stim_pop[p]),
+      .i_exp_pop   (i_exp_pop[p]),
       .o_data      (o_stim_data[p]),
+      .o_exp_data  (o_exp_data[p]),
       .o_ok        (o_stim_ok[p]),
+      .o_pair_ok   (o_pair_ok[p]),
       .o_next_ok   (o_next_ok[p]),
       .o_last      (o_last[p])
     );
@@ -385,6 +393,10 @@ module wjr_stream_port
     o_stream_clear_done |-> i_stream_clear);
 
   // Nothing is written into the shift side while it is cleared
+  // A compare session sends no response
+  a_no_response_in_compare :
+  assert property (@(posedge i_shift_clk) disable iff (check_off) i_compare |-> i_resp_push == '0);
+
   a_no_egress_write_in_clear :
   assert property (@(posedge i_shift_clk) disable iff (check_off)
     i_stream_clear |-> out_wr_valid == '0);

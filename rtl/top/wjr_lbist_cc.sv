@@ -60,6 +60,10 @@ module wjr_lbist_cc
   logic       [                         NUM_PARTITIONS-1:0]                      stim_pop;
   logic       [                         NUM_PARTITIONS-1:0][   MAX_CHANNELS-1:0] stim_data;
   logic       [                         NUM_PARTITIONS-1:0]                      stim_ok;
+  logic                                                                          compare;
+  logic       [                         NUM_PARTITIONS-1:0]                      exp_pop;
+  logic       [                         NUM_PARTITIONS-1:0]                      pair_ok;
+  logic       [                         NUM_PARTITIONS-1:0][   MAX_CHANNELS-1:0] exp_data;
   logic       [                         NUM_PARTITIONS-1:0]                      next_ok;
   logic       [                         NUM_PARTITIONS-1:0]                      last;
   logic       [                         NUM_PARTITIONS-1:0]                      resp_push;
@@ -121,9 +125,13 @@ module wjr_lbist_cc
     .o_chan_mode        (chan_mode),
     .o_warmup           (warmup),
     .o_chain_len        (chain_len),
+    .o_compare          (compare),
     .o_stim_pop         (stim_pop),
     .i_stim_data        (stim_data),
     .i_stim_ok          (stim_ok),
+    .o_exp_pop          (exp_pop),
+    .i_pair_ok          (pair_ok),
+    .i_exp_data         (exp_data),
     .i_next_ok          (next_ok),
     .i_last             (last),
     .o_resp_push        (resp_push),
@@ -182,6 +190,9 @@ module wjr_lbist_cc
     .i_stim_pop         (stim_pop),
     .o_stim_data        (stim_data),
     .o_stim_ok          (stim_ok),
+    .o_pair_ok          (pair_ok),
+    .i_exp_pop          (exp_pop),
+    .o_exp_data         (exp_data),
     .o_next_ok          (next_ok),
     .o_last             (last),
     .i_resp_push        (resp_push),
@@ -195,6 +206,7 @@ module wjr_lbist_cc
     .i_chan_mode        (chan_mode),
     .i_warmup           (warmup),
     .i_chain_len        (chain_len),
+    .i_compare          (compare),
     .i_session_open     (session_open),
     .i_abort            (stream_abort),
     .i_egress_clear     (egress_clear),

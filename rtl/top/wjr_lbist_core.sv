@@ -49,10 +49,14 @@ module wjr_lbist_core
   output chan_mode_e                                                o_chan_mode,
   output logic       [       WARMUP_WIDTH-1:0]                      o_warmup,
   output logic       [     NUM_PARTITIONS-1:0][CHAIN_LEN_WIDTH-1:0] o_chain_len,
+  output logic                                                      o_compare,
   // Channel interface, shift domain
   output logic       [     NUM_PARTITIONS-1:0]                      o_stim_pop,
   input  logic       [     NUM_PARTITIONS-1:0][   MAX_CHANNELS-1:0] i_stim_data,
   input  logic       [     NUM_PARTITIONS-1:0]                      i_stim_ok,
+  output logic       [     NUM_PARTITIONS-1:0]                      o_exp_pop,
+  input  logic       [     NUM_PARTITIONS-1:0]                      i_pair_ok,
+  input  logic       [     NUM_PARTITIONS-1:0][   MAX_CHANNELS-1:0] i_exp_data,
   input  logic       [     NUM_PARTITIONS-1:0]                      i_next_ok,
   input  logic       [     NUM_PARTITIONS-1:0]                      i_last,
   output logic       [     NUM_PARTITIONS-1:0]                      o_resp_push,
@@ -174,6 +178,8 @@ module wjr_lbist_core
   logic                                                mask_all;
   logic      [  NUM_PARTITIONS-1:0][   MAX_GROUPS-1:0] pattern_mask;
   logic                                                compare_strobe;
+  logic      [  NUM_PARTITIONS-1:0]                    cmp_en;
+  logic      [  NUM_PARTITIONS-1:0][COMPACT_WIDTH-1:0] cmp_expected;
   logic                                                advance;
   logic                                                seq_scan_en;
   logic                                                capture_start;
@@ -399,6 +405,7 @@ module wjr_lbist_core
     .o_pattern_index_core (pattern_index_core),
     .o_capture_stats      (capture_stats),
     .i_mode               (cfg.mode),
+    .i_compare            (cfg.compare),
     .i_part_en            (cfg.part_en),
     .i_chain_len          (cfg.chain_len),
     .i_warmup             (cfg.warmup),
@@ -421,6 +428,9 @@ module wjr_lbist_core
     .o_mask_pop           (o_mask_pop),
     .o_stream_clear       (o_stream_clear),
     .i_stim_ok            (i_stim_ok),
+    .o_exp_pop            (o_exp_pop),
+    .i_pair_ok            (i_pair_ok),
+    .i_exp_data           (i_exp_data),
     .i_next_ok            (i_next_ok),
     .i_last               (i_last),
     .i_resp_ok            (i_resp_ok),
@@ -438,6 +448,8 @@ module wjr_lbist_core
     .o_mask_all           (mask_all),
     .o_pattern_mask       (pattern_mask),
     .o_compare_strobe     (compare_strobe),
+    .o_cmp_en             (cmp_en),
+    .o_cmp_expected       (cmp_expected),
     .o_snap_start         (snap_start),
     .o_snap_misr          (snap_misr),
     .o_advance            (advance),
@@ -618,6 +630,7 @@ module wjr_lbist_core
   assign o_chan_mode   = cfg.chan_mode;
   assign o_warmup      = cfg.warmup;
   assign o_chain_len   = cfg.chain_len;
+  assign o_compare     = cfg.compare;
 
   // ==========================================================================
   // Outputs to the camera top

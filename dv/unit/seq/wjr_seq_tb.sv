@@ -21,6 +21,8 @@ module wjr_seq_tb;
   localparam int COMPARE_WAIT = 4;
   localparam int MAX_ERRORS = 20;
   localparam int NUM_ENTRIES = NUM_MASK_ENTRIES;
+  localparam int MAX_PACKETS = 32;
+  localparam int MAX_LAYOUT = 2 * MAX_CHAIN_LEN;
 
   // ==========================================================================
   // Clocks and resets
@@ -73,6 +75,12 @@ module wjr_seq_tb;
   logic        [                NP-1:0]                      mask_pop;
   logic                                                      stream_clear;
   logic        [                NP-1:0]                      stim_ok;
+  logic                                                      compare;
+  logic        [                NP-1:0]                      exp_pop;
+  logic        [                NP-1:0]                      pair_ok;
+  logic        [                NP-1:0][   MAX_CHANNELS-1:0] exp_data;
+  logic        [                NP-1:0]                      cmp_en;
+  logic        [                NP-1:0][  COMPACT_WIDTH-1:0] cmp_expected;
   logic        [                NP-1:0]                      next_ok;
   logic        [                NP-1:0]                      last;
   logic        [                NP-1:0]                      resp_ok;
@@ -125,6 +133,7 @@ module wjr_seq_tb;
     .o_pattern_index_core (pattern_index_core),
     .o_capture_stats      (capture_stats),
     .i_mode               (mode),
+    .i_compare            (compare),
     .i_part_en            (part_en),
     .i_chain_len          (chain_len),
     .i_warmup             (warmup),
@@ -147,6 +156,9 @@ module wjr_seq_tb;
     .o_start_wait         (start_wait),
     .i_tester_go          (tester_go),
     .i_stim_ok            (stim_ok),
+    .o_exp_pop            (exp_pop),
+    .i_pair_ok            (pair_ok),
+    .i_exp_data           (exp_data),
     .i_next_ok            (next_ok),
     .i_last               (last),
     .i_resp_ok            (resp_ok),
@@ -164,6 +176,8 @@ module wjr_seq_tb;
     .o_mask_all           (mask_all),
     .o_pattern_mask       (pattern_mask),
     .o_compare_strobe     (compare_strobe),
+    .o_cmp_en             (cmp_en),
+    .o_cmp_expected       (cmp_expected),
     .o_snap_start         (snap_start),
     .o_snap_misr          (snap_misr),
     .o_advance            (advance),
@@ -233,6 +247,7 @@ module wjr_seq_tb;
   int stim_block_percent;
   int resp_block_percent;
   int next_block_percent;
+  int pair_block_percent;
   int fifo_cycles;
   int egress_room;
   bit expect_miss;
@@ -313,9 +328,99 @@ module wjr_seq_tb;
   bit          stim_block        [NP];
   bit          resp_block        [NP];
   bit          next_block        [NP];
+  bit          pair_block        [NP];
   int          clear_delay;
   bit          model_active;
   bit          model_hold = 1'b1;
+
+  // Bit stream of a partition in channel cycles: packet k ends at
+  // packet_end[p][k], and a compare session adds the unload packet (k = N).
+  // In a pattern packet with expected bits, cycle o after the warm-up is an
+  // expected cycle (layout_expected) of step layout_index, or stimulus.
+  int unsigned packet_end        [NP] [MAX_PACKETS+1];
+  bit          layout_expected   [NP] [MAX_LAYOUT];
+  int          layout_index      [NP] [MAX_LAYOUT];
+  int          num_packets;
+
+  function automatic int packet_of(int p, int unsigned position);
+    for (int k = 0; k < num_packets; k++) begin
+      if (position < packet_end[p][k]) return k;
+    end
+    return num_packets;
+  endfunction
+
+  function automatic int unsigned packet_start(int p, int k);
+    return (k == 0) ? 0 : packet_end[p][k-1];
+  endfunction
+
+  function automatic bit is_expected_cycle(int p, int unsigned position);
+    int k = packet_of(p, position);
+    int offset;
+    if (!compare || k >= num_packets) return 1'b0;
+    if (k == num_patterns) return 1'b1;
+    offset = int'(position - packet_start(p, k)) - int'(warmup);
+    return (k >= 1) && (offset >= 0) && layout_expected[p][offset];
+  endfunction
+
+  // Response pattern and observation step of an expected cycle
+  function automatic int expected_step(int p, int unsigned position);
+    int k = packet_of(p, position);
+    int offset = int'(position - packet_start(p, k));
+    return (k == num_patterns) ? offset : layout_index[p][offset-int'(warmup)];
+  endfunction
+
+  function automatic logic [MAX_CHANNELS-1:0] expected_value(int p, int response, int step);
+    return MAX_CHANNELS'(response * 29 + step * 7 + p * 53) ^ MAX_CHANNELS'(8'h5C);
+  endfunction
+
+  function automatic logic [MAX_CHANNELS-1:0] stream_value(int p, int unsigned position);
+    int k = packet_of(p, position);
+    if (is_expected_cycle(p, position)) begin
+      return expected_value(p, k - 1, expected_step(p, position));
+    end
+    return MAX_CHANNELS'(position * 13 + unsigned'(p)) | MAX_CHANNELS'(1);
+  endfunction
+
+  // Last advance of a load: its stimulus, and its expected bits when the
+  // partition unloads on it
+  function automatic int last_advance_cycles(int p, int k);
+    return (compare && k >= 1 && int'(chain_len[p]) == load_len) ? 2 : 1;
+  endfunction
+
+  // Stream layout of the session, from the specification's bit order
+  function automatic void build_layout();
+    num_packets = num_patterns + (compare ? 1 : 0);
+    for (int p = 0; p < NP; p++) begin
+      int unsigned position = 0;
+      int          offset = 0;
+      int          len = int'(chain_len[p]);
+      for (int i = 0; i < load_len; i++) begin
+        if (i < len) begin
+          layout_expected[p][offset] = 1'b1;
+          layout_index[p][offset]    = i;
+          offset++;
+        end
+        if (i >= load_len - len) begin
+          layout_expected[p][offset] = 1'b0;
+          layout_index[p][offset]    = i - (load_len - len);
+          offset++;
+        end
+      end
+      for (int k = 0; k < num_packets; k++) begin
+        if (k == num_patterns) position += unsigned'(len);
+        else position += unsigned'(packet_len(p) + ((compare && k >= 1) ? len : 0));
+        packet_end[p][k] = position;
+      end
+    end
+  endfunction
+
+  // Expected cycles popped and not yet compared
+  typedef struct {
+    int response;
+    int step;
+  } expected_rec_t;
+
+  expected_rec_t expected_q[NP][$];
 
   // Combinational stream-port answers, from registered state and the pops
   // and pushes of this cycle
@@ -323,20 +428,24 @@ module wjr_seq_tb;
     for (int p = 0; p < NP; p++) begin
       int unsigned next_index;
       int unsigned packet;
-      int unsigned packet_end;
-      next_index = consumed[p] + 32'(stim_pop[p]);
-      packet = (packet_len(p) == 0) ? 0 : next_index / unsigned'(packet_len(p));
-      packet_end = (packet + 1) * unsigned'(packet_len(p));
+      int unsigned packet_end_now;
+      next_index = consumed[p] + 32'(stim_pop[p]) + 32'(exp_pop[p]);
+      packet = (mode == MODE_STREAM) ? unsigned'(packet_of(p, next_index)) : 0;
+      packet_end_now = (mode == MODE_STREAM && int'(packet) < num_packets) ? packet_end[p][packet] :
+          0;
       stim_ok[p] = model_active && (produced[p] > next_index) && !stim_block[p];
+      pair_ok[p] = stim_ok[p] && (produced[p] > next_index + 1) && !pair_block[p];
+      exp_data[p] = stream_value(p, consumed[p]);
       next_ok[p] = model_active && (mode == MODE_STREAM) && !next_block[p]
-                && (int'(packet) < num_patterns - 1) && (next_index + 1 == packet_end)
+                && (int'(packet) < num_patterns - 1)
+                && (next_index + unsigned'(last_advance_cycles(p, int'(packet))) == packet_end_now)
                 && (headers[p] > packet + 1)
-                && (produced[p] >= packet_end + 32'(warmup));
-      last[p] = model_active && (mode == MODE_STREAM) && (int'(packet) == num_patterns - 1);
+                && (produced[p] >= packet_end_now + 32'(warmup));
+      last[p] = model_active && (mode == MODE_STREAM) && (int'(packet) >= num_patterns - 1);
       resp_ok[p] = model_active && !resp_block[p]
                 && (int'(egress_fill[p]) + int'(resp_push[p]) < egress_room);
-      queue_mask[p] = (mask_pops[p] < headers[p]) ? packet_mask(int'(mask_pops[p]), p) :
-          32'hDEAD_BEEF;
+      queue_mask[p] = (mask_pops[p] < headers[p] && int'(mask_pops[p]) < num_patterns) ?
+          packet_mask(int'(mask_pops[p]), p) : 32'hDEAD_BEEF;
     end
   end
 
@@ -350,10 +459,13 @@ module wjr_seq_tb;
       stim_block[p]  <= 1'b0;
       resp_block[p]  <= 1'b0;
       next_block[p]  <= 1'b0;
+      pair_block[p]  <= 1'b0;
     end
   endtask
 
-  // Source, sink and blocking decisions for the next cycle
+  // Source, sink and blocking decisions for the next cycle. A header is
+  // taken once the previous packet is in, and an unload packet needs no
+  // mask entry.
   task automatic model_step();
     for (int p = 0; p < NP; p++) begin
       int unsigned total;
@@ -363,7 +475,8 @@ module wjr_seq_tb;
       int unsigned new_headers;
       int unsigned new_pops;
       int unsigned new_egress;
-      new_consumed = consumed[p] + 32'(stim_pop[p]);
+      int unsigned headed_end;
+      new_consumed = consumed[p] + 32'(stim_pop[p]) + 32'(exp_pop[p]);
       new_pops     = mask_pops[p] + 32'(mask_pop[p]);
       new_produced = produced[p];
       new_headers  = headers[p];
@@ -371,19 +484,16 @@ module wjr_seq_tb;
       if (mode == MODE_TESTER) begin
         new_produced = 32'h7FFF_FFFF;
       end else if (mode == MODE_STREAM && part_en[p] && chance(source_percent)) begin
-        total = unsigned'(num_patterns) * unsigned'(packet_len(p));
+        total = packet_end[p][num_packets-1];
         fill  = new_produced - new_consumed;
-        if ((new_produced == new_headers * unsigned'(packet_len(
-                p
-            ))) && (int'(new_headers) < num_patterns) &&
-                (new_headers - new_pops < MASK_ENTRIES)) begin
+        headed_end = (new_headers == 0) ? 0 : packet_end[p][new_headers-1];
+        if ((new_produced == headed_end) && (int'(new_headers) < num_packets) &&
+            ((int'(new_headers) >= num_patterns) || (new_headers - new_pops < MASK_ENTRIES))) begin
           new_headers = new_headers + 1;
-        end else if ((new_produced < new_headers * unsigned'(packet_len(
-                p
-            ))) && (int'(fill) < fifo_cycles)) begin
+        end else if ((new_produced < headed_end) && (int'(fill) < fifo_cycles)) begin
           new_produced = new_produced + unsigned'(rnd_range(1, 16));
-          if (new_produced > new_headers * unsigned'(packet_len(p))) begin
-            new_produced = new_headers * unsigned'(packet_len(p));
+          if (new_produced > headed_end) begin
+            new_produced = headed_end;
           end
           if (int'(new_produced - new_consumed) > fifo_cycles) begin
             new_produced = new_consumed + unsigned'(fifo_cycles);
@@ -404,6 +514,9 @@ module wjr_seq_tb;
       stim_block[p]  <= chance(stim_block_percent);
       resp_block[p]  <= chance(resp_block_percent);
       next_block[p]  <= chance(next_block_percent);
+      if (compare) begin
+        pair_block[p] <= chance(pair_block_percent);
+      end
     end
   endtask
 
@@ -481,7 +594,13 @@ module wjr_seq_tb;
   logic      [NP-1:0] stim_ok_prev;
   logic      [NP-1:0] resp_ok_prev;
   logic      [NP-1:0] next_ok_prev;
+  logic      [NP-1:0] pair_ok_prev;
   int                 pops_total               [NP];
+  int                 exp_pops_total           [NP];
+  int                 compares_total           [NP];
+  int                 held_expected;
+  int                 compares_all = 0;
+  int                 held_expected_last;
   int                 absorb_total             [NP];
   int                 maskpop_total            [NP];
   int                 advances_total;
@@ -506,11 +625,17 @@ module wjr_seq_tb;
     bit ready = 1'b1;
     bit next_all = 1'b1;
     for (int p = 0; p < NP; p++) begin
+      bit stim_need;
+      bit exp_need;
       if (!part_en[p]) continue;
-      if (is_compress() && !is_final && i < load_len && (i >= load_len - int'(chain_len[p]))) begin
+      stim_need = is_compress() && !is_final && i < load_len && (i >= load_len - int'(chain_len[p]));
+      exp_need = compare && is_observed && i < int'(chain_len[p]);
+      if (stim_need && exp_need) begin
+        ready &= pair_ok_prev[p];
+      end else if (stim_need || exp_need) begin
         ready &= stim_ok_prev[p];
       end
-      if (is_compress() && is_observed && i >= 1 && (i - 1) < int'(chain_len[p])) begin
+      if (is_compress() && !compare && is_observed && i >= 1 && (i - 1) < int'(chain_len[p])) begin
         ready &= resp_ok_prev[p];
       end
       next_all &= next_ok_prev[p];
@@ -527,6 +652,20 @@ module wjr_seq_tb;
       if (part_en[p]) ready &= stim_ok_prev[p];
     end
     return ready;
+  endfunction
+
+  // A stall of advance i that waits on the expected bits of an unload cycle
+  function automatic bit expected_stall(int i);
+    for (int p = 0; p < NP; p++) begin
+      if (part_en[p] && observed && i < int'(chain_len[p])) begin
+        if ((i >= load_len - int'(chain_len[p])) && !final_pass) begin
+          if (!pair_ok_prev[p]) return 1'b1;
+        end else if (!stim_ok_prev[p]) begin
+          return 1'b1;
+        end
+      end
+    end
+    return 1'b0;
   endfunction
 
   // Mask-table entries a window walks, including skipped ones
@@ -557,7 +696,8 @@ module wjr_seq_tb;
       bit real_cycle;
       bit observe;
       if (!part_en[p]) begin
-        check(!stim_pop[p] && !ring_advance[p] && !misr_absorb[p], "inactive partition active");
+        check(!stim_pop[p] && !ring_advance[p] && !misr_absorb[p] && !exp_pop[p],
+              "inactive partition active");
         continue;
       end
       real_cycle = !final_pass && (i >= load_len - int'(chain_len[p]));
@@ -568,8 +708,10 @@ module wjr_seq_tb;
             "pop p%0d load %0d step %0d", p, load_pattern, i));
       check(misr_absorb[p] == observe, $sformatf("absorb p%0d load %0d step %0d", p, load_pattern, i
             ));
-      check(resp_push[p] == (observe && is_compress()), $sformatf(
+      check(resp_push[p] == (observe && is_compress() && !compare), $sformatf(
             "push p%0d load %0d step %0d", p, load_pattern, i));
+      check(exp_pop[p] == (compare && observed && i < int'(chain_len[p])), $sformatf(
+            "expected pop p%0d load %0d step %0d", p, load_pattern, i));
       if (observe) begin
         check(int'(obs_step) == i - 1, "observation step number");
         check(int'(unload_index) == load_pattern - (final_pass ? 0 : 1), "unload index");
@@ -695,8 +837,44 @@ module wjr_seq_tb;
       for (int p = 0; p < NP; p++) begin
         if (stim_pop[p]) begin
           check(stim_ok_prev[p], $sformatf("pop p%0d without stim_ok", p));
-          check(consumed[p] < produced[p], $sformatf("pop p%0d from an empty FIFO", p));
+          check(consumed[p] + 32'(exp_pop[p]) < produced[p], $sformatf(
+                "pop p%0d from an empty FIFO", p));
+          if (mode == MODE_STREAM) begin
+            check(!is_expected_cycle(p, consumed[p] + 32'(exp_pop[p])), $sformatf(
+                  "stimulus pop p%0d takes expected cycle %0d", p, consumed[p] + 32'(exp_pop[p])));
+          end
           pops_total[p]++;
+        end
+
+        // Expected bits: popped ahead of the stimulus, compared one advance later
+        if (exp_pop[p]) begin
+          check(advance, $sformatf("expected pop p%0d without an advance", p));
+          check(stim_ok_prev[p], $sformatf("expected pop p%0d without stim_ok", p));
+          check(!stim_pop[p] || pair_ok_prev[p], $sformatf(
+                "expected and stimulus pop p%0d without pair_ok", p));
+          check(consumed[p] < produced[p], $sformatf("expected pop p%0d from an empty FIFO", p));
+          if (is_expected_cycle(p, consumed[p])) begin
+            expected_q[p].push_back('{packet_of(p, consumed[p]) - 1, expected_step(p, consumed[p])});
+          end else begin
+            check(1'b0, $sformatf("expected pop p%0d takes stimulus cycle %0d", p, consumed[p]));
+          end
+          exp_pops_total[p]++;
+        end
+        check(cmp_en[p] == (misr_absorb[p] && compare), $sformatf("compare enable p%0d", p));
+        if (cmp_en[p]) begin
+          if (expected_q[p].size() == 0) begin
+            check(1'b0, $sformatf("compare p%0d with no expected bits popped", p));
+          end else begin
+            automatic expected_rec_t head = expected_q[p].pop_front();
+            check(head.response == int'(unload_index) && head.step == int'(obs_step), $sformatf(
+                  "compare p%0d of response %0d step %0d holds the bits of %0d step %0d",
+                  p, unload_index, obs_step, head.response, head.step));
+          end
+          check(cmp_expected[p] == COMPACT_WIDTH'(expected_value(p, int'(unload_index), int'(obs_step)
+                )), $sformatf("expected bits p%0d response %0d step %0d", p, unload_index,
+                obs_step));
+          compares_total[p]++;
+          compares_all++;
         end
         if (resp_push[p]) begin
           check(resp_ok_prev[p], $sformatf("push p%0d without resp_ok", p));
@@ -778,6 +956,10 @@ module wjr_seq_tb;
               && !(&(next_ok_prev | ~part_en))) begin
             held_last_shifts++;
           end
+          if (!expected && compare && expected_stall(advance_index)) begin
+            held_expected++;
+            if (advance_index == load_len - 1) held_expected_last++;
+          end
           check(!ring_clear && !seed_load, "ring event during a load");
           if (advance) begin
             check_advance(t);
@@ -800,7 +982,8 @@ module wjr_seq_tb;
             for (int p = 0; p < NP; p++) begin
               automatic bit observe = part_en[p] && observed && int'(chain_len[p]) == load_len;
               check(misr_absorb[p] == observe, $sformatf("last observation step p%0d", p));
-              check(resp_push[p] == (observe && is_compress()), "last observation push");
+              check(resp_push[p] == (observe && is_compress() && !compare),
+                    "last observation push");
               if (observe) begin
                 check(int'(obs_step) == load_len - 1, "last observation step number");
                 check(pattern_mask[p] == (uses_table() ? table_mask(int'(unload_index), p
@@ -920,6 +1103,7 @@ module wjr_seq_tb;
           check(!scan_en, "scan enable after the final pass");
           check(compare_strobe == (w == 1 && mode == MODE_LBIST), "golden compare strobe");
           check(mask_pop == ((w == 1 && mode == MODE_STREAM) ? part_en : '0), "final mask pop");
+          check(w > 1 || !u_dut.run_done, "run done before the last compare is registered");
           if (w > COMPARE_WAIT + 1) tb_phase = T_DONE;
         end
 
@@ -972,6 +1156,7 @@ module wjr_seq_tb;
       stim_ok_prev <= stim_ok;
       resp_ok_prev <= resp_ok;
       next_ok_prev <= next_ok;
+      pair_ok_prev <= pair_ok;
       if (model_hold) begin
         model_reset();
       end else begin
@@ -1033,6 +1218,8 @@ module wjr_seq_tb;
     stim_block_percent  = 0;
     resp_block_percent  = 0;
     next_block_percent  = 0;
+    pair_block_percent  = 0;
+    compare             = 1'b0;
     fifo_cycles         = 4096;
     egress_room         = 4096;
     expect_miss         = 1'b0;
@@ -1044,6 +1231,7 @@ module wjr_seq_tb;
     for (int p = 0; p < NP; p++) begin
       if (part_en[p] && int'(chain_len[p]) > load_len) load_len = int'(chain_len[p]);
     end
+    build_layout();
   endfunction
 
   // Random chain lengths for the active partitions
@@ -1055,12 +1243,15 @@ module wjr_seq_tb;
   task automatic run_session(int run_delay = 8);
     int limit;
     bit stream_clear_seen = 1'b0;
-    set_load_len();
     if (mode != MODE_STREAM) num_patterns = int'(pattern_count);
+    set_load_len();
     for (int p = 0; p < NP; p++) begin
-      pops_total[p]    = 0;
-      absorb_total[p]  = 0;
-      maskpop_total[p] = 0;
+      pops_total[p]     = 0;
+      absorb_total[p]   = 0;
+      maskpop_total[p]  = 0;
+      exp_pops_total[p] = 0;
+      compares_total[p] = 0;
+      expected_q[p].delete();
     end
     advances_total  = 0;
     window_sum      = 0;
@@ -1122,6 +1313,10 @@ module wjr_seq_tb;
               "absorbs p%0d", p));
         check(maskpop_total[p] == ((part_en[p] && mode == MODE_STREAM) ? patterns_run : 0),
               $sformatf("mask pops p%0d", p));
+        check(exp_pops_total[p] == ((part_en[p] && compare) ? patterns_run * int'(chain_len[p]) : 0),
+              $sformatf("expected pops p%0d: %0d", p, exp_pops_total[p]));
+        check(compares_total[p] == exp_pops_total[p], $sformatf("compares p%0d", p));
+        check(expected_q[p].size() == 0, $sformatf("expected bits p%0d never compared", p));
       end
       check(int'(advance_count) == advances_total, "advance count status");
     end
@@ -1151,6 +1346,7 @@ module wjr_seq_tb;
     end
     check(stream_clear_seen || stream_clear, "stream clear during the clear step");
     check(!run_done, "run done falls in the clear step");
+    check(cmp_expected == '0 && cmp_en == '0, "expected stages emptied by the clear step");
     @(negedge shift_clk);
     tb_phase = T_OFF;
     clear <= 1'b0;
@@ -1494,6 +1690,100 @@ module wjr_seq_tb;
           ));
 
     // ------------------------------------------------------------------------
+    // Compare sessions: expected bits in the stream ahead of the stimulus
+    // ------------------------------------------------------------------------
+    scenario_begin("compare_random");
+    mode    = MODE_STREAM;
+    compare = 1'b1;
+    random_lengths(1, 48);
+    chain_len[1]       = CHAIN_LEN_WIDTH'(48);
+    warmup             = 6'd5;
+    num_patterns       = 12;
+    source_percent     = 60;
+    stim_block_percent = 10;
+    pair_block_percent = 15;
+    resp_block_percent = 30;
+    next_block_percent = 20;
+    fifo_cycles        = 160;
+    egress_room        = 2;
+    window_min         = 6'd9;
+    snapshot_interval  = 32'd4;
+    run_session();
+
+    // Held expected bits on every advance, on the last shift before capture
+    scenario_begin("compare_last_shift");
+    mode    = MODE_STREAM;
+    compare = 1'b1;
+    part_en = 8'b0110_1001;
+    random_lengths(6, 16);
+    chain_len[0]       = CHAIN_LEN_WIDTH'(16);
+    chain_len[6]       = CHAIN_LEN_WIDTH'(16);
+    warmup             = 6'd3;
+    num_patterns       = 14;
+    source_percent     = 70;
+    pair_block_percent = 40;
+    next_block_percent = 60;
+    held_expected      = 0;
+    held_expected_last = 0;
+    held_last_shifts   = 0;
+    run_session();
+    check(held_expected > 0, "advance held on expected bits in the test");
+    check(held_expected_last > 0, "last shift held on expected bits in the test");
+    check(held_last_shifts > 0, "last shift held by next_ok in the test");
+
+    // Short chains beside long ones leave advances with no pop at all
+    scenario_begin("compare_pads");
+    mode    = MODE_STREAM;
+    compare = 1'b1;
+    random_lengths(1, 4);
+    chain_len[2]   = CHAIN_LEN_WIDTH'(20);
+    chain_len[5]   = CHAIN_LEN_WIDTH'(1);
+    num_patterns   = 6;
+    source_percent = 50;
+    fifo_cycles    = 12;
+    run_session();
+
+    // One pattern: load 0 carries no expected bits, the final pass takes
+    // the unload packet
+    scenario_begin("compare_one_pattern");
+    mode    = MODE_STREAM;
+    compare = 1'b1;
+    random_lengths(1, 12);
+    warmup             = 6'd2;
+    num_patterns       = 1;
+    source_percent     = 40;
+    pair_block_percent = 20;
+    run_session();
+
+    scenario_begin("compare_single_cell");
+    mode    = MODE_STREAM;
+    compare = 1'b1;
+    for (int p = 0; p < NP; p++) chain_len[p] = CHAIN_LEN_WIDTH'(1);
+    num_patterns       = 5;
+    source_percent     = 50;
+    pair_block_percent = 30;
+    next_block_percent = 30;
+    run_session();
+
+    // Same budget as a stream session when the source keeps up
+    scenario_begin("compare_budget");
+    mode    = MODE_STREAM;
+    compare = 1'b1;
+    for (int p = 0; p < NP; p++) chain_len[p] = CHAIN_LEN_WIDTH'(MAX_CHAIN_LEN);
+    warmup        = 6'd8;
+    num_patterns  = 5;
+    settle_fall   = 3'd1;
+    settle_rise   = 3'd1;
+    window_min    = 6'd0;
+    capture_min   = BUDGET_CAPTURE;
+    fixed_capture = 1'b1;
+    run_session();
+    check(window_worst <= BUDGET_WINDOW, $sformatf("compare budget window %0d cycles", window_worst
+          ));
+    check(int'(session_cycles) == budget_cycles, $sformatf(
+          "compare budget session %0d shift cycles, stream %0d", session_cycles, budget_cycles));
+
+    // ------------------------------------------------------------------------
     // Tester windows of exact length, then a capture that misses its window
     // ------------------------------------------------------------------------
     scenario_begin("tester_exact");
@@ -1709,6 +1999,8 @@ module wjr_seq_tb;
              lbist_windows, stream_windows);
     $display("wjr_seq_tb: held last shifts %0d, held last observation steps %0d", held_last_shifts,
              held_tail_steps);
+    $display("wjr_seq_tb: %0d compared steps, %0d advances held on expected bits (%0d last shifts)",
+             compares_all, held_expected, held_expected_last);
     if (errors == 0) begin
       $display("PASS wjr_seq_tb: %0d scenarios, %0d sessions, %0d checks", scenarios, sessions,
                checks);
