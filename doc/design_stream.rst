@@ -459,3 +459,11 @@ Assertions in the RTL are on.
 state, once at the shipped sizes and once at the reduced layout sizes (two
 partitions, chains of up to 128 cells), and runs each at shift ratios 2 and 8
 with two fixed seeds.
+
+``make test-stream-x`` runs the ingress alone in Icarus, on the netlist that
+Yosys elaborates from it, from unknown state with four-state values. Its FIFO
+level follows the words written, with no reads. It runs a stream set, a
+compare set of four patterns with the unload packets, and a compare set in
+which partition 0 fills its FIFO to the last word with its unload packet while
+the unload header of partition 1, one word short, must wait with ``tready``
+low. Every output must be known after reset and every FIFO word must match.
