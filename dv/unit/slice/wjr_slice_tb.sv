@@ -550,6 +550,17 @@ module wjr_slice_tb;
   logic compare_match_model;
   logic [63:0] compare_signature_model;
   logic compare_valid_model;
+  logic cmp_valid_model;
+  logic [7:0] cmp_diff_model;
+  int unsigned cmp_mismatches;
+
+  function automatic logic [7:0] used_bits(input chan_mode_e mode);
+    case (mode)
+      CHAN_8:  return 8'hFF;
+      CHAN_4:  return 8'h0F;
+      default: return 8'h03;
+    endcase
+  endfunction
 
   task automatic reset_models();
     scan_out_model = '0;
@@ -559,11 +570,14 @@ module wjr_slice_tb;
     compare_match_model = 1'b0;
     compare_signature_model = '0;
     compare_valid_model = 1'b0;
+    cmp_valid_model = 1'b0;
+    cmp_diff_model = '0;
   endtask
 
   task automatic random_traffic(input int unsigned count, input bit reset_inside);
     logic [NUM_GROUPS-1:0] masked;
     logic [7:0] compact_model;
+    logic [7:0] cmp_error;
     for (int cycle = 0; cycle < count; cycle++) begin
       // Registered outputs after the last edge
       check(misr == signature_model, "MISR against polynomial division");
@@ -571,6 +585,8 @@ module wjr_slice_tb;
       check(compare_match == compare_match_model, "compare match, held between strobes");
       check(compare_signature == compare_signature_model,
             "compare signature, held between strobes");
+      check(cmp_valid == cmp_valid_model, "expected-response compare valid");
+      check(cmp_diff == cmp_diff_model, "expected-response difference");
 
       // New inputs
       idle_inputs();
@@ -601,6 +617,15 @@ module wjr_slice_tb;
       check(compact == compact_model, "compactor outputs");
       check(fold == expected_fold(compact_model, chan_mode), "folded outputs");
 
+      // Expected bits: the folded model with a random error, and noise above C
+      cmp_en = misr_absorb && ($urandom_range(0, 1) == 0);
+      cmp_error = ($urandom_range(0, 2) == 0) ? 8'($urandom) : 8'h00;
+      cmp_expected = expected_fold(compact_model, chan_mode) ^ cmp_error
+          ^ (8'($urandom) & ~used_bits(chan_mode));
+      cmp_valid_model = cmp_en;
+      cmp_diff_model = cmp_en ? (cmp_error & used_bits(chan_mode)) : 8'h00;
+      if (cmp_diff_model != 0) cmp_mismatches++;
+
       // Model of the coming edge
       compare_valid_model = compare_strobe;
       if (compare_strobe) begin
@@ -626,6 +651,7 @@ module wjr_slice_tb;
         tick();
         check(misr == '0 && ring_state == '0 && toggle_state == '0 && !compare_valid,
               "state after reset");
+        check(!cmp_valid && cmp_diff == '0, "expected-response compare after reset");
         check(compact == '0, "compactor after reset");
         rst_n = 1'b1;
         reset_models();
@@ -642,8 +668,72 @@ module wjr_slice_tb;
         misr_words.delete();
         signature_model = '0;
         compare_valid_model = 1'b0;
+        cmp_valid_model = 1'b0;
+        cmp_diff_model = '0;
       end
     end
+  endtask
+
+  // ==========================================================================
+  // Expected-response compare over whole unloads
+  // ==========================================================================
+  // One unload of steps observation steps in mode C. The expected bits come
+  // from the compactor and fold model, with an error on the first and the
+  // last step only. A cycle without i_cmp_en follows, as in the clear step.
+  task automatic compare_unload(input chan_mode_e mode, input int steps);
+    logic [NUM_GROUPS-1:0] masked;
+    logic [NUM_CHAINS-1:0] captured;
+    logic [7:0] fold_model;
+    logic [7:0] error;
+    logic [7:0] want;
+    logic [NUM_GROUPS-1:0] unload_static;
+    logic [NUM_GROUPS-1:0] unload_pattern;
+
+    unload_static  = ($urandom_range(0, 1) == 0) ? NUM_GROUPS'(random64()) : '0;
+    unload_pattern = ($urandom_range(0, 1) == 0) ? NUM_GROUPS'(random64()) : '0;
+
+    // First advance fills the scan-out register
+    idle_inputs();
+    chan_mode   = mode;
+    obs_capture = 1'b1;
+    for (int word = 0; word < NUM_CHAINS / 32; word++) scan_out[word*32+:32] = $urandom();
+    captured = scan_out;
+    tick();
+
+    for (int step = 0; step < steps; step++) begin
+      idle_inputs();
+      chan_mode    = mode;
+      static_mask  = unload_static;
+      pattern_mask = unload_pattern;
+      misr_absorb  = 1'b1;
+      cmp_en       = 1'b1;
+      masked       = static_mask | pattern_mask;
+      fold_model   = expected_fold(expected_compact(captured, masked), mode);
+      error        = 8'h00;
+      if ((step == 0) || (step == steps - 1)) begin
+        while ((error & used_bits(mode)) == 0) error = 8'($urandom);
+      end
+      cmp_expected = fold_model ^ error ^ (8'($urandom) & ~used_bits(mode));
+      want         = error & used_bits(mode);
+      obs_capture  = 1'b1;
+      for (int word = 0; word < NUM_CHAINS / 32; word++) scan_out[word*32+:32] = $urandom();
+      captured = scan_out;
+      tick();
+      check(cmp_valid, $sformatf("compare valid on step %0d, mode %0d", step, mode));
+      check(cmp_diff == want, $sformatf(
+            "difference %h on step %0d of %0d, mode %0d, want %h", cmp_diff, step, steps, mode,
+            want));
+      if (want != 0) cmp_mismatches++;
+    end
+
+    // No observation step in the clear step, so both registers empty. The
+    // scan-out register is left at zero for the traffic that follows.
+    idle_inputs();
+    chan_mode   = mode;
+    obs_capture = 1'b1;
+    tick();
+    check(!cmp_valid && cmp_diff == '0, $sformatf("compare registers after the unload, mode %0d",
+                                                   mode));
   endtask
 
   // ==========================================================================
@@ -663,11 +753,20 @@ module wjr_slice_tb;
     decompressor_checks();
     weight_checks();
 
+    cmp_mismatches = 0;
+    for (int round = 0; round < 4; round++) begin
+      compare_unload(CHAN_2, 3 + round);
+      compare_unload(CHAN_4, 16 + round);
+      compare_unload(CHAN_8, 40 + round);
+    end
+    check(cmp_mismatches == 24, "mismatches of the directed unloads");
+
     idle_inputs();
     misr_clear = 1'b1;
     tick();
     reset_models();
     random_traffic(RANDOM_CYCLES, 1'b1);
+    check(cmp_mismatches > 24 + RANDOM_CYCLES / 10, "random compare mismatches");
 
     if (errors == 0 && checks > 10000) begin
       $display("PASS wjr_slice_tb: %0d chains, %0d checks", NUM_CHAINS, checks);
