@@ -364,33 +364,72 @@ Fail Path
 Record collection
 -----------------
 
-``wjr_fail_collect`` has one checkpoint slot and one golden slot per
-partition, and a queue of compare groups that keeps records in the order of
-the log. The Signature Unit Design, section Fail Collector, describes the
-slots and the group queue. A mismatch is kept when its slot is free, or when
-the slot hands its record to the output register in the same cycle.
-Otherwise it is dropped and added to a count of lost records, which is never
-silent. The count leaves through the FIFO as a record of kind 0
-(``FAIL_KIND_NONE``) whose pattern field holds the number of dropped
-records. It is loaded into the output register in a cycle in which no slot
-record waits, so records keep their priority. A run has at most 16
-checkpoint and 8 golden compares, so the 8-bit count cannot saturate, and an
-assertion checks it. Because the count travels with the records, no second
-crossing is needed and the settled flag covers it.
+``wjr_fail_collect`` has one checkpoint slot, one golden slot and one
+compare slot per partition, and two queues of slot groups that keep the
+records of each kind in the order of the log. The Signature Unit Design,
+section Fail Collector, describes the slots and the group queues. A mismatch
+is kept when its slot is free, or when the slot hands its record to the
+output register in the same cycle. Otherwise it is dropped and added to a
+count of lost records, which is never silent. The count leaves through the
+FIFO as a record of kind 0 (``FAIL_KIND_NONE``) whose pattern field holds the
+number of dropped records. It is loaded into the output register in a cycle
+in which no slot record waits, so records keep their priority.
+
+The collector passes on one record per shift cycle. When every partition of
+a compare session mismatches on every observation step, most compare records
+are dropped and the count can pass millions in one session, so it is 32 bits
+wide and saturates at ``0xFFFF_FFFF``. The log adds it into ``FAIL_LOST``,
+which saturates at the same value, so ``FAIL_COUNT + FAIL_LOST`` stays exact
+up to the saturation of ``FAIL_LOST``. Because the count travels with the
+records, no second crossing is needed and the settled flag covers it.
+
+Each partition also keeps its compare state, of type ``cmp_status_t``: the
+found bit, the pattern and step of the first mismatch, and a 32-bit count of
+all its compare mismatches that saturates. Every compare mismatch updates it,
+also one whose record is dropped. The clear step resets it, after the
+session control has sampled ``o_cmp_status`` when it formed the result.
 
 ``o_settled`` is a single synchronized bit, high when no slot, output record
-or lost count is pending, the FIFO write side is empty, and, in LBIST mode,
-every active partition has its golden result. The golden result vectors are
-stable while it is high. The clear stops new compares and drains the slots,
-the count and the FIFO, and ``o_clear_ack`` rises once the write side sees
-all of it empty. The FIFO read side is never flushed.
+or lost count is pending, the FIFO write side is empty, no mismatch or golden
+result arrives in the present shift cycle, and, in LBIST mode, every active
+partition has its golden result. The golden results and ``o_cmp_status`` do
+not change in a shift cycle in which the flag is high, and they are sampled
+in the core domain as quasi-static values once the flag is seen. A compare
+difference reaches the collector one shift cycle after its observation step,
+and the shift-side flag falls in the cycle after the difference arrives, so
+the session control samples the flag only after the sequencer has reported
+the end of the run. The clear stops new compares and drains the slots, the
+count and the FIFO, and ``o_clear_ack`` rises once the write side sees all of
+it empty. The FIFO read side is never flushed.
 
-The assertions of the collector check that the mismatches since reset equal
-the records passed to the FIFO (a count record for as many as it holds) plus
-the records still queued and the count still held, and that the count never
-saturates. The assertions of the log check that
-every record taken since the last log clear is stored, being written, or
-counted in ``FAIL_LOST``, and that each one not stored raises the overflow.
+The collector ports of the expected-response compare are given below. The
+difference and the compare state are shift-domain signals.
+
+==================== === ========== =================================================
+Port                 Dir Width      Description
+==================== === ========== =================================================
+``i_compare``        in  1          The session is a compare session (``CTRL.COMPARE``)
+``i_unload_index``   in  32         Pattern whose response is unloaded
+``i_obs_step``       in  8          Observation step of the absorb
+``i_cmp_valid``      in  P          Difference valid, from each slice
+``i_cmp_diff``       in  P x 8      Difference of each slice, zero above ``C``
+``o_cmp_status``     out P x 73     Compare state of each partition (``cmp_status_t``)
+``o_cmp_fail``       out P          Found bit of each partition
+==================== === ========== =================================================
+
+The assertions of the collector check that the mismatches since reset,
+checkpoint, golden and compare, equal the records passed to the FIFO (a
+count record for as many as it holds) plus the records still queued and the
+count still held, until the count first saturates. They check that the lost
+count grows until it leaves and saturates instead of wrapping, that a
+partition's compare state changes only on its own compare mismatch or the
+clear, keeps its first mismatch and counts up by one or stays saturated, that
+the found bit equals a nonzero count, that a compare record is nonzero and
+zero above bit 7, and that nothing the core samples changes under the
+settled flag. The assertions of the log check that every record taken since
+the last log clear is stored, being written, or counted in ``FAIL_LOST``,
+with 64-bit sums so that large counts cannot wrap, that each one not stored
+raises the overflow, and that a stored compare record is zero above bit 7.
 
 Log
 ---
@@ -408,10 +447,12 @@ given below.
 Word    Bits     Field
 ======= ======== =============================================================
 0       2:0      Partition
-0       5:4      Kind: 1 checkpoint, 2 golden (0 is a lost count, never stored)
+0       5:4      Kind: 1 checkpoint, 2 golden, 3 compare (0 is a lost count,
+                 never stored)
 0       23:16    Observation step (golden: ``CHAIN_LEN[p] - 1``)
-0       63:32    Pattern index (golden: ``PATTERN_COUNT - 1``)
-1       63:0     Observed signature
+0       63:32    Pattern index (golden: ``PATTERN_COUNT - 1``, compare: pattern
+                 of the response)
+1       63:0     Observed signature (compare: difference in bits 7:0, zero above)
 ======= ======== =============================================================
 
 Verification

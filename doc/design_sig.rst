@@ -165,6 +165,19 @@ fail path. Checkpoints that keep the spacing of the Interface Specification,
 section Checkpoints, never find the slot taken. Every group holds at least one
 pending slot, so the group queue cannot overflow, which an assertion checks.
 
+Compare records have one slot per partition and a second group queue of the
+same kind, with one entry per partition. The difference of observation step
+``i`` reaches the collector one shift cycle after the sequencer shows ``i``
+and its unload index, so both pass through one register, and a compare slot
+takes the partition, the delayed index and step, and the 8-bit difference.
+Compare records of one shift cycle therefore leave lowest partition first,
+and those of later cycles after them. The output register takes a
+checkpoint or golden record whenever one waits and a compare record
+otherwise, so a partition that mismatches on every step cannot delay the
+checkpoint records. The specification leaves the order of a compare record
+and a checkpoint record free. A compare mismatch of a partition whose compare
+slot is still taken is dropped and counted as lost.
+
 Ports
 =====
 
@@ -219,8 +232,9 @@ one.
 Verification
 ============
 
-``make test-sig`` lints ``wjr_sig`` at 8 and 2 partitions and runs
-``wjr_sig_tb`` with two seeds. The testbench stands in for the sequencer and
+``make test-sig`` lints ``wjr_sig`` and ``wjr_fail_collect`` at 8 and 2
+partitions, runs ``wjr_sig_tb`` with two seeds, and runs
+``wjr_fail_collect_tb`` with the same seeds. The testbench stands in for the sequencer and
 the slices, with random ring and toggle states in every cycle and a MISR
 stand-in that depends only on the step it absorbed, and drives the core side
 with the register-file read timing. A model written from the Snapshots and
@@ -261,3 +275,44 @@ middle of a session is followed by a window read in the first access after
 the reset. The run fails unless it has seen more than two queued groups at
 once, behind skips, a snapshot pointer sampled in a run of skips, a window
 read met by the restart load and a restart at the worst alignment.
+
+``wjr_fail_collect_tb`` holds the collector and the fail log, with the shift
+and core clocks at 100 MHz and about 238 MHz. It stands in for the sequencer,
+which shows each observation step one cycle ahead of the slices' registered
+difference, and for the checkpoint compare. A model written from the Fail
+log and Expected-response compare sections of the Interface Specification
+lists every mismatch in the order of its compares and keeps each partition's
+first mismatch and count. A monitor takes every record between the collector
+and the log, and the log sink stalls at random in half of the sessions, which
+fills the record FIFO. Each round runs the sessions in the table below.
+
+======================= ==========================================================
+Session                 What it exercises
+======================= ==========================================================
+Sparse                  At most one compare mismatch per cycle, each partition
+                        8 cycles apart: no record may be lost
+Burst                   Every partition mismatches on nearly every step of 400 to
+                        700 steps, so most compare records are lost and the lost
+                        count leaves with more than 255
+Mixed                   Compare and checkpoint mismatches on random partitions,
+                        with some partitions disabled
+Last step               Three partitions mismatch on the first step of each
+                        pattern and on the last step of the run, none lost
+Abort                   The clear step begins while records are still queued
+Reset                   Both resets in mid-traffic, then a difference in the
+                        first shift cycle after them
+======================= ==========================================================
+
+For every session the testbench checks that the records taken plus the lost
+counts equal the mismatches, that the records of each kind are the driven
+mismatches in compare order with only lost ones missing (none in the sparse
+and last-step sessions), that ``FAIL_COUNT + FAIL_LOST`` equals the
+mismatches, also after the aborted clear, and that the stored records read
+back from the log with their fields. In every core cycle with ``o_settled``
+high, every mismatch sampled 15 ns or more before must have reached the log,
+and the compare state must equal the model once the last mismatch is that
+old. After each clear step the compare state must read zero. The run fails
+unless the FIFO was full at some time and a lost count above 255 left the
+collector. Neither the saturation of the compare count at ``0xFFFF_FFFF``
+nor that of the lost count is reached in simulation, so their assertions
+state the rule without being exercised.

@@ -8,8 +8,8 @@ Structure
 =========
 
 Each partition has one slice, ``wjr_partition_slice``. It holds the
-decompressor, the compactor, the MISR and the signature compare of that
-partition. Every register of the slice is clocked by ``clk_shift`` and reset
+decompressor, the compactor, the MISR, the signature compare and the
+expected-response compare of that partition. Every register of the slice is clocked by ``clk_shift`` and reset
 by the synchronous shift-domain reset, and the slice contains no RAM, clock
 gate or synchronizer. The control inputs are meant to come from registers of
 the sequencer, and the slice adds no cycle of its own between a control input
@@ -20,7 +20,7 @@ The slice is built from the modules in the table below.
 ======================= =================== ====================================================
 Module                  Parent              Function
 ======================= =================== ====================================================
-``wjr_partition_slice`` top level of slice  Per-partition seed salting, wiring of the units
+``wjr_partition_slice`` top level of slice  Seed salting, expected-response compare, wiring
 ``wjr_decompressor``    partition slice     Ring generator, toggle control and phase shifter
 ``wjr_ring_gen``        decompressor        64-stage ring with feedback taps and injectors
 ``wjr_toggle_ctl``      decompressor        16-bit toggle-control LFSR and ring hold decision
@@ -228,6 +228,25 @@ one cycle after each strobe, and ``o_compare_match`` and
 equality is an XOR and a six-level AND tree between two flops, which fits the
 4.17 ns period of the 240 MHz shift clock, so it is not pipelined further.
 
+Expected-response compare
+=========================
+
+In a compare session the sequencer raises ``i_cmp_en`` in exactly the
+observation steps that the MISR absorbs, with the expected bits of that step
+on ``i_cmp_expected``. In that cycle the slice forms the difference of the
+folded outputs and the expected bits, keeps bits ``C-1:0`` and clears the
+bits above, and registers it as ``o_cmp_diff`` with ``o_cmp_valid`` one
+cycle later. Bits of ``i_cmp_expected`` above ``C`` are ignored. Channel-mode
+encoding 3 folds like 2 channels and compares 2 bits.
+
+The difference takes the same compactor path as the MISR input and ends in
+its own register, with one fold level, an XOR and an AND added after the XOR
+trees. It is a single-cycle path of the shift domain like the MISR input,
+and the collector takes the registered difference in the next cycle. Both
+registers are loaded in every cycle, with zero when ``i_cmp_en`` is low, so
+they are empty one cycle after the last observation step. The clear step
+issues no observation step and therefore needs no clear input in the slice.
+
 Ports
 =====
 
@@ -274,6 +293,10 @@ Port                    Dir Width          Description
 ``o_compare_valid``     out 1              Compare result valid
 ``o_compare_match``     out 1              Signature matched at the strobe
 ``o_compare_signature`` out 64             Signature at the strobe
+``i_cmp_en``            in  1              Compare the folded outputs in this observation step
+``i_cmp_expected``      in  8              Expected bits, bits ``C-1:0`` used
+``o_cmp_valid``         out 1              Difference valid, one cycle after ``i_cmp_en``
+``o_cmp_diff``          out 8              Folded outputs XOR expected, zero above ``C``
 ======================= === ============== ===================================================
 
 Decompressor
@@ -461,9 +484,21 @@ of ones under each code, which must lie within 0.02 of the code's probability.
 The checks end with a reset while weighted fill is enabled and a state load in
 the first cycle after it.
 
+The expected-response compare is checked in whole unloads at 2, 4 and 8
+channels, with random group masks, a difference on the first and the last
+step only, and random bits above ``C`` in the expected bits. The expected
+bits come from the testbench's own compactor and fold functions. After each
+unload a cycle without ``i_cmp_en`` must leave both compare registers empty,
+as the clear step does. In the random traffic every absorbing cycle may also
+compare, against the folded model with a random error, and the reset in
+mid-traffic must empty the compare registers.
+
 The slice asserts its input contract in ``a_weight_select_settled`` (the
 select registers equal the decode of the present inputs on every ring
-advance) and ``a_no_weight_with_channels`` (``i_weight_on`` is low on every
-advance that injects). ``wjr_weight_fill`` asserts that each group select is
+advance), ``a_no_weight_with_channels`` (``i_weight_on`` is low on every
+advance that injects) and ``a_cmp_on_absorb`` (``i_cmp_en`` only with
+``i_misr_absorb``). Further assertions check that ``o_cmp_valid`` follows
+``i_cmp_en`` by one cycle, that both compare registers are empty after a
+cycle without it, and that the difference is zero above ``C``. ``wjr_weight_fill`` asserts that each group select is
 one-hot or zero and that ``o_scan_in`` equals the phase-shifter output in
 every cycle after one with ``i_weight_on`` low.
