@@ -301,6 +301,8 @@ Last step               Three partitions mismatch on the first step of each
 Abort                   The clear step begins while records are still queued
 Reset                   Both resets in mid-traffic, then a difference in the
                         first shift cycle after them
+Saturate                Compare counts forced to within 3 of ``0xFFFF_FFFF``,
+                        then 40 steps of mismatches: the counts stop at the limit
 ======================= ==========================================================
 
 For every session the testbench checks that the records taken plus the lost
@@ -313,6 +315,7 @@ high, every mismatch sampled 15 ns or more before must have reached the log,
 and the compare state must equal the model once the last mismatch is that
 old. After each clear step the compare state must read zero. The run fails
 unless the FIFO was full at some time and a lost count above 255 left the
-collector. Neither the saturation of the compare count at ``0xFFFF_FFFF``
-nor that of the lost count is reached in simulation, so their assertions
-state the rule without being exercised.
+collector. The saturating session forces the compare state with the
+assertions off for the two cycles of the force, because four billion steps
+cannot be simulated. The saturation of the lost count is not reached in
+simulation, so its assertion states the rule without being exercised.

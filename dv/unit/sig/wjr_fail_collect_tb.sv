@@ -426,7 +426,8 @@ module wjr_fail_collect_tb;
     RUN_MIXED,
     RUN_LAST_STEP,
     RUN_ABORT,
-    RUN_RESET
+    RUN_RESET,
+    RUN_SATURATE
   } run_e;
 
   // Walks patterns of len steps and calls drive_cycle for each step
@@ -557,6 +558,37 @@ module wjr_fail_collect_tb;
         for (int t = 0; t < 40; t++) walk('1, '0, '0);
       end
 
+      // Counts preset near the limit, because four billion steps take too
+      // long to simulate. The preset is forced with the checks off, since
+      // the state may not move without a mismatch.
+      RUN_SATURATE: begin
+        cmp_status_t [P-1:0] preset;
+        for (int p = 0; p < P; p++) begin
+          preset[p].found   = 1'b1;
+          preset[p].pattern = $urandom;
+          preset[p].step    = 8'($urandom);
+          preset[p].count   = 32'hFFFF_FFFF - 32'($urandom_range(0, 3));
+        end
+        monitor_on = 1'b0;
+        @(negedge clk_s);
+        $assertoff;
+        force u_dut.cmp_status_r = preset;
+        @(negedge clk_s);
+        release u_dut.cmp_status_r;
+        for (int p = 0; p < P; p++) model[p] = preset[p];
+        @(negedge clk_s);
+        monitor_on = 1'b1;
+        $asserton;
+        for (int t = 0; t < 40; t++) begin
+          valid = '1;
+          for (int p = 0; p < P; p++) diff[p] = random_diff(50);
+          walk(valid, diff, '0);
+        end
+        for (int p = 0; p < P; p++) begin
+          if (model[p].count != 32'hFFFF_FFFF) fail({label, ": model count below the limit"});
+        end
+      end
+
       default: begin
       end
     endcase
@@ -648,6 +680,7 @@ module wjr_fail_collect_tb;
       order.push_back(RUN_ABORT);
       order.push_back(RUN_RESET);
     end
+    order.push_back(RUN_SATURATE);
     foreach (order[n]) begin
       slow_sink = (order[n] != RUN_SPARSE) && (order[n] != RUN_LAST_STEP) && (n % 2 == 1);
       run(order[n], $sformatf("%s round %0d", order[n].name(), n / 6));
