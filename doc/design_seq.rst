@@ -31,8 +31,9 @@ Module             Contents
 ``wjr_seq_count``  Pattern and unload index, last-pattern flag, reload and
                    snapshot counters, seed pointer
 ``wjr_seq_stats``  Last and longest window length, advance and cycle counts
-``wjr_seq_part``   Pad length, real-load and observation decode, readiness
-                   and the registered per-partition controls
+``wjr_seq_part``   Pad length, real-load, unload and observation decode,
+                   readiness, the registered per-partition controls and the
+                   expected-bit stage of a compare session
 ``wjr_seq_masks``  Mask-table walk and per-partition pattern masks
 ``wjr_seq_sync``   Core and shift crossings and the status copy
 ``wjr_seq_pkg``    States, step kinds, widths
@@ -74,6 +75,7 @@ Port                      Dir Width      Description
 ``o_pattern_index_core``  out 32         Core copy of ``o_pattern_index``
 ``o_capture_stats``       out 32         Core copy, bits 15:0 last window length, bits 31:16 longest window
 ``i_mode``                in  2          ``CTRL.MODE``
+``i_compare``             in  1          ``CTRL.COMPARE``, a compare session when the mode is stream
 ``i_part_en``             in  P          ``PART_ENABLE``
 ``i_chain_len``           in  P x 9      ``CHAIN_LEN[p]``
 ``i_warmup``              in  6          ``SHIFT_CFG.WARMUP``
@@ -96,6 +98,9 @@ Port                      Dir Width      Description
 ``o_mask_pop``            out P          Head mask entry released (stream mode)
 ``o_stream_clear``        out 1          Clear the shift side of the stream path
 ``i_stim_ok``             in  P          A pop in the next cycle finds data
+``o_exp_pop``             out P          Expected cycle consumed in this cycle, ahead of the stimulus cycle
+``i_pair_ok``             in  P          Two pops in the next cycle find data
+``i_exp_data``            in  P x 8      Expected bits of the cycle popped first, valid with ``o_exp_pop``
 ``i_next_ok``             in  P          Next packet ready for the last advance of a load
 ``i_last``                in  P          Packet being loaded has the last-pattern flag
 ``i_resp_ok``             in  P          A push in the next cycle finds room
@@ -113,6 +118,8 @@ Port                      Dir Width      Description
 ``o_mask_all``            out 1          Mask every unload output (first load)
 ``o_pattern_mask``        out P x 32     Pattern mask of the response being unloaded
 ``o_compare_strobe``      out 1          Golden compare, one cycle, LBIST only
+``o_cmp_en``              out P          Observation step compared by each slice (compare session)
+``o_cmp_expected``        out P x 8      Expected bits of that step, ``C`` low bits used
 ``o_snap_start``          out 1          Snapshot of ring, toggle-control and global state
 ``o_snap_misr``           out 1          Snapshot of the MISR
 ``o_advance``             out 1          Chain advance in this cycle
@@ -170,10 +177,14 @@ partition from registered state only:
 * channel pop on a ring advance in compression mode,
 * observation step ``i - 1`` (or ``L - 1`` for the step alone) when the load
   is observed and the step number is below ``L_p``,
-* response push on an observation step in compression mode.
+* response push on an observation step in compression mode outside a compare
+  session,
+* expected pop on an unload cycle of a compare session, which is an advance
+  with ``i < L_p`` of an observed load or of the final pass.
 
-A partition is ready when ``i_stim_ok`` is high if it pops and ``i_resp_ok``
-is high if it pushes. The control issues the step when every active partition
+A partition is ready when ``i_stim_ok`` is high if it takes one channel cycle
+(a pop or an expected pop alone), ``i_pair_ok`` is high if it takes both, and
+``i_resp_ok`` is high if it pushes. The control issues the step when every active partition
 is ready and, for the last advance of a stream load whose packet is not the
 last, every active ``i_next_ok`` is high. The issue signal loads every
 per-partition control register in the same edge, so all partitions step in
@@ -185,6 +196,10 @@ The last-pattern flag in stream mode is taken from ``i_last`` of the active
 partitions with ``L_p = L``, because only they pop on every advance of the
 load. It is sampled when the last advance of the load is issued. In LBIST and
 tester mode the last pattern is ``PATTERN_COUNT - 1``.
+
+In a compare session the sequencer pushes no response, so ``i_resp_ok`` is
+never waited for, and the compare flag of ``wjr_seq_cfg`` is the AND of
+``i_compare`` and stream mode.
 
 The observation step after the last advance carries a response push for the
 partitions with ``L_p = L``. It waits for ``i_resp_ok`` like any other push.
@@ -232,6 +247,36 @@ ends with step ``L - 1`` in the first cycle of window ``k``. No step of the
 first load of a session is absorbed or pushed, and ``o_mask_all`` is high
 until the first advance of load 1. ``o_pattern_index`` increments when a
 window closes, so it holds ``k`` from the first advance of load ``k``.
+
+Compare session
+---------------
+
+The expected bits of unload cycle ``i`` are popped with advance ``i``, in the
+same cycle as the stimulus pop of that advance, and the stream port delivers
+them on ``i_exp_data`` as the first of the two channel cycles. The
+partition's expected stage (``expected_r`` of ``wjr_seq_part``) is loaded on
+that edge, with the registered pop as its enable, and nothing else writes it.
+Observation step ``i`` is taken with advance ``i + 1``, or in ``w = 0`` (in
+``f0`` after the final pass) for ``i = L - 1``, so the stage holds exactly
+one step and is read one advance after its pop. A stall or a capture window
+between the two leaves it unchanged.
+
+=================================== =================================================
+Cycle                               Event
+=================================== =================================================
+Advance ``i < L_p``                 ``o_exp_pop`` and, on a real load cycle,
+                                    ``o_stim_pop``. Stage loaded at the end of the
+                                    cycle.
+Advance ``i + 1``, or ``w = 0``     ``o_misr_absorb``, ``o_cmp_en`` high, and
+or ``f0`` for ``i = L - 1``         ``o_cmp_expected`` holds the bits of step ``i``.
+                                    ``o_obs_step = i``.
+=================================== =================================================
+
+``o_cmp_en`` is a register loaded with the absorb decode of the step AND the
+compare flag, so it is high in exactly the cycles of ``o_misr_absorb`` in a
+compare session. Load 0 pops no expected bits and enables no compare, because
+its observation steps are not absorbed. The final pass pops the expected bits
+of response ``N - 1``, which the stream port takes from the unload packet.
 
 Capture window
 --------------
@@ -284,6 +329,12 @@ and observes response ``N - 1`` as usual. In the cycle after the last advance
 issued. ``COMPARE_WAIT`` cycles later (parameter, default 4) the run-done level
 rises and reaches the core through a two-flop synchronizer.
 
+In a compare session ``o_cmp_en`` of the last step is high in ``f0``, and the
+slices register its difference in ``f0 + 1``. The run-done level rises in
+``f0 + 1 + COMPARE_WAIT``, so with the default it follows the registered
+difference by four shift cycles. The session controller then waits for the
+fail path to settle before it forms the result.
+
 Masks and reloads
 =================
 
@@ -335,7 +386,9 @@ restarts, the withdrawn run request moves the sequencer to ``SEQ_HALT`` within
 three shift cycles, and the clear request then moves it to ``SEQ_CLEAR``. The
 capture start toggle is reset only by the shift-domain reset, because the
 clock controller detects a start as a change of the toggle. A stale done pulse
-is ignored outside a capture wait. Status outputs (pattern index, window
+is ignored outside a capture wait. The clear state also resets every
+expected stage, so no expected bits of one session reach a compare of the
+next. Status outputs (pattern index, window
 lengths, counts) survive the clear step so that software can read them after
 the session, and they are reset when the next session starts.
 
@@ -386,7 +439,18 @@ window events and their cycles, the seed reloads and seed pointers, the mask
 pops and the pattern mask of every observed step, and the snapshot events
 with their global part, computed by division in the testbench. At the end of each session
 it checks the totals (``W + L_p`` pops and ``L_p`` observation steps per
-pattern and partition, ``L`` advances per load, one mask pop per response).
+pattern and partition, ``L`` advances per load, one mask pop per response,
+and in a compare session ``L_p`` expected pops and compares per response).
+
+For a compare session the model lays out each partition's bit stream in the
+order of the specification's compare packets, with the unload packet after
+the last pattern, and gives every expected cycle a value derived from its
+partition, response and step. The checker then requires each expected pop to
+take an expected cycle and each stimulus pop a stimulus cycle, and each
+``o_cmp_en`` to carry, on ``o_cmp_expected``, the value of the step named by
+``o_unload_index`` and ``o_obs_step``, popped exactly once and in order. The
+run-done level must stay low in the cycle of the last compare and the cycle
+after it.
 The scenarios are listed below.
 
 =========================== ====================================================
@@ -417,6 +481,17 @@ Scenario                    Purpose
                             capture of 11 cycles, window length against 16
 ``stream_budget_unequal``   The same with eight partitions of 200 to 256
                             cells, same window and session length
+``compare_random``          Compare session with random supply, withdrawn
+                            ``ok`` and ``i_pair_ok``, snapshots, and response
+                            backpressure that must be ignored
+``compare_last_shift``      Advances held on expected bits, including the last
+                            shift before capture, and held by ``i_next_ok``
+``compare_pads``,           Short chains beside a long one (advances with no
+``compare_single_cell``     pop), and ``L = 1``
+``compare_one_pattern``     ``N = 1``: no expected bits in load 0, the final
+                            pass from the unload packet
+``compare_budget``          The budget session in compare mode: same window and
+                            session length as ``stream_budget``
 ``tester_exact``,           Exact tester windows, and a capture miss
 ``tester_miss``
 ``tester_timeline``,        Start on ``i_tester_go``, load starts at
@@ -429,6 +504,9 @@ Scenario                    Purpose
 ``after_abort``             clean session
 ``abort_in_load``           Run withdrawn in mid-load with the source starved,
                             nothing issued on the way to the halt
+``compare_abort_in_load``,  Compare session withdrawn in mid-load with expected
+``compare_after_abort``     bits in the stages, the clear step empties them,
+                            then a clean compare session
 ``reset_mid_load``,         Reset in mid-load, then a run request in the first
 ``first_cycle_after_reset`` core cycle after reset
 =========================== ====================================================
@@ -437,15 +515,21 @@ Every register starts from a random value (Verilator ``--x-initial unique``),
 and ``make test-seq`` runs the test with three initialization seeds. The
 concurrent assertions at the end of each module check the load length, the
 warm-up count, scan enable low during a capture, pops and pushes only after
-their ``ok`` inputs, and the quiet outputs of inactive partitions.
+their ``ok`` inputs, and the quiet outputs of inactive partitions. For a
+compare session they check that expected bits are popped only with an advance
+on an unload cycle, only after ``i_stim_ok`` (``i_pair_ok`` with a stimulus
+pop), exactly ``L_p`` times in an observed load, that every compare reads a
+loaded stage and no stage is loaded before it is read, that no response is
+pushed, and that run done stays low during a compare and the cycle after it.
 
 A core reset clears the configuration registers at once, while the shift
 domain runs on until its own reset arrives through the reset synchronizer.
 The sequencer then reads the reset values for a few shift cycles, which no
 port shows because scan enable and the shift gates are already closed by the
 core-domain session flop. The three checks that read the configuration
-(``a_load_length``, ``a_window_warmup`` and ``a_start_wait_before_session``)
-are therefore also held off while the internal core reset is low. That
+(``a_load_length``, ``a_window_warmup``, ``a_start_wait_before_session``,
+``a_exp_pops_per_load`` and ``a_no_expected_outside_compare``) are therefore
+also held off while the internal core reset is low. That
 reset is held until the shift reset has been seen, so it covers exactly the
 cycles between the core reset and the shift reset. Outside a core reset
 the configuration is locked during a session, and the checks run as before.

@@ -32,7 +32,8 @@ Module                   Domain   Function
 ``wjr_stream_ingress``   core     Skid buffer, header checks, credits, FIFO writes,
                                   discard and drop count
 ``wjr_stream_unpack``    shift    Words to channel cycles, packet tracking,
-                                  ``o_stim_ok``, ``o_next_ok``, ``o_last``
+                                  ``o_stim_ok``, ``o_pair_ok``, ``o_next_ok``,
+                                  ``o_last``
 ``wjr_stream_maskq``     shift    Four-entry pattern mask queue
 ``wjr_stream_pack``      shift    Response cycles to words, ``o_resp_ok``
 ``wjr_stream_egress``    core     Complete-packet count, round-robin grant, framing,
@@ -73,6 +74,9 @@ Port                       Dir   Width                 Domain Description
 ``i_stim_pop``             in    P                     shift  Consume one channel cycle
 ``o_stim_data``            out   P x 8                 shift  Current channel cycle, ``C`` low bits used
 ``o_stim_ok``              out   P                     shift  A pop in the next cycle finds data
+``o_pair_ok``              out   P                     shift  Two pops in the next cycle find data
+``i_exp_pop``              in    P                     shift  Consume one expected cycle, ahead of the stimulus
+``o_exp_data``             out   P x 8                 shift  Expected bits of the first cycle, ``C`` low bits
 ``o_next_ok``              out   P                     shift  The next packet is ready for the window
 ``o_last``                 out   P                     shift  The packet being loaded is the last
 ``i_resp_push``            in    P                     shift  Push one response cycle
@@ -86,6 +90,7 @@ Port                       Dir   Width                 Domain Description
 ``i_chan_mode``            in    2                     static Channel mode
 ``i_warmup``               in    6                     static Warm-up cycles ``W``
 ``i_chain_len``            in    P x 9                 static Chain length ``L_p``
+``i_compare``              in    1                     static Compare session (``CTRL.COMPARE``)
 ``i_session_open``         in    1                     core   Packets are accepted, level
 ``i_abort``                in    1                     core   Session aborted, pulse
 ``i_egress_clear``         in    1                     core   Flush the egress read sides, level
@@ -266,28 +271,47 @@ Unpacker and mask queue
 =======================
 
 The unpacker pops the FIFO read side into two word registers. The current
-word is a shift register that presents one channel cycle on ``o_stim_data``
-and shifts by ``C`` bits on a pop. The next word waits behind it. Each word
-carries its number of channel cycles, which is ``64 / C`` except in the last
-word of a packet, where the unused bits are dropped. The next word moves into
-the current register in the cycle the current word runs out, so a pop in
-every cycle is sustained.
+word is a shift register that presents the next channel cycle of the bit
+stream and shifts by ``C`` bits for each cycle popped. The next word waits
+behind it. Each word carries its number of channel cycles, which is
+``64 / C`` except in the last word of a packet, where the unused bits are
+dropped. The next word moves into the current register in the cycle the
+current word runs out, so a pop in every cycle is sustained.
 
-The mask word of a packet goes to the mask queue. The unpacker tracks at most
-two packets, the one being popped and the one after it, and takes a further
-mask word only when the second slot is free. The outputs are defined as
-follows, each from registered state and the registered pop.
+In a compare session an advance can take two consecutive channel cycles of
+the stream, the expected bits of its unload cycle (``i_exp_pop``) and then its
+stimulus (``i_stim_pop``). ``o_exp_data`` presents the first cycle, with the
+bits above ``C`` zero, and ``o_stim_data`` presents the second cycle while
+``i_exp_pop`` is high and the first otherwise. When the current word holds a
+single cycle, the second one is bit 0 upward of the next word, and the next
+word then moves into the current register shifted by ``C``. At 8 channels an
+advance with both pops takes 16 bits, so a word lasts four advances and one
+FIFO read in four cycles keeps the advance rate at one per cycle.
 
-* ``o_stim_ok``: with a pop in this cycle at least two channel cycles are held,
-  otherwise at least one.
-* ``o_next_ok``: exactly one cycle of the current packet is left after this
-  cycle's pop, the next packet's mask word is in the queue, and the FIFO and
-  word registers hold the first ``ceil(W * C / 64)`` words of the next packet.
-  The last condition is registered. It can only become true while the next
-  packet waits, so the registered copy is at most one cycle late and never
-  early.
+The header word of a packet goes to the mask queue, except for an unload
+packet, which takes no entry and is accepted without mask room. Its flags
+select the packet size: ``W + L_p`` cycles for a pattern packet without
+expected bits, ``W + 2 * L_p`` with them (bit 33) and ``L_p`` for an unload
+packet (bit 34). The flags are read only while ``i_compare`` is high. The
+unpacker tracks at most two packets, the one being popped and the one after
+it, and takes a further header word only when the second slot is free. The
+two pops of one advance always fall in one packet. The outputs are defined
+as follows, each from registered state and the registered pops.
+
+* ``o_stim_ok``: at least one channel cycle is held after this cycle's pops.
+* ``o_pair_ok``: at least two channel cycles are held after this cycle's
+  pops.
+* ``o_next_ok``: the cycles of the current packet left after this cycle's
+  pops are those of one advance (one cycle, or two in a packet with expected
+  bits), the next packet's header word has been taken, and the FIFO and word
+  registers hold the first ``ceil(W * C / 64)`` words of the next packet. The
+  warm-up leads the bit stream of a compare packet as of any other, so the
+  same count of words applies. The last condition is registered. It can only
+  become true while the next packet waits, so the registered copy is at most
+  one cycle late and never early.
 * ``o_last``: the last-pattern flag of the packet being popped. It stays set
-  after the last packet has been consumed.
+  after the last packet has been consumed and through the unload packet that
+  follows it in a compare session.
 
 The next packet's warm-up words are all present when ``o_next_ok`` is high,
 so the ``W`` warm-up pops of the window that follows never stall.
@@ -304,7 +328,9 @@ The packer writes response bit ``b`` of cycle ``i`` of a packet to word bit
 its last slot is filled, or after the packet's ``L_p``-th cycle, in which case
 the rest of the word is zero. ``o_resp_ok`` is high while the write-side level
 is at most 125, which leaves room for the word being written and the words of
-two more pushes.
+two more pushes. The sequencer pushes nothing in a compare session, so the
+packers, the egress FIFOs and the framer stay empty and ``o_m_axis_tvalid``
+stays low.
 
 Egress
 ======
@@ -423,6 +449,10 @@ Compare protocol errors          Codes 3, 4, 8, 9 and 10 on pattern, unload and 
 Compare sets at the parser       ``C`` = 2, 4 and 8, four patterns and the unload packets in
                                  the strict order, without the sequencer model, so every
                                  mask entry is in use when the unload packets arrive
+Compare sessions                 Full-size sets at full rate and at 60% valid, a set of
+                                 two partitions at 2% valid in which advances wait on
+                                 ``o_pair_ok`` in mid-load, and random sets, all through
+                                 the sequencer model with its expected pops
 Abort                            Sink stalled inside a packet, abort, clear, then drain. Also
                                  with the sink held until the clear has ended, and with
                                  responses that go on after the abort until a packet
@@ -442,8 +472,12 @@ accepted packet and its payload beats up to the first error. In every session
 the scoreboard checks each channel cycle in order and
 exactly once per partition, the ``o_last`` flag at every last advance, the
 mask at every response push, every response packet header and payload word,
-and the stimulus and response totals at the end. A stall of a warm-up pop
-inside a window is an error. The egress must stay busy while a packet that
+and the stimulus and response totals at the end. In a compare session the
+model pops the expected cycle of every unload cycle ahead of the stimulus
+cycle of the same advance, and the scoreboard checks every expected cycle in
+order and exactly once against the values the source packed, the mask at
+every mask pop, that nothing is left over and that no egress beat is sent. A
+stall of a warm-up pop inside a window is an error. The egress must stay busy while a packet that
 completed more than ``2 * div + 24`` core cycles earlier is waiting, and a
 partition that had a complete packet waiting when another partition was
 granted must be served before that partition is granted again. The protocol

@@ -255,6 +255,7 @@ module wjr_seq
     wjr_seq_part u_part (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
+      .i_core_rst_n  (i_core_rst_n),
       .i_active      (i_part_en[p]),
       .i_chain_len   (i_chain_len[p]),
       .i_load_len    (load_len),
@@ -328,7 +329,7 @@ module wjr_seq
     ((o_cmp_en != '0) || sva_compare_late) |-> !run_done);
 
   a_no_expected_outside_compare :
-  assert property (@(posedge i_clk) disable iff (check_off)
+  assert property (@(posedge i_clk) disable iff (check_off || !i_core_rst_n)
     !compare |-> (o_exp_pop == '0) && (o_cmp_en == '0));
 
   a_no_pop_outside_compression :

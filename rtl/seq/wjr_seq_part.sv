@@ -8,6 +8,7 @@ module wjr_seq_part
 (
   input  logic                            i_clk,
   input  logic                            i_rst_n,
+  input  logic                            i_core_rst_n,
   input  logic                            i_active,
   input  logic      [CHAIN_LEN_WIDTH-1:0] i_chain_len,
   input  logic      [CHAIN_LEN_WIDTH-1:0] i_load_len,
@@ -169,6 +170,13 @@ module wjr_seq_part
       i_step.obs_valid && i_step.observed && (i_step.obs_index < i_chain_len)
   ));
 
+  // A core reset clears the configuration before this domain's reset
+  // arrives, so the check that reads the compare flag pauses while the
+  // internal core reset is low
+  logic config_off;
+
+  assign config_off = check_off || !i_core_rst_n;
+
   // Expected pops of a session and the stage they load
   logic [CHAIN_LEN_WIDTH:0] sva_exp_pops;
   logic                     sva_held;
@@ -201,7 +209,7 @@ module wjr_seq_part
 
   // Exactly L_p expected pops in an observed load of a compare session
   a_exp_pops_per_load :
-  assert property (@(posedge i_clk) disable iff (check_off)
+  assert property (@(posedge i_clk) disable iff (config_off)
     (i_issue && i_active && (i_step.kind == STEP_OBSERVE))
     |-> (sva_exp_pops + (CHAIN_LEN_WIDTH + 1)'(o_exp_pop))
         == ((i_compare && i_step.observed) ? {1'b0, i_chain_len} : '0));

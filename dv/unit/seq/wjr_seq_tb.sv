@@ -831,7 +831,7 @@ module wjr_seq_tb;
       if (quiet_after_abort) begin
         check(
             !advance && stim_pop == '0 && ring_advance == '0 && misr_absorb == '0
-              && resp_push == '0,
+              && resp_push == '0 && exp_pop == '0 && cmp_en == '0,
             "load activity after the run was withdrawn");
       end
       for (int p = 0; p < NP; p++) begin
@@ -1951,6 +1951,53 @@ module wjr_seq_tb;
     warmup         = 6'd3;
     num_patterns   = 4;
     source_percent = 70;
+    run_session();
+
+    // Compare session withdrawn in mid-load with expected bits held in the
+    // stages, then the clear step empties them
+    scenario_begin("compare_abort_in_load");
+    mode    = MODE_STREAM;
+    compare = 1'b1;
+    random_lengths(6, 14);
+    warmup       = 6'd2;
+    num_patterns = 6;
+    set_load_len();
+    @(negedge shift_clk);
+    model_active = 1'b1;
+    model_hold   = 1'b0;
+    sessions++;
+    core_cycles(8);
+    @(negedge shift_clk);
+    tb_phase = T_IDLE;
+    run <= 1'b1;
+    wait (loads == 2 && advance_index == 4);
+    @(negedge shift_clk);
+    tb_phase     = T_OFF;
+    model_active = 1'b0;
+    run <= 1'b0;
+    @(posedge shift_clk);
+    @(negedge shift_clk);
+    quiet_after_abort = 1'b1;
+    core_cycles(20);
+    check(u_dut.u_ctrl.state_r == SEQ_HALT, "compare session halts on a withdrawn run");
+    check(cmp_expected != '0, "expected bits held in the stages at the halt");
+    clear <= 1'b1;
+    while (!clear_ack) @(posedge core_clk);
+    check(cmp_expected == '0, "clear step empties the expected stages");
+    clear <= 1'b0;
+    while (clear_ack) @(posedge core_clk);
+    quiet_after_abort = 1'b0;
+    model_hold        = 1'b1;
+    repeat (2) @(posedge shift_clk);
+
+    scenario_begin("compare_after_abort");
+    mode    = MODE_STREAM;
+    compare = 1'b1;
+    random_lengths(4, 12);
+    warmup             = 6'd3;
+    num_patterns       = 4;
+    source_percent     = 70;
+    pair_block_percent = 10;
     run_session();
 
     // ------------------------------------------------------------------------
