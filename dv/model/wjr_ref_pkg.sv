@@ -524,6 +524,138 @@ package wjr_ref_pkg;
   endfunction
 
   // ==========================================================================
+  // Expected-response compare
+  // ==========================================================================
+  localparam int unsigned FAIL_KIND_COMPARE = 3;
+  localparam int unsigned COMPARE_COUNT_MAX = 32'hFFFF_FFFF;
+
+  // Payload cycles of a compare pattern packet in the order the partition
+  // consumes them. An empty expected queue gives the packet of pattern 0.
+  function automatic void compare_payload(input logic [7:0] stim[$], input logic [7:0] expected[$],
+                                          input int warmup, input int session_len,
+                                          input int chain_len, ref logic [7:0] cycles[$]);
+    int pad = session_len - chain_len;
+    if (stim.size() != warmup + chain_len)
+      $fatal(1, "compare_payload: %0d stimulus cycles for W=%0d L_p=%0d", stim.size(), warmup,
+             chain_len);
+    if (expected.size() != 0 && expected.size() != chain_len)
+      $fatal(1, "compare_payload: %0d expected cycles for L_p=%0d", expected.size(), chain_len);
+    if (pad < 0) $fatal(1, "compare_payload: L=%0d below L_p=%0d", session_len, chain_len);
+    cycles.delete();
+    for (int t = 0; t < warmup; t++) cycles.push_back(stim[t]);
+    for (int i = 0; i < session_len; i++) begin
+      if (expected.size() != 0 && i < chain_len) cycles.push_back(expected[i]);
+      if (i >= pad) cycles.push_back(stim[warmup+i-pad]);
+    end
+  endfunction
+
+  function automatic void compare_pattern_packet(input int p, input int unsigned k,
+                                                 input bit last_pattern, input logic [31:0] mask,
+                                                 input logic [7:0] stim[$],
+                                                 input logic [7:0] expected[$], input int channels,
+                                                 input int warmup, input int session_len,
+                                                 ref beat_queue_t beats);
+    logic [7:0] cycles[$];
+    compare_payload(stim, expected, warmup, session_len, stim.size() - warmup, cycles);
+    pattern_packet(p, k, last_pattern, mask, cycles, channels, beats);
+  endfunction
+
+  // Expected response of the last pattern for the final pass
+  function automatic void unload_packet(input int p, input int unsigned last_pattern,
+                                        input logic [7:0] expected[$], input int channels,
+                                        ref beat_queue_t beats);
+    logic [63:0] header;
+    header        = '0;
+    header[3:0]   = PKT_UNLOAD;
+    header[10:8]  = 3'(p);
+    header[27:16] = 12'(beats_for(expected.size() * channels));
+    header[63:32] = last_pattern;
+    beats.delete();
+    beats.push_back('{last: 1'b0, data: header});
+    beats.push_back('{last: 1'b0, data: '0});
+    pack_payload(expected, channels, beats);
+    beats[beats.size()-1].last = 1'b1;
+  endfunction
+
+  typedef struct packed {
+    logic [PART_WIDTH-1:0]    partition;
+    logic [PATTERN_WIDTH-1:0] pattern;
+    logic [7:0]               step;
+    logic [7:0]               diff;
+  } ref_compare_record_t;
+
+  // Mismatches of a compare session: every compare record in log order,
+  // and the first mismatch and saturating count of each partition
+  class wjr_ref_compare;
+    ref_compare_record_t                          records      [$];
+    longint unsigned                              record_key   [$];
+    bit                  [    NUM_PARTITIONS-1:0] found;
+    logic                [     PATTERN_WIDTH-1:0] first_pattern[NUM_PARTITIONS];
+    logic                [                   7:0] first_step   [NUM_PARTITIONS];
+    logic                [                  31:0] count        [NUM_PARTITIONS];
+
+    function new();
+      clear();
+    endfunction
+
+    function void clear();
+      records.delete();
+      record_key.delete();
+      found = '0;
+      for (int p = 0; p < NUM_PARTITIONS; p++) begin
+        first_pattern[p] = '0;
+        first_step[p]    = '0;
+        count[p]         = '0;
+      end
+    endfunction
+
+    // Observation step i of the response of pattern k. Records of one step
+    // are compared in one shift cycle in every partition, so the log holds
+    // them by pattern, step and partition.
+    function void step(input int p, input int unsigned k, input int unsigned i,
+                       input logic [7:0] observed, input logic [7:0] expected, input int channels);
+      logic                [7:0] diff = (observed ^ expected) & 8'((1 << channels) - 1);
+      ref_compare_record_t       record;
+      longint unsigned           key = (longint'(k) * 256 + i) * NUM_PARTITIONS + p;
+      int unsigned               position = records.size();
+      if (diff == '0) return;
+      if (!found[p]) begin
+        found[p]         = 1'b1;
+        first_pattern[p] = k;
+        first_step[p]    = 8'(i);
+      end
+      if (count[p] != COMPARE_COUNT_MAX) count[p]++;
+      record.partition = PART_WIDTH'(p);
+      record.pattern   = k;
+      record.step      = 8'(i);
+      record.diff      = diff;
+      while (position > 0 && record_key[position-1] > key) position--;
+      records.insert(position, record);
+      record_key.insert(position, key);
+    endfunction
+
+    function void response(input int p, input int unsigned k, input logic [7:0] observed[$],
+                           input logic [7:0] expected[$], input int channels);
+      if (observed.size() != expected.size())
+        $fatal(1, "wjr_ref_compare: %0d observed and %0d expected steps", observed.size(),
+               expected.size());
+      foreach (observed[i]) step(p, k, i, observed[i], expected[i], channels);
+    endfunction
+
+    // Index of the record of partition p, pattern k and step i, -1 if the
+    // step matched
+    function int find(input int p, input int unsigned k, input int unsigned i);
+      longint unsigned key = (longint'(k) * 256 + i) * NUM_PARTITIONS + p;
+      foreach (record_key[n]) if (record_key[n] == key) return n;
+      return -1;
+    endfunction
+
+    function int unsigned mismatches();
+      return records.size();
+    endfunction
+  endclass
+
+  // ==========================================================================
   // Mask table
   // ==========================================================================
 

@@ -559,6 +559,7 @@ module wjr_lbist_cc_tb;
   `include "wjr_tests_stream.svh"
   `include "wjr_tests_lbist.svh"
   `include "wjr_tests_regs.svh"
+  `include "wjr_tests_compare.svh"
 
   initial begin
     string name;

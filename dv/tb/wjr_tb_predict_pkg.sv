@@ -11,6 +11,7 @@ package wjr_tb_predict_pkg;
   import wjr_ref_pkg::wjr_ref_slice;
   import wjr_ref_pkg::chain_cells_t;
   import wjr_ref_pkg::beat_queue_t;
+  import wjr_ref_pkg::wjr_ref_compare;
 
   // Loads, captures and observed compactor outputs of one partition, for a
   // good run (0) and a run with a defect (1)
@@ -246,6 +247,8 @@ package wjr_tb_predict_pkg;
     wjr_tb_part_state        expected_load   []   [$];
     wjr_tb_part_state        expected_capture[]   [$];
     words_t                  expected_packet []   [$];
+    cycles_t                 response        []   [$];
+    scan_in_t                load_bits       []   [$];
     logic             [63:0] expected_misr   [];
     int unsigned             unknown_bits;
 
@@ -265,6 +268,8 @@ package wjr_tb_predict_pkg;
       expected_load       = new[num_partitions];
       expected_capture    = new[num_partitions];
       expected_packet     = new[num_partitions];
+      response            = new[num_partitions];
+      load_bits           = new[num_partitions];
       expected_misr       = new[num_partitions];
       for (int p = 0; p < num_partitions; p++) begin
         chain_len[p]    = MAX_CHAIN_LEN;
@@ -315,46 +320,70 @@ package wjr_tb_predict_pkg;
         if (active[p] && chain_len[p] > session_len) session_len = chain_len[p];
       end
       for (int p = 0; p < num_partitions; p++) begin
-        scan_in_t scan_in[$];
         expected_load[p].delete();
         expected_capture[p].delete();
         expected_packet[p].delete();
+        response[p].delete();
+        load_bits[p].delete();
         if (!active[p]) continue;
-        predictor[p] = new(p, NUM_CHAINS);
-        predictor[p].configure_stream(channels, warmup, chain_len[p], config_state[p],
-                                      static_mask[p], session_len);
-        for (int k = 0; k < patterns; k++) begin
-          wjr_tb_part_state load_state = new(NUM_CHAINS);
-          wjr_tb_part_state capture_state = new(NUM_CHAINS);
-          chain_bits_t      bits                            [$];
-          load_state.copy_from(config_state[p]);
-          predictor[p].load_stream(stimulus[p][k], load_state, bits);
-          scan_in.push_back(bits);
-          capture_state.copy_from(load_state);
-          window_x(p, k, capture_state);
-          capture_state.capture(capture_program);
-          expected_load[p].push_back(load_state);
-          expected_capture[p].push_back(capture_state);
-        end
-        predictor[p].misr_clear();
-        for (int k = 0; k < patterns; k++) begin
-          logic        [ 7:0] folded[$];
-          logic        [ 7:0] o8    [$];
-          chain_bits_t        next  [$];
-          logic        [63:0] words [$];
-          if (k == patterns - 1) begin
-            for (int j = 0; j < chain_len[p]; j++) next.push_back('0);
-          end else begin
-            next = scan_in[k+1];
-          end
-          unknown_bits += predictor[p].observe(
-              expected_capture[p][k], next, mask[p][k], folded, o8
-          );
-          predictor[p].response_packet(k, folded, words);
-          expected_packet[p].push_back(words);
-        end
-        expected_misr[p] = predictor[p].signature();
+        predict_loads(p);
+        predict_unloads(p, config_state[p]);
       end
+    endfunction
+
+    // Loads of partition p from its stimulus, which no defect changes
+    function void predict_loads(int unsigned p);
+      expected_load[p].delete();
+      load_bits[p].delete();
+      predictor[p] = new(p, NUM_CHAINS);
+      predictor[p].configure_stream(channels, warmup, chain_len[p], config_state[p],
+                                    static_mask[p], session_len);
+      for (int k = 0; k < patterns; k++) begin
+        wjr_tb_part_state load_state = new(NUM_CHAINS);
+        chain_bits_t      bits                         [$];
+        load_state.copy_from(config_state[p]);
+        predictor[p].load_stream(stimulus[p][k], load_state, bits);
+        load_bits[p].push_back(bits);
+        expected_load[p].push_back(load_state);
+      end
+    endfunction
+
+    // Captures, responses and signature of partition p with the X sources
+    // and stuck-at cells of device
+    function void predict_unloads(int unsigned p, wjr_tb_part_state device);
+      expected_capture[p].delete();
+      expected_packet[p].delete();
+      response[p].delete();
+      for (int k = 0; k < patterns; k++) begin
+        wjr_tb_part_state capture_state = new(NUM_CHAINS);
+        capture_state.copy_from(expected_load[p][k]);
+        for (int unsigned c = 0; c < NUM_CHAINS; c++) begin
+          capture_state.stuck_mask[c]  = device.stuck_mask[c];
+          capture_state.stuck_value[c] = device.stuck_value[c];
+        end
+        window_x(p, k, capture_state);
+        capture_state.capture(capture_program);
+        expected_capture[p].push_back(capture_state);
+      end
+      predictor[p].misr_clear();
+      for (int k = 0; k < patterns; k++) begin
+        logic        [ 7:0] folded[$];
+        logic        [ 7:0] o8    [$];
+        chain_bits_t        next  [$];
+        logic        [63:0] words [$];
+        if (k == patterns - 1) begin
+          for (int j = 0; j < chain_len[p]; j++) next.push_back('0);
+        end else begin
+          next = load_bits[p][k+1];
+        end
+        unknown_bits += predictor[p].observe(
+            expected_capture[p][k], next, mask[p][k], folded, o8
+        );
+        predictor[p].response_packet(k, folded, words);
+        expected_packet[p].push_back(words);
+        response[p].push_back(folded);
+      end
+      expected_misr[p] = predictor[p].signature();
     endfunction
 
     // Pattern packet k of partition p, with the last-pattern flag on N-1
@@ -367,6 +396,133 @@ package wjr_tb_predict_pkg;
       wjr_ref_pkg::end_of_set_packet(count, beats);
       words.delete();
       foreach (beats[i]) words.push_back(beats[i].data);
+    endfunction
+  endclass
+
+  // ==========================================================================
+  // Compare session
+  // ==========================================================================
+  // The stimulus and masks of a stream set, with the expected response of a
+  // good device in the packets. Stuck-at cells added to config_state are
+  // defects of the device: the expected bits come from the same partitions
+  // without them, and the loads, captures, signatures and mismatches
+  // predicted for the device include them.
+  class wjr_tb_compare_set extends wjr_tb_stream_set;
+    cycles_t                 expected     [][$];
+    wjr_tb_part_state        good_capture [][$];
+    logic             [63:0] good_misr    [];
+    wjr_ref_compare          compare;
+
+    function new(int unsigned num_partitions, int unsigned patterns, int unsigned channels,
+                 int unsigned warmup, logic [7:0] active);
+      super.new(num_partitions, patterns, channels, warmup, active);
+      expected     = new[num_partitions];
+      good_capture = new[num_partitions];
+      good_misr    = new[num_partitions];
+      compare      = new();
+    endfunction
+
+    function bit has_defect(int unsigned p);
+      for (int unsigned c = 0; c < NUM_CHAINS; c++) begin
+        if (config_state[p].stuck_mask[c] != '0) return 1'b1;
+      end
+      return 1'b0;
+    endfunction
+
+    function wjr_tb_part_state good_state(int unsigned p);
+      wjr_tb_part_state good = new(NUM_CHAINS);
+      good.copy_from(config_state[p]);
+      for (int unsigned c = 0; c < NUM_CHAINS; c++) begin
+        good.stuck_mask[c]  = '0;
+        good.stuck_value[c] = '0;
+      end
+      return good;
+    endfunction
+
+    // Good device first, then the device with its defects
+    function void predict_compare();
+      predict();
+      for (int p = 0; p < num_partitions; p++) begin
+        expected[p].delete();
+        good_capture[p].delete();
+        if (!active[p]) continue;
+        if (has_defect(p)) predict_unloads(p, good_state(p));
+        expected[p]     = response[p];
+        good_capture[p] = expected_capture[p];
+        good_misr[p]    = expected_misr[p];
+        if (has_defect(p)) predict_unloads(p, config_state[p]);
+      end
+      find_mismatches();
+    endfunction
+
+    // Partition p again after a change of its masks or stuck-at cells. Its
+    // stimulus and chains must be those of the last prediction.
+    function void repredict(int unsigned p);
+      predict_unloads(p, good_state(p));
+      expected[p]     = response[p];
+      good_capture[p] = expected_capture[p];
+      good_misr[p]    = expected_misr[p];
+      if (has_defect(p)) predict_unloads(p, config_state[p]);
+      find_mismatches();
+    endfunction
+
+    // Device of partition p again after a change of its stuck-at cells
+    function void predict_device(int unsigned p);
+      predict_unloads(p, config_state[p]);
+      find_mismatches();
+    endfunction
+
+    function void find_mismatches();
+      compare.clear();
+      for (int p = 0; p < num_partitions; p++) begin
+        if (!active[p]) continue;
+        for (int k = 0; k < patterns; k++) compare.response(p, k, response[p][k], expected[p][k],
+                                                             channels);
+      end
+    endfunction
+
+    // Mismatches of partition p, and the least distance between two of
+    // them in observation steps, counted across patterns
+    function int unsigned partition_mismatches(int unsigned p, output int unsigned spacing);
+      int unsigned count = 0;
+      longint      previous = -1;
+      spacing = '1;
+      foreach (compare.records[n]) begin
+        longint position;
+        if (compare.records[n].partition != p) continue;
+        position = longint'(compare.records[n].pattern) * chain_len[p] + compare.records[n].step;
+        if (previous >= 0 && position - previous < spacing) spacing = int'(position - previous);
+        previous = position;
+        count++;
+      end
+      return count;
+    endfunction
+
+    // Packets of the session
+    function void compare_packet(int unsigned p, int unsigned k, ref logic [63:0] words[$]);
+      beat_queue_t beats;
+      cycles_t     unloaded;
+      if (k != 0) unloaded = expected[p][k-1];
+      wjr_ref_pkg::compare_pattern_packet(p, k, k == patterns - 1, mask[p][k], stimulus[p][k],
+                                          unloaded, channels, warmup, session_len, beats);
+      words.delete();
+      foreach (beats[i]) words.push_back(beats[i].data);
+    endfunction
+
+    function void unload_packet(int unsigned p, ref logic [63:0] words[$]);
+      beat_queue_t beats;
+      wjr_ref_pkg::unload_packet(p, patterns - 1, expected[p][patterns-1], channels, beats);
+      words.delete();
+      foreach (beats[i]) words.push_back(beats[i].data);
+    endfunction
+
+    // Payload beat count of a packet for the session, as the parser checks it
+    function int unsigned packet_beats(int unsigned p, int unsigned k, bit unload);
+      int unsigned cycles;
+      if (unload) cycles = chain_len[p];
+      else if (k == 0) cycles = warmup + chain_len[p];
+      else cycles = warmup + 2 * chain_len[p];
+      return (cycles * channels + 63) / 64;
     endfunction
   endclass
 
