@@ -20,20 +20,35 @@ all: lint test elab
 # ============================================================================
 # Lint
 # ============================================================================
+# Every shipped build and every testbench is its own target, and a sub-make
+# runs them side by side, the testbench lints first because they take longest
+LINT_JOBS ?= $(shell nproc)
+
+LINT_RTL_TARGETS := $(foreach job,$(BUILD_JOBS),lint-rtl-$(lastword $(subst :, ,$(job))))
+
+.PHONY: $(LINT_RTL_TARGETS)
+
+define rtl_lint
+lint-rtl-$(2):
+	@mkdir -p $$(BUILD_DIR)/lint; log=$$(BUILD_DIR)/lint/$(2); failed=""; \
+	$$(VERILATOR) --lint-only -Wall $$(LINT_WAIVERS) --top-module $(2) -f $(1) \
+	  > $$$$log.verilator.log 2>&1 || { cat $$$$log.verilator.log; failed="$$$$failed verilator"; }; \
+	$$(SLANG) $$(SLANG_FLAGS) --top $(2) -f $(1) \
+	  > $$$$log.slang.log 2>&1 || { cat $$$$log.slang.log; failed="$$$$failed slang"; }; \
+	if [ -n "$$$$failed" ]; then echo "FAIL lint-rtl-$(2):$$$$failed"; exit 1; fi; \
+	echo "PASS lint-rtl-$(2) ($(1))"
+endef
+
+$(foreach job,$(BUILD_JOBS),$(eval $(call rtl_lint,$(firstword $(subst :, ,$(job))),$(lastword $(subst :, ,$(job))))))
+
 lint:
-	@mkdir -p $(BUILD_DIR)/lint
-	@failed=""; \
-	for job in $(BUILD_JOBS); do \
-	  filelist=$${job%%:*}; top=$${job##*:}; log=$(BUILD_DIR)/lint/$$top; \
-	  echo "lint $$top ($$filelist)"; \
-	  $(VERILATOR) --lint-only -Wall $(LINT_WAIVERS) --top-module $$top -f $$filelist \
-	    > $$log.verilator.log 2>&1 || { cat $$log.verilator.log; failed="$$failed $$top:verilator"; }; \
-	  $(SLANG) $(SLANG_FLAGS) --top $$top -f $$filelist \
-	    > $$log.slang.log 2>&1 || { cat $$log.slang.log; failed="$$failed $$top:slang"; }; \
-	done; \
-	if [ -z "$(BUILD_JOBS)" ]; then echo "FAIL lint: no file list with a top line"; exit 1; fi; \
-	if [ -n "$$failed" ]; then echo "FAIL lint:$$failed"; exit 1; fi; \
-	echo "PASS lint: $(words $(BUILD_JOBS)) tops"
+	@if [ -z "$(BUILD_JOBS)" ]; then echo "FAIL lint: no file list with a top line"; exit 1; fi; \
+	start=$$(date +%s); \
+	$(MAKE) --no-print-directory --output-sync=target -k -j$(LINT_JOBS) \
+	  $(LINT_TB_TARGETS) $(LINT_RTL_TARGETS); status=$$?; \
+	echo "lint wall time: $$(( $$(date +%s) - start )) s"; \
+	if [ $$status -ne 0 ]; then echo "FAIL lint: see the FAIL lines above"; exit 1; fi; \
+	echo "PASS lint: $(words $(LINT_RTL_TARGETS)) tops and $(words $(LINT_TB_TARGETS)) testbenches"
 
 # ============================================================================
 # Tests

@@ -2951,7 +2951,9 @@ step time and the total at the end, also after a failure.
 ============ ==================================================================
 Step         Checks
 ============ ==================================================================
-``lint``     Verilator ``-Wall`` and slang on each shipped build
+``lint``     Verilator ``-Wall`` and slang on each shipped build, and Verilator
+             ``-Wall`` on the top-level testbenches with their tests, models
+             and cover modules
 ``test``     Unit and top-level tests, every seed, known issues apart
 ``elab``     Yosys elaboration of each shipped build
 ``coverage`` Line, branch and functional coverage over the top-level tests

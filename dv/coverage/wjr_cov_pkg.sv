@@ -46,7 +46,6 @@ package wjr_cov_pkg;
   bit capture_pending = 1'b0;
   int unsigned load_advances = 0;
   int unsigned loads_done = 0;
-  longint last_advance_time = 0;
 
   // ==========================================================================
   // Weighted fill

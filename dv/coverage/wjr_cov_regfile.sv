@@ -147,16 +147,16 @@ module wjr_cov_regfile
     int unsigned longest = 0;
     wjr_cov_pkg::session_begin();
     for (int p = 0; p < NUM_PARTITIONS; p++) begin
-      if (i_cfg.part_en[p] && i_cfg.chain_len[p] > longest) longest = i_cfg.chain_len[p];
+      if (i_cfg.part_en[p] && 32'(i_cfg.chain_len[p]) > longest) longest = 32'(i_cfg.chain_len[p]);
     end
     wjr_cov_pkg::session_len        = longest;
     wjr_cov_pkg::session_patterns   = (i_cfg.mode == MODE_STREAM) ? 0 : i_cfg.pattern_count;
-    wjr_cov_pkg::session_window_min = i_cfg.window_min;
+    wjr_cov_pkg::session_window_min = 32'(i_cfg.window_min);
     wjr_cov_pkg::program_slots      = 0;
     for (int s = 0; s < NUM_CAPTURE_SLOTS; s++) begin
       if (!i_cfg.capture[s].enable) continue;
-      wjr_cov_pkg::program_domain[wjr_cov_pkg::program_slots] = i_cfg.capture[s].domain;
-      wjr_cov_pkg::program_pulses[wjr_cov_pkg::program_slots] = i_cfg.capture[s].pulses_m1 + 1;
+      wjr_cov_pkg::program_domain[wjr_cov_pkg::program_slots] = 32'(i_cfg.capture[s].domain);
+      wjr_cov_pkg::program_pulses[wjr_cov_pkg::program_slots] = 32'(i_cfg.capture[s].pulses_m1) + 1;
       wjr_cov_pkg::program_slots++;
     end
   endfunction

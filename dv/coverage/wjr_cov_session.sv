@@ -103,7 +103,6 @@ module wjr_cov_session
     follow_start();
     if (session_frozen || session_phase != PHASE_SHIFT) return;
     load_advances++;
-    last_advance_time = $time;
   endfunction
 
   function automatic void capture_edge(int unsigned d);
@@ -178,7 +177,7 @@ module wjr_cov_session
     follow_start();
     if (window_cycles >= 0 && !session_frozen) begin
       window_cycles++;
-      if (window_cycles == CAPTURE_CLOCK_LIMIT) note_event(CAUSE_CAPTURE_CLOCK);
+      if (window_cycles == 64'(CAPTURE_CLOCK_LIMIT)) note_event(CAUSE_CAPTURE_CLOCK);
     end
   end
 

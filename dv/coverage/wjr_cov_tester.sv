@@ -98,7 +98,7 @@ module wjr_cov_tester
     core_since_edge = 0;
     if (window_edges >= 0) begin
       window_edges++;
-      if (window_edges == session_window_min && capture_pending && !session_frozen)
+      if (window_edges == 64'(session_window_min) && capture_pending && !session_frozen)
         note_event(CAUSE_CAPTURE_MISS);
     end
   end

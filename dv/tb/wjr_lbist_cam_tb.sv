@@ -549,10 +549,10 @@ module wjr_lbist_cam_tb;
   endtask
 
   task automatic server_select(logic [3:0] instruction);
-    scan_t captured;
-    u_tap.scan_ir(IR_LENGTH, scan_t'(instruction), captured);
-    check(captured[IR_LENGTH-1:0] == IR_CAPTURE, $sformatf(
-          "Capture-IR shifted out %04b", captured[IR_LENGTH-1:0]));
+    scan_t tap_out;
+    u_tap.scan_ir(IR_LENGTH, scan_t'(instruction), tap_out);
+    check(tap_out[IR_LENGTH-1:0] == IR_CAPTURE, $sformatf(
+          "Capture-IR shifted out %04b", tap_out[IR_LENGTH-1:0]));
     network_selected = instruction == IR_NETWORK;
   endtask
 
@@ -562,7 +562,7 @@ module wjr_lbist_cam_tb;
                                 output logic [STATUS_BITS-1:0] status_out,
                                 output access_t access_out);
     scan_t       shifted = '0;
-    scan_t       captured;
+    scan_t       tap_out;
     int unsigned length;
     int unsigned sib1;
     if (!network_selected) server_select(IR_NETWORK);
@@ -571,17 +571,17 @@ module wjr_lbist_cam_tb;
     shifted[0]    = next_status;
     shifted[sib1] = next_access;
     if (sib_access) shifted[sib1+1+:ACCESS_BITS] = access_in;
-    u_tap.scan_dr(length, shifted, captured);
-    check(captured[0] == sib_status && captured[sib1] == sib_access, $sformatf(
+    u_tap.scan_dr(length, shifted, tap_out);
+    check(tap_out[0] == sib_status && tap_out[sib1] == sib_access, $sformatf(
           "network scan of %0d bits captured SIB bits %b %b, expected %b %b",
           length,
-          captured[0],
-          captured[sib1],
+          tap_out[0],
+          tap_out[sib1],
           sib_status,
           sib_access
           ));
-    status_out = sib_status ? captured[1+:STATUS_BITS] : '0;
-    access_out = sib_access ? captured[sib1+1+:ACCESS_BITS] : '0;
+    status_out = sib_status ? tap_out[1+:STATUS_BITS] : '0;
+    access_out = sib_access ? tap_out[sib1+1+:ACCESS_BITS] : '0;
     if (sib_access) check_result(access_out);
     sib_status = next_status;
     sib_access = next_access;
@@ -650,9 +650,9 @@ module wjr_lbist_cam_tb;
     data_out = op_out;
   endtask
 
-  task automatic tap_steps(int unsigned count, logic tms);
+  task automatic tap_steps(int unsigned count, logic tms_level);
     op_length = count;
-    op_tms    = tms;
+    op_tms    = tms_level;
     tap_op(OP_STEPS);
   endtask
 

@@ -287,7 +287,6 @@ module wjr_lbist_cc_tb;
   endfunction
 
   int unsigned fixture_stuck_domain = 0;
-  int unsigned fixture_stuck_choice = 0;
   int unsigned fixture_stuck_index = 0;
   logic        fixture_stuck_level = 1'b0;
   bit          fixture_stuck_on = 1'b0;
@@ -386,7 +385,6 @@ module wjr_lbist_cc_tb;
   task automatic fixture_stuck_set(int unsigned domain, int unsigned choice, logic level);
     $assertoff(0);
     fixture_stuck_domain = domain;
-    fixture_stuck_choice = choice;
     fixture_stuck_index  = fixture_stuck_cell(domain, choice);
     fixture_stuck_level  = level;
     fixture_stuck_on     = 1'b1;

@@ -90,7 +90,7 @@ module wjr_tb_clk_mon
     if (address != 12'h02C) return;
     for (int d = 0; d < NUM_DOMAINS; d++) program_pulses[d] = 0;
     for (int s = 0; s < 4; s++) begin
-      if (data[8*s+4]) program_pulses[data[8*s+:2]] = data[8*s+2+:2] + 1;
+      if (data[8*s+4]) program_pulses[data[8*s+:2]] = 32'(data[8*s+2+:2]) + 1;
     end
     program_known = 1'b1;
   endfunction
@@ -136,7 +136,7 @@ module wjr_tb_clk_mon
   endfunction
 
   function automatic bit near(longint measured, int unsigned expected);
-    return measured + tolerance >= expected && measured <= expected + tolerance;
+    return measured + 64'(tolerance) >= 64'(expected) && measured <= 64'(expected) + 64'(tolerance);
   endfunction
 
   // ==========================================================================
@@ -181,7 +181,7 @@ module wjr_tb_clk_mon
     always @(i_scan_en[p]) begin
       last_scan_enable[p] = $time;
       if (enable) scan_enable_changes++;
-      if (enable && last_rise[p] >= 0 && $time - last_rise[p] < core_period) begin
+      if (enable && last_rise[p] >= 0 && $time - last_rise[p] < 64'(core_period)) begin
         $display(
             "ERROR Clock p%0d: scan enable changed to %0b at %0t, %0d ps after a rising edge of domain %0d",
             p, i_scan_en[p], $time, $time - last_rise[p], last_rise_domain[p]);
@@ -208,7 +208,7 @@ module wjr_tb_clk_mon
       always @(posedge i_part_clk[p][d]) begin
         if (!enable) seen_fall = 1'b0;
         rise_time = $time;
-        if (enable && last_scan_enable[p] >= 0 && $time - last_scan_enable[p] < core_period) begin
+        if (enable && last_scan_enable[p] >= 0 && $time - last_scan_enable[p] < 64'(core_period)) begin
           $display(
               "ERROR Clock p%0d d%0d: rising edge at %0t, %0d ps after scan enable changed to %0b",
               p, d, $time, $time - last_scan_enable[p], i_scan_en[p]);
@@ -217,8 +217,8 @@ module wjr_tb_clk_mon
         last_rise[p]        = $time;
         last_rise_domain[p] = d;
         total_pulses[p][d]++;
-        if (enable && seen_fall && rise_time - fall_time + tolerance < func_low[d]
-            && rise_time - fall_time + tolerance < shift_low) begin
+        if (enable && seen_fall && rise_time - fall_time + 64'(tolerance) < 64'(func_low[d])
+            && rise_time - fall_time + 64'(tolerance) < 64'(shift_low)) begin
           $display(
               "ERROR Clock p%0d d%0d: low phase of %0d ps at %0t is shorter than any source clock",
               p, d, rise_time - fall_time, $time);
@@ -250,8 +250,8 @@ module wjr_tb_clk_mon
         seen_fall = 1'b1;
         width     = fall_time - rise_time;
         if (!enable) begin
-        end else if (stretch_rise[d] >= 0 && rise_time + tolerance >= stretch_rise[d]
-                     && rise_time <= stretch_rise[d] + tolerance) begin
+        end else if (stretch_rise[d] >= 0 && rise_time + 64'(tolerance) >= stretch_rise[d]
+                     && rise_time <= stretch_rise[d] + 64'(tolerance)) begin
         end else if (kind == 1 && !near(width, shift_high)) begin
           $display("ERROR Clock p%0d d%0d: shift pulse of %0d ps at %0t, expected %0d ps", p, d,
                    width, $time, shift_high);

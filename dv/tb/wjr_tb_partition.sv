@@ -77,8 +77,8 @@ module wjr_tb_partition
 
   always @(negedge i_scan_en) begin
     if (fill_enable && i_test_mode && fill_cycles.size() != 0) begin
-      int unsigned     real_cycles = 0;
-      wjr_tb_fill_load record;
+      automatic int unsigned     real_cycles = 0;
+      wjr_tb_fill_load           record;
       for (int c = 0; c < NUM_CHAINS; c++) begin
         if (state.length[c] > real_cycles) real_cycles = state.length[c];
       end

@@ -28,7 +28,6 @@ module wjr_tb_safety_mgr (
   int unsigned revocations = 0;
   int unsigned dones = 0;
   logic        last_pass = 1'b0;
-  longint      done_cycle = 0;
   int unsigned errors = 0;
 
   typedef enum int {
@@ -43,14 +42,12 @@ module wjr_tb_safety_mgr (
 
   state_e      state = SM_IDLE;
   int unsigned count = 0;
-  longint      cycle = 0;
   bit          revoke_fresh = 1'b0;
 
   // ==========================================================================
   // Handshake
   // ==========================================================================
   always @(posedge i_clk) begin
-    cycle++;
     if (!i_rst_n) begin
       o_gnt <= 1'b0;
       state <= SM_IDLE;
@@ -78,8 +75,7 @@ module wjr_tb_safety_mgr (
         SM_GRANTED: begin
           if (i_done) begin
             dones++;
-            last_pass  = i_pass;
-            done_cycle = cycle;
+            last_pass = i_pass;
             state <= SM_RELEASE;
             count <= 0;
           end else if (revoke_after != 0 && count + 1 >= revoke_after) begin
@@ -103,8 +99,7 @@ module wjr_tb_safety_mgr (
           revoke_fresh <= 1'b0;
           if (revoke_fresh && i_done) begin
             dones++;
-            last_pass  = i_pass;
-            done_cycle = cycle;
+            last_pass = i_pass;
             state <= SM_RELEASE;
             count <= 0;
           end else if (!i_req) begin

@@ -18,9 +18,7 @@ module wjr_tb_x_mon
 );
 
   localparam int unsigned NUM_GROUPS = NUM_CHAINS / 16;
-  localparam int unsigned MODE_LBIST = 1;
   localparam int unsigned MODE_STREAM = 2;
-  localparam int unsigned MODE_TESTER = 3;
 
   // ==========================================================================
   // Configuration seen on the register and stream ports
@@ -80,7 +78,7 @@ module wjr_tb_x_mon
   // ==========================================================================
   // Register writes that completed without PSLVERR, in either build
   function automatic void register_write(logic [11:0] address, logic [31:0] data);
-    if (address == 12'h008) mode = data[1:0];
+    if (address == 12'h008) mode = 32'(data[1:0]);
     if (address == 12'h00C && (data[0] || data[2])) session_start(data[2]);
     if (address == 12'h024) begin
       case (data[5:4])
@@ -89,12 +87,12 @@ module wjr_tb_x_mon
         default: channels = 8;
       endcase
     end
-    if (address >= 12'h080 && address < 12'h080 + 4 * NUM_PARTITIONS && address[1:0] == 0)
-      chain_len[(address-12'h080)/4] = data[8:0];
-    if (address >= 12'h0A0 && address < 12'h0A0 + 4 * NUM_PARTITIONS && address[1:0] == 0)
+    if (address >= 12'h080 && 32'(address) < 32'h080 + 4 * NUM_PARTITIONS && address[1:0] == 0)
+      chain_len[(address-12'h080)/4] = 32'(data[8:0]);
+    if (address >= 12'h0A0 && 32'(address) < 32'h0A0 + 4 * NUM_PARTITIONS && address[1:0] == 0)
       static_mask[(address-12'h0A0)/4] = NUM_GROUPS'(data);
     if (address >= 12'h200 && address < 12'h300) begin
-      int unsigned entry = (address - 12'h200) / 16;
+      int unsigned entry = (32'(address) - 32'h200) / 16;
       case (address[3:0])
         4'h0:    table_pattern[entry] = data;
         4'h4:    table_control[entry] = data;
@@ -117,7 +115,7 @@ module wjr_tb_x_mon
 
   // Header of a pattern packet accepted on the ingress
   function automatic void pattern_header(logic [63:0] beat0, logic [63:0] beat1);
-    if (beat0[3:0] == 4'd1 && beat0[10:8] < NUM_PARTITIONS) begin
+    if (beat0[3:0] == 4'd1 && 32'(beat0[10:8]) < NUM_PARTITIONS) begin
       packet_mask[beat0[10:8]][beat0[63:32]] = NUM_GROUPS'(beat1[31:0]);
     end
   endfunction
@@ -132,7 +130,7 @@ module wjr_tb_x_mon
     end
     for (int e = 0; e < 16; e++) begin
       if (!table_control[e][31]) break;
-      if (table_pattern[e] == k && table_control[e][2:0] == p) return table_mask[e];
+      if (table_pattern[e] == k && 32'(table_control[e][2:0]) == p) return table_mask[e];
     end
     return '0;
   endfunction

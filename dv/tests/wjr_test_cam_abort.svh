@@ -2,7 +2,6 @@
 // wjr_test_cam_abort.svh : TAP reset, stopped tester clock, core reset, miss
 // ============================================================================
 
-localparam int unsigned CAUSE_SW_ABORT = 1;
 localparam int unsigned CAUSE_CAPTURE_MISS = 4;
 localparam int unsigned CAUSE_TAP_RESET = 7;
 localparam int unsigned CAUSE_TESTER_CLOCK = 8;

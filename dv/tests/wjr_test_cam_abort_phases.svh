@@ -105,11 +105,11 @@ task automatic test_cam_abort_phases();
     for (int n = 0; n < CAM_NUM_POINTS; n++) begin
       cam_point_e                      point = cam_point_e'(n);
       logic        [NUM_PARTITIONS-1:0] active = (n % 2 == 0) ? first : second;
-      int unsigned                     cause = by_clock ? CAUSE_TESTER_CLOCK : CAUSE_TAP_RESET;
-      int unsigned                     error_bit = by_clock ? ERROR_TESTER_CLOCK : ERROR_TAP_RESET;
+      int unsigned                     cause = (by_clock != 0) ? CAUSE_TESTER_CLOCK : CAUSE_TAP_RESET;
+      int unsigned                     error_bit = (by_clock != 0) ? ERROR_TESTER_CLOCK : ERROR_TAP_RESET;
       string                           label;
 
-      label = $sformatf("%s at %s", by_clock ? "tester clock stop" : "TRST", point.name());
+      label = $sformatf("%s at %s", (by_clock != 0) ? "tester clock stop" : "TRST", point.name());
       cam_phase_part = 0;
       while (!active[cam_phase_part]) cam_phase_part++;
 
@@ -121,13 +121,13 @@ task automatic test_cam_abort_phases();
         tap_wait_status(ST_START_READY, 1'b1, 200, status);
       end else begin
         begin_tester_session();
-        cam_phase_wait(point, cam_phase_part, by_clock);
+        cam_phase_wait(point, cam_phase_part, by_clock != 0);
       end
 
       // The abort
       // A shift pulse that is high when the tester clock stops lasts until
       // the tester branch is forced off, as for a stopped functional clock
-      if (by_clock) begin
+      if (by_clock != 0) begin
         u_clk.tester_run = 1'b0;
         if (point == CAM_AT_SHIFT) begin
           for (int d = 0; d < NUM_DOMAINS; d++) u_mon.stretch_rise[d] = $time;
@@ -150,7 +150,7 @@ task automatic test_cam_abort_phases();
             "%s: test mode 0x%02h, scan enable 0x%02h, scan-out pins 0x%04h after the session",
             label, test_mode, scan_en, tester_so));
       u_tester.hold_marker_low();
-      if (by_clock) begin
+      if (by_clock != 0) begin
         u_clk.tester_run = 1'b1;
         repeat (200) @(posedge core_clk);
         for (int d = 0; d < NUM_DOMAINS; d++) u_mon.stretch_rise[d] = -1;

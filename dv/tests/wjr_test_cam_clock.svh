@@ -72,7 +72,6 @@ logic            [              63:0] cam_clock_misr     [CAM_CLOCK_ACTIVE];
 logic            [NUM_PARTITIONS-1:0] cam_clock_enable = '0;
 program_t                             cam_clock_program;
 logic            [              63:0] cam_clock_seed;
-int unsigned                          cam_clock_reload;
 int unsigned                          cam_clock_group    [CAM_CLOCK_ACTIVE];
 logic            [              31:0] cam_clock_pin_map;
 
@@ -109,7 +108,6 @@ task automatic cam_clock_setup(bit single_seed = 1'b0);
   for (int e = 0; e < 16; e++) seeds[e] = {generator.next(), generator.next()};
   if (single_seed) for (int e = 1; e < 16; e++) seeds[e] = '0;
   cam_clock_seed = seeds[0];
-  cam_clock_reload = reload;
   no_mask = new[CAM_CLOCK_PATTERNS];
   foreach (no_mask[k]) no_mask[k] = '0;
 

@@ -67,7 +67,7 @@ task automatic test_cam_lbist();
       table_pattern += generator.range(1, 3);
       mask_entries[e].valid     = 1'b1;
       mask_entries[e].pattern   = table_pattern;
-      mask_entries[e].partition = part[e%ACTIVE];
+      mask_entries[e].partition = 3'(part[e%ACTIVE]);
       mask_entries[e].mask      = 32'(1) << generator.range(0, 31);
     end
   end
@@ -268,7 +268,7 @@ endtask
 function automatic logic [63:0] cam_lbist_predict(
     wjr_tb_predictor predictor, wjr_tb_part_state config_state, program_t capture_program,
     logic [31:0] pattern_mask[], int unsigned patterns, inout int unsigned unknown_bits);
-  chain_bits_t            scan_in     [$];
+  chain_bits_t            load_bits   [$];
   chain_bits_t            next_scan_in[$];
   wjr_tb_part_state       capture;
   logic             [7:0] folded      [$];
@@ -279,9 +279,9 @@ function automatic logic [63:0] cam_lbist_predict(
   for (int k = 0; k < patterns; k++) begin
     wjr_tb_part_state load = new(NUM_CHAINS);
     load.copy_from(config_state);
-    predictor.load_lbist(load, scan_in);
+    predictor.load_lbist(load, load_bits);
     predictor.record_load(k, load);
-    if (k != 0) unknown_bits += predictor.observe(capture, scan_in, pattern_mask[k-1], folded, o8);
+    if (k != 0) unknown_bits += predictor.observe(capture, load_bits, pattern_mask[k-1], folded, o8);
     capture = new(NUM_CHAINS);
     capture.copy_from(load);
     capture.capture(capture_program);

@@ -67,7 +67,7 @@ task automatic test_cam_regs();
   logic        [           31:0] apb_data;
   logic        [           31:0] value          [$];
   logic        [           31:0] expected_build;
-  scan_t                         captured;
+  scan_t                         tap_out;
   logic        [STATUS_BITS-1:0] status;
   int unsigned                   boundary;
 
@@ -82,9 +82,9 @@ task automatic test_cam_regs();
   // Instructions
   // ==========================================================================
   tap_go_idle();
-  tap_dr(32, '0, captured);
-  check(captured[31:0] == IDCODE_VALUE, $sformatf(
-        "IDCODE after reset 0x%08h, expected 0x%08h", captured[31:0], IDCODE_VALUE));
+  tap_dr(32, '0, tap_out);
+  check(tap_out[31:0] == IDCODE_VALUE, $sformatf(
+        "IDCODE after reset 0x%08h, expected 0x%08h", tap_out[31:0], IDCODE_VALUE));
   begin
     logic [3:0] codes[2];
     codes[0] = IR_BYPASS;
@@ -92,18 +92,18 @@ task automatic test_cam_regs();
     foreach (codes[i]) begin
       scan_t pattern = scan_t'({generator.next(), generator.next()});
       tap_select(codes[i]);
-      tap_dr(41, pattern, captured);
-      check(captured[0] == 1'b0 && captured[40:1] == pattern[39:0], $sformatf(
+      tap_dr(41, pattern, tap_out);
+      check(tap_out[0] == 1'b0 && tap_out[40:1] == pattern[39:0], $sformatf(
             "instruction 0x%h: bypass shifted out 0x%011h for 0x%010h",
             codes[i],
-            captured[40:0],
+            tap_out[40:0],
             pattern[39:0]
             ));
     end
   end
   tap_select(IR_IDCODE);
-  tap_dr(32, '0, captured);
-  check(captured[31:0] == IDCODE_VALUE, $sformatf("IDCODE 0x%08h", captured[31:0]));
+  tap_dr(32, '0, tap_out);
+  check(tap_out[31:0] == IDCODE_VALUE, $sformatf("IDCODE 0x%08h", tap_out[31:0]));
 
   // The network in its other SIB settings: the access segment alone (50
   // bits) for a read of ID, the status segment alone (10 bits), and both
@@ -449,7 +449,7 @@ task automatic cam_check_windows();
     logic                         [31:0] words                         [$];
     tap_write(REG_SNAP_SELECT, n);
     words.push_back(expected.pattern);
-    words.push_back({15'd0, 1'b0, 8'd0, 3'd0, 5'(expected.mask_ptr), 4'd0, 4'(expected.seed_ptr)});
+    words.push_back({7'd0, 1'b0, 8'd0, 3'd0, 5'(expected.mask_ptr), 4'd0, 4'(expected.seed_ptr)});
     for (int p = 0; p < NUM_PARTITIONS; p++) words[1][16+p] = expected.check_done[p];
     words.push_back(model.reload_interval == 0 ? 0 : expected.to_reload);
     words.push_back('0);
@@ -596,7 +596,7 @@ task automatic cam_same_cycle(output int unsigned boundary);
   for (int offset = 0; offset < 10; offset++) begin
     logic    [           31:0] first_value = generator.next();
     logic    [           31:0] second_value = ~first_value;
-    logic    [           31:0] data;
+    logic    [           31:0] count_read;
     longint                    updates;
     longint                    lead;
     logic    [STATUS_BITS-1:0] status;
@@ -616,18 +616,18 @@ task automatic cam_same_cycle(output int unsigned boundary);
       end
     join
     network_scan(1'b1, 1'b1, '0, status, result);
-    data = result[35:4];
+    count_read = result[35:4];
     if (tap_req_cycle < 0 || apb_access_cycle < 0 || apb_done_cycle < 0) begin
       check(1'b0, $sformatf("offset %0d: TAP request or APB access not seen", offset));
       continue;
     end
     lead = apb_access_cycle - tap_req_cycle;
     if (lead >= -2 && lead <= 3) seen[int'(lead)] = 1;
-    check(data == ((lead <= 1) ? second_value : first_value), $sformatf(
+    check(count_read == ((lead <= 1) ? second_value : first_value), $sformatf(
           "APB access phase in core cycle %0d, TAP request from cycle %0d: TAP read 0x%08h, expected 0x%08h",
           apb_access_cycle,
           tap_req_cycle,
-          data,
+          count_read,
           (lead <= 1) ? second_value : first_value
           ));
     check(apb_done_cycle - apb_access_cycle == plain_waits[0] + ((lead == 2) ? 1 : 0), $sformatf(
@@ -637,7 +637,7 @@ task automatic cam_same_cycle(output int unsigned boundary);
           apb_done_cycle - apb_access_cycle,
           plain_waits[0]
           ));
-    if (data == second_value && lead > 0 && lead > boundary) boundary = int'(lead);
+    if (count_read == second_value && lead > 0 && lead > boundary) boundary = int'(lead);
   end
   check(seen.exists(0) && seen.exists(1) && seen.exists(2), $sformatf(
         "the sweep did not place the APB access phase in cycles T, T + 1 and T + 2 (seen %0d)",

@@ -213,7 +213,7 @@ function automatic void draw_mask_table(int unsigned patterns, int unsigned max_
       if (!generator.percent(20)) continue;
       session_mask_table[entries].valid     = 1'b1;
       session_mask_table[entries].pattern   = k;
-      session_mask_table[entries].partition = p;
+      session_mask_table[entries].partition = 3'(p);
       session_mask_table[entries].mask      = 32'(1) << generator.range(0, 31);
       entries++;
     end
@@ -482,7 +482,7 @@ endtask
 task automatic job_setup_tester(int unsigned channels);
   string                   root;
   logic  [           31:0] data;
-  scan_t                   captured;
+  scan_t                   tap_out;
   logic  [STATUS_BITS-1:0] status;
 
   if (!$value$plusargs("PATTERN_ROOT=%s", root)) root = "build/cam/patterns";
@@ -504,10 +504,10 @@ task automatic job_setup_tester(int unsigned channels);
   apply_reset(20);
   tap_forget();
   tap_go_idle();
-  tap_dr(32, '0, captured);
-  check(captured[31:0] == IDCODE_VALUE, $sformatf(
+  tap_dr(32, '0, tap_out);
+  check(tap_out[31:0] == IDCODE_VALUE, $sformatf(
         "first DR scan after reset shifted out 0x%08h, expected IDCODE 0x%08h",
-        captured[31:0],
+        tap_out[31:0],
         IDCODE_VALUE
         ));
   tap_wait_status(ST_CORE_READY, 1'b1, 20, status);

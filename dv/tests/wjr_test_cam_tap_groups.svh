@@ -39,7 +39,7 @@ endfunction
 task automatic group_reset_sequence(reset_group_e group, bit by_trst, logic [31:0] value);
   scan_t   shifted = '0;
   access_t request = '0;
-  logic    tdo;
+  logic    tdo_bit;
   int      sib1 = 1 + STATUS_BITS;
 
   request[0]                     = 1'b1;
@@ -55,7 +55,7 @@ task automatic group_reset_sequence(reset_group_e group, bit by_trst, logic [31:
   u_tap.steps(1, 1'b1);
   u_tap.steps(2, 1'b0);
   for (int i = 0; i < 2 + STATUS_BITS + ACCESS_BITS; i++) begin
-    u_tap.step(i == 1 + STATUS_BITS + ACCESS_BITS, shifted[i], tdo);
+    u_tap.step(i == 1 + STATUS_BITS + ACCESS_BITS, shifted[i], tdo_bit);
   end
   u_tap.steps(1, 1'b1);
 

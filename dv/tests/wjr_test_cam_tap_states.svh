@@ -5,22 +5,22 @@
 // Bypass scan of 41 bits, which must return zero and then the pattern
 task automatic check_bypass(logic [3:0] instruction, string how);
   scan_t pattern = scan_t'({generator.next(), generator.next()});
-  scan_t captured;
-  tap_dr(41, pattern, captured);
-  check(captured[0] == 1'b0 && captured[40:1] == pattern[39:0], $sformatf(
+  scan_t tap_out;
+  tap_dr(41, pattern, tap_out);
+  check(tap_out[0] == 1'b0 && tap_out[40:1] == pattern[39:0], $sformatf(
         "%s instruction 0x%h: bypass shifted out 0x%011h for 0x%010h",
         how,
         instruction,
-        captured[40:0],
+        tap_out[40:0],
         pattern[39:0]
         ));
 endtask
 
 task automatic check_idcode(string how);
-  scan_t captured;
-  tap_dr(32, scan_t'(generator.next()), captured);
-  check(captured[31:0] == IDCODE_VALUE, $sformatf(
-        "%s IDCODE scan 0x%08h, expected 0x%08h", how, captured[31:0], IDCODE_VALUE));
+  scan_t tap_out;
+  tap_dr(32, scan_t'(generator.next()), tap_out);
+  check(tap_out[31:0] == IDCODE_VALUE, $sformatf(
+        "%s IDCODE scan 0x%08h, expected 0x%08h", how, tap_out[31:0], IDCODE_VALUE));
 endtask
 
 // Captures the access segment without a request and checks the result of

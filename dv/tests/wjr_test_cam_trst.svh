@@ -13,7 +13,7 @@ task automatic test_cam_trst_powerup();
   logic        [           31:0] data;
   logic        [STATUS_BITS-1:0] status;
   access_t                       access;
-  scan_t                         captured;
+  scan_t                         tap_out;
   bit                            trst_first = seed % 2 == 1;
   int unsigned                   test_mode_rises = 0;
   int unsigned                   request_rises = 0;
@@ -84,9 +84,9 @@ task automatic test_cam_trst_powerup();
   tap_steps(3, 1'b1);
   tap_forget();
   tap_go_idle();
-  tap_dr(32, '0, captured);
-  check(captured[31:0] == IDCODE_VALUE, $sformatf(
-        "first DR scan shifted out 0x%08h, expected IDCODE", captured[31:0]));
+  tap_dr(32, '0, tap_out);
+  check(tap_out[31:0] == IDCODE_VALUE, $sformatf(
+        "first DR scan shifted out 0x%08h, expected IDCODE", tap_out[31:0]));
   network_open();
   network_scan(1'b1, 1'b1, '0, status, access);
   check(access == 0, $sformatf("access segment 0x%012h after the TAP reset", access));

@@ -588,9 +588,9 @@ endtask
 // ============================================================================
 // Rises of partition part, domain d, from the edge log of this area
 function automatic void clock_rises_after(longint from, int unsigned part, int unsigned domain,
-                                          bit lbist_log, ref longint rises[$]);
+                                          bit from_lbist, ref longint rises[$]);
   rises.delete();
-  if (lbist_log) begin
+  if (from_lbist) begin
     foreach (lbist_part_rise[part][domain][n]) begin
       if (lbist_part_rise[part][domain][n] >= from) rises.push_back(lbist_part_rise[part][domain][n]);
     end
@@ -644,7 +644,7 @@ endtask
 // second pulse: returns 1 when the edge lies between the two pulses
 function automatic bit clock_double_classify(longint opened, longint event_time,
                                              int unsigned part, int unsigned domain,
-                                             bit lbist_log, string what,
+                                             bit from_lbist, string what,
                                              inout int unsigned second_pulses);
   longint rises[$];
   int     short_pulses = 0;
@@ -657,7 +657,7 @@ function automatic bit clock_double_classify(longint opened, longint event_time,
   check(short_pulses == 0, $sformatf(
         "%s: %0d of the %0d pulses of partition %0d domain %0d since the window opened are not %0d ps high",
         what, short_pulses, clock_watch_widths.size(), part, domain, u_clk.func_high[domain]));
-  clock_rises_after(opened, part, domain, lbist_log, rises);
+  clock_rises_after(opened, part, domain, from_lbist, rises);
   if (rises.size() == 0) return 1'b0;
   if (rises.size() > 1 && rises[1] - rises[0] <= CLOCK_SLOW_PERIOD + 2
       && rises[1] - rises[0] + 2 >= CLOCK_SLOW_PERIOD) begin

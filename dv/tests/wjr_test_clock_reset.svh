@@ -4,7 +4,6 @@
 
 localparam int unsigned RESET_PATTERNS = 3;
 localparam int unsigned RESET_WARMUP = 8;
-localparam int unsigned RESET_FUNC_LIMIT = 512;
 localparam int unsigned RESET_SESSION_LIMIT = 40000;
 
 // One sweep of core-reset offsets: the session kind, how it is aborted, the

@@ -215,8 +215,8 @@ task automatic test_lbist_abort();
   lbist_handshake_clear();
   lbist_go(1'b0, "reference run", pass_seen, status);
   lbist_check_run(model, "reference run", pass_seen, status);
-  end_cycles = (lbist_cycle_done > lbist_cycle_mode_low) ?
-      lbist_cycle_done - lbist_cycle_mode_low : 0;
+  end_cycles = 32'((lbist_cycle_done > lbist_cycle_mode_low) ?
+      lbist_cycle_done - lbist_cycle_mode_low : 0);
 
   // ==========================================================================
   // Revocations

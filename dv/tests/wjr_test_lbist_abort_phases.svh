@@ -330,7 +330,7 @@ task automatic test_lbist_abort_phases();
     write_reg(REG_CMD, CMD_START);
     wait (loaded[part].size() == patterns + 1);
     wait (!test_mode[part]);
-    repeat (lead > 0 ? lead : 0) @(posedge core_clk);
+    repeat (32'(lead > 0 ? lead : 0)) @(posedge core_clk);
     phase_cmd_seen  = 1'b0;
     phase_cmd_armed = 1'b1;
     write_reg(REG_CMD, CMD_ABORT);

@@ -27,7 +27,6 @@ task automatic test_lbist_single();
   logic             [63:0] golden;
   logic             [63:0] faulty;
   logic             [31:0] data;
-  logic             [31:0] status;
   logic             [63:0] misr;
   string                   dump_base;
   string                   measured = "";
@@ -148,7 +147,7 @@ endtask
 function automatic logic [63:0] lbist_predict(
     wjr_tb_predictor predictor, wjr_tb_part_state config_state, program_t capture_program,
     logic [31:0] pattern_mask[], int unsigned patterns, bit defect_run);
-  chain_bits_t      scan_in          [$];
+  chain_bits_t      load_bits        [$];
   chain_bits_t      next_scan_in     [$];
   wjr_tb_part_state capture;
   int unsigned      unknown_bits = 0;
@@ -158,12 +157,12 @@ function automatic logic [63:0] lbist_predict(
   for (int k = 0; k < patterns; k++) begin
     wjr_tb_part_state load = new(NUM_CHAINS);
     load.copy_from(config_state);
-    predictor.load_lbist(load, scan_in);
+    predictor.load_lbist(load, load_bits);
     predictor.record_load(k, load);
     if (k != 0) begin
       logic [7:0] folded[$];
       logic [7:0] o8    [$];
-      unknown_bits += predictor.observe(capture, scan_in, pattern_mask[k-1], folded, o8);
+      unknown_bits += predictor.observe(capture, load_bits, pattern_mask[k-1], folded, o8);
     end
     capture = new(NUM_CHAINS);
     capture.copy_from(load);

@@ -102,7 +102,7 @@ function automatic void weight_check_fill(wjr_ref_lbist model, int unsigned p, s
   longint      same     [2][NUM_CHAINS];
   longint      up       [2][NUM_CHAINS];
   longint      down     [2][NUM_CHAINS];
-  int unsigned failures = 0;
+  int unsigned outliers = 0;
   string       first = "";
 
   worst = 0.0;
@@ -143,21 +143,21 @@ function automatic void weight_check_fill(wjr_ref_lbist model, int unsigned p, s
     if (cycles[w] == 0) continue;
     for (int g = 0; g < NUM_CHAINS / 16; g++) begin
       longint group_ones = 0;
-      real    q = weight_chain_probability(model, p, 16 * g, w);
+      real    q = weight_chain_probability(model, p, 16 * g, w != 0);
       real    distance;
       for (int c = 16 * g; c < 16 * g + 16; c++) group_ones += ones[w][c];
       distance = weight_sigmas(group_ones, 16 * cycles[w], q);
       if (distance > worst) worst = distance;
       if (distance > WEIGHT_BOUND_SIGMA) begin
-        failures++;
+        outliers++;
         if (first == "")
           first = $sformatf("%s loads, group %0d: %0d ones in %0d cells, p=%0.3f (%0.1f sigma)",
-                            w ? "weighted" : "plain", g, group_ones, 16 * cycles[w], q, distance);
+                            (w != 0) ? "weighted" : "plain", g, group_ones, 16 * cycles[w], q, distance);
       end
     end
     for (int c = 0; c + 1 < NUM_CHAINS; c++) begin
-      real    q = weight_chain_probability(model, p, c, w) *
-          weight_chain_probability(model, p, c + 1, w);
+      real    q = weight_chain_probability(model, p, c, w != 0) *
+          weight_chain_probability(model, p, c + 1, w != 0);
       longint count [3] = '{same[w][c], up[w][c], down[w][c]};
       longint n     [3] = '{cycles[w], lag[w], lag[w]};
       string  kind  [3] = '{"same cycle", "chain c ahead", "chain c+1 ahead"};
@@ -165,11 +165,11 @@ function automatic void weight_check_fill(wjr_ref_lbist model, int unsigned p, s
         real distance = weight_sigmas(count[m], n[m], q);
         if (distance > worst) worst = distance;
         if (distance > WEIGHT_BOUND_SIGMA) begin
-          failures++;
+          outliers++;
           if (first == "")
             first = $sformatf(
                 "%s loads, chains %0d and %0d, %s: %0d joint ones in %0d, p=%0.4f (%0.1f sigma)",
-                w ? "weighted" : "plain", c, c + 1, kind[m], count[m], n[m], q, distance);
+                (w != 0) ? "weighted" : "plain", c, c + 1, kind[m], count[m], n[m], q, distance);
         end
       end
     end
@@ -177,8 +177,8 @@ function automatic void weight_check_fill(wjr_ref_lbist model, int unsigned p, s
   check(cycles[0] != 0 && cycles[1] != 0, $sformatf(
         "%s: partition %0d: %0d plain and %0d weighted cycles, both classes needed", run, p,
         cycles[0], cycles[1]));
-  check(failures == 0, $sformatf("%s: partition %0d: %0d counts outside %0.0f sigma, first %s",
-                                 run, p, failures, WEIGHT_BOUND_SIGMA, first));
+  check(outliers == 0, $sformatf("%s: partition %0d: %0d counts outside %0.0f sigma, first %s",
+                                 run, p, outliers, WEIGHT_BOUND_SIGMA, first));
 endfunction
 
 // ============================================================================

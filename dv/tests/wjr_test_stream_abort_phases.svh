@@ -236,13 +236,13 @@ task automatic test_stream_proto_phases();
   // The sink is released only after the abort, because a packet already
   // offered must leave before the session ends.
   for (int late = 0; late < 2; late++) begin
-    string run = late ? "code 6 after test mode fell" : "code 6 as the final pass ended";
+    string run = (late != 0) ? "code 6 after test mode fell" : "code 6 as the final pass ended";
     set = sweep_set(generator, active, capture_program, part);
     u_sink.hold_off = 1'b1;
     sweep_session(generator, set, part, 0, 1'b1);
     stream_send_all(set);
     wait_window_open(set, SWEEP_PATTERNS, 20000);
-    if (late) begin
+    if (late != 0) begin
       wait (!test_mode[part]);
       repeat (generator.range(1, 20)) @(posedge core_clk);
     end

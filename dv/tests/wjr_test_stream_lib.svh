@@ -177,7 +177,6 @@ endfunction
 // Every load, capture, response and signature of a complete session
 task automatic stream_check_complete(wjr_tb_stream_set set, logic [31:0] status);
   logic [31:0] data;
-  string       first;
 
   check(status[2] && status[6:4] == RESULT_COMPLETE && status[11:8] == 0, $sformatf(
         "STATUS 0x%08h, expected done with result COMPLETE", status));
@@ -345,7 +344,6 @@ endtask
 task automatic stream_check_aborted(wjr_tb_stream_set set, int unsigned cause,
                                     output int unsigned delivered);
   logic [31:0] status;
-  logic [31:0] data;
   longint      start = core_cycle;
 
   stream_wait_end(20000, status);
@@ -399,7 +397,6 @@ task automatic stream_follow_up(wjr_tb_random generator, logic [7:0] active, str
   wjr_tb_stream_set set;
   logic      [31:0] status;
   logic      [31:0] data;
-  string            measured;
 
   read_reg(REG_ERROR, data);
   write_reg(REG_ERROR, data);

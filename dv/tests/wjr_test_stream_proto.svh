@@ -13,7 +13,6 @@ task automatic test_stream_proto();
   localparam int unsigned PATTERNS = 8;
   wjr_tb_random     generator = new(seed_of(32'h9207_0001));
   wjr_tb_stream_set set;
-  logic      [31:0] status;
   logic      [31:0] data;
   logic      [63:0] words        [$];
   bit               lasts        [$];

@@ -113,7 +113,6 @@ task automatic test_stream_reset_func();
   wjr_tb_random     generator = new(seed_of(32'h2E5E_0002));
   wjr_tb_stream_set set;
   logic      [31:0] data;
-  logic      [31:0] status;
   int unsigned      delivered;
   int unsigned      prior;
   real              latest;
@@ -172,7 +171,6 @@ task automatic test_stream_func_clock_stop();
   logic      [31:0] status;
   int unsigned      domain;
   int unsigned      delivered;
-  longint           start;
 
   stream_order_setup(generator, 8'hFF, 5, set);
   domain = generator.range(0, NUM_DOMAINS - 1);

@@ -97,7 +97,7 @@ task automatic weight_reg_reset_access(bit write, logic [11:0] address, logic [3
       release_cycle = core_cycle;
     end
   join
-  waited = core_cycle - release_cycle;
+  waited = 32'(core_cycle - release_cycle);
   weight_reg_shadow_clear();
 endtask
 

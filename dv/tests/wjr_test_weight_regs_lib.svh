@@ -50,9 +50,9 @@ function automatic bit weight_reg_merge(int unsigned p, int unsigned w, logic [3
 endfunction
 
 // Legal codes in bits 29:0, random reserved bits above them
-function automatic logic [31:0] weight_reg_legal_word(wjr_tb_random generator);
-  logic [31:0] word = generator.next();
-  for (int i = 0; i < WEIGHT_FIELDS; i++) word[3*i+:3] = 3'(generator.range(0, WEIGHT_LAST_CODE));
+function automatic logic [31:0] weight_reg_legal_word(wjr_tb_random source);
+  logic [31:0] word = source.next();
+  for (int i = 0; i < WEIGHT_FIELDS; i++) word[3*i+:3] = 3'(source.range(0, WEIGHT_LAST_CODE));
   return word;
 endfunction
 

@@ -239,8 +239,8 @@ function automatic void lbist_add_checkpoints(wjr_ref_lbist model, int unsigned 
     if (entry >= 16 || k >= model.patterns) break;
     if (position < last + 16) begin
       position = last + 16;
-      k        = position / model.chain_len[p];
-      step     = position % model.chain_len[p];
+      k        = 32'(position / model.chain_len[p]);
+      step     = 32'(position % model.chain_len[p]);
       if (k >= model.patterns) break;
     end
     model.checkpoints[entry] = '{1'b1, 3'(p), k, 8'(step),
