@@ -21,8 +21,8 @@ Module                 Domain     Function
 ``wjr_reg_access``     core       APB4 slave and TAP register master,
                                   decode, access checks, window wait
 ``wjr_lbist_ctrl``     core       Session state machine, safety-manager
-                                  handshake, end and clear steps, result
-                                  and status
+                                  handshake, end and clear steps, result,
+                                  status and compare results
 ``wjr_start_check``    core       Configuration checks of a start, one
                                   register stage
 ``wjr_pin_check``      core       Tester pin-map check in three stages,
@@ -67,8 +67,8 @@ returns ``i_snap_rd_data`` of the next cycle.
 A write completes with ``PSLVERR`` and changes nothing in the cases below.
 
 * The address is not in the map. This includes every address with
-  ``PADDR[1:0]`` not zero, and ``PIN_MAP`` and ``DESKEW`` in the
-  central-compute build.
+  ``PADDR[1:0]`` not zero, ``PIN_MAP`` and ``DESKEW`` in the
+  central-compute build, and ``CMP_STATUS`` in the camera build.
 * The register is read-only.
 * ``PSTRB`` is not all ones, except for ``WEIGHT``.
 * The register is locked and ``STATUS.BUSY`` is high. This also sets
@@ -76,6 +76,36 @@ A write completes with ``PSLVERR`` and changes nothing in the cases below.
 * The write to ``WEIGHT`` would store a reserved code (see `Weight table`_).
 
 A read completes with ``PSLVERR`` only for an address that is not in the map.
+
+Compare control and results
+---------------------------
+
+``CTRL.COMPARE`` is stored in ``cfg_t.compare`` in the central-compute build
+only. In the camera build the bit is not written, reads zero and never
+refuses a start, and ``a_compare_reserved`` checks that it stays zero. The
+bit is locked with the rest of ``CTRL``.
+
+The ``CMP_STATUS`` words are not stored in the register file. The session
+control holds the compare result of every partition as a ``cmp_status_t``
+and drives it on ``o_cmp_status``, and the register file reads it on
+``i_cmp_status``, as it reads ``MISR[p]``. The words are formed as below.
+Word 3 and the offsets of partitions that the build lacks read zero, and
+every write completes with ``PSLVERR`` because the range is read-only.
+
+======= ============= ========================================================
+Offset  Bits          Content
+======= ============= ========================================================
++0      31:0          ``pattern``, first mismatch
++4      7:0           ``step``, first mismatch
++4      31            ``found``
++8      31:0          ``count``
++12     31:0          Zero
+======= ============= ========================================================
+
+The read mux selects the word of ``CMP_STATUS`` with address bits 6:2 from
+flops, in parallel with the decode of the other ranges, so the range adds
+one 2:1 level to the end of the read path. The read data is still registered
+in the setup cycle and a read takes no wait state.
 
 TAP master
 ----------
@@ -198,7 +228,8 @@ State           Outputs                                                Leaves wh
                                                                        ``i_clk_released`` without
                                                                        ``i_clk_taken``
 ``SETTLE``      ``o_run``                                              fail path settled and log idle,
-                                                                       egress idle in stream mode, or abort
+                                                                       egress idle in stream mode without
+                                                                       compare, or abort
 ``CLEAR``       ``o_clear``, ``o_egress_clear``                        sequencer and fail path acknowledge,
                                                                        and in the central-compute build
                                                                        egress and ingress are idle
@@ -237,6 +268,8 @@ one cycle after any configuration write of either master.
 * ``SHIFT_DIV`` or ``CHAN_MODE`` is 3, in every mode.
 * The mode is stream in the camera build or tester in the central-compute
   build.
+* ``CTRL.COMPARE`` is set in a mode other than stream. This covers a restart,
+  which runs in LBIST mode only.
 * LBIST or tester mode with ``PATTERN_COUNT`` of 0.
 * Tester mode with ``WINDOW_MIN`` of ``W`` or less.
 * A restart with ``CTRL.MODE`` other than LBIST, or with ``SNAP_SELECT`` at or
@@ -338,8 +371,10 @@ A normal session ends in the order below.
 2. The clock controller reports its release. ``STATUS.CLOCKS`` falls.
 3. The fail path reports settled: in LBIST mode every active partition has
    its golden result, every record has reached the core side and the log is
-   idle. In stream mode the egress is idle as well. The golden results are
-   sampled here.
+   idle. In a compare session the settled flag also covers the compare state
+   of every partition. In stream mode without compare the egress is idle as
+   well. The golden results and, in a compare session, the compare results
+   are sampled here.
 4. ``o_clear`` and ``o_egress_clear`` rise and the session stops accepting
    packets. The fail path drains into the log, which counts every record
    that reaches it during the clear step as lost. After a normal end the
@@ -356,7 +391,31 @@ A normal session ends in the order below.
 they hold the values of the previous session, except ``STATUS.DONE``, which
 an accepted start clears. An accepted start also clears the fail log, and an
 accepted restart keeps it. ``RESULT`` holds pass and fail bits only after an
-LBIST session that was not aborted.
+LBIST session or a compare session that was not aborted.
+
+The results of a session that ends normally are given below.
+
+================= ================================= ==============================
+Session           ``STATUS.RESULT``                 ``RESULT``
+================= ================================= ==============================
+LBIST             ``PASS`` when every active        Golden pass and fail bits of
+                  partition matches, else ``FAIL``  the active partitions
+Compare           ``PASS`` when no active partition ``found`` clear and set of the
+                  has ``found`` set, else ``FAIL``  active partitions
+Stream, tester    ``COMPLETE``                      Zero
+================= ================================= ==============================
+
+The compare results are written in step 3, from ``i_cmp_status`` of the
+active partitions and zero for the others, and an accepted start or restart
+clears them. They can therefore be read during the clear step of a compare
+session, before ``STATUS.RESULT`` changes. An abort that arrives in the clear
+step, after they were written, clears them again in the cycle in which
+``STATUS.BUSY`` falls, so they read zero after every aborted session. The
+clear step then resets the compare state of the collector. The assertions of
+``wjr_lbist_ctrl`` check that the results are sampled only in ``SETTLE`` with
+the fail path settled and the log idle, that they change only at one of the
+three events above, that they are zero outside a compare session, and that a
+compare session never ends as ``COMPLETE``.
 
 Fail Path
 =========
@@ -461,11 +520,17 @@ Verification
 ``make test-ctrl`` builds the testbench ``wjr_ctrl_tb`` in both builds and in
 the reduced central-compute build, and runs it from a random initial state
 with assertions on. The reduced build runs the register tests (reset values,
-access rules, weight table and TAP access) only, because the session tests
-place failures on partitions above 1. The testbench holds the modules above
+access rules, weight table and TAP access) and the compare tests only,
+because the other session tests place failures on partitions above 1. The
+compare tests run there too, so that the offsets of partitions the build
+lacks are read after a compare session. The testbench holds the modules above
 with behavioural stand-ins for the clock controller (including its late-clock
 reports), the sequencer, the stream port, the safety manager and a TAP
-register master, written from the interfaces of those units. The register
+register master, written from the interfaces of those units. The compare
+side of the collector is a stand-in as well: it holds the settled flag low
+and drives random compare state while the run lasts and for a programmed
+number of cycles after its end, and then drives a planned state with the
+flag high, so a result sampled too early reads wrong. The register
 expectations come from a map model of the Interface Specification in the
 testbench, and the ``WEIGHT`` expectations from a model of its merge and
 reserved-code rules. The tests are listed below.
@@ -474,7 +539,8 @@ reserved-code rules. The tests are listed below.
 Test                    Checks
 ======================= =======================================================
 reset values            Every mapped address after reset, wait cycles, every
-                        unmapped and unaligned address with ``PSLVERR``
+                        unmapped and unaligned address with ``PSLVERR``,
+                        ``CMP_STATUS`` in the camera build
 access rules            Every RW field written and read back, no aliasing,
                         RO and partial writes refused and without effect
 weight table            ``WEIGHT_ENABLE`` with its strobe rule, a reserved
@@ -533,6 +599,27 @@ restart                 Refusal by the snapshot count, run held for the
 aborts at each step     Grant revoked during the hand-over, mid-run and in
                         the clear step, stream end waiting for the egress
 random                  40 sessions of random kind and timing
+compare bit             ``CTRL.COMPARE`` read back and on ``cfg.compare``,
+                        reserved bits (central-compute build)
+compare pass, fail      Random active partitions, collector settling 300
+                        cycles after the release, egress busy through the
+                        clear step: ``STATUS.RESULT``, ``RESULT`` and every
+                        ``CMP_STATUS`` word against the model, the planned
+                        state of an inactive partition not shown
+compare refused         Compare in LBIST and functional mode and a restart
+                        refused, the results kept
+compare locked, abort   Results cleared by the start, ``RESULT`` of the last
+                        session kept while busy, ``CTRL.COMPARE`` locked,
+                        abort in the run and in the clear step after the
+                        results were written, protocol error 10
+stream after compare    A stream and an LBIST session clear the results
+compare random          16 compare sessions with random partitions, plans,
+                        settle and clear delays, ended normally or by an
+                        abort at a random time
+compare core reset      ``CMP_STATUS`` read in the first cycle after a core
+                        reset reads zero
+compare bit reserved    ``CTRL.COMPARE`` reads zero in the camera build, and a
+                        start with it written is accepted
 ======================= =======================================================
 
 Monitors in the testbench check on every cycle that the request rises only

@@ -56,6 +56,7 @@
 #define WJR_SNAP_DATA              0x400u
 #define WJR_FAIL_DATA              0x500u
 #define WJR_WEIGHT(p, w)           (0x600u + 16u * (uint32_t)(p) + 4u * (uint32_t)(w))
+#define WJR_CMP_STATUS(p, w)       (0x680u + 16u * (uint32_t)(p) + 4u * (uint32_t)(w)) /* central-compute build only */
 
 #define WJR_NUM_PARTITIONS_MAX     8u
 #define WJR_NUM_SEEDS              16u
@@ -66,6 +67,7 @@
 #define WJR_FAIL_LOG_RECORDS       64u
 #define WJR_WEIGHT_GROUPS_MAX      32u
 #define WJR_WEIGHT_WORDS           4u
+#define WJR_CMP_STATUS_WORDS       4u
 
 /* ============================================================================
  * Fields
@@ -84,6 +86,7 @@
 /* CTRL */
 #define WJR_CTRL_MODE_SHIFT        0u
 #define WJR_CTRL_MODE_MASK         0x00000003u
+#define WJR_CTRL_COMPARE           0x00000004u   /* central-compute build only */
 
 /* CMD */
 #define WJR_CMD_START              0x00000001u
@@ -209,6 +212,13 @@
 #define WJR_CKPT_PART_SHIFT        8u
 #define WJR_CKPT_PART_MASK         0x00000700u
 
+/* CMP_STATUS words, word w of partition p at WJR_CMP_STATUS(p, w) */
+#define WJR_CMP_PATTERN            0u
+#define WJR_CMP_STEP_FOUND         1u
+#define WJR_CMP_COUNT              2u
+#define WJR_CMP_STEP_MASK          0x000000FFu
+#define WJR_CMP_FOUND              0x80000000u
+
 /* SNAP_DATA, global part and part of partition p */
 #define WJR_SNAP_PATTERN           0x00u
 #define WJR_SNAP_POINTERS          0x04u
@@ -288,17 +298,21 @@ enum wjr_cause {
 
 enum wjr_fail_kind {
   WJR_FAIL_KIND_CHECKPOINT = 1,
-  WJR_FAIL_KIND_GOLDEN     = 2
+  WJR_FAIL_KIND_GOLDEN     = 2,
+  WJR_FAIL_KIND_COMPARE    = 3
 };
 
 enum wjr_proto_code {
-  WJR_PROTO_TYPE       = 1,
-  WJR_PROTO_PARTITION  = 2,
-  WJR_PROTO_INDEX      = 3,
-  WJR_PROTO_BEATS      = 4,
-  WJR_PROTO_TLAST      = 5,
-  WJR_PROTO_AFTER_LAST = 6,
-  WJR_PROTO_END_COUNT  = 7
+  WJR_PROTO_TYPE         = 1,
+  WJR_PROTO_PARTITION    = 2,
+  WJR_PROTO_INDEX        = 3,
+  WJR_PROTO_BEATS        = 4,
+  WJR_PROTO_TLAST        = 5,
+  WJR_PROTO_AFTER_LAST   = 6,
+  WJR_PROTO_END_COUNT    = 7,
+  WJR_PROTO_UNLOAD_MODE  = 8,
+  WJR_PROTO_UNLOAD_ORDER = 9,
+  WJR_PROTO_STRICT_ORDER = 10
 };
 
 #endif /* WJR_LBIST_REGS_H */

@@ -8,68 +8,71 @@ module wjr_lbist_ctrl
 #(
   parameter bit CAMERA = 1'b0
 ) (
-  input  logic                                 i_clk,
-  input  logic                                 i_rst_n,
+  input  logic                                     i_clk,
+  input  logic                                     i_rst_n,
   // Register file, of whose configuration only the session fields are used
   /* verilator lint_off UNUSEDSIGNAL */
-  input  cfg_t                                 i_cfg,
+  input  cfg_t                                     i_cfg,
   /* verilator lint_on UNUSEDSIGNAL */
-  input  logic                                 i_cmd_start,
-  input  logic                                 i_cmd_abort,
-  input  logic                                 i_cmd_restart,
-  output logic                                 o_busy,
-  output status_t                              o_status,
-  output logic    [  NUM_PARTITIONS-1:0]       o_result_pass,
-  output logic    [  NUM_PARTITIONS-1:0]       o_result_fail,
-  output logic    [  NUM_PARTITIONS-1:0][63:0] o_misr,
-  output logic    [      NUM_ERRORS-1:0]       o_error_set,
-  output logic                                 o_event_done,
+  input  logic                                     i_cmd_start,
+  input  logic                                     i_cmd_abort,
+  input  logic                                     i_cmd_restart,
+  output logic                                     o_busy,
+  output status_t                                  o_status,
+  output logic        [  NUM_PARTITIONS-1:0]       o_result_pass,
+  output logic        [  NUM_PARTITIONS-1:0]       o_result_fail,
+  output logic        [  NUM_PARTITIONS-1:0][63:0] o_misr,
+  output logic        [      NUM_ERRORS-1:0]       o_error_set,
+  output logic                                     o_event_done,
   // Safety manager
-  output logic                                 o_sm_req,
-  input  logic                                 i_sm_gnt,
-  output logic                                 o_sm_done,
-  output logic                                 o_sm_pass,
+  output logic                                     o_sm_req,
+  input  logic                                     i_sm_gnt,
+  output logic                                     o_sm_done,
+  output logic                                     o_sm_pass,
   // Clock controller
-  output logic                                 o_clk_take,
-  input  logic                                 i_clk_taken,
-  output logic                                 o_abort,
-  input  logic                                 i_clk_released,
-  input  logic                                 i_func_reset,
-  input  logic                                 i_take_late,
-  input  logic                                 i_return_late,
-  input  logic                                 i_capture_late,
-  output logic                                 o_tester_sel,
+  output logic                                     o_clk_take,
+  input  logic                                     i_clk_taken,
+  output logic                                     o_abort,
+  input  logic                                     i_clk_released,
+  input  logic                                     i_func_reset,
+  input  logic                                     i_take_late,
+  input  logic                                     i_return_late,
+  input  logic                                     i_capture_late,
+  output logic                                     o_tester_sel,
   // Sequencer
-  output logic                                 o_run,
-  input  logic                                 i_run_done,
-  output logic                                 o_restart,
-  output logic                                 o_clear,
-  input  logic                                 i_clear_ack,
+  output logic                                     o_run,
+  input  logic                                     i_run_done,
+  output logic                                     o_restart,
+  output logic                                     o_clear,
+  input  logic                                     i_clear_ack,
   // Snapshot store
-  input  logic    [SNAP_COUNT_WIDTH-1:0]       i_snap_count,
-  input  logic                                 i_restart_ready,
+  input  logic        [SNAP_COUNT_WIDTH-1:0]       i_snap_count,
+  input  logic                                     i_restart_ready,
   // Stream port
-  output logic                                 o_session_open,
-  input  logic                                 i_end_of_set,
-  input  logic                                 i_proto_error,
-  input  logic                                 i_stray,
-  input  logic                                 i_egress_idle,
-  input  logic                                 i_ingress_idle,
-  output logic                                 o_stream_abort,
-  output logic                                 o_egress_clear,
+  output logic                                     o_session_open,
+  input  logic                                     i_end_of_set,
+  input  logic                                     i_proto_error,
+  input  logic                                     i_stray,
+  input  logic                                     i_egress_idle,
+  input  logic                                     i_ingress_idle,
+  output logic                                     o_stream_abort,
+  output logic                                     o_egress_clear,
   // Tester session
-  input  logic                                 i_capture_miss,
-  input  logic                                 i_tap_reset,
-  input  logic                                 i_tester_clk_lost,
+  input  logic                                     i_capture_miss,
+  input  logic                                     i_tap_reset,
+  input  logic                                     i_tester_clk_lost,
   // Fail path
-  input  logic                                 i_fail_settled,
-  input  logic    [  NUM_PARTITIONS-1:0]       i_golden_pass,
-  input  logic    [  NUM_PARTITIONS-1:0]       i_golden_fail,
-  input  logic                                 i_fail_log_idle,
-  input  logic                                 i_fail_clear_ack,
-  output logic                                 o_log_clear,
+  input  logic                                     i_fail_settled,
+  input  logic        [  NUM_PARTITIONS-1:0]       i_golden_pass,
+  input  logic        [  NUM_PARTITIONS-1:0]       i_golden_fail,
+  input  logic                                     i_fail_log_idle,
+  input  logic                                     i_fail_clear_ack,
+  output logic                                     o_log_clear,
+  // Compare results, static while the fail path reads settled
+  input  cmp_status_t [  NUM_PARTITIONS-1:0]       i_cmp_status,
+  output cmp_status_t [  NUM_PARTITIONS-1:0]       o_cmp_status,
   // Signatures, static once the clear step is acknowledged
-  input  logic    [  NUM_PARTITIONS-1:0][63:0] i_misr
+  input  logic        [  NUM_PARTITIONS-1:0][63:0] i_misr
 );
 
   localparam int unsigned RELEASE_MIN = 3;
@@ -113,93 +116,99 @@ module wjr_lbist_ctrl
   // ==========================================================================
   // Session state
   // ==========================================================================
-  state_e                                state_r;
-  state_e                                state_nxt;
-  mode_e                                 mode_r;
-  mode_e                                 mode_nxt;
-  logic                                  restart_r;
-  logic                                  restart_nxt;
-  logic                                  ended_r;
-  logic                                  ended_nxt;
-  result_e                               end_result_r;
-  result_e                               end_result_nxt;
-  cause_e                                end_cause_r;
-  cause_e                                end_cause_nxt;
-  logic                                  granted_r;
-  logic                                  granted_nxt;
-  logic                                  eos_seen_r;
-  logic                                  eos_seen_nxt;
-  logic    [RELEASE_CNT_WIDTH-1:0]       release_count_r;
-  logic    [RELEASE_CNT_WIDTH-1:0]       release_count_nxt;
-  logic    [  CHECK_CNT_WIDTH-1:0]       check_count_r;
-  logic    [  CHECK_CNT_WIDTH-1:0]       check_count_nxt;
-  logic                                  accept;
-  logic                                  tester_sel_r;
+  state_e                                    state_r;
+  state_e                                    state_nxt;
+  mode_e                                     mode_r;
+  mode_e                                     mode_nxt;
+  logic                                      restart_r;
+  logic                                      restart_nxt;
+  logic                                      ended_r;
+  logic                                      ended_nxt;
+  result_e                                   end_result_r;
+  result_e                                   end_result_nxt;
+  cause_e                                    end_cause_r;
+  cause_e                                    end_cause_nxt;
+  logic                                      granted_r;
+  logic                                      granted_nxt;
+  logic                                      eos_seen_r;
+  logic                                      eos_seen_nxt;
+  logic                                      compare_r;
+  logic                                      compare_nxt;
+  logic        [RELEASE_CNT_WIDTH-1:0]       release_count_r;
+  logic        [RELEASE_CNT_WIDTH-1:0]       release_count_nxt;
+  logic        [  CHECK_CNT_WIDTH-1:0]       check_count_r;
+  logic        [  CHECK_CNT_WIDTH-1:0]       check_count_nxt;
+  logic                                      accept;
+  logic                                      tester_sel_r;
 
   // Handshake and unit controls
-  logic                                  req_r;
-  logic                                  req_nxt;
-  logic                                  requested_r;
-  logic                                  done_r;
-  logic                                  done_nxt;
-  logic                                  pass_r;
-  logic                                  pass_nxt;
-  logic                                  clk_take_r;
-  logic                                  clk_take_nxt;
-  logic                                  run_r;
-  logic                                  run_nxt;
-  logic                                  clear_r;
-  logic                                  clear_nxt;
-  logic                                  session_open_r;
-  logic                                  session_open_nxt;
-  logic                                  abort_r;
-  logic                                  abort_nxt;
-  logic                                  stream_abort_r;
-  logic                                  stream_abort_nxt;
-  logic                                  log_clear_nxt;
-  logic    [       NUM_ERRORS-1:0]       error_set_nxt;
-  logic                                  event_done_nxt;
+  logic                                      req_r;
+  logic                                      req_nxt;
+  logic                                      requested_r;
+  logic                                      done_r;
+  logic                                      done_nxt;
+  logic                                      pass_r;
+  logic                                      pass_nxt;
+  logic                                      clk_take_r;
+  logic                                      clk_take_nxt;
+  logic                                      run_r;
+  logic                                      run_nxt;
+  logic                                      clear_r;
+  logic                                      clear_nxt;
+  logic                                      session_open_r;
+  logic                                      session_open_nxt;
+  logic                                      abort_r;
+  logic                                      abort_nxt;
+  logic                                      stream_abort_r;
+  logic                                      stream_abort_nxt;
+  logic                                      log_clear_nxt;
+  logic        [       NUM_ERRORS-1:0]       error_set_nxt;
+  logic                                      event_done_nxt;
 
   // Status and results
-  logic                                  clocks_r;
-  logic                                  clocks_nxt;
-  logic                                  status_done_r;
-  logic                                  status_done_nxt;
-  result_e                               status_result_r;
-  result_e                               status_result_nxt;
-  cause_e                                status_cause_r;
-  cause_e                                status_cause_nxt;
-  logic    [   NUM_PARTITIONS-1:0]       result_pass_r;
-  logic    [   NUM_PARTITIONS-1:0]       result_pass_nxt;
-  logic    [   NUM_PARTITIONS-1:0]       result_fail_r;
-  logic    [   NUM_PARTITIONS-1:0]       result_fail_nxt;
-  logic    [   NUM_PARTITIONS-1:0]       golden_pass_r;
-  logic    [   NUM_PARTITIONS-1:0]       golden_fail_r;
-  logic                                  all_pass_r;
-  logic                                  golden_sample;
-  logic                                  misr_sample;
-  logic    [   NUM_PARTITIONS-1:0][63:0] misr_r;
+  logic                                      clocks_r;
+  logic                                      clocks_nxt;
+  logic                                      status_done_r;
+  logic                                      status_done_nxt;
+  result_e                                   status_result_r;
+  result_e                                   status_result_nxt;
+  cause_e                                    status_cause_r;
+  cause_e                                    status_cause_nxt;
+  logic        [   NUM_PARTITIONS-1:0]       result_pass_r;
+  logic        [   NUM_PARTITIONS-1:0]       result_pass_nxt;
+  logic        [   NUM_PARTITIONS-1:0]       result_fail_r;
+  logic        [   NUM_PARTITIONS-1:0]       result_fail_nxt;
+  logic        [   NUM_PARTITIONS-1:0]       golden_pass_r;
+  logic        [   NUM_PARTITIONS-1:0]       golden_fail_r;
+  logic                                      all_pass_r;
+  logic                                      golden_sample;
+  logic                                      misr_sample;
+  logic        [   NUM_PARTITIONS-1:0][63:0] misr_r;
+  logic                                      cmp_sample;
+  logic                                      session_end;
+  logic        [   NUM_PARTITIONS-1:0]       cmp_fail;
+  cmp_status_t [   NUM_PARTITIONS-1:0]       cmp_status_r;
 
   // Timers
-  logic                                  gto_load;
-  logic                                  gto_step;
-  logic                                  gto_expire;
-  logic                                  wd_start;
-  logic                                  wd_keep;
-  logic                                  wd_expire;
+  logic                                      gto_load;
+  logic                                      gto_step;
+  logic                                      gto_expire;
+  logic                                      wd_start;
+  logic                                      wd_keep;
+  logic                                      wd_expire;
 
   // ==========================================================================
   // Abort causes
   // ==========================================================================
-  logic                                  lbist;
-  logic                                  stream;
-  logic                                  tester;
-  logic                                  live;
-  logic                                  clocks_phase;
-  logic                                  abort_hit;
-  cause_e                                abort_cause;
-  logic    [       NUM_ERRORS-1:0]       cause_errors;
-  logic                                  start_cmd;
+  logic                                      lbist;
+  logic                                      stream;
+  logic                                      tester;
+  logic                                      live;
+  logic                                      clocks_phase;
+  logic                                      abort_hit;
+  cause_e                                    abort_cause;
+  logic        [       NUM_ERRORS-1:0]       cause_errors;
+  logic                                      start_cmd;
 
   assign lbist        = (mode_r == MODE_LBIST);
   assign stream       = (mode_r == MODE_STREAM);
@@ -250,6 +259,7 @@ module wjr_lbist_ctrl
     end_cause_nxt                 = end_cause_r;
     granted_nxt                   = granted_r;
     eos_seen_nxt                  = eos_seen_r;
+    compare_nxt                   = compare_r;
     release_count_nxt             = release_count_r;
     check_count_nxt               = check_count_r;
     accept                        = 1'b0;
@@ -272,6 +282,7 @@ module wjr_lbist_ctrl
     event_done_nxt                = 1'b0;
     error_set_nxt                 = '0;
     golden_sample                 = 1'b0;
+    session_end                   = 1'b0;
     misr_sample                   = 1'b0;
     gto_load                      = 1'b0;
     gto_step                      = 1'b0;
@@ -419,7 +430,7 @@ module wjr_lbist_ctrl
           stream_abort_nxt = stream;
           session_open_nxt = 1'b0;
           state_nxt        = S_CLEAR;
-        end else if (i_fail_settled && i_fail_log_idle && (!stream || i_egress_idle)) begin
+        end else if (i_fail_settled && i_fail_log_idle && (!stream || compare_r || i_egress_idle)) begin
           golden_sample = 1'b1;
           state_nxt     = S_CLEAR;
         end
@@ -468,6 +479,7 @@ module wjr_lbist_ctrl
       end_cause_nxt   = CAUSE_NONE;
       granted_nxt     = 1'b0;
       eos_seen_nxt    = 1'b0;
+      compare_nxt     = ~CAMERA & i_cfg.compare & (i_cfg.mode == MODE_STREAM);
       status_done_nxt = 1'b0;
       // A restart keeps the fail log of the runs before it
       log_clear_nxt   = ~restart_nxt;
@@ -511,6 +523,7 @@ module wjr_lbist_ctrl
 
     // Status update when the session has fully ended
     if ((state_r != S_IDLE) && (state_r != S_CHECK) && (state_nxt == S_IDLE)) begin
+      session_end     = 1'b1;
       status_done_nxt = 1'b1;
       event_done_nxt  = 1'b1;
       result_pass_nxt = '0;
@@ -523,6 +536,11 @@ module wjr_lbist_ctrl
         status_cause_nxt  = CAUSE_NONE;
         result_pass_nxt   = golden_pass_r;
         result_fail_nxt   = golden_fail_r;
+      end else if (compare_r) begin
+        status_result_nxt = (|cmp_fail) ? RESULT_FAIL : RESULT_PASS;
+        status_cause_nxt  = CAUSE_NONE;
+        result_pass_nxt   = i_cfg.part_en & ~cmp_fail;
+        result_fail_nxt   = cmp_fail;
       end else begin
         status_result_nxt = result_e'(RESULT_CODE_COMPLETE);
         status_cause_nxt  = CAUSE_NONE;
@@ -543,6 +561,7 @@ module wjr_lbist_ctrl
       end_cause_r     <= CAUSE_NONE;
       granted_r       <= 1'b0;
       eos_seen_r      <= 1'b0;
+      compare_r       <= 1'b0;
       release_count_r <= '0;
       check_count_r   <= '0;
       tester_sel_r    <= 1'b0;
@@ -566,6 +585,7 @@ module wjr_lbist_ctrl
       golden_fail_r   <= '0;
       all_pass_r      <= 1'b0;
       misr_r          <= '0;
+      cmp_status_r    <= '0;
     end else begin
       state_r <= state_nxt;
       mode_r <= mode_nxt;
@@ -575,6 +595,7 @@ module wjr_lbist_ctrl
       end_cause_r <= end_cause_nxt;
       granted_r <= granted_nxt;
       eos_seen_r <= eos_seen_nxt;
+      compare_r <= compare_nxt;
       release_count_r <= release_count_nxt;
       check_count_r <= check_count_nxt;
       tester_sel_r    <= (mode_nxt == MODE_TESTER)
@@ -610,6 +631,25 @@ module wjr_lbist_ctrl
       if (misr_sample) begin
         misr_r <= i_misr;
       end
+
+      // Compare results: written when the result is formed, before the
+      // clear step empties the collector. An abort that comes after that,
+      // in the clear step, leaves them zero like any other abort.
+      if (accept || (session_end && ended_nxt)) begin
+        cmp_status_r <= '0;
+      end else if (cmp_sample) begin
+        for (int unsigned p = 0; p < NUM_PARTITIONS; p++) begin
+          cmp_status_r[p] <= i_cfg.part_en[p] ? i_cmp_status[p] : '0;
+        end
+      end
+    end
+  end
+
+  assign cmp_sample = golden_sample & compare_r;
+
+  always_comb begin
+    for (int unsigned p = 0; p < NUM_PARTITIONS; p++) begin
+      cmp_fail[p] = cmp_status_r[p].found;
     end
   end
 
@@ -646,6 +686,7 @@ module wjr_lbist_ctrl
   assign o_result_pass   = result_pass_r;
   assign o_result_fail   = result_fail_r;
   assign o_misr          = misr_r;
+  assign o_cmp_status    = cmp_status_r;
   assign o_error_set     = error_set_nxt;
   assign o_event_done    = event_done_nxt;
   assign o_sm_req        = req_r;
@@ -715,6 +756,37 @@ module wjr_lbist_ctrl
   // An aborted session never reports pass
   a_abort_never_pass :
   assert property (@(posedge i_clk) disable iff (check_off) ended_r |-> !o_sm_pass);
+
+  // A compare session reads its results only once the fail path has settled
+  a_compare_settled :
+  assert property (@(posedge i_clk) disable iff (check_off)
+    cmp_sample |-> i_fail_settled && i_fail_log_idle && compare_r && (state_r == S_SETTLE));
+
+  // Compare results change only when formed, at an accepted start, or at the
+  // end of a session that was aborted
+  a_compare_written :
+  assert property (@(posedge i_clk) disable iff (check_off) !$stable(
+      cmp_status_r
+  ) |-> $past(
+      cmp_sample || accept || (session_end && ended_nxt)
+  ));
+
+  // Only a compare session has compare results
+  a_compare_only :
+  assert property (@(posedge i_clk) disable iff (check_off) !compare_r |-> cmp_status_r == '0);
+
+  // A compare session never ends as COMPLETE
+  a_compare_result :
+  assert property (@(posedge i_clk) disable iff (check_off) $rose(
+      status_done_r
+  ) && compare_r |-> status_result_r != RESULT_COMPLETE);
+
+  // An aborted compare session has no compare results
+  a_compare_abort :
+  assert property (@(posedge i_clk) disable iff (check_off) $rose(
+      status_done_r
+  ) && (status_result_r == RESULT_INCOMPLETE) |-> cmp_status_r == '0 && o_result_pass == '0 &&
+      o_result_fail == '0);
 
   // The outcome is fixed once reported
   a_status_on_idle :

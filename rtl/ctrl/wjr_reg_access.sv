@@ -111,6 +111,9 @@ module wjr_reg_access
           end else if (in_range(addr, ADDR_MISR, STRIDE_DWORD * MAP_PARTITIONS)) begin
             result.hit       = 1'b1;
             result.read_only = 1'b1;
+          end else if (in_range(addr, ADDR_CMP_STATUS, STRIDE_ENTRY * MAP_PARTITIONS)) begin
+            result.hit       = ~CAMERA;
+            result.read_only = 1'b1;
           end else if (in_range(addr, ADDR_SNAP_DATA, SNAP_DATA_BYTES)) begin
             result.hit         = 1'b1;
             result.read_only   = 1'b1;

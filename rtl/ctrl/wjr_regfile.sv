@@ -8,62 +8,63 @@ module wjr_regfile
 #(
   parameter bit CAMERA = 1'b0
 ) (
-  input  logic                                    i_clk,
-  input  logic                                    i_rst_n,
+  input  logic                                        i_clk,
+  input  logic                                        i_rst_n,
   // APB4 slave
-  input  logic                                    i_apb_psel,
-  input  logic                                    i_apb_penable,
-  input  logic                                    i_apb_pwrite,
-  input  logic    [     APB_ADDR_WIDTH-1:0]       i_apb_paddr,
-  input  logic    [     APB_DATA_WIDTH-1:0]       i_apb_pwdata,
-  input  logic    [   APB_DATA_WIDTH/8-1:0]       i_apb_pstrb,
-  input  logic    [                    2:0]       i_apb_pprot,
-  output logic    [     APB_DATA_WIDTH-1:0]       o_apb_prdata,
-  output logic                                    o_apb_pready,
-  output logic                                    o_apb_pslverr,
+  input  logic                                        i_apb_psel,
+  input  logic                                        i_apb_penable,
+  input  logic                                        i_apb_pwrite,
+  input  logic        [     APB_ADDR_WIDTH-1:0]       i_apb_paddr,
+  input  logic        [     APB_DATA_WIDTH-1:0]       i_apb_pwdata,
+  input  logic        [   APB_DATA_WIDTH/8-1:0]       i_apb_pstrb,
+  input  logic        [                    2:0]       i_apb_pprot,
+  output logic        [     APB_DATA_WIDTH-1:0]       o_apb_prdata,
+  output logic                                        o_apb_pready,
+  output logic                                        o_apb_pslverr,
   // TAP register access, core domain
-  input  logic                                    i_tap_req,
-  input  logic                                    i_tap_write,
-  input  logic    [     APB_ADDR_WIDTH-1:0]       i_tap_addr,
-  input  logic    [     APB_DATA_WIDTH-1:0]       i_tap_wdata,
-  output logic                                    o_tap_ack,
-  output logic    [     APB_DATA_WIDTH-1:0]       o_tap_rdata,
-  output logic                                    o_tap_err,
+  input  logic                                        i_tap_req,
+  input  logic                                        i_tap_write,
+  input  logic        [     APB_ADDR_WIDTH-1:0]       i_tap_addr,
+  input  logic        [     APB_DATA_WIDTH-1:0]       i_tap_wdata,
+  output logic                                        o_tap_ack,
+  output logic        [     APB_DATA_WIDTH-1:0]       o_tap_rdata,
+  output logic                                        o_tap_err,
   // Configuration and commands
-  output cfg_t                                    o_cfg,
-  output logic                                    o_cmd_start,
-  output logic                                    o_cmd_abort,
-  output logic                                    o_cmd_restart,
+  output cfg_t                                        o_cfg,
+  output logic                                        o_cmd_start,
+  output logic                                        o_cmd_abort,
+  output logic                                        o_cmd_restart,
   // Session status
-  input  logic                                    i_busy,
-  input  status_t                                 i_status,
-  input  logic    [      PATTERN_WIDTH-1:0]       i_pattern_index,
-  input  logic    [     NUM_PARTITIONS-1:0]       i_result_pass,
-  input  logic    [     NUM_PARTITIONS-1:0]       i_result_fail,
-  input  logic    [     NUM_PARTITIONS-1:0][63:0] i_misr,
+  input  logic                                        i_busy,
+  input  status_t                                     i_status,
+  input  logic        [      PATTERN_WIDTH-1:0]       i_pattern_index,
+  input  logic        [     NUM_PARTITIONS-1:0]       i_result_pass,
+  input  logic        [     NUM_PARTITIONS-1:0]       i_result_fail,
+  input  logic        [     NUM_PARTITIONS-1:0][63:0] i_misr,
+  input  cmp_status_t [     NUM_PARTITIONS-1:0]       i_cmp_status,
   // Stream port counters and protocol error
-  input  logic                                    i_proto_error,
-  input  logic    [   PROTO_CODE_WIDTH-1:0]       i_proto_code,
-  input  logic    [                    2:0]       i_proto_part,
-  input  logic    [PROTO_HEADERS_WIDTH-1:0]       i_proto_headers,
-  input  logic    [                   31:0]       i_ingress_dropped,
-  input  logic    [                   31:0]       i_egress_discarded,
+  input  logic                                        i_proto_error,
+  input  logic        [   PROTO_CODE_WIDTH-1:0]       i_proto_code,
+  input  logic        [                    2:0]       i_proto_part,
+  input  logic        [PROTO_HEADERS_WIDTH-1:0]       i_proto_headers,
+  input  logic        [                   31:0]       i_ingress_dropped,
+  input  logic        [                   31:0]       i_egress_discarded,
   // Fail log
-  input  logic    [   FAIL_COUNT_WIDTH-1:0]       i_fail_count,
-  input  logic    [                   31:0]       i_fail_lost,
-  output logic                                    o_fail_rd_en,
-  output logic    [    FAIL_ADDR_WIDTH-1:0]       o_fail_rd_addr,
-  input  logic    [    FAIL_WORD_WIDTH-1:0]       i_fail_rd_data,
+  input  logic        [   FAIL_COUNT_WIDTH-1:0]       i_fail_count,
+  input  logic        [                   31:0]       i_fail_lost,
+  output logic                                        o_fail_rd_en,
+  output logic        [    FAIL_ADDR_WIDTH-1:0]       o_fail_rd_addr,
+  input  logic        [    FAIL_WORD_WIDTH-1:0]       i_fail_rd_data,
   // Snapshots and capture statistics
-  input  logic    [                   31:0]       i_snap_status,
-  output logic                                    o_snap_rd_en,
-  output logic    [    SNAP_WORD_WIDTH-1:0]       o_snap_rd_addr,
-  input  logic    [     APB_DATA_WIDTH-1:0]       i_snap_rd_data,
-  input  logic    [                   31:0]       i_capture_stats,
+  input  logic        [                   31:0]       i_snap_status,
+  output logic                                        o_snap_rd_en,
+  output logic        [    SNAP_WORD_WIDTH-1:0]       o_snap_rd_addr,
+  input  logic        [     APB_DATA_WIDTH-1:0]       i_snap_rd_data,
+  input  logic        [                   31:0]       i_capture_stats,
   // Errors, events and interrupt
-  input  logic    [         NUM_ERRORS-1:0]       i_error_set,
-  input  logic    [         NUM_EVENTS-1:0]       i_event_set,
-  output logic                                    o_irq
+  input  logic        [         NUM_ERRORS-1:0]       i_error_set,
+  input  logic        [         NUM_EVENTS-1:0]       i_event_set,
+  output logic                                        o_irq
 );
 
   typedef logic [APB_DATA_WIDTH-1:0] word_t;
@@ -176,7 +177,13 @@ module wjr_regfile
       cfg_r <= '0;
     end else if (wr_fire) begin
       unique case (wr_addr)
-        ADDR_CTRL:              cfg_r.mode <= mode_e'(wr_data[1:0]);
+        ADDR_CTRL: begin
+          cfg_r.mode <= mode_e'(wr_data[CTRL_MODE_LSB+:2]);
+          // Reserved in the camera build, which has no stream session
+          if (!CAMERA) begin
+            cfg_r.compare <= wr_data[CTRL_COMPARE_BIT];
+          end
+        end
         ADDR_PART_ENABLE:       cfg_r.part_en <= wr_data[NUM_PARTITIONS-1:0];
         ADDR_SHIFT_CFG: begin
           cfg_r.shift_div <= shift_div_e'(wr_data[SHIFT_DIV_LSB+:2]);
@@ -363,6 +370,8 @@ module wjr_regfile
   logic        [                63:0] golden_word;
   logic        [                63:0] misr_word;
   logic        [PART_INDEX_WIDTH-1:0] weight_part;
+  logic        [PART_INDEX_WIDTH-1:0] cmp_part;
+  cmp_status_t                        cmp_entry;
 
   assign part_index  = rd_addr[2+:PART_INDEX_WIDTH];
   assign seed_index  = rd_addr[3+:ENTRY_WIDTH];
@@ -370,6 +379,7 @@ module wjr_regfile
   assign entry_word  = rd_addr[3:2];
   assign dword_high  = rd_addr[2];
   assign weight_part = rd_addr[4+:PART_INDEX_WIDTH];
+  assign cmp_part    = rd_addr[4+:PART_INDEX_WIDTH];
   assign mask_entry  = cfg_r.mask_table[entry_index];
   assign ckpt_entry  = cfg_r.checkpoint[entry_index];
 
@@ -383,6 +393,14 @@ module wjr_regfile
     weight_rdata = '0;
     if (int'(weight_part) < NUM_PARTITIONS) begin
       weight_rdata = weight_stored[weight_part[PART_WIDTH-1:0]][entry_word];
+    end
+  end
+
+  // Compare results of the partitions the build has
+  always_comb begin
+    cmp_entry = '0;
+    if (int'(cmp_part) < NUM_PARTITIONS) begin
+      cmp_entry = i_cmp_status[cmp_part[PART_WIDTH-1:0]];
     end
   end
 
@@ -400,7 +418,10 @@ module wjr_regfile
     unique case (rd_addr)
       ADDR_ID:                reg_rdata = ID_VALUE;
       ADDR_BUILD:             reg_rdata = BUILD_VALUE;
-      ADDR_CTRL:              reg_rdata = word_t'(cfg_r.mode);
+      ADDR_CTRL: begin
+        reg_rdata[CTRL_MODE_LSB+:2] = cfg_r.mode;
+        reg_rdata[CTRL_COMPARE_BIT] = cfg_r.compare;
+      end
       ADDR_STATUS: begin
         reg_rdata[STATUS_BUSY_BIT]      = i_busy;
         reg_rdata[STATUS_CLOCKS_BIT]    = i_status.clocks;
@@ -501,6 +522,16 @@ module wjr_regfile
           endcase
         end else if (in_range(rd_addr, ADDR_WEIGHT, STRIDE_ENTRY * MAP_PARTITIONS)) begin
           reg_rdata = weight_rdata;
+        end else if (in_range(rd_addr, ADDR_CMP_STATUS, STRIDE_ENTRY * MAP_PARTITIONS)) begin
+          unique case (entry_word)
+            2'(CMP_WORD_PATTERN): reg_rdata = cmp_entry.pattern;
+            2'(CMP_WORD_STEP): begin
+              reg_rdata[CMP_STEP_LSB+:STEP_WIDTH] = cmp_entry.step;
+              reg_rdata[CMP_FOUND_BIT]            = cmp_entry.found;
+            end
+            2'(CMP_WORD_COUNT):   reg_rdata = cmp_entry.count;
+            default:              reg_rdata = '0;
+          endcase
         end
       end
     endcase
@@ -558,6 +589,12 @@ module wjr_regfile
   // No stored weight code is reserved
   a_weight_legal :
   assert property (@(posedge i_clk) disable iff (check_off) weight_table_legal(cfg_r.weight));
+
+  // CTRL.COMPARE is reserved in the camera build
+  if (CAMERA) begin : g_compare_reserved
+    a_compare_reserved :
+    assert property (@(posedge i_clk) disable iff (check_off) !cfg_r.compare);
+  end
 
   // Commands only from a write to CMD
   a_cmd_write :

@@ -82,6 +82,7 @@ module wjr_start_check
                      | (i_cfg.chan_mode == chan_mode_e'(2'd3))
                      | ((i_cfg.mode == MODE_STREAM) & CAMERA)
                      | ((i_cfg.mode == MODE_TESTER) & ~CAMERA)
+                     | (i_cfg.compare & (i_cfg.mode != MODE_STREAM))
                      | ((i_cfg.mode == MODE_TESTER) & (i_cfg.window_min <= i_cfg.warmup))
                      | (((i_cfg.mode == MODE_LBIST) | (i_cfg.mode == MODE_TESTER))
                         & (i_cfg.pattern_count == '0));
@@ -106,6 +107,14 @@ module wjr_start_check
     .i_rst_n(i_rst_n),
     .o_off  (check_off)
   );
+
+  // Compare only in a stream session
+  a_compare_stream :
+  assert property (@(posedge i_clk) disable iff (check_off) !o_config_bad |-> !$past(
+      i_cfg.compare
+  ) || $past(
+      i_cfg.mode
+  ) == MODE_STREAM);
 
   // A restart is only valid in LBIST mode
   a_restart_lbist :

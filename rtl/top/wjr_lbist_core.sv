@@ -99,6 +99,9 @@ module wjr_lbist_core
   output logic       [    NUM_TESTER_PINS-1:0][   DESKEW_WIDTH-1:0] o_deskew
 );
 
+  // Compare results of every partition
+  typedef cmp_status_t [NUM_PARTITIONS-1:0] cmp_part_t;
+
   // ==========================================================================
   // Clocks and resets
   // ==========================================================================
@@ -162,6 +165,11 @@ module wjr_lbist_core
   logic      [                31:0]                    fail_lost;
   logic                                                event_fail;
   logic                                                fail_overflow;
+  logic      [  NUM_PARTITIONS-1:0]                    cmp_valid;
+  logic      [  NUM_PARTITIONS-1:0][COMPACT_WIDTH-1:0] cmp_diff;
+  logic      [  NUM_PARTITIONS-1:0]                    cmp_fail_unused;
+  cmp_part_t                                           cmp_status;
+  cmp_part_t                                           cmp_status_core;
 
   // ==========================================================================
   // Sequencer to slices
@@ -309,6 +317,7 @@ module wjr_lbist_core
     .i_result_pass     (result_pass),
     .i_result_fail     (result_fail),
     .i_misr            (misr_core),
+    .i_cmp_status      (cmp_status_core),
     .i_proto_error     (i_proto_error),
     .i_proto_code      (i_proto_code),
     .i_proto_part      (i_proto_part),
@@ -386,6 +395,8 @@ module wjr_lbist_core
     .i_fail_log_idle  (log_idle),
     .i_fail_clear_ack (fail_clear_ack),
     .o_log_clear      (log_clear),
+    .i_cmp_status     (cmp_status),
+    .o_cmp_status     (cmp_status_core),
     .i_misr           (misr)
   );
 
@@ -516,7 +527,11 @@ module wjr_lbist_core
       .i_expected         (cfg.golden[part]),
       .o_compare_valid    (compare_valid[part]),
       .o_compare_match    (compare_match[part]),
-      .o_compare_signature(compare_signature[part])
+      .o_compare_signature(compare_signature[part]),
+      .i_cmp_en           (cmp_en[part]),
+      .i_cmp_expected     (cmp_expected[part]),
+      .o_cmp_valid        (cmp_valid[part]),
+      .o_cmp_diff         (cmp_diff[part])
     );
   end
 
@@ -592,8 +607,15 @@ module wjr_lbist_core
     .i_ckpt_pattern  (ckpt_pattern),
     .i_ckpt_step     (ckpt_step),
     .i_ckpt_signature(ckpt_signature),
+    .i_compare       (cfg.compare),
+    .i_unload_index  (unload_index),
+    .i_obs_step      (obs_step),
+    .i_cmp_valid     (cmp_valid),
+    .i_cmp_diff      (cmp_diff),
     .o_golden_pass   (golden_pass),
     .o_golden_fail   (golden_fail),
+    .o_cmp_status    (cmp_status),
+    .o_cmp_fail      (cmp_fail_unused),
     .o_settled       (fail_settled),
     .i_clear         (session_clear),
     .o_clear_ack     (fail_clear_ack),

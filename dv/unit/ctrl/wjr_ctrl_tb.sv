@@ -61,111 +61,122 @@ module wjr_ctrl_tb;
   // ==========================================================================
   // Design under test and stand-ins
   // ==========================================================================
-  logic                                   psel = 1'b0;
-  logic                                   penable = 1'b0;
-  logic                                   pwrite = 1'b0;
-  logic      [                11:0]       paddr = '0;
-  logic      [                31:0]       pwdata = '0;
-  logic      [                 3:0]       pstrb = '0;
-  logic      [                 2:0]       pprot = '0;
-  logic      [                31:0]       prdata;
-  logic                                   pready;
-  logic                                   pslverr;
+  logic                                     psel = 1'b0;
+  logic                                     penable = 1'b0;
+  logic                                     pwrite = 1'b0;
+  logic        [                11:0]       paddr = '0;
+  logic        [                31:0]       pwdata = '0;
+  logic        [                 3:0]       pstrb = '0;
+  logic        [                 2:0]       pprot = '0;
+  logic        [                31:0]       prdata;
+  logic                                     pready;
+  logic                                     pslverr;
 
-  cfg_t                                   cfg;
-  logic                                   cmd_start;
-  logic                                   cmd_abort;
-  logic                                   cmd_restart;
-  logic                                   busy;
-  status_t                                status;
-  logic      [              NP-1:0]       result_pass;
-  logic      [              NP-1:0]       result_fail;
-  logic      [              NP-1:0][63:0] misr_core;
-  logic      [      NUM_ERRORS-1:0]       ctrl_error_set;
-  logic      [      NUM_ERRORS-1:0]       error_set;
-  logic                                   event_done;
-  logic                                   irq;
+  cfg_t                                     cfg;
+  logic                                     cmd_start;
+  logic                                     cmd_abort;
+  logic                                     cmd_restart;
+  logic                                     busy;
+  status_t                                  status;
+  logic        [              NP-1:0]       result_pass;
+  logic        [              NP-1:0]       result_fail;
+  logic        [              NP-1:0][63:0] misr_core;
+  logic        [      NUM_ERRORS-1:0]       ctrl_error_set;
+  logic        [      NUM_ERRORS-1:0]       error_set;
+  logic                                     event_done;
+  logic                                     irq;
 
-  logic                                   sm_req;
-  logic                                   sm_gnt;
-  logic                                   sm_done;
-  logic                                   sm_pass;
-  logic                                   clk_take;
-  logic                                   clk_taken;
-  logic                                   clk_abort;
-  logic                                   clk_released;
-  logic                                   func_reset = 1'b0;
-  logic                                   func_reset_aligned = 1'b0;
-  bit                                     func_reset_with_abort = 1'b0;
-  logic                                   run;
-  logic                                   run_done;
-  logic                                   restart;
-  logic                                   clear;
-  logic                                   seq_clear_ack;
-  logic                                   session_open;
-  logic                                   end_of_set;
-  logic                                   proto_error;
-  logic      [                 3:0]       proto_code;
-  logic      [                 2:0]       proto_part;
-  logic      [                15:0]       proto_headers;
-  logic                                   stray;
-  logic                                   egress_idle;
-  logic                                   ingress_idle;
-  logic                                   stream_abort;
-  logic                                   egress_clear;
-  logic                                   capture_miss = 1'b0;
-  logic                                   tap_reset = 1'b0;
-  logic                                   tester_clk_lost = 1'b0;
-  logic                                   stray_tb = 1'b0;
-  logic                                   take_late;
-  logic                                   return_late;
-  logic                                   tester_sel;
-  logic      [SNAP_COUNT_WIDTH-1:0]       snap_count = '0;
-  logic                                   restart_ready = 1'b1;
+  logic                                     sm_req;
+  logic                                     sm_gnt;
+  logic                                     sm_done;
+  logic                                     sm_pass;
+  logic                                     clk_take;
+  logic                                     clk_taken;
+  logic                                     clk_abort;
+  logic                                     clk_released;
+  logic                                     func_reset = 1'b0;
+  logic                                     func_reset_aligned = 1'b0;
+  bit                                       func_reset_with_abort = 1'b0;
+  logic                                     run;
+  logic                                     run_done;
+  logic                                     restart;
+  logic                                     clear;
+  logic                                     seq_clear_ack;
+  logic                                     session_open;
+  logic                                     end_of_set;
+  logic                                     proto_error;
+  logic        [                 3:0]       proto_code;
+  logic        [                 2:0]       proto_part;
+  logic        [                15:0]       proto_headers;
+  logic                                     stray;
+  logic                                     egress_idle;
+  logic                                     ingress_idle;
+  logic                                     stream_abort;
+  logic                                     egress_clear;
+  logic                                     capture_miss = 1'b0;
+  logic                                     tap_reset = 1'b0;
+  logic                                     tester_clk_lost = 1'b0;
+  logic                                     stray_tb = 1'b0;
+  logic                                     take_late;
+  logic                                     return_late;
+  logic                                     tester_sel;
+  logic        [SNAP_COUNT_WIDTH-1:0]       snap_count = '0;
+  logic                                     restart_ready = 1'b1;
 
   // TAP register master
-  logic                                   tap_req = 1'b0;
-  logic                                   tap_write = 1'b0;
-  logic      [                11:0]       tap_addr = '0;
-  logic      [                31:0]       tap_wdata = '0;
-  logic                                   tap_ack;
-  logic      [                31:0]       tap_rdata;
-  logic                                   tap_err;
+  logic                                     tap_req = 1'b0;
+  logic                                     tap_write = 1'b0;
+  logic        [                11:0]       tap_addr = '0;
+  logic        [                31:0]       tap_wdata = '0;
+  logic                                     tap_ack;
+  logic        [                31:0]       tap_rdata;
+  logic                                     tap_err;
 
-  logic                                   fail_settled;
-  logic      [              NP-1:0]       golden_pass;
-  logic      [              NP-1:0]       golden_fail;
-  logic                                   fail_log_idle;
-  logic                                   fail_clear_ack;
-  logic                                   log_clear;
-  logic      [              NP-1:0]       compare_valid;
-  logic      [              NP-1:0]       compare_match;
-  logic      [              NP-1:0][63:0] misr_shift;
-  logic      [              NP-1:0]       ckpt_valid = '0;
-  logic      [              NP-1:0]       ckpt_match = '0;
-  logic      [              NP-1:0][31:0] ckpt_pattern = '0;
-  logic      [              NP-1:0][ 7:0] ckpt_step = '0;
-  logic      [              NP-1:0][63:0] ckpt_signature = '0;
-  logic                                   rec_valid;
-  logic                                   rec_ready;
-  logic                                   log_stall = 1'b0;
-  fail_rec_t                              rec_data;
-  logic                                   fail_rd_en;
-  logic      [ FAIL_ADDR_WIDTH-1:0]       fail_rd_addr;
-  logic      [                63:0]       fail_rd_data;
-  logic      [FAIL_COUNT_WIDTH-1:0]       fail_count;
-  logic      [                31:0]       fail_lost;
-  logic                                   fail_event;
-  logic                                   fail_overflow;
-  logic                                   snap_rd_en;
-  logic      [ SNAP_WORD_WIDTH-1:0]       snap_rd_addr;
+  logic                                     fail_settled;
+  logic        [              NP-1:0]       golden_pass;
+  logic        [              NP-1:0]       golden_fail;
+  logic                                     fail_log_idle;
+  logic                                     fail_clear_ack;
+  logic                                     log_clear;
+  logic        [              NP-1:0]       compare_valid;
+  logic        [              NP-1:0]       compare_match;
+  logic        [              NP-1:0][63:0] misr_shift;
+  logic        [              NP-1:0]       ckpt_valid = '0;
+  logic        [              NP-1:0]       ckpt_match = '0;
+  logic        [              NP-1:0][31:0] ckpt_pattern = '0;
+  logic        [              NP-1:0][ 7:0] ckpt_step = '0;
+  logic        [              NP-1:0][63:0] ckpt_signature = '0;
+  logic        [              NP-1:0]       cmp_valid = '0;
+  logic        [              NP-1:0][ 7:0] cmp_diff = '0;
+  logic        [                31:0]       cmp_index = '0;
+  logic        [ SHIFT_CNT_WIDTH-1:0]       cmp_step = '0;
+  cmp_status_t [              NP-1:0]       cmp_status;
+  logic        [              NP-1:0]       cmp_fail;
+  logic                                     rec_valid;
+  logic                                     rec_ready;
+  logic                                     log_stall = 1'b0;
+  fail_rec_t                                rec_data;
+  logic                                     fail_rd_en;
+  logic        [ FAIL_ADDR_WIDTH-1:0]       fail_rd_addr;
+  logic        [                63:0]       fail_rd_data;
+  logic        [FAIL_COUNT_WIDTH-1:0]       fail_count;
+  logic        [                31:0]       fail_lost;
+  logic                                     fail_event;
+  logic                                     fail_overflow;
+  logic                                     snap_rd_en;
+  logic        [ SNAP_WORD_WIDTH-1:0]       snap_rd_addr;
+
+  // Compare results: stand-in collector to session control to registers
+  cmp_status_t [              NP-1:0]       cmp_stand;
+  cmp_status_t [              NP-1:0]       cmp_core;
+  logic                                     cmp_settled = 1'b1;
 
   // Pass-through status values
-  logic      [                31:0]       pattern_index_tb = 32'h0000_1234;
-  logic      [                31:0]       ingress_dropped_tb = 32'h0BAD_BEA7;
-  logic      [                31:0]       egress_discarded_tb = 32'h0000_0D15;
-  logic      [                31:0]       snap_status_tb = 32'h8000_0003;
-  logic      [                31:0]       capture_stats_tb = 32'h0000_0010;
+  logic        [                31:0]       pattern_index_tb = 32'h0000_1234;
+  logic        [                31:0]       ingress_dropped_tb = 32'h0BAD_BEA7;
+  logic        [                31:0]       egress_discarded_tb = 32'h0000_0D15;
+  logic        [                31:0]       snap_status_tb = 32'h8000_0003;
+  logic        [                31:0]       capture_stats_tb = 32'h0000_0010;
 
   assign error_set = ctrl_error_set | (NUM_ERRORS'(fail_overflow) << ERR_FAIL_OVERFLOW);
 
@@ -201,6 +212,7 @@ module wjr_ctrl_tb;
     .i_result_pass     (result_pass),
     .i_result_fail     (result_fail),
     .i_misr            (misr_core),
+    .i_cmp_status      (cmp_core),
     .i_proto_error     (proto_error),
     .i_proto_code      (proto_code),
     .i_proto_part      (proto_part),
@@ -269,12 +281,14 @@ module wjr_ctrl_tb;
     .i_capture_miss   (capture_miss),
     .i_tap_reset      (tap_reset),
     .i_tester_clk_lost(tester_clk_lost),
-    .i_fail_settled   (fail_settled),
+    .i_fail_settled   (fail_settled & cmp_settled),
     .i_golden_pass    (golden_pass),
     .i_golden_fail    (golden_fail),
     .i_fail_log_idle  (fail_log_idle),
     .i_fail_clear_ack (fail_clear_ack),
     .o_log_clear      (log_clear),
+    .i_cmp_status     (cmp_stand),
+    .o_cmp_status     (cmp_core),
     .i_misr           (misr_shift)
   );
 
@@ -295,8 +309,15 @@ module wjr_ctrl_tb;
     .i_ckpt_pattern  (ckpt_pattern),
     .i_ckpt_step     (ckpt_step),
     .i_ckpt_signature(ckpt_signature),
+    .i_compare       (cfg.compare),
+    .i_unload_index  (cmp_index),
+    .i_obs_step      (cmp_step),
+    .i_cmp_valid     (cmp_valid),
+    .i_cmp_diff      (cmp_diff),
     .o_golden_pass   (golden_pass),
     .o_golden_fail   (golden_fail),
+    .o_cmp_status    (cmp_status),
+    .o_cmp_fail      (cmp_fail),
     .o_settled       (fail_settled),
     .i_clear         (clear),
     .o_clear_ack     (fail_clear_ack),
@@ -322,6 +343,44 @@ module wjr_ctrl_tb;
     .o_event_fail(fail_event),
     .o_overflow  (fail_overflow)
   );
+
+  // Compare side of the collector, core domain. The compare state moves
+  // while the run lasts and for cmp_settle_delay cycles after its end, with
+  // settled low, and then holds the plan with settled high. The clear step
+  // empties it.
+  cmp_status_t [NP-1:0] cmp_plan = '0;
+  int unsigned          cmp_settle_delay = 0;
+  int unsigned          cmp_wait = 0;
+
+  function automatic cmp_status_t random_cmp_status();
+    cmp_status_t value;
+    value.found   = 1'($urandom);
+    value.pattern = $urandom;
+    value.step    = 8'($urandom);
+    value.count   = $urandom;
+    return value;
+  endfunction
+
+  always @(posedge core_clk) begin
+    if (!core_rst_n) begin
+      cmp_stand   <= '0;
+      cmp_settled <= 1'b1;
+      cmp_wait    <= 0;
+    end else if (clear) begin
+      cmp_stand   <= '0;
+      cmp_settled <= 1'b1;
+    end else if (run && (!run_done || cmp_wait > 0)) begin
+      for (int p = 0; p < NP; p++) cmp_stand[p] <= random_cmp_status();
+      cmp_settled <= 1'b0;
+      if (!run_done) cmp_wait <= cmp_settle_delay;
+      else cmp_wait <= cmp_wait - 1;
+    end else if (run) begin
+      cmp_stand   <= cmp_plan;
+      cmp_settled <= 1'b1;
+    end else begin
+      cmp_settled <= 1'b1;
+    end
+  end
 
   wjr_ctrl_tb_clk u_clk (
     .i_clk         (core_clk),
@@ -621,8 +680,8 @@ module wjr_ctrl_tb;
     bit exp_err;
     exp_err = weight_model_write(addr, data, strb, locked);
     wr_expect(addr, data, strb, exp_err);
-    rd_check(addr, weight_expected(addr), $sformatf("WEIGHT after data 0x%08h strobe %04b", data,
-             strb));
+    rd_check(addr, weight_expected(addr), $sformatf(
+             "WEIGHT after data 0x%08h strobe %04b", data, strb));
   endtask
 
   // ==========================================================================
@@ -641,9 +700,9 @@ module wjr_ctrl_tb;
   endfunction
 
   function automatic logic [31:0] weight_bits(input logic [11:0] addr);
-    int unsigned part = (int'(addr) - 'h600) / 16;
-    int unsigned word = (int'(addr) % 16) / 4;
-    logic [31:0] bits = '0;
+    int unsigned        part = (int'(addr) - 'h600) / 16;
+    int unsigned        word = (int'(addr) % 16) / 4;
+    logic        [31:0] bits = '0;
     for (int unsigned i = 0; i < 10; i++) begin
       if (weight_field_stored(part, 10 * word + i)) bits[3*i+:3] = 3'b111;
     end
@@ -651,9 +710,9 @@ module wjr_ctrl_tb;
   endfunction
 
   function automatic logic [31:0] weight_expected(input logic [11:0] addr);
-    int unsigned part = (int'(addr) - 'h600) / 16;
-    int unsigned word = (int'(addr) % 16) / 4;
-    logic [31:0] value = '0;
+    int unsigned        part = (int'(addr) - 'h600) / 16;
+    int unsigned        word = (int'(addr) % 16) / 4;
+    logic        [31:0] value = '0;
     for (int unsigned i = 0; i < 10; i++) begin
       if (weight_field_stored(part, 10 * word + i)) value[3*i+:3] = weight_model[part][10*word+i];
     end
@@ -665,11 +724,11 @@ module wjr_ctrl_tb;
   // stored fields of the merged word.
   function automatic bit weight_model_write(input logic [11:0] addr, input logic [31:0] data,
                                             input logic [3:0] strb, input bit locked);
-    int unsigned part = (int'(addr) - 'h600) / 16;
-    int unsigned word = (int'(addr) % 16) / 4;
-    logic [31:0] old = weight_expected(addr);
-    logic [31:0] merged;
-    bit          refused = locked;
+    int unsigned        part = (int'(addr) - 'h600) / 16;
+    int unsigned        word = (int'(addr) % 16) / 4;
+    logic        [31:0] old = weight_expected(addr);
+    logic        [31:0] merged;
+    bit                 refused = locked;
     for (int unsigned b = 0; b < 32; b++) merged[b] = strb[b/8] ? data[b] : old[b];
     for (int unsigned i = 0; i < 10; i++) begin
       if (weight_field_stored(part, 10 * word + i) && merged[3*i+:3] > 3'd4) refused = 1'b1;
@@ -740,7 +799,7 @@ module wjr_ctrl_tb;
     map.delete();
     map_add(12'h000, ACC_RO, 0, '0, 32'h574A_4C42, 0);
     map_add(12'h004, ACC_RO, 0, '0, build_value(), 0);
-    map_add(12'h008, ACC_RW, 1, 32'h0000_0003, '0, 0);
+    map_add(12'h008, ACC_RW, 1, CAMERA ? 32'h0000_0003 : 32'h0000_0007, '0, 0);
     map_add(12'h00C, ACC_WO, 0, '0, '0, 0);
     map_add(12'h010, ACC_RO, 0, '0, '0, 0);
     map_add(12'h014, ACC_W1C, 0, 32'h0000_FFFF, '0, 0);
@@ -794,7 +853,9 @@ module wjr_ctrl_tb;
     for (int a = 12'h600; a < 12'h680; a += 4) begin
       map_add(12'(a), ACC_RW, 1, weight_bits(12'(a)), '0, 0);
     end
-    for (int a = 12'h680; a < 12'h690; a += 4) map_add(12'(a), ACC_NONE, 0, '0, '0, 0);
+    for (int a = 12'h680; a < 12'h700; a += 4)
+    map_add(12'(a), CAMERA ? ACC_NONE : ACC_RO, 0, '0, '0, 0);
+    for (int a = 12'h700; a < 12'h710; a += 4) map_add(12'(a), ACC_NONE, 0, '0, '0, 0);
     map_add(12'h7FC, ACC_NONE, 0, '0, '0, 0);
     map_add(12'h800, ACC_NONE, 0, '0, '0, 0);
     map_add(12'hFFC, ACC_NONE, 0, '0, '0, 0);
@@ -1045,7 +1106,7 @@ module wjr_ctrl_tb;
     for (int a = 12'h600; a < 12'h680; a += 4) weight_wr(12'(a), random_weight_word(), 4'hF, 1'b0);
     for (int a = 12'h600; a < 12'h680; a += 4) begin
       for (int unsigned i = 0; i < 10; i++) begin
-        data        = random_weight_word();
+        data         = random_weight_word();
         data[3*i+:3] = 3'($urandom_range(5, 7));
         weight_wr(12'(a), data, 4'hF, 1'b0);
       end
@@ -1815,20 +1876,20 @@ module wjr_ctrl_tb;
   // Stored records must be the driven ones in order, skipping only lost ones
   task automatic check_stored(input burst_rec_t driven[$], input int unsigned stored,
                               input int unsigned first_kept);
-    logic [127:0] record;
-    int unsigned  next = 0;
+    logic        [127:0] record;
+    int unsigned         next = 0;
     for (int unsigned index = 0; index < stored; index++) begin
       read_record(index, record);
       if (record[5:4] == 2'd2) continue;
-      while (next < driven.size()
-             && record[63:0] != expected_record(driven[next].part, 1, driven[next].step,
-                                                 driven[next].pattern, '0)) begin
-        check(next >= first_kept, $sformatf("record of burst 0 partition %0d missing",
-                                            driven[next].part));
+      while (next < driven.size() && record[63:0] != expected_record(
+          driven[next].part, 1, driven[next].step, driven[next].pattern, '0
+      )) begin
+        check(next >= first_kept, $sformatf(
+              "record of burst 0 partition %0d missing", driven[next].part));
         next++;
       end
-      check(next < driven.size(), $sformatf("stored record %0d matches a driven mismatch in order",
-                                            index));
+      check(next < driven.size(), $sformatf(
+            "stored record %0d matches a driven mismatch in order", index));
       if (next < driven.size()) begin
         check_eq(record[127:64], driven[next].signature, $sformatf("record %0d signature", index));
         next++;
@@ -1837,13 +1898,13 @@ module wjr_ctrl_tb;
   endtask
 
   task automatic test_fail_burst();
-    burst_rec_t   driven [$];
-    logic  [31:0] count;
-    logic  [31:0] lost;
-    logic  [31:0] errors;
-    logic [NP-1:0] match;
-    int unsigned  golden_fails;
-    int unsigned  first_kept;
+    burst_rec_t           driven       [$];
+    logic        [  31:0] count;
+    logic        [  31:0] lost;
+    logic        [  31:0] errors;
+    logic        [NP-1:0] match;
+    int unsigned          golden_fails;
+    int unsigned          first_kept;
     test_name = "fail record bursts";
     clear_sticky();
 
@@ -2032,6 +2093,371 @@ module wjr_ctrl_tb;
     check_status(R_PASS, 4'd0);
     check_errors(16'h0);
     wr(ADDR_EVENT, 32'h3);
+  endtask
+
+  // ==========================================================================
+  // Expected-response compare
+  // ==========================================================================
+  // Compare result of each partition of the map as the registers must show
+  // it, built from the plan and the active partitions
+  cmp_status_t cmp_model               [8];
+  bit          egress_at_clear = 1'b0;
+  longint      t_cmp_settled = -1;
+  logic        cmp_settled_q = 1'b1;
+  logic        cmp_clear_q = 1'b0;
+
+  bit          abort_while_busy = 1'b0;
+
+  always @(posedge core_clk) begin
+    if (core_rst_n) begin
+      if (cmp_settled && !cmp_settled_q) t_cmp_settled = cyc;
+      if (cmd_abort) abort_while_busy = busy;
+      if (clear && !cmp_clear_q) egress_at_clear = !egress_idle;
+    end
+    cmp_settled_q = cmp_settled;
+    cmp_clear_q   = clear;
+  end
+
+  function automatic logic [31:0] ctrl_word(input mode_e mode, input bit compare);
+    return 32'(mode) | (32'(compare) << 2);
+  endfunction
+
+  // A plan for the active partitions as the collector would hold it, and
+  // random values for the others, which the registers must not show
+  task automatic cmp_make_plan(input logic [NP-1:0] part_en, input logic [NP-1:0] found);
+    for (int p = 0; p < NP; p++) begin
+      cmp_plan[p] = random_cmp_status();
+      if (part_en[p]) begin
+        cmp_plan[p].found = found[p];
+        if (!found[p]) cmp_plan[p] = '0;
+        else if ($urandom_range(0, 3) == 0) cmp_plan[p].count = '1;
+      end
+    end
+  endtask
+
+  task automatic cmp_model_clear();
+    for (int p = 0; p < 8; p++) cmp_model[p] = '0;
+  endtask
+
+  task automatic cmp_model_result(input logic [NP-1:0] part_en);
+    cmp_model_clear();
+    for (int p = 0; p < NP; p++) begin
+      if (part_en[p]) cmp_model[p] = cmp_plan[p];
+    end
+  endtask
+
+  task automatic check_cmp_status(input string what);
+    logic [31:0] exp;
+    for (int p = 0; p < 8; p++) begin
+      for (int w = 0; w < 4; w++) begin
+        unique case (w)
+          0:       exp = cmp_model[p].pattern;
+          1:       exp = 32'(cmp_model[p].step) | (32'(cmp_model[p].found) << 31);
+          2:       exp = cmp_model[p].count;
+          default: exp = '0;
+        endcase
+        rd_check(12'(12'h680 + 16 * p + 4 * w), exp, $sformatf(
+                 "%s, CMP_STATUS[%0d]+%0d", what, p, 4 * w));
+      end
+    end
+  endtask
+
+  function automatic logic [NP-1:0] cmp_fails(input logic [NP-1:0] part_en);
+    logic [NP-1:0] fails = '0;
+    for (int p = 0; p < NP; p++) fails[p] = part_en[p] & cmp_plan[p].found;
+    return fails;
+  endfunction
+
+  function automatic logic [31:0] cmp_result_word(input logic [NP-1:0] part_en);
+    return 32'(part_en & ~cmp_fails(part_en)) | (32'(cmp_fails(part_en)) << 8);
+  endfunction
+
+  // Result of a compare session that ended normally
+  task automatic check_cmp_result(input logic [NP-1:0] part_en, input string what);
+    check_status(cmp_fails(part_en) != '0 ? R_FAIL : R_PASS, 4'd0);
+    rd_check(ADDR_RESULT, cmp_result_word(part_en), {what, ", RESULT"});
+    cmp_model_result(part_en);
+    check_cmp_status(what);
+  endtask
+
+  task automatic run_compare(input logic [NP-1:0] part_en, input logic [NP-1:0] found,
+                             input int unsigned settle, input int unsigned egress);
+    cmp_make_plan(part_en, found);
+    cmp_settle_delay = settle;
+    wr(ADDR_PART_ENABLE, 32'(part_en));
+    wr(ADDR_CTRL, ctrl_word(MODE_STREAM, 1'b1));
+    wr(ADDR_CMD, 32'h1);
+    sessions++;
+    if (egress > 0) u_stream.set_egress_busy(egress);
+    u_stream.pulse_end_of_set();
+    wait_idle(30000);
+    cmp_settle_delay = 0;
+  endtask
+
+  task automatic test_compare();
+    logic [NP-1:0] part_en;
+    logic [NP-1:0] found;
+    logic [  31:0] data;
+    test_name = "compare bit";
+    clear_sticky();
+    cmp_model_clear();
+    check_cmp_status("after reset");
+    program_session(NP'('1), 0, 0, 0);
+    seq_plan(60, '1);
+
+    // CTRL.COMPARE reads back and reaches the configuration
+    wr(ADDR_CTRL, ctrl_word(MODE_STREAM, 1'b1));
+    rd_check(ADDR_CTRL, ctrl_word(MODE_STREAM, 1'b1), "CTRL with COMPARE");
+    check_eq(cfg.compare, 1'b1, "cfg.compare");
+    wr(ADDR_CTRL, 32'hFFFF_FFFA);
+    rd_check(ADDR_CTRL, 32'h0000_0002, "CTRL reserved bits");
+    check_eq(cfg.compare, 1'b0, "cfg.compare cleared");
+
+    // A pass: no mismatch in any active partition. The egress is never
+    // waited for and the end waits for the collector.
+    test_name = "compare pass";
+    part_en   = NP'($urandom) | NP'(1);
+    run_compare(part_en, '0, 300, 3000);
+    check(egress_at_clear, "clear step started with the egress still busy");
+    check(t_clear_rise > t_cmp_settled, $sformatf(
+          "clear (%0d) after the collector settled (%0d)", t_clear_rise, t_cmp_settled));
+    check(t_cmp_settled - t_released >= 250, "collector settled long after the release");
+    check_cmp_result(part_en, "compare pass");
+    check_errors(16'h0);
+
+    // A fail in some partitions, also an inactive one with a plan
+    test_name     = "compare fail";
+    part_en       = NP'('1);
+    part_en[NP-1] = 1'b0;
+    found         = NP'($urandom) | NP'(1);
+    run_compare(part_en, found, 40, 0);
+    check_cmp_result(part_en, "compare fail");
+    check_misr_registers();
+    check_errors(16'h0);
+
+    // Refused starts keep the results
+    test_name = "compare refused";
+    wr(ADDR_CTRL, ctrl_word(MODE_LBIST, 1'b1));
+    wr(ADDR_PATTERN_COUNT, 32'd10);
+    wr(ADDR_CMD, 32'h1);
+    wait_cycles(3);
+    check(!busy, "compare in LBIST mode refused");
+    check_errors(16'(1 << ERR_CONFIG));
+    wr(ADDR_CMD, 32'h4);
+    wait_cycles(3);
+    check(!busy, "restart with compare refused");
+    check_errors(16'(1 << ERR_CONFIG));
+    wr(ADDR_CTRL, ctrl_word(MODE_FUNCTIONAL, 1'b1));
+    wr(ADDR_CMD, 32'h1);
+    wait_cycles(3);
+    check(!busy, "compare in functional mode refused");
+    check_errors(16'(1 << ERR_START_REFUSED));
+    check_cmp_result(part_en, "after refused starts");
+
+    // Locked in a session
+    test_name = "compare locked";
+    wr(ADDR_CTRL, ctrl_word(MODE_STREAM, 1'b1));
+    seq_plan(3000, '1);
+    wr(ADDR_CMD, 32'h1);
+    sessions++;
+    wait_cycles(3);
+    check(busy, "compare session running");
+    cmp_model_clear();
+    check_cmp_status("cleared by the start");
+    rd_check(ADDR_RESULT, cmp_result_word(part_en), "RESULT of the previous session kept");
+    wr_expect(ADDR_CTRL, ctrl_word(MODE_STREAM, 1'b0), 4'hF, 1'b1);
+    rd_check(ADDR_CTRL, ctrl_word(MODE_STREAM, 1'b1), "locked CTRL.COMPARE unchanged");
+    check_errors(16'(1 << ERR_LOCKED_WRITE));
+
+    // Abort mid-run
+    test_name = "compare abort";
+    wr(ADDR_CMD, 32'h2);
+    wait_idle(3000);
+    check_status(R_INCOMPLETE, 4'(CAUSE_SW_ABORT));
+    rd_check(ADDR_RESULT, 32'h0, "RESULT after an aborted compare session");
+    check_cmp_status("after an abort");
+    check_errors(16'(1 << ERR_SW_ABORT));
+
+    // Abort in the clear step, once the results are written
+    test_name = "compare abort in the clear step";
+    seq_plan(60, '1);
+    found = NP'('1);
+    cmp_make_plan(part_en, found);
+    u_seq.clear_delay = 80;
+    wr(ADDR_CMD, 32'h1);
+    sessions++;
+    u_stream.pulse_end_of_set();
+    wait_state(7, 5000);
+    cmp_model_result(part_en);
+    check_cmp_status("written before the clear step");
+    wr(ADDR_CMD, 32'h2);
+    wait_idle(3000);
+    u_seq.clear_delay = 6;
+    check_status(R_INCOMPLETE, 4'(CAUSE_SW_ABORT));
+    rd_check(ADDR_RESULT, 32'h0, "RESULT after an abort in the clear step");
+    cmp_model_clear();
+    check_cmp_status("after an abort in the clear step");
+    check_errors(16'(1 << ERR_SW_ABORT));
+
+    // A protocol error aborts the same way
+    test_name = "compare protocol error";
+    run_compare(part_en, found, 0, 0);
+    check_cmp_result(part_en, "compare fail before the protocol error");
+    seq_plan(3000, '1);
+    wr(ADDR_CMD, 32'h1);
+    sessions++;
+    wait_state(4, 5000);
+    wait_cycles(20);
+    u_stream.pulse_proto_error(4'd10, 3'd1, 16'h0004);
+    wait_idle(3000);
+    check_status(R_INCOMPLETE, 4'(CAUSE_PROTOCOL));
+    rd_check(ADDR_PROTO_INFO, 32'h0004_010A, "PROTO_INFO of code 10");
+    rd_check(ADDR_RESULT, 32'h0, "RESULT after a protocol error");
+    cmp_model_clear();
+    check_cmp_status("after a protocol error");
+    check_errors(16'(1 << ERR_PROTOCOL));
+
+    // Sessions without compare clear the results and read as before
+    test_name = "stream after compare";
+    seq_plan(60, '1);
+    run_compare(part_en, found, 0, 0);
+    check_cmp_result(part_en, "compare fail before a stream session");
+    wr(ADDR_CTRL, ctrl_word(MODE_STREAM, 1'b0));
+    wr(ADDR_CMD, 32'h1);
+    sessions++;
+    u_stream.set_egress_busy(200);
+    u_stream.pulse_end_of_set();
+    wait_idle(5000);
+    check(!egress_at_clear, "stream clear step after the egress drained");
+    check_status(R_COMPLETE, 4'd0);
+    rd_check(ADDR_RESULT, 32'h0, "RESULT after a stream session");
+    cmp_model_clear();
+    check_cmp_status("after a stream session");
+    if (FULL_SIZE) begin
+      test_name = "LBIST after compare";
+      run_compare(part_en, found, 0, 0);
+      check_cmp_result(part_en, "compare fail before an LBIST session");
+      program_session(NP'('1), 10, 0, 0);
+      seq_plan(40, '1);
+      start_session(MODE_LBIST);
+      wait_idle(20000);
+      check_status(R_PASS, 4'd0);
+      cmp_model_clear();
+      check_cmp_status("after an LBIST session");
+    end
+    clear_sticky();
+    wr(ADDR_CTRL, 32'h0);
+  endtask
+
+  // Random compare sessions, ended normally or by an abort
+  task automatic test_compare_random();
+    logic        [NP-1:0] part_en;
+    logic        [NP-1:0] found;
+    int unsigned          kind;
+    program_session(NP'('1), 0, 0, 0);
+    for (int n = 0; n < 16; n++) begin
+      kind      = $urandom % 4;
+      test_name = $sformatf("compare random %0d kind %0d", n, kind);
+      clear_sticky();
+      part_en = NP'($urandom);
+      if (part_en == '0) part_en[0] = 1'b1;
+      wr(ADDR_PART_ENABLE, 32'(part_en));
+      found                = NP'($urandom) & NP'($urandom);
+      u_clk.release_delay  = 2 + $urandom % 20;
+      u_seq.clear_delay    = 2 + $urandom % 30;
+      u_stream.flush_delay = 1 + $urandom % 40;
+      seq_plan(10 + $urandom % 200, '1);
+      if (kind < 2) begin
+        run_compare(part_en, found, $urandom % 400, $urandom % 600);
+        check_cmp_result(part_en, test_name);
+      end else begin
+        cmp_make_plan(part_en, found);
+        cmp_settle_delay = $urandom % 400;
+        if (kind == 3) u_seq.run_cycles = 400;
+        wr(ADDR_CTRL, ctrl_word(MODE_STREAM, 1'b1));
+        wr(ADDR_CMD, 32'h1);
+        sessions++;
+        if (kind == 2) begin
+          // Abort in the run, while the session waits for the collector,
+          // in the clear step or after the end
+          u_stream.pulse_end_of_set();
+          wait_cycles(100 + $urandom % 900);
+        end else begin
+          wait_cycles($urandom % 300);
+        end
+        wr(ADDR_CMD, 32'h2);
+        wait_idle(30000);
+        cmp_settle_delay = 0;
+        if (!abort_while_busy) begin
+          check_cmp_result(part_en, test_name);
+        end else begin
+          check_status(R_INCOMPLETE, 4'(CAUSE_SW_ABORT));
+          rd_check(ADDR_RESULT, 32'h0, "RESULT after an abort");
+          cmp_model_clear();
+          check_cmp_status(test_name);
+        end
+      end
+    end
+    u_seq.clear_delay = 6;
+    clear_sticky();
+    wr(ADDR_CTRL, 32'h0);
+  endtask
+
+  // Camera build: CTRL.COMPARE is reserved
+  task automatic test_compare_camera();
+    test_name = "compare bit reserved";
+    clear_sticky();
+    wr(ADDR_CTRL, ctrl_word(MODE_LBIST, 1'b1));
+    rd_check(ADDR_CTRL, 32'(MODE_LBIST), "COMPARE reads zero");
+    check_eq(cfg.compare, 1'b0, "cfg.compare stays zero");
+    if (FULL_SIZE) begin
+      program_session(NP'('1), 10, 0, 0);
+      seq_plan(40, '1);
+      wr(ADDR_CMD, 32'h1);
+      sessions++;
+      wait_cycles(3);
+      check(busy, "start with the reserved bit written accepted");
+      wait_idle(20000);
+      check_status(R_PASS, 4'd0);
+    end
+    check_errors(16'h0);
+    wr(ADDR_EVENT, 32'h3);
+    wr(ADDR_CTRL, 32'h0);
+  endtask
+
+  // The results read zero in the first cycle after a core reset
+  task automatic test_compare_reset();
+    logic [NP-1:0] part_en;
+    test_name = "compare core reset";
+    clear_sticky();
+    program_session(NP'('1), 0, 0, 0);
+    seq_plan(40, '1);
+    part_en = NP'('1);
+    run_compare(part_en, NP'('1), 0, 0);
+    check_cmp_result(part_en, "compare fail before the reset");
+
+    @(negedge core_clk);
+    core_rst_n = 1'b0;
+    psel       = 1'b1;
+    penable    = 1'b0;
+    pwrite     = 1'b0;
+    paddr      = 12'h684;
+    repeat (8) @(negedge core_clk);
+    core_rst_n = 1'b1;
+    penable    = 1'b1;
+    @(negedge core_clk);
+    check(apb_complete, "CMP_STATUS read completes in the first cycle after reset");
+    check(!apb_err_s, "no error in the first cycle after reset");
+    check_eq(apb_rdata_s, 32'h0, "CMP_STATUS in the first cycle after reset");
+    psel         = 1'b0;
+    penable      = 1'b0;
+    apb_end_time = $realtime;
+    rd_check(ADDR_CTRL, 32'h0, "CTRL after reset");
+    check_eq(cfg.compare, 1'b0, "cfg.compare after reset");
+    cmp_model_clear();
+    check_cmp_status("after reset");
+    rd_check(ADDR_STATUS, 32'h0, "STATUS after reset");
+    wait_cycles(10);
   endtask
 
   task automatic test_camera();
@@ -2817,6 +3243,13 @@ module wjr_ctrl_tb;
     test_reset_values();
     test_access_rules();
     test_weight_table();
+    if (CAMERA) begin
+      test_compare_camera();
+    end else begin
+      test_compare();
+      test_compare_random();
+      test_compare_reset();
+    end
     if (FULL_SIZE) begin
       test_sticky_irq();
       test_start_checks();
