@@ -151,6 +151,8 @@ module wjr_fail_collect_tb;
   bit          monitor_on;
   bit          slow_sink;
 
+  int          fail_events;
+  int          overflows;
   int          total_records;
   int          total_lost;
   int          settled_checks;
@@ -166,7 +168,9 @@ module wjr_fail_collect_tb;
   int due;
 
   function automatic void reset_model();
-    due = 0;
+    due         = 0;
+    fail_events = 0;
+    overflows   = 0;
     driven.delete();
     seen.delete();
     none_sum = 0;
@@ -273,6 +277,11 @@ module wjr_fail_collect_tb;
       end
     end
     if (rst_s_n && !u_dut.wr_ready && u_dut.out_valid_r) fifo_full_cycles++;
+    if (rst_c_n && event_fail) fail_events++;
+    if (rst_c_n && overflow) overflows++;
+    if (rst_c_n && rst_s_n && (golden_pass != '0 || golden_fail != '0)) begin
+      fail("golden result outside an LBIST session");
+    end
 
     // A settled flag covers every mismatch sampled SETTLE_LAG before it
     while ((due < driven.size()) && (driven[due].at <= $realtime - SETTLE_LAG)) due++;
@@ -350,8 +359,16 @@ module wjr_fail_collect_tb;
       fail($sformatf("%s: FAIL_COUNT %0d + FAIL_LOST %0d, want %0d mismatches", label,
                      fail_count, fail_lost, driven.size()));
     end
-    if (stored != longint'((seen.size() < FAIL_LOG_RECORDS) ? seen.size() : FAIL_LOG_RECORDS)) begin
+    if (stored != ((seen.size() < int'(FAIL_LOG_RECORDS)) ? longint'(seen.size())
+                                                          : longint'(FAIL_LOG_RECORDS))) begin
       fail($sformatf("%s: %0d records stored of %0d received", label, stored, seen.size()));
+    end
+    if (!log_idle) fail({label, ": log busy after the session settled"});
+    if (fail_events != int'(stored)) begin
+      fail($sformatf("%s: %0d fail events for %0d stored records", label, fail_events, stored));
+    end
+    if ((overflows != 0) != (fail_lost != 0)) begin
+      fail($sformatf("%s: %0d overflow pulses with FAIL_LOST %0d", label, overflows, fail_lost));
     end
     for (int n = 0; n < int'(stored); n++) begin
       if ((n % 5 != 0) && (n != int'(stored) - 1)) continue;
@@ -455,7 +472,6 @@ module wjr_fail_collect_tb;
     logic [P-1:0]      valid;
     logic [P-1:0]      ckpt;
     int                steps;
-    int                lost_before;
     int                reset_at;
     bit                lossless;
 
