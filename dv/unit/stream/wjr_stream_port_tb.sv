@@ -62,6 +62,9 @@ module wjr_stream_port_tb;
   logic       [       PARTS-1:0]                      stim_pop = '0;
   logic       [       PARTS-1:0][   MAX_CHANNELS-1:0] stim_data;
   logic       [       PARTS-1:0]                      stim_ok;
+  logic       [       PARTS-1:0]                      pair_ok;
+  logic       [       PARTS-1:0]                      exp_pop = '0;
+  logic       [       PARTS-1:0][   MAX_CHANNELS-1:0] exp_data;
   logic       [       PARTS-1:0]                      next_ok;
   logic       [       PARTS-1:0]                      last_flag;
   logic       [       PARTS-1:0]                      resp_push = '0;
@@ -76,6 +79,7 @@ module wjr_stream_port_tb;
   logic       [WARMUP_WIDTH-1:0]                      warmup = '0;
   logic       [       PARTS-1:0][CHAIN_LEN_WIDTH-1:0] chain_len = '0;
   logic                                               session_open = 1'b0;
+  logic                                               compare = 1'b0;
   logic                                               abort = 1'b0;
   logic                                               egress_clear = 1'b0;
   logic                                               proto_error;
@@ -107,6 +111,9 @@ module wjr_stream_port_tb;
     .i_stim_pop         (stim_pop),
     .o_stim_data        (stim_data),
     .o_stim_ok          (stim_ok),
+    .o_pair_ok          (pair_ok),
+    .i_exp_pop          (exp_pop),
+    .o_exp_data         (exp_data),
     .o_next_ok          (next_ok),
     .o_last             (last_flag),
     .i_resp_push        (resp_push),
@@ -120,6 +127,7 @@ module wjr_stream_port_tb;
     .i_chan_mode        (chan_mode),
     .i_warmup           (warmup),
     .i_chain_len        (chain_len),
+    .i_compare          (compare),
     .i_session_open     (session_open),
     .i_abort            (abort),
     .i_egress_clear     (egress_clear),
@@ -155,6 +163,8 @@ module wjr_stream_port_tb;
   int     reset_cases = 0;
   int     abort_cases = 0;
   int     credit_cases = 0;
+  int     compare_cases = 0;
+  longint fifo_words_checked = 0;
 
   function automatic void fail(string message);
     errors++;
@@ -168,6 +178,7 @@ module wjr_stream_port_tb;
   // ==========================================================================
   typedef struct {
     bit [PARTS-1:0] pop;
+    bit [PARTS-1:0] exp;
     bit [PARTS-1:0] push;
     bit [PARTS-1:0] mask_pop;
     bit             last_advance;
@@ -181,11 +192,13 @@ module wjr_stream_port_tb;
   int                       cfg_len                [MAX_PARTS];
   bit           [PARTS-1:0] cfg_part_en;
   int                       cfg_big_len;
+  bit                       cfg_compare = 0;
 
   beat_s                    source_q               [        $];
   int                       source_total;
   longint                   burst_beats;
   byte unsigned             stim_q                 [    PARTS] [$];
+  byte unsigned             exp_q                  [    PARTS] [$];
   bit           [     31:0] mask_of                [    PARTS] [$];
   slot_s                    slots                  [        $];
 
@@ -429,18 +442,102 @@ module wjr_stream_port_tb;
   end
 
   // ==========================================================================
+  // Ingress FIFO write sides
+  // ==========================================================================
+  // Every word written into an ingress FIFO is the next one that the
+  // reference parser wrote for that partition
+  bit        fifo_check_on = 0;
+  bit [63:0] fifo_words_q      [PARTS][$];
+
+  always @(posedge core_clk) begin
+    if (fifo_check_on && core_rst_n) begin
+      for (int p = 0; p < PARTS; p++) begin
+        if (u_dut.u_ingress.o_fifo_valid[p]) begin
+          if (fifo_words_q[p].size() == 0) begin
+            fail($sformatf("extra ingress FIFO word p%0d %h", p, u_dut.u_ingress.o_fifo_data));
+          end else begin
+            bit [63:0] expected;
+            expected = fifo_words_q[p].pop_front();
+            if (u_dut.u_ingress.o_fifo_data != expected) begin
+              fail($sformatf(
+                   "ingress FIFO word p%0d %h expected %h", p, u_dut.u_ingress.o_fifo_data, expected
+                   ));
+            end
+            fifo_words_checked++;
+          end
+        end
+      end
+    end
+  end
+
+  // Expected words of the source about to be sent
+  function automatic proto_ref_s expect_fifo_words();
+    proto_ref_s reference;
+    beat_s      sent_copy [$];
+    sent_copy = source_q;
+    reference = proto_reference(sent_copy, MAX_PARTS'(cfg_part_en), PARTS, cfg_warmup, cfg_chans,
+                                cfg_len, cfg_compare);
+    for (int p = 0; p < PARTS; p++) fifo_words_q[p] = ref_fifo_words[p];
+    return reference;
+  endfunction
+
+  function automatic void check_fifo_words_done();
+    for (int p = 0; p < PARTS; p++) begin
+      if (fifo_words_q[p].size() != 0) begin
+        fail($sformatf("%0d ingress FIFO words of p%0d never written", fifo_words_q[p].size(), p));
+      end
+    end
+    fifo_check_on = 0;
+  endfunction
+
+  // ==========================================================================
   // Sequencer model
   // ==========================================================================
   // Plans the action of the next shift cycle from the channel interface
   // outputs of this cycle, as the contract allows, and checks every channel
   // cycle and mask that the action consumes.
-  bit consumer_run = 0;
-  bit check_last = 1;
+  bit     consumer_run = 0;
+  bit     check_last = 1;
+  int     mask_index       [PARTS];
+  longint exp_checked = 0;
+  longint pair_stalls = 0;
   int slot_pos = 0;
   int slot_stalls = 0;
 
   function automatic void account_current();
     for (int p = 0; p < PARTS; p++) begin
+      // Expected bits lead the stimulus of their advance in the stream
+      if (exp_pop[p]) begin
+        if (exp_q[p].size() == 0) begin
+          fail($sformatf("expected pop on partition %0d beyond the expected bits", p));
+        end else begin
+          byte unsigned expected;
+          expected = exp_q[p].pop_front();
+          if (exp_data[p] != expected) begin
+            fail($sformatf("expected bits p%0d got %0h expected %0h", p, exp_data[p], expected));
+          end
+          exp_checked++;
+        end
+      end
+
+      // A compare session frees its mask entries without responses
+      if (mask_pop[p] && cfg_compare) begin
+        if (mask_index[p] >= mask_of[p].size()) begin
+          fail($sformatf("mask pop on partition %0d beyond the patterns", p));
+        end else if (mask_head[p] != mask_of[p][mask_index[p]]) begin
+          fail($sformatf(
+               "mask p%0d pattern %0d got %h expected %h",
+               p,
+               mask_index[p],
+               mask_head[p],
+               mask_of[p][mask_index[p]]
+               ));
+        end else begin
+          masks_checked++;
+        end
+        mask_index[p]++;
+      end
+
       if (stim_pop[p]) begin
         byte unsigned expected;
         byte unsigned channel_mask;
@@ -501,6 +598,7 @@ module wjr_stream_port_tb;
   always @(posedge shift_clk) begin
     if (!shift_rst_n) begin
       stim_pop  <= '0;
+      exp_pop   <= '0;
       resp_push <= '0;
       mask_pop  <= '0;
     end else begin
@@ -509,13 +607,18 @@ module wjr_stream_port_tb;
       account_current();
 
       stim_pop  <= '0;
+      exp_pop   <= '0;
       resp_push <= '0;
       mask_pop  <= '0;
       if (consumer_run && slot_pos < slots.size()) begin
         slot    = slots[slot_pos];
         allowed = 1;
         for (int p = 0; p < PARTS; p++) begin
-          if (slot.pop[p] && !stim_ok[p]) allowed = 0;
+          if ((slot.pop[p] || slot.exp[p]) && !stim_ok[p]) allowed = 0;
+          if (slot.pop[p] && slot.exp[p] && !pair_ok[p]) begin
+            allowed = 0;
+            pair_stalls++;
+          end
           if (slot.push[p] && !resp_ok[p]) begin
             allowed = 0;
             resp_stalls++;
@@ -533,6 +636,7 @@ module wjr_stream_port_tb;
         end
         if (allowed) begin
           stim_pop  <= slot.pop;
+          exp_pop   <= slot.exp;
           resp_push <= slot.push;
           mask_pop  <= slot.mask_pop;
           for (int p = 0; p < PARTS; p++) begin
@@ -558,11 +662,13 @@ module wjr_stream_port_tb;
     slot_s             slot;
     active = cfg_part_en;
     slots.delete();
+    foreach (mask_index[p]) mask_index[p] = 0;
 
     // Session warm-up
     for (int t = 0; t < cfg_warmup; t++) begin
       slot = '{
           pop: active,
+          exp: '0,
           push: '0,
           mask_pop: '0,
           last_advance: 0,
@@ -580,6 +686,7 @@ module wjr_stream_port_tb;
       for (int i = 0; i < cfg_big_len; i++) begin
         slot = '{
             pop: '0,
+            exp: '0,
             push: '0,
             mask_pop: '0,
             last_advance: (i == cfg_big_len - 1) && (k < cfg_patterns),
@@ -589,7 +696,8 @@ module wjr_stream_port_tb;
         for (int p = 0; p < PARTS; p++) begin
           if (active[p]) begin
             slot.pop[p]      = (k < cfg_patterns) && (i >= cfg_big_len - cfg_len[p]);
-            slot.push[p]     = (k >= 1) && (i >= 1) && (i <= cfg_len[p]);
+            slot.exp[p]      = cfg_compare && (k >= 1) && (i < cfg_len[p]);
+            slot.push[p]     = !cfg_compare && (k >= 1) && (i >= 1) && (i <= cfg_len[p]);
             slot.mask_pop[p] = (k >= 1) && (i == cfg_len[p]);
           end
         end
@@ -601,11 +709,19 @@ module wjr_stream_port_tb;
       warm_here  = (k < cfg_patterns - 1) ? cfg_warmup : 0;
       window_len = 1 + ((warm_here > capture) ? warm_here : capture);
       for (int w = 0; w < window_len; w++) begin
-        slot = '{pop: '0, push: '0, mask_pop: '0, last_advance: 0, in_window: 1, pattern: k};
+        slot = '{
+            pop: '0,
+            exp: '0,
+            push: '0,
+            mask_pop: '0,
+            last_advance: 0,
+            in_window: 1,
+            pattern: k
+        };
         for (int p = 0; p < PARTS; p++) begin
           if (active[p]) begin
-            slot.push[p]     = (w == 0) && (k >= 1) && (cfg_len[p] == cfg_big_len);
-            slot.mask_pop[p] = slot.push[p];
+            slot.mask_pop[p] = (w == 0) && (k >= 1) && (cfg_len[p] == cfg_big_len);
+            slot.push[p]     = !cfg_compare && slot.mask_pop[p];
             slot.pop[p]      = (w >= 1) && (w <= warm_here);
           end
         end
@@ -632,6 +748,12 @@ module wjr_stream_port_tb;
       active_list.shuffle();
       foreach (active_list[i]) order.push_back('{k: k, p: active_list[i]});
     end
+
+    // Unload packets count as pattern N
+    if (cfg_compare) begin
+      active_list.shuffle();
+      foreach (active_list[i]) order.push_back('{k: cfg_patterns, p: active_list[i]});
+    end
     if (interleave) begin
       for (int i = 0; i + 1 < order.size(); i++) begin
         if (order[i].k + 1 == order[i+1].k && order[i].p != order[i+1].p && $urandom_range(
@@ -651,6 +773,7 @@ module wjr_stream_port_tb;
   function automatic void emit_source(order_s order[$]);
     source_q.delete();
     foreach (stim_q[p]) stim_q[p].delete();
+    foreach (exp_q[p]) exp_q[p].delete();
     foreach (mask_of[p]) mask_of[p].delete();
     for (int p = 0; p < PARTS; p++) begin
       for (int k = 0; k < cfg_patterns; k++) mask_of[p].push_back($urandom());
@@ -664,6 +787,10 @@ module wjr_stream_port_tb;
       bit           [63:0] word;
       int                  fill;
       byte unsigned        value;
+      if (cfg_compare) begin
+        emit_compare_packet(order[i].k, order[i].p);
+        continue;
+      end
       k      = order[i].k;
       p      = order[i].p;
       cycles = cfg_warmup + cfg_len[p];
@@ -692,8 +819,104 @@ module wjr_stream_port_tb;
     source_total = source_q.size();
   endfunction
 
+  // Random C-bit value of one channel cycle or observation step
+  function automatic byte unsigned channel_value();
+    return byte'($urandom() & ((1 << cfg_chans) - 1));
+  endfunction
+
+  // Payload bits packed from bit 0, with a random tail and tlast on the last
+  function automatic void emit_payload(bit bits[$]);
+    bit [63:0] word;
+    int        fill;
+    word = {$urandom(), $urandom()};
+    fill = 0;
+    foreach (bits[i]) begin
+      word[fill] = bits[i];
+      fill++;
+      if (fill == 64 || i == bits.size() - 1) begin
+        source_q.push_back('{data: word, last: (i == bits.size() - 1)});
+        word = {$urandom(), $urandom()};
+        fill = 0;
+      end
+    end
+  endfunction
+
+  // Compare session packet of pattern k, or the unload packet for k = N.
+  // Within an advance the expected bits come before the stimulus.
+  function automatic void emit_compare_packet(int k, int p);
+    bit           bits  [$];
+    byte unsigned value;
+    int           len;
+    len = cfg_len[p];
+    if (k == cfg_patterns) begin
+      source_q.push_back('{
+                         data:
+                         header0
+                         (
+                             3,
+                             p,
+                             unload_beats
+                             (
+                                 len, cfg_chans
+                             ),
+                             1'(
+                             $urandom_range(1, 0)
+                             ),
+                             longint'(
+                             k) - 1
+                         ),
+                         last: 0});
+      source_q.push_back('{data: {$urandom(), $urandom()}, last: 0});
+      for (int i = 0; i < len; i++) begin
+        value = channel_value();
+        exp_q[p].push_back(value);
+        for (int b = 0; b < cfg_chans; b++) bits.push_back(value[b]);
+      end
+    end else begin
+      source_q.push_back('{
+                         data:
+                         header0
+                         (
+                             1,
+                             p,
+                             pattern_beats
+                             (
+                                 1'b1, k, cfg_warmup, len, cfg_chans
+                             ),
+                             k
+                             ==
+                             cfg_patterns
+                             - 1,
+                             longint'(
+                             k)
+                         ),
+                         last: 0});
+      source_q.push_back('{data: {32'h0, mask_of[p][k]}, last: 0});
+      for (int t = 0; t < cfg_warmup; t++) begin
+        value = channel_value();
+        stim_q[p].push_back(value);
+        for (int b = 0; b < cfg_chans; b++) bits.push_back(value[b]);
+      end
+      for (int i = 0; i < cfg_big_len; i++) begin
+        if (k >= 1 && i < len) begin
+          value = channel_value();
+          exp_q[p].push_back(value);
+          for (int b = 0; b < cfg_chans; b++) bits.push_back(value[b]);
+        end
+        if (i >= cfg_big_len - len) begin
+          value = channel_value();
+          stim_q[p].push_back(value);
+          for (int b = 0; b < cfg_chans; b++) bits.push_back(value[b]);
+        end
+      end
+    end
+    emit_payload(bits);
+  endfunction
+
   function automatic void set_config(int chan_sel, int warm, int patterns, bit [PARTS-1:0] enable,
                                      int lengths[MAX_PARTS]);
+    cfg_compare  = 0;
+    compare      = 1'b0;
     cfg_chans    = chans_of(chan_sel);
     cfg_warmup   = warm;
     cfg_patterns = patterns;
@@ -789,7 +1012,9 @@ module wjr_stream_port_tb;
     end
     reset_scoreboard();
     build_slots();
-    port_cleared = 0;
+    void'(expect_fifo_words());
+    fifo_check_on = 1;
+    port_cleared  = 0;
     @(posedge core_clk);
     session_open <= 1'b1;
   endtask
@@ -801,9 +1026,9 @@ module wjr_stream_port_tb;
     guard = 0;
     while (guard < SESSION_LIMIT &&
            !(slot_pos == slots.size() && packets_finished == completed_total &&
-             completed_total == longint'(cfg_patterns * $countones(
+             completed_total == (cfg_compare ? 64'd0 : longint'(cfg_patterns * $countones(
         cfg_part_en
-    )) && source_q.size() == 0 && end_of_set_seen != 0 && egress_idle)) begin
+    ))) && source_q.size() == 0 && end_of_set_seen != 0 && egress_idle)) begin
       @(posedge core_clk);
       guard++;
     end
@@ -820,10 +1045,12 @@ module wjr_stream_port_tb;
     end
     for (int p = 0; p < PARTS; p++) begin
       if (stim_q[p].size() != 0) fail($sformatf("stimulus left on partition %0d", p));
+      if (exp_q[p].size() != 0) fail($sformatf("expected bits left on partition %0d", p));
       if (resp_words_q[p].size() != 0) fail($sformatf("response words left on partition %0d", p));
     end
     if (proto_seen != 0) fail($sformatf("unexpected protocol error %0d", seen_code));
     if (end_of_set_seen != 1) fail("end of set not reported once");
+    check_fifo_words_done();
     consumer_run = 0;
     busy_check   = 0;
     @(posedge core_clk);
@@ -1027,16 +1254,8 @@ module wjr_stream_port_tb;
 
   // One protocol error, found by the parser, then abort and clear
   task automatic error_session(inject_e inject);
-    proto_ref_s             reference;
-    beat_s                  sent_copy         [        $];
-    longint                 dropped_before;
-    longint                 handshakes_before;
-    longint                 stray_before;
-    longint                 closed_before;
-    longint                 after_error;
-    int                     guard;
-    int                     lengths           [MAX_PARTS];
-    bit         [PARTS-1:0] enable;
+    int             lengths[MAX_PARTS];
+    bit [PARTS-1:0] enable;
 
     // Two partitions or more, one left idle for the partition error
     enable          = PARTS'($urandom()) | PARTS'(3);
@@ -1045,23 +1264,37 @@ module wjr_stream_port_tb;
     set_config($urandom_range(2, 0), $urandom_range(12, 0), 5, enable, lengths);
     build_source(1);
     inject_error(inject);
-    sent_copy = source_q;
-    reference =
-        proto_reference(sent_copy, MAX_PARTS'(cfg_part_en), PARTS, cfg_warmup, cfg_chans, cfg_len);
-    if (!reference.found || reference.code != expected_code(inject)) begin
-      $fatal(1, "testbench: injection %0d gave reference code %0d", inject, reference.code);
+    check_last = (inject != INJECT_LAST_INDEX);
+    run_error_case(expected_code(inject), int'(inject), 1'b1);
+  endtask
+
+  // Runs the source until the parser reports the error that the reference
+  // finds, then aborts and clears. Without the consumer every packet before
+  // the error must fit its FIFO.
+  task automatic run_error_case(int code, int case_id, bit consume);
+    proto_ref_s reference;
+    longint     dropped_before;
+    longint     handshakes_before;
+    longint     stray_before;
+    longint     closed_before;
+    longint     after_error;
+    int         guard;
+
+    reference = expect_fifo_words();
+    if (!reference.found || reference.code != code) begin
+      $fatal(1, "testbench: case %0d gave reference code %0d, expected %0d", case_id,
+             reference.code, code);
     end
 
     dropped_before    = longint'(ingress_dropped);
     handshakes_before = source_handshakes;
     stray_before      = stray_seen;
     closed_before     = closed_handshakes;
-    check_last        = (inject != INJECT_LAST_INDEX);
     open_session();
     source_valid_pct = ($urandom_range(1, 0) != 0) ? 100 : 60;
     sink_ready_pct   = 80;
     source_enable    = 1;
-    consumer_run     = 1;
+    consumer_run     = consume;
 
     guard            = 0;
     while (proto_seen == 0 && guard < SESSION_LIMIT) begin
@@ -1069,9 +1302,9 @@ module wjr_stream_port_tb;
       guard++;
     end
     if (proto_seen == 0)
-      $fatal(1, "FAIL wjr_stream_port_tb: no protocol error for case %0d", inject);
+      $fatal(1, "FAIL wjr_stream_port_tb: no protocol error for case %0d", case_id);
     if (seen_code != reference.code) begin
-      fail($sformatf("protocol code %0d expected %0d (case %0d)", seen_code, reference.code, inject
+      fail($sformatf("protocol code %0d expected %0d (case %0d)", seen_code, reference.code, case_id
            ));
     end
     if (seen_part != reference.part) begin
@@ -1097,6 +1330,7 @@ module wjr_stream_port_tb;
     wait_core(4);
     sink_zero_ok = 1;
     clear_step();
+    check_fifo_words_done();
 
     // Every beat after the offending one is dropped, and those taken after
     // the session closed are stray
@@ -1210,6 +1444,7 @@ module wjr_stream_port_tb;
            completed_total - packets_started
            ));
     end
+    fifo_check_on = 0;
     abort_cases++;
     source_q.delete();
   endtask
@@ -1292,6 +1527,7 @@ module wjr_stream_port_tb;
     consumer_run     = 1;
     wait (slot_pos > slots.size() / 3);
     @(posedge core_clk);
+    fifo_check_on = 0;
     reset_pin_n <= 1'b0;
     consumer_run  = 0;
     source_enable = 0;
@@ -1306,6 +1542,8 @@ module wjr_stream_port_tb;
     reset_scoreboard();
     port_cleared = 0;
     build_slots();
+    void'(expect_fifo_words());
+    fifo_check_on = 1;
     session_open <= 1'b1;
     source_valid_pct  = 100;
     sink_ready_pct    = 60;
@@ -1334,6 +1572,263 @@ module wjr_stream_port_tb;
     consumer_run = 1;
     finish_session();
     reset_cases++;
+  endtask
+
+  // ==========================================================================
+  // Compare session parser cases
+  // ==========================================================================
+  // These run without the sequencer model, so every packet up to the end of
+  // the set or the error must fit its FIFO and the four mask entries.
+  typedef enum int {
+    CMP_ORDINARY_ORDER,
+    CMP_UNLOAD_AHEAD,
+    CMP_BEATS_FIRST,
+    CMP_BEATS_PATTERN,
+    CMP_BEATS_UNLOAD,
+    CMP_UNLOAD_INDEX,
+    CMP_UNLOAD_EARLY,
+    CMP_UNLOAD_TWICE,
+    CMP_END_EARLY,
+    CMP_UNLOAD_STREAM
+  } compare_case_e;
+
+  function automatic int compare_code(compare_case_e which);
+    case (which)
+      CMP_ORDINARY_ORDER, CMP_UNLOAD_AHEAD:                 return 10;
+      CMP_BEATS_FIRST, CMP_BEATS_PATTERN, CMP_BEATS_UNLOAD: return 4;
+      CMP_UNLOAD_INDEX:                                     return 3;
+      CMP_UNLOAD_STREAM:                                    return 8;
+      default:                                              return 9;
+    endcase
+  endfunction
+
+  function automatic void set_compare();
+    cfg_compare = 1;
+    compare     = 1'b1;
+  endfunction
+
+  // Beat position of the header of a packet, or -1
+  function automatic int find_header(int kind, int part, int index);
+    int heads[$];
+    header_positions(heads);
+    foreach (heads[i]) begin
+      if (int'(source_q[heads[i]].data[3:0]) == kind && int'(source_q[heads[i]].data[10:8]) == part
+          && int'(source_q[heads[i]].data[63:32]) == index)
+        return heads[i];
+    end
+    return -1;
+  endfunction
+
+  // Moves a whole packet so that it starts at beat position to
+  function automatic void move_packet(int from, int to);
+    beat_s packet[$];
+    int    span;
+    span = 2 + int'(source_q[from].data[27:16]);
+    for (int b = 0; b < span; b++) packet.push_back(source_q[from+b]);
+    for (int b = 0; b < span; b++) source_q.delete(from);
+    if (to > from) to -= span;
+    foreach (packet[b]) source_q.insert(to + b, packet[b]);
+  endfunction
+
+  // Beat count of a packet changed, payload cut or padded to match
+  function automatic void resize_packet(int head, int beats);
+    int old_beats;
+    old_beats                       = int'(source_q[head].data[27:16]);
+    source_q[head].data[27:16]      = 12'(beats);
+    source_q[head+1+old_beats].last = 0;
+    for (int b = old_beats; b < beats; b++) begin
+      source_q.insert(head + 2 + b, '{data: {$urandom(), $urandom()}, last: 0});
+    end
+    for (int b = beats; b < old_beats; b++) source_q.delete(head + 2 + beats);
+    source_q[head+1+beats].last = 1;
+  endfunction
+
+  task automatic compare_error_session(compare_case_e which);
+    int                 lengths[MAX_PARTS];
+    bit     [PARTS-1:0] enable;
+    int                 part;
+    int                 last;
+    int                 head;
+    order_s             order  [        $];
+
+    // Full-size packets at 8 channels, and partition 0 runs a pattern ahead
+    // of partition 1 as the order of a stream session allows. The sequencer
+    // model runs, so the set would hang on credit without the order check.
+    if (which == CMP_ORDINARY_ORDER) begin
+      foreach (lengths[p]) lengths[p] = MAX_CHAIN_LEN;
+      set_config(2, 16, 8, PARTS'(3), lengths);
+      set_compare();
+      order.push_back('{k: 0, p: 0});
+      order.push_back('{k: 1, p: 0});
+      order.push_back('{k: 0, p: 1});
+      for (int k = 2; k < cfg_patterns; k++) begin
+        order.push_back('{k: k, p: 0});
+        order.push_back('{k: k - 1, p: 1});
+      end
+      order.push_back('{k: cfg_patterns - 1, p: 1});
+      order.push_back('{k: cfg_patterns, p: 0});
+      order.push_back('{k: cfg_patterns, p: 1});
+      emit_source(order);
+      run_error_case(compare_code(which), 100 + int'(which), 1'b1);
+      compare_cases++;
+      return;
+    end
+
+    // Chains of 32 cells or more, so a compare packet is longer than a
+    // stream packet at every channel count
+    enable = PARTS'($urandom()) | PARTS'(3);
+    foreach (lengths[p]) lengths[p] = $urandom_range(48, 32);
+    set_config($urandom_range(2, 0), $urandom_range(12, 0), $urandom_range(4, 3), enable, lengths);
+    if (which != CMP_UNLOAD_STREAM) set_compare();
+    build_source(0);
+    part = $urandom_range(1, 0);
+    last = cfg_patterns - 1;
+    case (which)
+      CMP_UNLOAD_AHEAD: begin
+        // The first partition whose last pattern comes unloads at once
+        head = find_header(1, 0, last);
+        for (int p = 1; p < PARTS; p++) begin
+          if (cfg_part_en[p] && find_header(1, p, last) < head) head = find_header(1, p, last);
+        end
+        part = int'(source_q[head].data[10:8]);
+        move_packet(find_header(3, part, last), head + 2 + int'(source_q[head].data[27:16]));
+      end
+      CMP_BEATS_FIRST: begin
+        head = find_header(1, part, 0);
+        resize_packet(head, compare_beats(cfg_warmup, cfg_len[part], cfg_chans));
+      end
+      CMP_BEATS_PATTERN: begin
+        head = find_header(1, part, $urandom_range(last, 1));
+        resize_packet(head, stim_beats(cfg_warmup, cfg_len[part], cfg_chans));
+      end
+      CMP_BEATS_UNLOAD: begin
+        head = find_header(3, part, last);
+        resize_packet(head, unload_beats(cfg_len[part], cfg_chans) + 1);
+      end
+      CMP_UNLOAD_INDEX: begin
+        head                       = find_header(3, part, last);
+        source_q[head].data[63:32] = ($urandom_range(1, 0) != 0) ? 32'(last + 1) : 32'(last - 1);
+      end
+      CMP_UNLOAD_EARLY: begin
+        move_packet(find_header(3, part, last), find_header(1, part, last));
+      end
+      CMP_UNLOAD_TWICE: begin
+        beat_s packet[$];
+        head = find_header(3, part, last);
+        for (int b = 0; b < 2 + int'(source_q[head].data[27:16]); b++) begin
+          packet.push_back(source_q[head+b]);
+        end
+        foreach (packet[b]) source_q.insert(head + packet.size() + b, packet[b]);
+      end
+      CMP_END_EARLY: begin
+        int heads[$];
+        header_positions(heads);
+        head = heads[heads.size()-2];
+        for (int b = 2 + int'(source_q[head].data[27:16]); b > 0; b--) source_q.delete(head);
+      end
+      CMP_UNLOAD_STREAM: begin
+        // An unload packet as a compare session has it, after the last pattern
+        int unload_head;
+        unload_head = source_q.size();
+        cfg_compare = 1;
+        emit_compare_packet(cfg_patterns, part);
+        cfg_compare = 0;
+        head        = find_header(1, part, last);
+        move_packet(unload_head, head + 2 + int'(source_q[head].data[27:16]));
+      end
+      default: ;
+    endcase
+    source_total = source_q.size();
+    run_error_case(compare_code(which), 100 + int'(which), 1'b0);
+    compare_cases++;
+  endtask
+
+  // Strict order, every pattern and unload packet, checked at the FIFO write
+  // sides. Four patterns use every mask entry, and the unload packets that
+  // follow take none.
+  task automatic compare_parse_session(int chan_sel);
+    int                 lengths        [MAX_PARTS];
+    bit     [PARTS-1:0] enable;
+    int                 warm;
+    int                 chans;
+    int                 guard;
+    longint             dropped_before;
+
+    chans  = chans_of(chan_sel);
+    warm   = $urandom_range(63, 0);
+    enable = PARTS'($urandom());
+    if (enable == '0) enable[$urandom_range(PARTS-1, 0)] = 1'b1;
+    foreach (lengths[p]) begin
+      lengths[p] = $urandom_range(MAX_CHAIN_LEN, 1);
+      while (1 + stim_beats(
+          warm, lengths[p], chans
+      ) + 3 * (1 + compare_beats(
+          warm, lengths[p], chans
+      )) + 1 + unload_beats(
+          lengths[p], chans
+      ) > FIFO_DEPTH) begin
+        lengths[p] = (lengths[p] + 1) / 2;
+      end
+    end
+    set_config(chan_sel, warm, 4, enable, lengths);
+    set_compare();
+    build_source(0);
+    dropped_before = longint'(ingress_dropped);
+    open_session();
+    source_valid_pct = $urandom_range(100, 40);
+    source_enable    = 1;
+    consumer_run     = 0;
+    guard            = 0;
+    while (guard < SESSION_LIMIT && !(source_q.size() == 0 && end_of_set_seen != 0)) begin
+      @(posedge core_clk);
+      guard++;
+    end
+    if (guard >= SESSION_LIMIT)
+      fail($sformatf("compare set not taken: %0d beats left", source_q.size()));
+    wait_core(8);
+    if (proto_seen != 0) fail($sformatf("unexpected protocol error %0d", seen_code));
+    if (end_of_set_seen != 1) fail("end of set not reported once");
+    if (longint'(ingress_dropped) != dropped_before) fail("beats dropped in a compare set");
+    check_fifo_words_done();
+    session_open <= 1'b0;
+    source_enable = 0;
+    wait_core(4);
+    clear_step();
+    compare_cases++;
+  endtask
+
+  // Compare session through the channel interface: every expected and
+  // stimulus cycle reaches its pop in stream order, the egress stays silent
+  task automatic compare_session(int chan_sel, int warm, bit full_len, int valid_pct);
+    int             lengths[MAX_PARTS];
+    bit [PARTS-1:0] enable;
+    longint         egress_before;
+    int             top;
+    enable = full_len ? '1 : PARTS'($urandom());
+    if (enable == '0) enable[$urandom_range(PARTS-1, 0)] = 1'b1;
+    top = full_len ? MAX_CHAIN_LEN : $urandom_range(MAX_CHAIN_LEN, 1);
+    foreach (lengths[p]) lengths[p] = (full_len || $urandom_range(2, 0) == 0) ? top :
+        $urandom_range(top, 1);
+    set_config(chan_sel, warm, $urandom_range(6, 1), enable, lengths);
+    set_compare();
+    egress_before = egress_beats;
+    normal_session(valid_pct, 100, 0);
+    if (egress_beats != egress_before) fail("egress beats in a compare session");
+    compare_cases++;
+  endtask
+
+  // A source slower than two channel cycles of 8 bits per shift cycle,
+  // so advances wait on a pair of expected and stimulus cycles mid-load
+  task automatic compare_starved_session();
+    int     lengths     [MAX_PARTS];
+    longint pairs_before;
+    foreach (lengths[p]) lengths[p] = MAX_CHAIN_LEN;
+    set_config(2, 5, 3, PARTS'(3), lengths);
+    set_compare();
+    pairs_before = pair_stalls;
+    normal_session(2, 100, 0);
+    if (pair_stalls == pairs_before) fail("no advance waited on a pair of cycles");
+    compare_cases++;
   endtask
 
   // ==========================================================================
@@ -1384,6 +1879,23 @@ module wjr_stream_port_tb;
     normal_session(60, 70, 1);
     stray_case();
 
+    // Compare sessions at the parser
+    for (int c = CMP_ORDINARY_ORDER; c <= CMP_UNLOAD_STREAM; c++) begin
+      compare_error_session(compare_case_e'(c));
+    end
+    for (int chan_sel = 0; chan_sel < 3; chan_sel++) compare_parse_session(chan_sel);
+
+    // Compare sessions through the channel interface
+    compare_session(2, 16, 1'b1, 100);
+    compare_session(2, 1, 1'b1, 60);
+    compare_starved_session();
+    for (int i = 0; i < 6; i++) begin
+      compare_session($urandom_range(2, 0), $urandom_range(63, 0), 1'b0,
+                      source_rates[$urandom_range(3, 0)]);
+    end
+    random_config();
+    normal_session(60, 70, 1);
+
     if (errors == 0 && window_stalls == 0 && idle_violations == 0 && burst_stalls == 0) begin
       $display("PASS wjr_stream_port_tb div=%0d seed=%0d: %0d sessions, %0d error cases,",
                shift_div, seed, sessions_run, error_cases);
@@ -1394,6 +1906,8 @@ module wjr_stream_port_tb;
                ingress_beats, egress_beats, stall_slots, resp_stalls);
       $display("  %0d round-robin checks, %0d credit cases, %0d egress idle checks", rr_checks,
                credit_cases, idle_checks);
+      $display("  %0d compare cases, %0d ingress FIFO words", compare_cases, fifo_words_checked);
+      $display("  %0d expected cycles, %0d stalls on a pair of cycles", exp_checked, pair_stalls);
       $finish;
     end else begin
       $display("FAIL wjr_stream_port_tb div=%0d seed=%0d: %0d errors", shift_div, seed, errors);
