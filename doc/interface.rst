@@ -1284,7 +1284,9 @@ Code  Error
 ===== ========================================================================
 
 A header that breaks several rules reports the lowest code. The checks of
-codes 9 and 10 are made on the header beat 0.
+codes 9 and 10 are made on the header beat 0. An unload packet that arrives
+before its partition's last-pattern packet reports code 9, because its index
+has no last pattern to be compared with yet.
 
 After a protocol error, or whenever no stream session is running, the ingress
 keeps ``o_s_axis_tready`` high and discards beats until the next stream
@@ -2085,7 +2087,9 @@ Bits    Field          Meaning
 (LBIST) or had no mismatch (compare session) and bits 15:8 for partitions
 that failed it. It reads zero after any other session. ``PROTO_INFO`` holds the error code in
 bits 3:0, the partition in bits 10:8 and the number of headers accepted
-before the error in bits 31:16. ``CHAIN_LEN[p]`` bits 8:0 hold ``L_p``.
+before the error in bits 31:16. The partition is that of the header, and for
+codes 7 and 9 found on an end-of-set packet it is the lowest active partition
+that fails the check. ``CHAIN_LEN[p]`` bits 8:0 hold ``L_p``.
 ``STATIC_MASK[p]`` bit ``g`` masks group ``g``. ``SEED[e]``, ``GOLDEN[p]`` and
 ``MISR[p]`` are 64-bit values, low word first. ``MISR[p]`` reads the
 signature captured when the clear step of the last session was acknowledged.

@@ -58,7 +58,7 @@ export VERILOG_FILES     := $(addprefix $(WJR_ROOT)/, \
 # session control takes all of it in, so their dies are sized by the pin
 # count rather than by their cells. The fail log macro is 33.6 um tall, more
 # than the side of the die that 40% gives the fail log.
-WJR_PNR_UTIL_regfile = 28
+WJR_PNR_UTIL_regfile = 26
 WJR_PNR_UTIL_ctrl    = 2
 WJR_PNR_UTIL_log     = 25
 
