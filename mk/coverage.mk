@@ -20,7 +20,8 @@ COVERAGE_HEADERS := $(wildcard dv/coverage/*.svh)
 # Cover modules of units and testbenches that only one build holds
 COVERAGE_CAM_ONLY := dv/coverage/wjr_cov_tap_fsm.sv dv/coverage/wjr_cov_tb_cam.sv \
                      dv/coverage/wjr_cov_tester.sv
-COVERAGE_CC_ONLY  := dv/coverage/wjr_cov_tb_cc.sv dv/coverage/wjr_cov_stream.sv
+COVERAGE_CC_ONLY  := dv/coverage/wjr_cov_tb_cc.sv dv/coverage/wjr_cov_stream.sv \
+                     dv/coverage/wjr_cov_compare.sv
 
 # Block and branch points of the RTL, and the cover points bound into it. The
 # C++ is built at low optimization, because the two builds take twice the CPU
@@ -42,7 +43,8 @@ COVERAGE_BINS     = $(patsubst $(BUILD_DIR)/%,$(COVERAGE_DIR)/%,$(TOP_BIN) $(CAM
 # The targets are found by their binary, so a new test joins by itself. The
 # inputs that the runs read but do not build with coverage come from the
 # build folder of make test.
-COVERAGE_SEEDS   := TOP_SEEDS=1 TOP_STREAM_SEEDS=1 TOP_REG_SEEDS=1 LBIST_SEEDS=1 CAM_SEEDS=1
+COVERAGE_SEEDS   := TOP_SEEDS=1 TOP_STREAM_SEEDS=1 TOP_REG_SEEDS=1 LBIST_SEEDS=1 CAM_SEEDS=1 \
+                    TOP_COMPARE_ERROR_SEEDS=1
 COVERAGE_INPUTS  := FAULTCOV_BUILD=$(BUILD_DIR)/faultcov CAM_PATTERNS=$(BUILD_DIR)/cam/patterns
 COVERAGE_TESTS    = $(foreach target,$(sort $(TEST_TARGETS) $(TEST_KNOWN_ISSUES)),$(if \
                       $(filter $(TOP_BIN) $(CAM_BINARY),$(SIM_BINARY_$(target))),$(target)))

@@ -131,3 +131,32 @@ test-top-stream-all: $(TOP_STREAM_TARGETS)
 TOP_REG_SEEDS ?= 1 2
 
 $(eval $(call top_test,test-top-weight-regs,weight_regs,$(TOP_REG_SEEDS)))
+
+# ============================================================================
+# Compare errors, resets, sequences and registers
+# ============================================================================
+TOP_COMPARE_ERROR_SEEDS ?= 1 2
+
+# One target per protocol error case of a compare session, and code 8 of a
+# stream session
+TOP_COMPARE_PROTO_CASES := beats_first beats_pattern beats_unload unload_stream unload_missing \
+                           unload_repeat unload_early order_ahead order_unload
+$(foreach case,$(TOP_COMPARE_PROTO_CASES),$(eval $(call top_test,test-top-compare-proto-$(subst _,-,$(case)),compare_proto,$(TOP_COMPARE_ERROR_SEEDS),+CASE=$(case))))
+
+# Codes 4, 8, 9 and 10 offered in the hand-over, a load and a window
+$(eval $(call top_test,test-top-compare-proto-phases,compare_proto_phases,1))
+
+# The packet order of a stream session in a compare session, then the
+# strict order
+$(eval $(call top_test,test-top-compare-order,compare_order,$(TOP_COMPARE_ERROR_SEEDS)))
+
+# Directed tests, each on its own seeds
+TOP_COMPARE_ERROR_TESTS := abort_shift abort_capture reset_core seq_modes stall overflow regs
+$(foreach test,$(TOP_COMPARE_ERROR_TESTS),$(eval $(call top_test,test-top-compare-$(subst _,-,$(test)),compare_$(test),$(TOP_COMPARE_ERROR_SEEDS))))
+
+TOP_COMPARE_ERROR_TARGETS := test-top-compare-order test-top-compare-proto-phases \
+                             $(foreach case,$(TOP_COMPARE_PROTO_CASES),test-top-compare-proto-$(subst _,-,$(case))) \
+                             $(foreach test,$(TOP_COMPARE_ERROR_TESTS),test-top-compare-$(subst _,-,$(test)))
+
+.PHONY: test-top-compare-errors
+test-top-compare-errors: $(TOP_COMPARE_ERROR_TARGETS)

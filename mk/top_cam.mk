@@ -126,6 +126,9 @@ $(eval $(call cam_test,test-cam-capture-clock,cam_capture_clock))
 # Weights through the TAP, then a run with weighted and plain phases
 $(eval $(call cam_test,test-cam-weight,cam_weight))
 
+# CTRL bit 2 reserved and CMP_STATUS outside the map
+$(eval $(call cam_test,test-cam-compare-regs,cam_compare_regs))
+
 test-cam: $(CAM_TARGETS)
 
 endif

@@ -18,6 +18,7 @@
 `include "wjr_test_cam_network_reset.svh"
 `include "wjr_test_cam_capture_phases.svh"
 `include "wjr_test_cam_weight.svh"
+`include "wjr_test_cam_compare.svh"
 
 // ============================================================================
 // Dispatch
@@ -43,3 +44,4 @@
 `WJR_TEST("cam_capture_phases", test_cam_capture_phases())
 `WJR_TEST("cam_capture_clock", test_cam_capture_clock())
 `WJR_TEST("cam_weight", test_cam_weight())
+`WJR_TEST("cam_compare_regs", test_cam_compare_regs())
