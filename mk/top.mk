@@ -160,3 +160,30 @@ TOP_COMPARE_ERROR_TARGETS := test-top-compare-order test-top-compare-proto-phase
 
 .PHONY: test-top-compare-errors
 test-top-compare-errors: $(TOP_COMPARE_ERROR_TARGETS)
+
+# ============================================================================
+# Compare tests
+# ============================================================================
+TOP_COMPARE_SEEDS ?= 1 2
+
+# A good device at 8, 4 and 2 channels. The 4-channel run holds the unload
+# packets until window N-1 has been open for 400 core cycles.
+$(eval $(call top_test,test-top-compare-c8,compare_session,$(TOP_COMPARE_SEEDS),+CHANNELS=8))
+$(eval $(call top_test,test-top-compare-c4,compare_session,$(TOP_COMPARE_SEEDS),+CHANNELS=4 +LATE_UNLOAD))
+$(eval $(call top_test,test-top-compare-c2,compare_session,$(TOP_COMPARE_SEEDS),+CHANNELS=2))
+
+# Stuck-at defects, and a defect in the last step of the final pass
+$(eval $(call top_test,test-top-compare-defect,compare_defect,$(TOP_COMPARE_SEEDS)))
+$(eval $(call top_test,test-top-compare-last,compare_last,$(TOP_COMPARE_SEEDS)))
+
+# Shift efficiency at 4 channels and 240 MHz (asserted), 8 channels and
+# 240 MHz (reported) and 8 channels and 120 MHz (no stall asserted)
+$(eval $(call top_test,test-top-compare-eff,compare_eff,1,+CHANNELS=4))
+$(eval $(call top_test,test-top-compare-eff-c8,compare_eff,1,+CHANNELS=8))
+$(eval $(call top_test,test-top-compare-eff-s120,compare_eff,1,+CHANNELS=8 +SHIFT_DIV=1))
+
+# All compare targets side by side
+TOP_COMPARE_TARGETS := $(filter test-top-compare%,$(TEST_TARGETS))
+
+.PHONY: test-top-compare-all
+test-top-compare-all: $(TOP_COMPARE_TARGETS)

@@ -42,7 +42,7 @@ function automatic void compare_dense_defect(wjr_tb_compare_set set, int unsigne
     if (set.config_state[part].stuck_mask[group*16] != '0) continue;
     for (int c = group * 16; c < group * 16 + 16; c++) begin
       for (int i = 0; i < set.config_state[part].length[c]; i++) begin
-        set.config_state[part].add_stuck_at(c, i, generator.next() & 1);
+        set.config_state[part].add_stuck_at(c, i, 1'(generator.next()));
       end
     end
     groups++;

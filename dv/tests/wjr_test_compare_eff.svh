@@ -2,18 +2,21 @@
 // wjr_test_compare_eff.svh : Shift efficiency of compare sessions
 // ============================================================================
 
-// Eight partitions of 256-cell chains, W = 16, 60% source valid and four
-// domains of two pulses at 480 MHz. +CHANNELS and +SHIFT_DIV select the
-// case. At 4 channels and 240 MHz every pattern must reach 94%. At 8
-// channels and 240 MHz the DMA limits the session, and the mean must lie
-// between 45% and 59.5% around the predicted 56.5%. At 8 channels and
-// 120 MHz no load may stall on stimulus.
+// Eight partitions of 256-cell chains, 60% source valid and four domains
+// of two pulses at 480 MHz. +CHANNELS and +SHIFT_DIV select the case. At 4
+// channels and 240 MHz every pattern must reach 94%, with W = 8, which
+// gives the same 35 beats per packet as W = 16 and leaves the window time
+// for the capture. At 8 channels W = 16, as in the predicted figures. At
+// 240 MHz the DMA limits the session, and the mean must lie between 45% and
+// 59.5% around the predicted 56.5%. At 120 MHz no load may stall on
+// stimulus. +WARMUP sets another W.
 task automatic test_compare_eff();
   localparam int unsigned PATTERNS = 6;
   localparam real PREDICTED_C8 = 56.5;
   int unsigned       channels = 4;
   int unsigned       shift_div = 0;
   int unsigned       ratio;
+  int unsigned       warmup;
   wjr_tb_random      generator;
   wjr_tb_compare_set set;
   logic       [31:0] status;
@@ -28,6 +31,7 @@ task automatic test_compare_eff();
   if (!$value$plusargs("CHANNELS=%d", channels)) channels = 4;
   if (!$value$plusargs("SHIFT_DIV=%d", shift_div)) shift_div = 0;
   if (!$test$plusargs("WATCHDOG")) watchdog_limit = 150000;
+  if (!$value$plusargs("WARMUP=%d", warmup)) warmup = (channels == 8) ? 16 : 8;
   ratio     = 2 << shift_div;
   generator = new(seed_of(32'hC3EF_0001 + channels * 16 + shift_div));
   stream_clocks(ratio);
@@ -36,7 +40,7 @@ task automatic test_compare_eff();
   u_src.valid_percent  = 60;
   u_sink.ready_percent = 70;
 
-  set = compare_random_set(generator, 8'hFF, PATTERNS, channels, 16, 1'b1);
+  set = compare_random_set(generator, 8'hFF, PATTERNS, channels, warmup, 1'b1);
   set.predict_compare();
   check(set.unknown_bits == 0, $sformatf("model sees %0d unknown bits", set.unknown_bits));
   check(set.compare.mismatches() == 0, $sformatf(
@@ -52,8 +56,9 @@ task automatic test_compare_eff();
   check(spans == PATTERNS - 1, $sformatf("%0d load starts measured", spans + 1));
   mean_efficiency = (spans == 0) ? 0.0 : 100.0 * set.session_len / mean;
   measured = $sformatf(
-      ", %0d channels, shift core/%0d, L = %0d: %0d to %0d shift cycles per pattern (mean %.1f), efficiency worst %.1f%% mean %.1f%%, %0d of %0d loads stalled",
+      ", %0d channels, W = %0d, shift core/%0d, L = %0d: %0d to %0d shift cycles per pattern (mean %.1f), efficiency worst %.1f%% mean %.1f%%, %0d of %0d loads stalled",
       channels,
+      warmup,
       ratio,
       set.session_len,
       best,

@@ -199,7 +199,11 @@ task automatic compare_start(wjr_tb_compare_set set);
 endtask
 
 // Packets of pattern k of every active partition, in a partition order
-// drawn for each pattern
+// drawn for each pattern. The packet of pattern 1 of cmp_flip_partition
+// carries its first expected bit inverted, which only a check of the
+// checks sets.
+int cmp_flip_partition = -1;
+
 task automatic compare_send_pattern(wjr_tb_compare_set set, int unsigned k,
                                     wjr_tb_random generator);
   int unsigned order[$];
@@ -213,6 +217,10 @@ task automatic compare_send_pattern(wjr_tb_compare_set set, int unsigned k,
   foreach (order[i]) begin
     logic [63:0] words[$];
     set.compare_packet(order[i], k, words);
+    if (k == 1 && order[i] == cmp_flip_partition) begin
+      int unsigned position = set.warmup * set.channels;
+      words[2+position/64][position%64] ^= 1'b1;
+    end
     u_src.send(words);
   end
 endtask

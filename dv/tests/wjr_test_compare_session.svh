@@ -5,7 +5,9 @@
 // Eight partitions of unequal chains with X sources under static and
 // pattern masks, 60% source valid, W = 8 and 240 MHz shift. +CHANNELS
 // selects 8, 4 or 2 channels, and +LATE_UNLOAD holds the unload packets
-// until window N-1 has been open for 400 core cycles.
+// until window N-1 has been open for 400 core cycles. +FLIP_EXPECTED
+// inverts one expected bit in one packet after the prediction, which the
+// checks must then report.
 task automatic test_compare_session();
   localparam int unsigned PATTERNS = 6;
   int unsigned       channels = 8;
@@ -18,9 +20,11 @@ task automatic test_compare_session();
   int unsigned       worst;
   int unsigned       spans;
   real               mean;
+  string             measured;
 
   if (!$value$plusargs("CHANNELS=%d", channels)) channels = 8;
   late_unload = $test$plusargs("LATE_UNLOAD");
+  if ($test$plusargs("FLIP_EXPECTED")) cmp_flip_partition = 3;
   if (!$test$plusargs("WATCHDOG")) watchdog_limit = 150000;
   generator = new(seed_of(32'hC3A0_0001 + channels));
   stream_clocks(2);
@@ -44,15 +48,16 @@ task automatic test_compare_session();
   compare_check_end(set, status, 1'b1);
   check(u_xmon.unknown_masked != 0, "the X monitor saw no masked unknown bit");
   compare_pattern_cycles(set, 2, best, worst, mean, spans);
-  finish_test($sformatf(
-              ", %0d channels, %0d patterns, L = %0d, %0d to %0d shift cycles per pattern (mean %.1f), %0d stalled loads%s",
-              channels,
-              PATTERNS,
-              set.session_len,
-              best,
-              worst,
-              mean,
-              compare_stalled_loads(set, 2),
-              late_unload ? ", unload packets held" : ""
-              ));
+  measured = $sformatf(
+      ", %0d channels, %0d patterns, L = %0d, %0d to %0d shift cycles per pattern (mean %.1f), %0d stalled loads",
+      channels,
+      PATTERNS,
+      set.session_len,
+      best,
+      worst,
+      mean,
+      compare_stalled_loads(set, 2)
+  );
+  if (late_unload) measured = {measured, ", unload packets held"};
+  finish_test(measured);
 endtask
