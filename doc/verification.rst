@@ -1414,6 +1414,197 @@ None. ``stream_reset_core`` reads ``ERROR`` two edges after the beats that
 it offers right after the core reset, as the specification states, and
 passes.
 
+Expected-response compare
+=========================
+
+The compare tests run on the top-level testbench binary with every active
+partition in a compare session. They share ``wjr_tb_compare_set``, which
+extends the stream set of the prediction package. From one set of stimulus,
+pattern masks, X sources and chain lengths it predicts the good device, whose
+folded and masked compactor output of every observation step is the expected
+response, and builds the pattern packets in the order in which the partition
+consumes them and the unload packets. Stuck-at cells that a test adds to a
+partition model are defects of the device. The set predicts the device with
+them (loads, captures and signatures) and, through ``wjr_ref_compare`` of the
+reference model, every mismatch with its partition, pattern, step and
+difference, ordered by pattern, step and partition as the log takes them,
+and the first mismatch and count of every partition.
+
+The DMA source sends the packets of each pattern for every active partition
+in an order drawn per pattern, then the unload packets in a drawn order and
+the end-of-set packet. It keeps the header of every packet it delivered, and
+every compare test checks that the delivered order is the strict order of a
+compare session. A packet can be held at the head of its queue, with
+everything behind it, until the test releases it.
+
+Checks
+------
+
+Every compare test that ends a session normally makes the checks below.
+
+=========================== ====================================================
+Check                       Method
+=========================== ====================================================
+Result                      ``STATUS`` reads done with ``PASS`` when the model
+                            predicts no mismatch and ``FAIL`` otherwise.
+                            ``RESULT`` holds the pass and fail bit of every
+                            active partition, and the four words of
+                            ``CMP_STATUS[p]`` of all eight partitions equal the
+                            model's first mismatch, FOUND, count and zero.
+Fail log                    ``FAIL_COUNT + FAIL_LOST`` equals the model's
+                            mismatches. Where the mismatches of a partition are
+                            at least 16 observation steps apart, every one must
+                            be in the log in the model's order, word for word,
+                            with ``FAIL_LOST`` zero. Otherwise the log holds
+                            the first 64 or all, every stored record is a
+                            mismatch of the model with its difference, in log
+                            order, and record 0 is the first mismatch of the
+                            session. The record above ``FAIL_COUNT`` reads zero.
+Sticky registers            ``ERROR`` reads zero, or ``FAIL_OVERFLOW`` alone
+                            when records were lost. ``EVENT`` reads DONE, and
+                            FAIL when a record was stored. ``INGRESS_DROPPED``
+                            and ``EGRESS_DISCARDED`` read zero.
+Idle egress                 ``o_m_axis_tvalid`` is never high from the start
+                            write to the end of the session, and the sink
+                            receives nothing.
+Stimulus and signatures     Every load and capture cell by cell, the windows,
+                            ``MISR[p]``, lockstep and the inactive partitions,
+                            as in the stream tests. The captures and signatures
+                            are those of the device with its defects.
+=========================== ====================================================
+
+Tests
+-----
+
+The tests below use eight partitions, functional clocks of 480 MHz, a
+capture program of the four domains with two pulses each in an order drawn
+per seed, 240 MHz shift and 60% source valid, unless the table says
+otherwise. Each partition holds X sources in a statically masked group and
+in a group that the mask of every pattern in which they appear covers, so
+the expected response is known.
+
+========================== ======================================================
+Test                       Stimulus and checks
+========================== ======================================================
+``compare_session``        Six patterns, ``L_p`` from 180 to 256 with about one
+                           chain in five shorter, ``W`` = 8. ``+CHANNELS``
+                           selects 8, 4 or 2 channels. The good device must
+                           pass. With ``+LATE_UNLOAD`` the unload packets are
+                           held until window ``N-1`` has been open for 400 core
+                           cycles, and the final pass must not have advanced by
+                           then. ``+FLIP_EXPECTED`` inverts one expected bit in
+                           one packet after the prediction. It is a check of
+                           the checks, which must then fail the run.
+``compare_defect``         Two sessions of six patterns at 8 channels. In the
+                           first, one stuck-at cell of a drawn partition, drawn
+                           until the model gives it 2 to 48 mismatches at least
+                           16 observation steps apart, so every record is
+                           logged. In the second, every cell of the chains of
+                           four groups of another partition is stuck at a level
+                           of its own, which mismatches in nearly every
+                           observation step, and the log overflows. Only the
+                           defective partition may fail.
+``compare_last``           Five patterns at 8 channels. Three partitions (the
+                           longest at 256 cells, the shortest at 180 and one
+                           drawn) each get a stuck-at cell in the last cell of
+                           a chain of length ``L_p``. Its group is masked in
+                           every pattern but the last and its level is the
+                           opposite of the good capture, so the model predicts
+                           one mismatch in observation step ``L_p - 1`` of the
+                           final pass. Each of the three must read fail with
+                           its record and first mismatch, and the others pass.
+``compare_eff``            Six patterns, every ``L_p`` 256. ``+CHANNELS``,
+                           ``+SHIFT_DIV`` and ``+WARMUP`` select the case. At
+                           4 channels ``W`` = 8, which gives the 35 beats per
+                           packet of the specification's case with ``W`` = 16
+                           and leaves the window its capture time, and every
+                           pattern must reach 94%. At 8 channels ``W`` = 16. At
+                           240 MHz the mean over the patterns is reported
+                           beside the predicted 56.5% and must lie between 45%
+                           and 59.5%. The upper bound is the prediction from
+                           the DMA's 60% plus three points for the random valid
+                           pattern over five patterns, and the lower bound is
+                           a fifth below the prediction, because the
+                           specification names the DMA rate as the limit. At
+                           120 MHz no load and no final pass may stall on
+                           stimulus, that is every one must give its ``L``
+                           advances in ``L`` consecutive shift cycles.
+========================== ======================================================
+
+Targets
+-------
+
+Every compare target runs its test once per seed on seeds 1 and 2
+(``TOP_COMPARE_SEEDS``) unless noted. ``make test-top-compare-all`` runs
+them side by side.
+
+================================ ===============================================
+Target                           Run
+================================ ===============================================
+``test-top-compare-c8``          ``compare_session +CHANNELS=8``
+``test-top-compare-c4``          ``compare_session +CHANNELS=4 +LATE_UNLOAD``
+``test-top-compare-c2``          ``compare_session +CHANNELS=2``
+``test-top-compare-defect``      ``compare_defect``
+``test-top-compare-last``        ``compare_last``
+``test-top-compare-eff``         ``compare_eff +CHANNELS=4``, seed 1
+``test-top-compare-eff-c8``      ``compare_eff +CHANNELS=8``, seed 1
+``test-top-compare-eff-s120``    ``compare_eff +CHANNELS=8 +SHIFT_DIV=1``,
+                                 seed 1
+================================ ===============================================
+
+Design-review findings
+----------------------
+
+The compare tests cover the findings of the design review below.
+
+======= ====================================== ================================
+ID      Case                                   Covering test
+======= ====================================== ================================
+DR-28   A compare session in the strict order  Every compare test (the order
+        completes                              is checked at the source)
+DR-29   Defect in the last cycle of the final  ``compare_last``
+        unload pass in three partitions
+DR-32   Efficiency at 8 channels reported      ``compare_eff``
+        beside 56.5%, the stream target at
+        4 channels
+======= ====================================== ================================
+
+Measured results
+----------------
+
+The shift cycles per pattern are measured as in the stream tests, from the
+first advance of one load to the first advance of the next, over the five
+spans of six patterns on seed 1. The figures are given in the table below,
+and every check of the runs passed.
+
+=================================== ============ ===================== ==============================
+Configuration                       Target       Measured              Make target
+=================================== ============ ===================== ==============================
+4 channels, ``W`` = 8, 240 MHz      at most 272  271 (94.5%)           ``test-top-compare-eff``
+shift                               (94%)
+8 channels, ``W`` = 16, 240 MHz     none,        429 to 469, mean      ``test-top-compare-eff-c8``
+shift                               predicted    450.8 (mean 56.8%,
+                                    56.5%        worst 54.6%)
+8 channels, ``W`` = 16, 120 MHz     no stall     273 (93.8%), no load  ``test-top-compare-eff-s120``
+shift                                            stalled
+8 channels, ``W`` = 8, unequal      none         355 to 406            ``test-top-compare-c8``
+chains, 240 MHz shift
+4 and 2 channels, ``W`` = 8,        none         271 (94.5%)           ``test-top-compare-c4``,
+unequal chains, 240 MHz shift                                          ``test-top-compare-c2``
+=================================== ============ ===================== ==============================
+
+At 120 MHz a pattern takes 273 shift cycles because the window holds the 16
+warm-up advances after its first cycle. At 8 channels and 240 MHz five of
+the seven loads, counting the final pass, stalled on stimulus, as the DMA
+rate predicts. The dense defect of ``compare_defect`` mismatched in 1,323 of
+1,332 observation steps on seed 1 and in 1,157 of 1,164 on seed 2, and the
+log kept the first 64 records that reached it.
+
+Open failures
+-------------
+
+None.
+
 Fault coverage
 ==============
 
