@@ -185,13 +185,13 @@ set core_ports [dict create \
   stream  {i_core_rst_n i_s_axis_* o_s_axis_tready o_m_axis_* i_m_axis_tready
            i_part_en* i_chan_mode* i_warmup* i_chain_len* i_session_open i_abort
            i_egress_clear o_proto_* o_end_of_set o_egress_idle o_ingress_idle
-           o_ingress_dropped* o_egress_discarded* o_stray} \
+           o_ingress_dropped* o_egress_discarded* o_stray i_compare} \
   seq     {i_core_rst_n i_run o_run_done i_clear o_clear_ack o_capture_miss
            o_pattern_index_core* o_capture_stats* i_mode* i_part_en* i_chain_len*
            i_warmup* i_settle_fall* i_settle_rise* i_window_min* i_pattern_count*
            i_reload_interval* i_snapshot_interval* i_mask_table* i_restart
            i_restart_pattern* i_restart_seed_ptr* i_restart_reload_left*
-           i_restart_mask_ptr*} \
+           i_restart_mask_ptr* i_compare} \
   clk     {i_core_rst_n i_tester_sel o_core_rst_n i_shift_div* i_part_en*
            i_clk_take o_clk_taken i_abort o_clk_released o_func_reset
            o_func_reset_domain* o_take_late o_return_late o_func_late_domains*
@@ -207,7 +207,7 @@ set core_ports [dict create \
            i_snap_rd_addr* o_snap_rd_data* o_snap_status* o_snap_overflow} \
   collect {i_core_rst_n i_mode* i_part_en* i_chain_len* i_pattern_count*
            o_golden_pass* o_golden_fail* o_settled i_clear o_clear_ack
-           o_rec_valid i_rec_ready o_rec_data*} \
+           o_rec_valid i_rec_ready o_rec_data* i_compare o_cmp_status* o_cmp_fail*} \
   log     * \
   tap     {i_core_rst_n o_tap_reset o_tap_req o_tap_write o_tap_addr* o_tap_wdata*
            i_tap_ack i_tap_rdata* i_tap_err i_busy} \
