@@ -115,3 +115,44 @@ formal-retake-sva: $(FORMAL_BUILD)/retake_sva/sim
 	done; \
 	if [ -n "$$failed" ]; then echo "FAIL formal-retake-sva: seeds$$failed"; exit 1; fi; \
 	echo "PASS formal-retake-sva: seeds $(FORMAL_RETAKE_SEEDS)"
+
+# ============================================================================
+# Expected-bit order of a compare session
+# ============================================================================
+FORMAL_COMPARE_SEEDS ?= 1 2 3 4
+
+COMPARE_RTL := rtl/pkg/wjr_lbist_pkg.sv rtl/stream/wjr_stream_pkg.sv rtl/seq/wjr_seq_pkg.sv \
+               rtl/common/wjr_assert_off.sv rtl/stream/wjr_stream_unpack.sv rtl/seq/wjr_seq_part.sv
+COMPARE_TB  := formal/compare/wjr_compare_check.sv formal/compare/wjr_compare_tb.sv
+
+COMPARE_VFLAGS := --binary --timing --assert --timescale 1ns/1ps --x-assign unique --x-initial unique \
+                  -O2 -j 2 -CFLAGS -O1 -Wno-fatal -Wno-lint -Wno-style
+
+.PHONY: formal-compare formal-compare-sva
+FORMAL_TARGETS += formal-compare
+TEST_TARGETS   += formal-compare-sva
+
+formal-compare:
+	@mkdir -p $(FORMAL_BUILD)
+	cd formal/compare && TMPDIR=/tmp $(SBY) -f -j 2 --prefix ../../$(FORMAL_BUILD)/compare \
+	  compare.sby order cover
+	@echo "PASS formal-compare: order cover"
+
+$(FORMAL_BUILD)/compare_sva/sim: $(COMPARE_RTL) $(COMPARE_TB) mk/formal.mk
+	@mkdir -p $(@D)
+	$(VERILATOR) $(COMPARE_VFLAGS) --top-module wjr_compare_tb -Mdir $(@D)/obj -o ../sim \
+	  $(COMPARE_RTL) $(COMPARE_TB) > $(@D)/build.log 2>&1 || { tail -n 40 $(@D)/build.log; exit 1; }
+
+# A run passes only with its PASS line, no failed assertion and a clean exit
+formal-compare-sva: $(FORMAL_BUILD)/compare_sva/sim
+	@failed=""; for seed in $(FORMAL_COMPARE_SEEDS); do \
+	  log=$(FORMAL_BUILD)/compare_sva/seed$$seed.log; \
+	  $< +verilator+seed+$$seed +verilator+rand+reset+2 > $$log 2>&1; code=$$?; \
+	  if grep -q '^PASS compare_sva:' $$log && ! grep -q '%Error' $$log && [ $$code -eq 0 ]; then \
+	    grep '^PASS compare_sva:' $$log | sed "s/^PASS compare_sva:/PASS compare_sva seed $$seed:/"; \
+	  else \
+	    grep -m 3 -E '^FAIL|%Error' $$log; failed="$$failed $$seed"; \
+	  fi; \
+	done; \
+	if [ -n "$$failed" ]; then echo "FAIL formal-compare-sva: seeds$$failed"; exit 1; fi; \
+	echo "PASS formal-compare-sva: seeds $(FORMAL_COMPARE_SEEDS)"
