@@ -1933,7 +1933,9 @@ Offsets of ``CHAIN_LEN``, ``STATIC_MASK``, ``GOLDEN``, ``MISR``, ``WEIGHT`` and
 ``CMP_STATUS`` for partitions that the build lacks read zero and ignore
 writes. Every address not listed, and every register of a unit that the build
 lacks (``PIN_MAP`` and ``DESKEW`` in the central-compute build,
-``CMP_STATUS`` in the camera build), completes with ``PSLVERR``.
+``CMP_STATUS`` in the camera build), completes with ``PSLVERR``. A write to
+the offsets of a read-only register (``MISR``, ``CMP_STATUS``) completes with
+``PSLVERR`` also for a partition that the build lacks.
 
 Fields
 ------
@@ -2142,7 +2144,9 @@ in bits 7:0 and FOUND in bit 31, +8 mismatch count, +12 reserved. FOUND is
 set when the partition had a mismatch, and the first two words read zero
 otherwise. The words are written when the result of a compare session is
 formed, and every accepted start or restart clears them, so they read zero after
-every session other than a compare session that ended normally.
+every session other than a compare session that ended normally. They can be
+read during the clear step, and an abort that ends the session while the
+clear step runs (see ``CMD``) clears them again when ``STATUS.BUSY`` falls.
 
 Stimulus and response bandwidth
 ===============================
