@@ -48,6 +48,8 @@ UNITS = {
 # Files whose faults only the unit's own test reaches, by their ports
 FILE_TESTS = {
     "rtl/slice/wjr_weight_fill.sv": "test-slice",
+    "rtl/slice/wjr_partition_slice.sv": "test-slice",
+    "rtl/ctrl/wjr_fail_collect.sv": "test-sig",
 }
 
 # Fixed operator list, tried in this order on each drawn line
