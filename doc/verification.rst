@@ -2518,13 +2518,14 @@ partition model.
 Formal proofs
 =============
 
-``make formal`` runs three SymbiYosys proofs at small sizes. The dual-clock
+``make formal`` runs four SymbiYosys proofs at small sizes. The dual-clock
 FIFO ordering proof (``formal-fifo-dc``) is described in the Wajir-LBIST
-Shared Primitives document. The abort bound proof (``formal-abort``) and the
-gate-exclusion proof (``formal-retake``) are described here. Every property
-of both is written twice, as a one-expression assertion for the proof and as
-a concurrent assertion that a Verilator run of the same harness checks with
-random clocks.
+Shared Primitives document. The abort bound proof (``formal-abort``), the
+gate-exclusion proof (``formal-retake``) and the expected-bit order proof
+(``formal-compare``) are described here. Every property of these is written
+twice, as a one-expression assertion for the proof and as a concurrent
+assertion that a Verilator run of the same harness checks with random clocks
+or random stimulus.
 
 Abort harness
 -------------
@@ -2895,6 +2896,152 @@ Against a copy of the hand-over without the heartbeat count, the same run
 without the invariants (which rest on the count) failed
 ``a_retake_exclusive`` on seeds 1 and 2 and the hand-over's
 ``a_released_caught_up`` on seeds 3 and 4.
+
+Expected-bit order harness
+--------------------------
+
+The harness ``wjr_compare_check`` holds, for one partition of a compare
+session, the shift-side unpacker ``wjr_stream_unpack`` and the per-partition
+decode and expected stage ``wjr_seq_part``, with both RTL files as they are.
+A packet source stands for the read side of the ingress FIFO. It offers the
+words of pattern packets 0 to ``N-1`` and of the unload packet, in the format
+of the ingress FIFO words given in the Wajir-LBIST Stream Port Design
+document and with the sizes and order of Compare packets in the
+specification. Each word is offered in any cycle or withheld, the mask room
+is free, and every payload bit outside the tracked cycle below is free. The
+sequencer control is not included. A model written from the specification
+(Pattern timeline, Compare and mismatches) proposes the steps to
+``wjr_seq_part``: ``W`` warm-up steps, loads 0 to ``N-1`` of ``L`` advances
+and the observation step after the last advance, ``W`` warm-up steps in
+every window but the last, and the final pass. A step is issued when
+``wjr_seq_part`` is ready, which it derives from the unpacker's ``o_ok`` and
+``o_pair_ok``, and a free stall input is low. Stalls can therefore fall
+anywhere, also between an expected pop and its compare. The model does not
+wait for ``o_next_ok``, so it issues every order that the sequencer issues
+and more.
+
+One expected cycle is tracked. A free choice, held from the first cycle,
+names packet ``k`` (1 to ``N``, where ``N`` is the unload packet), step
+``i < L_p`` and a value of ``C`` bits. The source writes the value into that
+cycle of the payload, which is cycle ``W + i + max(0, i - (L - L_p))`` of a
+pattern packet and cycle ``i`` of the unload packet. The properties are
+listed below, each as an immediate assertion for the proof and as a
+concurrent assertion for Verilator.
+
+============================== ==============================================
+Assertion                      Property
+============================== ==============================================
+``a_compare_on_observed_step`` ``o_cmp_en`` is high exactly in the cycle after
+                               the issue of an observation step ``i < L_p``
+                               of an observed load
+``a_tracked_at_its_step``      The compare of step ``i`` of response ``k-1``
+                               shows the tracked value in the low ``C`` bits
+                               of ``o_cmp_expected``
+``a_tracked_at_its_count``     The compare whose count since the session start
+                               is ``(k-1) * L_p + i`` shows the tracked value
+``a_all_compared``             After the final observation step the partition
+                               has made ``N * L_p`` compares
+============================== ==============================================
+
+Because the choice and the value are free and every other cycle holds free
+data, the last three hold only if the ``n``-th compare of the partition shows
+the ``n``-th expected cycle written for it, with none skipped or repeated.
+
+The proof is a k-induction, and the harness adds the invariants that make
+the properties inductive. The position of the next channel cycle to be
+consumed follows from the model's advance count. Expected pops take expected
+cycles, and stimulus pops take stimulus cycles. The unpacker's fetch count,
+held cycles, next-word size and two packet slots agree with the source and
+the consumed position. The tracked cycle sits in the word registers at its
+distance from that position and then in the expected stage until its
+compare. These invariants name registers inside both RTL files, so a change
+of their internals can make the induction fail until the invariants are
+revised. The four properties read only ports.
+
+Results
+-------
+
+``formal-compare`` runs the two tasks below with ``sby -j 2``. Both use
+``WJR_MAX_CHAIN_LEN`` = 15 for narrow counters, with every ``C`` of 2, 4 and
+8, ``1 <= L_p <= L <= 6``, ``W <= 3`` and ``N <= 3`` free and held. The
+times come from one run of ``make formal-compare`` on the shared machine
+with a load average of about 22 on eight cores, which took 97 s.
+
+========= ============================== ================================== ========
+Task      Engine                         Result                             Time
+========= ============================== ================================== ========
+``order`` ``smtbmc yices``, k-induction  Proved, unbounded                  96 s
+          depth 4
+``cover`` ``smtbmc bitwuzla``, depth 40  The tracked cycle in the unload    46 s
+                                         packet at step 10, a tracked
+                                         compare after a stall at step 11,
+                                         a pair split over two words that
+                                         pops the tracked cycle at step
+                                         16, and a session of three
+                                         patterns with pad and warm-up
+                                         cycles at step 21
+========= ============================== ================================== ========
+
+``abc pdr`` left the properties without invariants undecided, on a fixed
+configuration and on the free one, when its runs were stopped after 10 to
+12 minutes. The induction at depth 2 or 3 fails, so depth 4 is used.
+
+The harness leaves out the following, each covered elsewhere or not at all.
+
+* One partition only. A stall caused by another partition is one more stall.
+* No clear step, abort or reset during a session.
+* The ingress parser and the FIFO itself. FIFO order is the FIFO proof's.
+* The sequencer control (``wjr_seq_ctrl``), including its wait for
+  ``o_next_ok`` and its last-pattern flag from ``o_last``. Its steps are
+  modelled.
+* The slice compare of ``o_cmp_expected`` with the compactor output, and the
+  fail path.
+* ``o_last``, ``o_next_ok`` and the mask words, which are not checked.
+
+Assertion run
+-------------
+
+``formal-compare-sva`` builds the same harness with the testbench
+``wjr_compare_tb`` and runs it on seeds 1 to 4 in ``make test``. Each seed
+runs 3,000 sessions with the full package sizes, a random ``C``,
+``1 <= L_p <= L <= 40``, ``W <= 8`` and ``N <= 6``, a random tracked cycle,
+and per session a word offer rate of 20 to 100%, a stall rate of 0 to 60%
+and a mask room rate of 30 to 100%. The assertions of both RTL files and
+the invariants of the proof run as well. A seed passes with no failed
+assertion, every session done within 20,000 cycles with ``N * L_p``
+compares, and at least one pair split over two words, one tracked compare
+after a stall, one tracked cycle in an unload packet and one session with
+pad cycles. The results are listed below. The run took 11 s with its build.
+
+====== ========== ========== ============== =========================
+Seed   Sessions   Compares   Split pairs    Tracked after a stall
+====== ========== ========== ============== =========================
+1      3,000      159,906    5,539          70
+2      3,000      165,543    5,814          61
+3      3,000      164,486    6,248          54
+4      3,000      164,452    6,059          61
+====== ========== ========== ============== =========================
+
+The faults below are deliberate test bugs, each applied to a copy of the
+tree and never to the product. On both copies task ``order`` ended with an
+induction failure (an undecided proof, so the target fails). A bounded run
+of the properties alone, with the invariants left out by
+``WJR_COMPARE_NO_INVARIANTS`` and depth 40, found a counterexample in which
+``a_tracked_at_its_step`` and ``a_tracked_at_its_count`` fail at step 11.
+In the assertion run on seed 1 an assertion of the RTL fired first, and
+with those assertions (``SYNTHESIS`` defined for the copy) and the invariants
+left out ``a_tracked_at_its_count`` failed.
+
+===================== ==================================== ===========================
+File                  Fault                                First assertion, seed 1
+===================== ==================================== ===========================
+``wjr_seq_part``      No expected pop on unload cycle 1    ``a_compare_has_expected``
+                      (``exp_need`` also requires
+                      ``i_step.index != 1``)
+``wjr_stream_unpack`` An expected pop consumes two         ``a_pair_in_packet``
+                      channel cycles (``pops`` counts
+                      ``2 * i_exp_pop``)
+===================== ==================================== ===========================
 
 Mutants
 =======
