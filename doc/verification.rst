@@ -3291,7 +3291,8 @@ Step         Checks
 ============ ==================================================================
 ``lint``     Verilator ``-Wall`` and slang on each shipped build, and Verilator
              ``-Wall`` on the top-level testbenches with their tests, models
-             and cover modules
+             and cover modules and on the unit testbenches but those of the
+             register file, stream port and fail collector
 ``test``     Unit and top-level tests, every seed, known issues apart
 ``elab``     Yosys elaboration of each shipped build
 ``coverage`` Line, branch and functional coverage over the top-level tests

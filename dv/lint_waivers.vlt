@@ -140,3 +140,31 @@ lint_off -rule UNUSEDSIGNAL -file "*dv/tb/wjr_tb_selftest.sv" -match "*'tck'*"
 lint_off -rule UNUSEDSIGNAL -file "*dv/tb/wjr_tb_selftest.sv" -match "*'pstrb'*"
 lint_off -rule UNUSEDSIGNAL -file "*dv/tb/wjr_tb_selftest.sv" -match "*'pprot'*"
 lint_off -rule PINMISSING -file "*dv/tb/wjr_tb_selftest.sv" -match "*'o_scan_out_unknown'*"
+
+// ============================================================================
+// Unit testbenches
+// ============================================================================
+// The decompressor and MISR tests observe only the slice outputs of their
+// own unit, and the signature test leaves the collector's compare outputs to
+// the fail-collector test.
+lint_off -rule PINCONNECTEMPTY -file "*dv/unit/decomp/wjr_decomp_tb.sv"
+lint_off -rule PINCONNECTEMPTY -file "*dv/unit/misr/wjr_misr_tb.sv"
+lint_off -rule PINCONNECTEMPTY -file "*dv/unit/sig/wjr_sig_tb.sv" -match "*'o_cmp_*"
+
+// Variables passed by reference, which the linter does not count as loads
+lint_off -rule UNUSEDSIGNAL -file "*dv/unit/seq/wjr_seq_tb.sv" -match "*'table_ptr'*"
+lint_off -rule UNUSEDSIGNAL -file "*dv/unit/clk/wjr_clk_ctrl_tb.sv" -match "*'take_late_t'*"
+
+// The second OCC of the clock test is checked on its partition clocks only,
+// because it exists to skew the take code at its synchronizer.
+lint_off -rule UNUSEDSIGNAL -file "*dv/unit/clk/wjr_clk_ctrl_tb.sv" -match "*'skew_*"
+
+// The capture class of the model self-test: the test sets the defect
+// members through the class handle, and the constructor names its argument
+// after the member it sets.
+lint_off -rule UNDRIVEN -file "*dv/model/wjr_ref_selftest.sv" -match "*'defect_*"
+lint_off -rule VARHIDDEN -file "*dv/model/wjr_ref_selftest.sv" -match "*'chains'*"
+
+// The fail-collector test presets the compare counts near saturation with a
+// force, because the limit cannot be reached by simulated mismatches.
+lint_off -rule MULTIDRIVEN -file "*rtl/ctrl/wjr_fail_collect.sv" -match "*'cmp_status_r'*"

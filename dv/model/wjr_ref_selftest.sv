@@ -208,7 +208,7 @@ module wjr_ref_selftest;
       if (r == 2) unknown[6*16+3][1] = 1'b1;
       next_bits.delete();
       repeat (chain_len) next_bits.push_back(random_bits());
-      pattern_mask = 32'h0000_0004 | ($urandom_range(1) ? 32'h0000_0100 : 32'h0);
+      pattern_mask = 32'h0000_0004 | (($urandom_range(1) != 0) ? 32'h0000_0100 : 32'h0);
       slice.unload_observe(value, unknown, next_bits, pattern_mask, first, o8, folded);
 
       $fdisplay(fd, "R %0d %08h", first, pattern_mask);

@@ -396,7 +396,7 @@ module wjr_clk_ctrl_tb #(
       end
     end else if (from_shift) begin
       shift_cnt[p][d]++;
-      if (fall - rise < CORE_PERIOD - 1) begin
+      if (fall - rise < 64'(CORE_PERIOD) - 1) begin
         fail($sformatf("p%0d d%0d: shift pulse of %0d ps", p, d, fall - rise));
       end
     end else begin
@@ -412,7 +412,7 @@ module wjr_clk_ctrl_tb #(
 
       always @(posedge part_clk[p][d]) begin
         rise_t = monitor_on ? $time : -1;
-        if (monitor_on && fall_t >= 0 && rise_t - fall_t < MIN_LOW) begin
+        if (monitor_on && fall_t >= 0 && rise_t - fall_t < 64'(MIN_LOW)) begin
           fail($sformatf("p%0d d%0d: low phase of %0d ps", p, d, rise_t - fall_t));
         end
       end
@@ -447,7 +447,7 @@ module wjr_clk_ctrl_tb #(
 
     always @(scan_en[p]) begin
       scan_change_t[p] = $time;
-      if (monitor_on && !scan_mon_off && $time - part_rise_t[p] < CORE_PERIOD) begin
+      if (monitor_on && !scan_mon_off && $time - part_rise_t[p] < 64'(CORE_PERIOD)) begin
         fail($sformatf(
              "p%0d: scan enable changed %0d ps after a partition clock edge",
              p,
@@ -459,7 +459,7 @@ module wjr_clk_ctrl_tb #(
     for (genvar d = 0; d < NUM_DOMAINS; d++) begin : g_domain
       always @(posedge part_clk[p][d]) begin
         part_rise_t[p] = $time;
-        if (monitor_on && !scan_mon_off && $time - scan_change_t[p] < CORE_PERIOD) begin
+        if (monitor_on && !scan_mon_off && $time - scan_change_t[p] < 64'(CORE_PERIOD)) begin
           fail($sformatf(
                "p%0d d%0d: partition clock edge %0d ps after a scan enable change",
                p,
@@ -642,8 +642,8 @@ module wjr_clk_ctrl_tb #(
 
   function automatic int unsigned programmed_pulses(int unsigned domain);
     for (int s = 0; s < NUM_CAPTURE_SLOTS; s++) begin
-      if (capture_prog[s].enable && capture_prog[s].domain == domain) begin
-        return capture_prog[s].pulses_m1 + 1;
+      if (capture_prog[s].enable && 32'(capture_prog[s].domain) == domain) begin
+        return 32'(capture_prog[s].pulses_m1) + 1;
       end
     end
     return 0;
@@ -786,7 +786,7 @@ module wjr_clk_ctrl_tb #(
         if (cycles < scan_en_fall_min) scan_en_fall_min = cycles;
       end
     end
-    while ($time < limit_t + 2 * (return_run + 1) * slowest_half() + 10) @(posedge core_clk);
+    while ($time < limit_t + 2 * (64'(return_run) + 1) * slowest_half() + 10) @(posedge core_clk);
     for (int p = 0; p < NUM_PARTITIONS; p++) begin
       for (int d = 0; d < NUM_DOMAINS; d++) begin
         if (d == skip) continue;
@@ -795,7 +795,7 @@ module wjr_clk_ctrl_tb #(
                "%s: p%0d d%0d functional from %0t, limit %0t", tag, p, d, returned_t[p][d], limit_t
                ));
         end else if (returned_t[p][d] > seen_t) begin
-          cycles = int'((returned_t[p][d] - seen_t + CORE_PERIOD - 1) / CORE_PERIOD);
+          cycles = int'((returned_t[p][d] - seen_t + 64'(CORE_PERIOD) - 1) / 64'(CORE_PERIOD));
           case (kind)
             RETURN_RESET:   if (cycles > reset_return_max) reset_return_max = cycles;
             RETURN_RELEASE: if (cycles > release_return_max) release_return_max = cycles;
@@ -1018,7 +1018,7 @@ module wjr_clk_ctrl_tb #(
         seq_load($urandom_range(2, 12), 10);
         seq_window(latency);
         budget_count++;
-        budget_sum += latency;
+        budget_sum += 64'(latency);
         if (latency < budget_min) budget_min = latency;
         if (latency > budget_max) budget_max = latency;
         if (latency < 32) budget_hist[latency]++;
@@ -1061,8 +1061,8 @@ module wjr_clk_ctrl_tb #(
   // the second one, before the functional return begins
   task automatic count_second_pulse(int unsigned p, int unsigned d, int unsigned count_before,
                                     longint first_fall_t);
-    longint period_t = longint'(func_high[d] + func_low[d]);
-    #(period_t + func_low[d] / 2);
+    longint period_t = longint'(64'(func_high[d]) + 64'(func_low[d]));
+    #(period_t + 64'(func_low[d]) / 2);
     case (func_cnt[p][d] - count_before)
       1: ;
       2: second_pulses++;
@@ -1181,7 +1181,7 @@ module wjr_clk_ctrl_tb #(
     clk_take <= 1'b0;
     seq_reset();
     // The sequencer clear step resets its capture toggle at random
-    if ($urandom_range(1)) capture_start <= 1'b0;
+    if ($urandom_range(1) != 0) capture_start <= 1'b0;
     core_wait(8);
     if (!clk_released) fail("clocks not released after an abort");
   endtask
@@ -1282,7 +1282,7 @@ module wjr_clk_ctrl_tb #(
       @(posedge core_clk);
       clk_take <= 1'b0;
       seq_reset();
-      if ($urandom_range(1)) capture_start <= 1'b0;
+      if ($urandom_range(1) != 0) capture_start <= 1'b0;
       core_wait(8);
     end
     if (double_withdrawn == 0) fail("abort before a double pulse: second pulse never withdrawn");
@@ -1525,7 +1525,7 @@ module wjr_clk_ctrl_tb #(
   // Pulses on every partition clock of one domain
   function automatic longint domain_pulses(int unsigned domain);
     longint total = 0;
-    for (int p = 0; p < NUM_PARTITIONS; p++) total += func_cnt[p][domain] + shift_cnt[p][domain];
+    for (int p = 0; p < NUM_PARTITIONS; p++) total += 64'(func_cnt[p][domain]) + 64'(shift_cnt[p][domain]);
     return total;
   endfunction
 
@@ -1541,7 +1541,7 @@ module wjr_clk_ctrl_tb #(
         return;
       end
     end
-    if (at_t - from_t < longint'(FUNC_CLOCK_LIMIT - 2) * CORE_PERIOD) begin
+    if (at_t - from_t < longint'(64'(FUNC_CLOCK_LIMIT) - 2) * CORE_PERIOD) begin
       fail($sformatf("%s: late report after %0d ps, before the limit", tag, at_t - from_t));
     end
   endtask
@@ -1757,7 +1757,7 @@ module wjr_clk_ctrl_tb #(
     @(posedge core_clk);
     clk_take <= 1'b0;
     seq_reset();
-    if ($urandom_range(1)) capture_start <= 1'b0;
+    if ($urandom_range(1) != 0) capture_start <= 1'b0;
     core_wait(8);
 
     // Clock back: functional again, then a capture in that domain
@@ -1839,7 +1839,7 @@ module wjr_clk_ctrl_tb #(
         return;
       end
     end
-    if ($time > release_t) cycles = int'(($time - release_t) / CORE_PERIOD);
+    if ($time > release_t) cycles = int'(($time - release_t) / 64'(CORE_PERIOD));
   endtask
 
   task automatic wait_taken(string tag);
@@ -2071,7 +2071,7 @@ module wjr_clk_ctrl_tb #(
           end
         end
         // Limit, synchronizer and edge detector, from the last rising edge
-        if (tester_lost_t - tester_rise_t > longint'(TESTER_CLOCK_LIMIT + 5) * CORE_PERIOD) begin
+        if (tester_lost_t - tester_rise_t > longint'(64'(TESTER_CLOCK_LIMIT) + 5) * CORE_PERIOD) begin
           fail($sformatf(
                "tester clock loss reported %0d ps after its last rising edge",
                tester_lost_t - tester_rise_t

@@ -88,7 +88,11 @@ module wjr_decomp_tb;
         .i_expected         ('0),
         .o_compare_valid    (),
         .o_compare_match    (),
-        .o_compare_signature()
+        .o_compare_signature(),
+        .i_cmp_en           (1'b0),
+        .i_cmp_expected     ('0),
+        .o_cmp_valid        (),
+        .o_cmp_diff         ()
     );
 
     assign scan_in[p] = NUM_CHAINS'(dut_scan_in);
@@ -248,7 +252,7 @@ module wjr_decomp_tb;
     for (int n = 0; n < RANDOM_CYCLES; n++) begin
       if (segment_left == 0) begin
         segment_left   = 20 + $urandom_range(180);
-        compression    = $urandom_range(1);
+        compression    = 1'($urandom_range(1));
         chan_mode      = chan_mode_e'($urandom_range(2));
         segment_weight = compression ? '0 : 3'($urandom_range(7));
       end
@@ -273,7 +277,7 @@ module wjr_decomp_tb;
         6: begin
           ring_clear = compression;
           seed_load  = 1'b1;
-          state_load = $urandom_range(1);
+          state_load = 1'($urandom_range(1));
         end
         7: begin
           seed_load  = 1'b1;

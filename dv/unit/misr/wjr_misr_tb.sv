@@ -86,7 +86,11 @@ module wjr_misr_tb;
         .i_expected         (expected),
         .o_compare_valid    (compare_valid[p]),
         .o_compare_match    (compare_match[p]),
-        .o_compare_signature(compare_sig[p])
+        .o_compare_signature(compare_sig[p]),
+        .i_cmp_en           (1'b0),
+        .i_cmp_expected     ('0),
+        .o_cmp_valid        (),
+        .o_cmp_diff         ()
     );
   end
 
@@ -101,7 +105,6 @@ module wjr_misr_tb;
   int                           cycles;
   int                           checks;
   int                           errors;
-  int                           absorbed;
   int                           compares;
   int                           agreeing;
   int                           segments;
@@ -202,7 +205,7 @@ module wjr_misr_tb;
   task automatic compare_window();
     logic [MISR_WIDTH-1:0] signature               [NUM_DUTS];
     bit                    seen                    [NUM_DUTS];
-    bit                    hit = $urandom_range(1);
+    bit                    hit = 1'($urandom_range(1));
     for (int p = 0; p < NUM_DUTS; p++) begin
       signature[p] = model_misr[p];
       seen[p]      = 1'b0;
@@ -288,7 +291,6 @@ module wjr_misr_tb;
     cycles         = 0;
     checks         = 0;
     errors         = 0;
-    absorbed       = 0;
     compares       = 0;
     agreeing       = 0;
     segments       = 0;

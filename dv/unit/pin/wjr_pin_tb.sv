@@ -115,9 +115,7 @@ module wjr_pin_tb;
   bit                                  tester;
   bit                                  marker_seen;
   int                                  marker_cycle;
-  bit                                  wait_prev;
   int                                  check_from;
-  bit                                  pin0_low_until_ready;
   int                                  go_cycles;
 
   function automatic int chan_count(input chan_mode_e m);
@@ -221,7 +219,7 @@ module wjr_pin_tb;
     pin_hist[(c+1)%HISTORY] = si;
 
     // Pushes and pops of this cycle
-    resp_data               = {NP{$urandom}};
+    resp_data               = (NP * COMPACT_WIDTH)'({NP{$urandom}});
     for (int p = 0; p < NP; p++) begin
       resp_data[p] = COMPACT_WIDTH'($urandom);
     end
@@ -244,7 +242,6 @@ module wjr_pin_tb;
   always @(posedge clk) begin
     int c;
     c         = cyc;
-    wait_prev = ready_expected;
     if (!rst_n || stream_clear) begin
       marker_seen    = 1'b0;
       ready_expected = 1'b0;
@@ -332,9 +329,9 @@ module wjr_pin_tb;
     wait_cycles(12);
 
     // Wait for the marker. Some sessions hold pin 0 high already.
-    early = $urandom_range(3, 0) == 0;
+    early = 32'($urandom_range(3, 0) == 0);
     @(negedge clk);
-    pin0_allowed = early;
+    pin0_allowed = 1'(early);
     start_wait   = tester_mode;
     wait_cycles($urandom_range(30, 2));
     @(negedge clk);
@@ -377,7 +374,6 @@ module wjr_pin_tb;
     tester       = 1'b0;
     marker_seen  = 1'b0;
     check_from   = 1 << 30;
-    wait_prev    = 1'b0;
     go_cycles    = 0;
     wait_cycles(5);
     @(negedge clk);

@@ -550,7 +550,6 @@ module wjr_seq_tb;
   // Capture model
   // ==========================================================================
   int capture_due = -1;
-  int capture_issue_cycle = -1;
   int capture_done_cycle = -1;
   bit fixed_capture;
 
@@ -574,14 +573,12 @@ module wjr_seq_tb;
   int                 session_start = 0;
   int                 window_start = 0;
   int                 end_start = 0;
-  int                 last_advance = 0;
   int                 advance_index = 0;
   int                 load_pattern = 0;
   bit                 final_pass = 0;
   bit                 observed = 0;
   bit                 window_last = 0;
   int                 warm_count = 0;
-  int                 last_warm_cycle = 0;
   int                 table_ptr = 0;
   int                 table_steps = 0;
   int                 expected_seed_ptr = 0;
@@ -755,7 +752,6 @@ module wjr_seq_tb;
     advance_index++;
     if (advance_index == load_len) begin
       tb_phase     = T_TAIL;
-      last_advance = t;
     end
   endtask
 
@@ -1007,7 +1003,6 @@ module wjr_seq_tb;
               window_last         = pattern_is_last(load_pattern);
               warm_count          = 0;
               start_toggled       = 1'b0;
-              capture_issue_cycle = -1;
               capture_done_cycle  = -1;
               windows++;
               check(ring_clear == is_compress(), "ring clear at w=0");
@@ -1054,7 +1049,6 @@ module wjr_seq_tb;
             check(!start_toggled, "second capture start in a window");
             check(w == 1 + int'(settle_fall), $sformatf("capture start at w=%0d", w));
             start_toggled       = 1'b1;
-            capture_issue_cycle = t;
           end else if (w == 1 + int'(settle_fall)) begin
             check(1'b0, "capture start missing");
           end
@@ -1091,7 +1085,6 @@ module wjr_seq_tb;
                   "window warm-up pop at w=%0d", w));
             if (warm_expect) begin
               warm_count++;
-              last_warm_cycle = t;
             end
           end
         end

@@ -346,8 +346,8 @@ module wjr_sig_tb;
       if (u_fail_collect.group_push) begin
         queued_groups++;
       end
-      if (int'(u_fail_collect.group_wr_r - u_fail_collect.group_rd_r) > max_queue) begin
-        max_queue = int'(u_fail_collect.group_wr_r - u_fail_collect.group_rd_r);
+      if (int'(32'(u_fail_collect.group_wr_r) - 32'(u_fail_collect.group_rd_r)) > max_queue) begin
+        max_queue = int'(32'(u_fail_collect.group_wr_r) - 32'(u_fail_collect.group_rd_r));
       end
       for (int p = 0; p < P; p++) begin
         if (ckpt_valid[p]) begin

@@ -402,7 +402,7 @@ module wjr_slice_tb;
     tick();
   endtask
 
-  task automatic weighted_run(input int unsigned cycles, input logic [LP_WEIGHT_WIDTH-1:0] lp,
+  task automatic weighted_run(input int unsigned run_cycles, input logic [LP_WEIGHT_WIDTH-1:0] lp,
                               input bit count_density);
     logic [RING_WIDTH-1:0] entry;
     logic [NUM_CHAINS-1:0] expected_bits;
@@ -421,7 +421,7 @@ module wjr_slice_tb;
     ring_model = wjr_ref_pkg::ring_seed(entry, PARTITION_INDEX);
     fill_model = wjr_ref_pkg::toggle_seed(entry, PARTITION_INDEX);
 
-    for (int cycle = 0; cycle < cycles; cycle++) begin
+    for (int cycle = 0; cycle < run_cycles; cycle++) begin
       idle_inputs();
       lp_weight    = lp;
       ring_advance = ($urandom_range(0, 3) != 0);
@@ -433,7 +433,7 @@ module wjr_slice_tb;
       for (int chain = NUM_CHAINS - 1; chain >= 0; chain--) begin
         if (scan_in[chain] != expected_bits[chain]) mismatch = chain;
       end
-      mismatch_code = (mismatch < 0) ? 0 : weight_code[mismatch/int'(CHAINS_PER_GROUP)];
+      mismatch_code = (mismatch < 0) ? 0 : 32'(weight_code[mismatch/int'(CHAINS_PER_GROUP)]);
       check(mismatch < 0, $sformatf(
             "weighted scan-in of chain %0d, code %0d, enable %0d, hold weight %0d",
             mismatch,
@@ -444,7 +444,7 @@ module wjr_slice_tb;
 
       if (weight_on) begin
         for (int chain = 0; chain < NUM_CHAINS; chain++) begin
-          code = weight_code[chain/CHAINS_PER_GROUP];
+          code = 32'(weight_code[chain/CHAINS_PER_GROUP]);
           if (expected_bits[chain] != plain_bits[chain]) biased[code]++;
           if (count_density && ring_advance) begin
             samples[code]++;
@@ -487,7 +487,7 @@ module wjr_slice_tb;
       for (int enable = 0; enable < 2; enable++) begin
         for (int fill = 0; fill < 2; fill++) begin
           set_weights(rotation, enable[0]);
-          weighted_run(WEIGHT_RUN_CYCLES, fill ? LP_WEIGHT_WIDTH'(6) : '0, 1'b0);
+          weighted_run(WEIGHT_RUN_CYCLES, (fill != 0) ? LP_WEIGHT_WIDTH'(6) : '0, 1'b0);
         end
       end
     end

@@ -56,7 +56,7 @@ module wjr_tap_tb;
 
   always @(posedge core_clk) begin
     core_cycle <= core_cycle + 1;
-    if (core_cycle > WATCHDOG_CYCLES) begin
+    if (core_cycle > 64'(WATCHDOG_CYCLES)) begin
       $fatal(1, "FAIL tap: cycle watchdog expired");
     end
   end
@@ -191,7 +191,6 @@ module wjr_tap_tb;
 
   ref_state_e ref_state = S_TLR;
   int         ref_hold = 2;
-  longint     tlr_entry_cycle = 0;
 
   function automatic ref_state_e ref_next(input ref_state_e s, input bit m);
     case (s)
@@ -236,9 +235,6 @@ module wjr_tap_tb;
         ref_hold = ref_hold - 1;
       end else begin
         ref_state = ref_next(ref_state, tms);
-        if (ref_state == S_TLR) begin
-          tlr_entry_cycle = longint'(core_cycle);
-        end
       end
     end
   end
@@ -410,7 +406,6 @@ module wjr_tap_tb;
   // ==========================================================================
   // Access helpers
   // ==========================================================================
-  logic [11:0] last_addr = '0;
 
   task automatic check_result(input logic [47:0] seen, input bit busy, input bit error,
                               input bit overrun, input logic [31:0] rdata, input logic [11:0] addr,
@@ -468,7 +463,6 @@ module wjr_tap_tb;
                  || (write && access_log[log_size].wdata !== wdata)) begin
       fail("core access differs from the request");
     end
-    last_addr = addr;
   endtask
 
   // ==========================================================================
@@ -596,7 +590,7 @@ module wjr_tap_tb;
   task automatic test_random_accesses();
     logic [11:0] addr_pool[8];
     for (int i = 0; i < 8; i++) begin
-      addr_pool[i] = {$urandom_range(8'h7F, 0), 2'b00} | 12'h0;
+      addr_pool[i] = 12'({$urandom_range(32'h7F, 0), 2'b00} | 12'h0);
     end
     addr_pool[6] = 12'h0FE;
     addr_pool[7] = 12'h804;
@@ -642,7 +636,6 @@ module wjr_tap_tb;
     end
     serve_min = 1;
     serve_max = 4;
-    last_addr = 12'h010;
   endtask
 
   // A core reset while the core serves the request: it is performed again
@@ -691,7 +684,6 @@ module wjr_tap_tb;
     if (access_log.size() != log_size + 2) begin
       fail("access not performed again after a core reset");
     end
-    last_addr = 12'h020;
   endtask
 
   // A TAP reset while a request is in flight: at most one access, no result
