@@ -1430,12 +1430,12 @@ reference model, every mismatch with its partition, pattern, step and
 difference, ordered by pattern, step and partition as the log takes them,
 and the first mismatch and count of every partition.
 
-The DMA source sends the packets of each pattern for every active partition
-in an order drawn per pattern, then the unload packets in a drawn order and
-the end-of-set packet. It keeps the header of every packet it delivered, and
-every compare test checks that the delivered order is the strict order of a
-compare session. A packet can be held at the head of its queue, with
-everything behind it, until the test releases it.
+The tests send the packets of each pattern for every active partition in an
+order drawn per pattern, then the unload packets in a drawn order and the
+end-of-set packet. The DMA source keeps the header of every packet it
+delivered, and every compare test checks that the delivered order is the
+strict order of a compare session. A packet can be held at the head of the
+source's queue, with everything behind it, until the test releases it.
 
 Checks
 ------
