@@ -2961,18 +2961,21 @@ revised. The four properties read only ports.
 Results
 -------
 
-``formal-compare`` runs the two tasks below with ``sby -j 2``. Both use
-``WJR_MAX_CHAIN_LEN`` = 15 for narrow counters, with every ``C`` of 2, 4 and
-8, ``1 <= L_p <= L <= 6``, ``W <= 3`` and ``N <= 3`` free and held. The
-times come from one run of ``make formal-compare`` on the shared machine
-with a load average of about 22 on eight cores, which took 97 s.
+``formal-compare`` runs the two tasks below with ``sby -j 2``. Both take
+every ``C`` of 2, 4 and 8, ``1 <= L_p <= L <= 15``, ``W <= 3`` and
+``N <= 3`` as free values held from the first cycle, so a packet spans up to
+five words. ``WJR_MAX_CHAIN_LEN`` = 31 narrows the counters. At 15 the
+unpacker's cycle counts, one bit wider than a chain length, cannot hold
+``W + 2 * L_p`` = 33, so that size was not used. The times come from one run
+of ``make formal-compare`` on the shared machine with a load average of
+about 27 on eight cores, which took 113 s.
 
 ========= ============================== ================================== ========
 Task      Engine                         Result                             Time
 ========= ============================== ================================== ========
-``order`` ``smtbmc yices``, k-induction  Proved, unbounded                  96 s
-          depth 4
-``cover`` ``smtbmc bitwuzla``, depth 40  The tracked cycle in the unload    46 s
+``order`` ``smtbmc bitwuzla``,           Proved, unbounded                  112 s
+          k-induction depth 4
+``cover`` ``smtbmc bitwuzla``, depth 40  The tracked cycle in the unload    80 s
                                          packet at step 10, a tracked
                                          compare after a stall at step 11,
                                          a pair split over two words that
@@ -2983,8 +2986,10 @@ Task      Engine                         Result                             Time
 ========= ============================== ================================== ========
 
 ``abc pdr`` left the properties without invariants undecided, on a fixed
-configuration and on the free one, when its runs were stopped after 10 to
-12 minutes. The induction at depth 2 or 3 fails, so depth 4 is used.
+configuration and on free ones, when its runs were stopped after 10 to 12
+minutes. With ``L <= 6`` the induction failed at depths 2 and 3, so depth 4
+is used. For that smaller task ``smtbmc yices`` took 96 s and bitwuzla
+19 s, in separate runs on the same loaded machine.
 
 The harness leaves out the following, each covered elsewhere or not at all.
 

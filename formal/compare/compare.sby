@@ -9,11 +9,11 @@ cover: mode cover
 cover: depth 40
 
 [engines]
-order: smtbmc yices
+order: smtbmc bitwuzla
 cover: smtbmc bitwuzla
 
 [script]
-read_slang -D FORMAL -D SYNTHESIS -D WJR_MAX_CHAIN_LEN=15 --top wjr_compare_formal wjr_lbist_pkg.sv wjr_stream_pkg.sv wjr_seq_pkg.sv wjr_stream_unpack.sv wjr_seq_part.sv wjr_compare_check.sv wjr_compare_formal.sv
+read_slang -D FORMAL -D SYNTHESIS -D WJR_MAX_CHAIN_LEN=31 --top wjr_compare_formal wjr_lbist_pkg.sv wjr_stream_pkg.sv wjr_seq_pkg.sv wjr_stream_unpack.sv wjr_seq_part.sv wjr_compare_check.sv wjr_compare_formal.sv
 prep -flatten -top wjr_compare_formal
 
 [files]

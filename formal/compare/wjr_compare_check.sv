@@ -8,7 +8,6 @@ module wjr_compare_check
   import wjr_seq_pkg::*;
 #(
   parameter  int unsigned MAX_LOAD      = 6,
-  parameter  int unsigned MAX_WARMUP    = 2,
   parameter  int unsigned MAX_PATTERNS  = 3,
   localparam int unsigned COUNT_WIDTH   = $clog2(MAX_PATTERNS + 4),
   localparam int unsigned COMPARE_WIDTH = $clog2(MAX_PATTERNS * MAX_LOAD + 1)
@@ -67,6 +66,15 @@ module wjr_compare_check
   assign load_len  = size_t'(i_load_len);
   assign pad_len   = load_len - chain_len;
 
+  // Channel cycles of a packet
+  function automatic size_t cycles_of(input logic [COUNT_WIDTH-1:0] packet,
+                                      input logic [COUNT_WIDTH-1:0] patterns, input size_t w,
+                                      input size_t len);
+    if (packet == patterns) return len;
+    if (packet == '0) return w + len;
+    return w + 2 * len;
+  endfunction
+
   // Position of the tracked expected cycle in its packet's channel cycles.
   // Advances before step i took i expected cycles and, from advance L - L_p
   // on, one stimulus cycle each.
@@ -87,42 +95,34 @@ module wjr_compare_check
   // Packet source
   // ==========================================================================
   // Packets 0 to N - 1 carry patterns, packet N is the unload packet
-  logic [COUNT_WIDTH-1:0] gen_packet_r;
-  size_t                  gen_word_r;
+  logic [COUNT_WIDTH-1:0] source_packet_r;
+  size_t                  source_word_r;
   size_t                  payload_cycles;
   size_t                  payload_words;
-  logic                   gen_open;
+  logic                   source_open;
   logic                   fifo_valid;
   logic                   fifo_ready;
   logic                   tracked_packet;
   size_t                  word_first_cycle;
 
-  always_comb begin
-    if (gen_packet_r == i_patterns) begin
-      payload_cycles = chain_len;
-    end else if (gen_packet_r == '0) begin
-      payload_cycles = warmup + chain_len;
-    end else begin
-      payload_cycles = warmup + 2 * chain_len;
-    end
-  end
+  assign payload_cycles   = cycles_of(source_packet_r, i_patterns, warmup, chain_len);
 
   assign payload_words    = ((payload_cycles << chan_log) + size_t'(WORD_BITS - 1)) >> 6;
-  assign gen_open         = (gen_packet_r <= i_patterns);
-  assign fifo_valid       = i_fifo_valid && gen_open;
-  assign tracked_packet   = (gen_packet_r == i_track_packet);
-  assign word_first_cycle = (gen_word_r - 1'b1) << (3'd6 - 3'(chan_log));
+  assign source_open         = (source_packet_r <= i_patterns);
+  assign fifo_valid       = i_fifo_valid && source_open;
+  assign tracked_packet   = (source_packet_r == i_track_packet);
+  assign word_first_cycle = (source_word_r - 1'b1) << (3'd6 - 3'(chan_log));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      gen_packet_r <= '0;
-      gen_word_r   <= '0;
+      source_packet_r <= '0;
+      source_word_r   <= '0;
     end else if (fifo_ready) begin
-      if (gen_word_r == payload_words) begin
-        gen_packet_r <= gen_packet_r + 1'b1;
-        gen_word_r   <= '0;
+      if (source_word_r == payload_words) begin
+        source_packet_r <= source_packet_r + 1'b1;
+        source_word_r   <= '0;
       end else begin
-        gen_word_r <= gen_word_r + 1'b1;
+        source_word_r <= source_word_r + 1'b1;
       end
     end
   end
@@ -162,12 +162,12 @@ module wjr_compare_check
   // Header word as the ingress writes it
   always_comb begin
     header_word = '0;
-    if (gen_packet_r != i_patterns) begin
+    if (source_packet_r != i_patterns) begin
       header_word[HDR_MASK_LSB+:MASK_WIDTH] = i_fifo_data[MASK_WIDTH-1:0];
     end
-    header_word[MASK_WORD_LAST_BIT]   = (gen_packet_r == i_patterns - 1'b1);
-    header_word[MASK_WORD_EXPECT_BIT] = (gen_packet_r != '0) && (gen_packet_r != i_patterns);
-    header_word[MASK_WORD_UNLOAD_BIT] = (gen_packet_r == i_patterns);
+    header_word[MASK_WORD_LAST_BIT]   = (source_packet_r == i_patterns - 1'b1);
+    header_word[MASK_WORD_EXPECT_BIT] = (source_packet_r != '0) && (source_packet_r != i_patterns);
+    header_word[MASK_WORD_UNLOAD_BIT] = (source_packet_r == i_patterns);
   end
 
   // ==========================================================================
@@ -289,7 +289,7 @@ module wjr_compare_check
     .i_compare   (1'b1),
     .i_fifo_valid(fifo_valid),
     .o_fifo_ready(fifo_ready),
-    .i_fifo_data (gen_word_r == '0 ? header_word : payload_word),
+    .i_fifo_data (source_word_r == '0 ? header_word : payload_word),
     .i_fifo_level(i_fifo_level),
     .o_mask_push (mask_push),
     .o_mask      (mask),
@@ -361,40 +361,32 @@ module wjr_compare_check
   // ==========================================================================
   // The position of the next channel cycle that the unpacker hands out, in
   // packet and cycle, advanced by the pops as the sequencer stage issues them
-  logic [COUNT_WIDTH-1:0] cons_packet_r;
-  size_t                  cons_cycle_r;
-  logic [COUNT_WIDTH-1:0] cons_packet_next;
-  size_t                  cons_cycle_next;
-  size_t                  cons_packet_cycles;
+  logic [COUNT_WIDTH-1:0] consumed_packet_r;
+  size_t                  consumed_cycle_r;
+  logic [COUNT_WIDTH-1:0] consumed_packet_next;
+  size_t                  consumed_cycle_next;
+  size_t                  consumed_packet_cycles;
   size_t                  pops;
 
-  function automatic size_t cycles_of(input logic [COUNT_WIDTH-1:0] packet,
-                                      input logic [COUNT_WIDTH-1:0] patterns, input size_t w,
-                                      input size_t len);
-    if (packet == patterns) return len;
-    if (packet == '0) return w + len;
-    return w + 2 * len;
-  endfunction
-
-  assign cons_packet_cycles = cycles_of(cons_packet_r, i_patterns, warmup, chain_len);
+  assign consumed_packet_cycles = cycles_of(consumed_packet_r, i_patterns, warmup, chain_len);
   assign pops = size_t'(stim_pop) + size_t'(exp_pop);
 
   always_comb begin
-    cons_packet_next = cons_packet_r;
-    cons_cycle_next  = cons_cycle_r + pops;
-    if (cons_cycle_next == cons_packet_cycles) begin
-      cons_packet_next = cons_packet_r + 1'b1;
-      cons_cycle_next  = '0;
+    consumed_packet_next = consumed_packet_r;
+    consumed_cycle_next  = consumed_cycle_r + pops;
+    if (consumed_cycle_next == consumed_packet_cycles) begin
+      consumed_packet_next = consumed_packet_r + 1'b1;
+      consumed_cycle_next  = '0;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      cons_packet_r <= '0;
-      cons_cycle_r  <= '0;
+      consumed_packet_r <= '0;
+      consumed_cycle_r  <= '0;
     end else begin
-      cons_packet_r <= cons_packet_next;
-      cons_cycle_r  <= cons_cycle_next;
+      consumed_packet_r <= consumed_packet_next;
+      consumed_cycle_r  <= consumed_cycle_next;
     end
   end
 
@@ -464,15 +456,13 @@ module wjr_compare_check
 
   // Words taken from the packet source: the unpacker holds the cycles from
   // the consumed position up to the fetched one
-  localparam int unsigned SLOT_SHIFT = 6;
-
   size_t                  word_cycles_full;
   logic [COUNT_WIDTH-1:0] fetch_packet;
   size_t                  fetch_cycle;
   size_t                  held_expected;
   size_t                  held;
   size_t                  last_word_cycles;
-  size_t                  gen_prev_cycles;
+  size_t                  source_prev_cycles;
   size_t                  track_distance;
   logic                   track_held;
   logic                   track_consumed;
@@ -480,9 +470,9 @@ module wjr_compare_check
   size_t                  word_end;
 
   assign word_cycles_full = size_t'(WORD_BITS) >> chan_log;
-  assign fetch_packet     = gen_packet_r;
-  assign fetch_cycle      = (gen_word_r == '0) ? '0 : (gen_word_r - 1'b1) << (3'd6 - 3'(chan_log));
-  assign gen_prev_cycles  = cycles_of(gen_packet_r - 1'b1, i_patterns, warmup, chain_len);
+  assign fetch_packet     = source_packet_r;
+  assign fetch_cycle      = (source_word_r == '0) ? '0 : (source_word_r - 1'b1) << (3'd6 - 3'(chan_log));
+  assign source_prev_cycles  = cycles_of(source_packet_r - 1'b1, i_patterns, warmup, chain_len);
 
   // Distance in cycles from the consumed position to a later one
   function automatic size_t distance(input logic [COUNT_WIDTH-1:0] from_packet,
@@ -500,31 +490,31 @@ module wjr_compare_check
   endfunction
 
   always_comb begin
-    held_expected = distance(cons_packet_r, cons_cycle_r, fetch_packet, fetch_cycle, i_patterns,
+    held_expected = distance(consumed_packet_r, consumed_cycle_r, fetch_packet, fetch_cycle, i_patterns,
                              warmup, chain_len);
     held = size_t'(u_unpack.current_cycles_r)
          + (u_unpack.next_valid_r ? size_t'(u_unpack.next_cycles_r) : '0);
 
     // End of the payload word that holds the consumed position
-    word_end = ((cons_cycle_r >> (3'd6 - 3'(chan_log))) + 1'b1) << (3'd6 - 3'(chan_log));
-    if (word_end > cons_packet_cycles) begin
-      word_end = cons_packet_cycles;
+    word_end = ((consumed_cycle_r >> (3'd6 - 3'(chan_log))) + 1'b1) << (3'd6 - 3'(chan_log));
+    if (word_end > consumed_packet_cycles) begin
+      word_end = consumed_packet_cycles;
     end
 
     // Cycles of the last payload word taken
     last_word_cycles = word_cycles_full;
-    if (gen_word_r <= size_t'(1)) begin
-      last_word_cycles = gen_prev_cycles
-                       - ((((gen_prev_cycles << chan_log) + size_t'(WORD_BITS - 1)) >> 6) - 1'b1)
+    if (source_word_r <= size_t'(1)) begin
+      last_word_cycles = source_prev_cycles
+                       - ((((source_prev_cycles << chan_log) + size_t'(WORD_BITS - 1)) >> 6) - 1'b1)
                          * word_cycles_full;
     end
 
-    track_consumed = (cons_packet_r > i_track_packet)
-                  || (cons_packet_r == i_track_packet && cons_cycle_r > track_cycle);
+    track_consumed = (consumed_packet_r > i_track_packet)
+                  || (consumed_packet_r == i_track_packet && consumed_cycle_r > track_cycle);
     track_held     = !track_consumed
                   && ((fetch_packet > i_track_packet)
                       || (fetch_packet == i_track_packet && fetch_cycle > track_cycle));
-    track_distance = distance(cons_packet_r, cons_cycle_r, i_track_packet, track_cycle,
+    track_distance = distance(consumed_packet_r, consumed_cycle_r, i_track_packet, track_cycle,
                               i_patterns, warmup, chain_len);
     if (track_distance < size_t'(u_unpack.current_cycles_r)) begin
       track_slot = COMPACT_WIDTH'(u_unpack.current_word_r >> (track_distance << chan_log));
@@ -549,14 +539,14 @@ module wjr_compare_check
 
   always_comb begin
     // Specification level
-    lemma_model    = (cons_packet_next == model_packet) && (cons_cycle_next == model_cycle);
-    lemma_pops     = (!exp_pop || expected_at(cons_packet_r, cons_cycle_r, i_patterns, warmup,
+    lemma_model    = (consumed_packet_next == model_packet) && (consumed_cycle_next == model_cycle);
+    lemma_pops     = (!exp_pop || expected_at(consumed_packet_r, consumed_cycle_r, i_patterns, warmup,
                                               chain_len, pad_len))
                   && (!(stim_pop && !exp_pop)
-                      || !expected_at(cons_packet_r, cons_cycle_r, i_patterns, warmup,
+                      || !expected_at(consumed_packet_r, consumed_cycle_r, i_patterns, warmup,
                                       chain_len, pad_len))
                   && (!(stim_pop && exp_pop)
-                      || !expected_at(cons_packet_r, cons_cycle_r + 1'b1, i_patterns, warmup,
+                      || !expected_at(consumed_packet_r, consumed_cycle_r + 1'b1, i_patterns, warmup,
                                       chain_len, pad_len));
     lemma_compares = (size_t'(compares_r) + size_t'(observe_r) == model_compares);
     lemma_obs      = !observe_r
@@ -567,38 +557,38 @@ module wjr_compare_check
                   && ((state_r == MODEL_END) == (load_r == i_patterns + 1'b1))
                   && (state_r == MODEL_END || load_r <= i_patterns)
                   && (state_r == MODEL_IDLE || size_t'(u_part.pad_len_r) == pad_len)
-                  && (gen_packet_r <= i_patterns + 1'b1)
-                  && (gen_word_r <= payload_words)
-                  && (gen_packet_r <= i_patterns || gen_word_r == '0)
-                  && (cons_cycle_r < cons_packet_cycles || cons_packet_r == i_patterns + 1'b1)
-                  && (fetch_packet < cons_packet_r + 2'd2
-                      || (fetch_packet == cons_packet_r + 2'd2 && gen_word_r == '0))
-                  && (fetch_packet >= cons_packet_r);
+                  && (source_packet_r <= i_patterns + 1'b1)
+                  && (source_word_r <= payload_words)
+                  && (source_packet_r <= i_patterns || source_word_r == '0)
+                  && (consumed_cycle_r < consumed_packet_cycles || consumed_packet_r == i_patterns + 1'b1)
+                  && (fetch_packet < consumed_packet_r + 2'd2
+                      || (fetch_packet == consumed_packet_r + 2'd2 && source_word_r == '0))
+                  && (fetch_packet >= consumed_packet_r);
 
     // Unpacker state against the packet source and the consumed position
     lemma_fetch    = (size_t'(u_unpack.fetch_left_r)
-                      == ((gen_word_r == '0) ? '0 : payload_words - gen_word_r + 1'b1))
-                  && (gen_word_r == '0
+                      == ((source_word_r == '0) ? '0 : payload_words - source_word_r + 1'b1))
+                  && (source_word_r == '0
                       || size_t'(u_unpack.fetch_tail_r)
                          == payload_cycles - (payload_words - 1'b1) * word_cycles_full);
     lemma_held     = (held == held_expected)
                   && (u_unpack.current_cycles_r == '0
-                      || size_t'(u_unpack.current_cycles_r) == word_end - cons_cycle_r);
+                      || size_t'(u_unpack.current_cycles_r) == word_end - consumed_cycle_r);
     lemma_next     = !u_unpack.next_valid_r
-                  || ((gen_packet_r != '0 || gen_word_r > size_t'(1))
+                  || ((source_packet_r != '0 || source_word_r > size_t'(1))
                       && size_t'(u_unpack.next_cycles_r) == last_word_cycles);
     lemma_packets  = (u_unpack.packet_valid_r
-                      == ((fetch_packet > cons_packet_r)
-                          || (fetch_packet == cons_packet_r && gen_word_r != '0)))
+                      == ((fetch_packet > consumed_packet_r)
+                          || (fetch_packet == consumed_packet_r && source_word_r != '0)))
                   && (!u_unpack.packet_valid_r
-                      || (size_t'(u_unpack.packet_left_r) == cons_packet_cycles - cons_cycle_r
-                          && u_unpack.packet_expected_r == (cons_packet_r != '0)))
+                      || (size_t'(u_unpack.packet_left_r) == consumed_packet_cycles - consumed_cycle_r
+                          && u_unpack.packet_expected_r == (consumed_packet_r != '0)))
                   && (u_unpack.follow_valid_r
-                      == ((fetch_packet > cons_packet_r + 1'b1)
-                          || (fetch_packet == cons_packet_r + 1'b1 && gen_word_r != '0)))
+                      == ((fetch_packet > consumed_packet_r + 1'b1)
+                          || (fetch_packet == consumed_packet_r + 1'b1 && source_word_r != '0)))
                   && (!u_unpack.follow_valid_r
                       || (size_t'(u_unpack.follow_cycles_r)
-                          == cycles_of(cons_packet_r + 1'b1, i_patterns, warmup, chain_len)
+                          == cycles_of(consumed_packet_r + 1'b1, i_patterns, warmup, chain_len)
                           && u_unpack.follow_expected_r));
 
     // Tracked cycle in the word registers, then in the expected stage
@@ -615,7 +605,7 @@ module wjr_compare_check
     if (!i_rst_n || cmp_en) begin
       tag_held_r    <= 1'b0;
       tag_stalled_r <= 1'b0;
-    end else if (exp_pop && cons_packet_r == i_track_packet && cons_cycle_r == track_cycle) begin
+    end else if (exp_pop && consumed_packet_r == i_track_packet && consumed_cycle_r == track_cycle) begin
       tag_held_r <= 1'b1;
     end else if (tag_held_r && !issue) begin
       tag_stalled_r <= 1'b1;

@@ -6,7 +6,7 @@ module wjr_compare_formal
   import wjr_lbist_pkg::*;
   import wjr_stream_pkg::*;
 #(
-  parameter  int unsigned MAX_LOAD     = 6,
+  parameter  int unsigned MAX_LOAD     = 15,
   parameter  int unsigned MAX_WARMUP   = 3,
   parameter  int unsigned MAX_PATTERNS = 3,
   localparam int unsigned COUNT_WIDTH  = $clog2(MAX_PATTERNS + 4)
@@ -76,7 +76,6 @@ module wjr_compare_formal
   // ==========================================================================
   wjr_compare_check #(
     .MAX_LOAD    (MAX_LOAD),
-    .MAX_WARMUP  (MAX_WARMUP),
     .MAX_PATTERNS(MAX_PATTERNS)
   ) u_check (
     .i_clk         (i_clk),

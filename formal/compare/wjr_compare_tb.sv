@@ -45,7 +45,6 @@ module wjr_compare_tb;
 
   wjr_compare_check #(
     .MAX_LOAD    (MAX_LOAD),
-    .MAX_WARMUP  (MAX_WARMUP),
     .MAX_PATTERNS(MAX_PATTERNS)
   ) u_check (
     .i_clk         (clk),
