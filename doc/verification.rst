@@ -2968,14 +2968,14 @@ five words. ``WJR_MAX_CHAIN_LEN`` = 31 narrows the counters. At 15 the
 unpacker's cycle counts, one bit wider than a chain length, cannot hold
 ``W + 2 * L_p`` = 33, so that size was not used. The times come from one run
 of ``make formal-compare`` on the shared machine with a load average of
-about 27 on eight cores, which took 113 s.
+about 27 on eight cores, which took 103 s.
 
 ========= ============================== ================================== ========
 Task      Engine                         Result                             Time
 ========= ============================== ================================== ========
-``order`` ``smtbmc bitwuzla``,           Proved, unbounded                  112 s
+``order`` ``smtbmc bitwuzla``,           Proved, unbounded                  101 s
           k-induction depth 4
-``cover`` ``smtbmc bitwuzla``, depth 40  The tracked cycle in the unload    80 s
+``cover`` ``smtbmc bitwuzla``, depth 40  The tracked cycle in the unload    71 s
                                          packet at step 10, a tracked
                                          compare after a stall at step 11,
                                          a pair split over two words that

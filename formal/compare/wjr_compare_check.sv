@@ -12,10 +12,10 @@ module wjr_compare_check
   localparam int unsigned COUNT_WIDTH   = $clog2(MAX_PATTERNS + 4),
   localparam int unsigned COMPARE_WIDTH = $clog2(MAX_PATTERNS * MAX_LOAD + 1)
 ) (
-  input  logic                         i_clk,
-  input  logic                         i_rst_n,
+  input  logic                             i_clk,
+  input  logic                             i_rst_n,
   // Session configuration, held from the first cycle
-  input  chan_mode_e                   i_chan_mode,
+  input  chan_mode_e                       i_chan_mode,
   input  logic       [CHAIN_LEN_WIDTH-1:0] i_chain_len,
   input  logic       [CHAIN_LEN_WIDTH-1:0] i_load_len,
   input  logic       [   WARMUP_WIDTH-1:0] i_warmup,
@@ -25,14 +25,14 @@ module wjr_compare_check
   input  logic       [CHAIN_LEN_WIDTH-1:0] i_track_step,
   input  logic       [   MAX_CHANNELS-1:0] i_track_value,
   // FIFO read side
-  input  logic                         i_fifo_valid,
-  input  beat_t                        i_fifo_data,
-  input  level_t                       i_fifo_level,
-  input  logic                         i_mask_room,
+  input  logic                             i_fifo_valid,
+  input  beat_t                            i_fifo_data,
+  input  level_t                           i_fifo_level,
+  input  logic                             i_mask_room,
   // Stall of a ready step
-  input  logic                         i_stall,
+  input  logic                             i_stall,
   // Observation
-  output logic                         o_done,
+  output logic                             o_done,
   output logic       [  COMPARE_WIDTH-1:0] o_compares
 );
 
@@ -95,20 +95,19 @@ module wjr_compare_check
   // Packet source
   // ==========================================================================
   // Packets 0 to N - 1 carry patterns, packet N is the unload packet
-  logic [COUNT_WIDTH-1:0] source_packet_r;
-  size_t                  source_word_r;
-  size_t                  payload_cycles;
-  size_t                  payload_words;
-  logic                   source_open;
-  logic                   fifo_valid;
-  logic                   fifo_ready;
-  logic                   tracked_packet;
-  size_t                  word_first_cycle;
+  logic  [COUNT_WIDTH-1:0] source_packet_r;
+  size_t                   source_word_r;
+  size_t                   payload_cycles;
+  size_t                   payload_words;
+  logic                    source_open;
+  logic                    fifo_valid;
+  logic                    fifo_ready;
+  logic                    tracked_packet;
+  size_t                   word_first_cycle;
 
   assign payload_cycles   = cycles_of(source_packet_r, i_patterns, warmup, chain_len);
-
   assign payload_words    = ((payload_cycles << chan_log) + size_t'(WORD_BITS - 1)) >> 6;
-  assign source_open         = (source_packet_r <= i_patterns);
+  assign source_open      = (source_packet_r <= i_patterns);
   assign fifo_valid       = i_fifo_valid && source_open;
   assign tracked_packet   = (source_packet_r == i_track_packet);
   assign word_first_cycle = (source_word_r - 1'b1) << (3'd6 - 3'(chan_log));
@@ -175,15 +174,15 @@ module wjr_compare_check
   // ==========================================================================
   // Session warm-up, loads 0 to N - 1 with their windows and the final pass
   // (load N), with a free stall on every step that the partition is ready for
-  model_state_e           state_r;
-  logic [COUNT_WIDTH-1:0] load_r;
-  size_t                  advance_r;
-  size_t                  warm_r;
-  size_t                  warm_need;
-  seq_step_t              step;
-  logic                   ready;
-  logic                   issue;
-  logic                   observe;
+  model_state_e                   state_r;
+  logic         [COUNT_WIDTH-1:0] load_r;
+  size_t                          advance_r;
+  size_t                          warm_r;
+  size_t                          warm_need;
+  seq_step_t                      step;
+  logic                           ready;
+  logic                           issue;
+  logic                           observe;
 
   assign warm_need = (load_r == i_patterns) ? '0 : warmup;
 
@@ -237,10 +236,10 @@ module wjr_compare_check
   end
 
   // Response and step of the observation step issued in the last cycle
-  logic                   observe_r;
-  logic [COUNT_WIDTH-1:0] obs_response_r;
-  size_t                  obs_step_r;
-  logic                   done_r;
+  logic                    observe_r;
+  logic  [COUNT_WIDTH-1:0] obs_response_r;
+  size_t                   obs_step_r;
+  logic                    done_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -261,23 +260,23 @@ module wjr_compare_check
   // ==========================================================================
   // Design
   // ==========================================================================
-  logic                         stim_pop;
-  logic                         exp_pop;
-  logic [MAX_CHANNELS-1:0]      stim_data;
-  logic [MAX_CHANNELS-1:0]      exp_data;
-  logic                         stim_ok;
-  logic                         pair_ok;
-  logic                         next_ok;
-  logic                         last;
-  logic                         mask_push;
-  mask_t                        mask;
-  logic                         full_len;
-  logic                         ring_advance;
-  logic                         misr_absorb;
-  logic                         resp_push;
-  logic                         mask_pop;
-  logic                         cmp_en;
-  logic [COMPACT_WIDTH-1:0]     cmp_expected;
+  logic                      stim_pop;
+  logic                      exp_pop;
+  logic  [ MAX_CHANNELS-1:0] stim_data;
+  logic  [ MAX_CHANNELS-1:0] exp_data;
+  logic                      stim_ok;
+  logic                      pair_ok;
+  logic                      next_ok;
+  logic                      last;
+  logic                      mask_push;
+  mask_t                     mask;
+  logic                      full_len;
+  logic                      ring_advance;
+  logic                      misr_absorb;
+  logic                      resp_push;
+  logic                      mask_pop;
+  logic                      cmp_en;
+  logic  [COMPACT_WIDTH-1:0] cmp_expected;
 
   wjr_stream_unpack u_unpack (
     .i_clk       (i_clk),
@@ -342,8 +341,8 @@ module wjr_compare_check
   logic                     at_tracked_count;
   logic [COMPARE_WIDTH-1:0] compares_r;
 
-  assign channel_mask     = COMPACT_WIDTH'((1 << (1 << chan_log)) - 1);
-  assign tracked_value    = ((cmp_expected & channel_mask) == (i_track_value & channel_mask));
+  assign channel_mask = COMPACT_WIDTH'((1 << (1 << chan_log)) - 1);
+  assign tracked_value = ((cmp_expected & channel_mask) == (i_track_value & channel_mask));
   assign at_tracked_step  = (obs_response_r == i_track_packet - 1'b1)
                          && (obs_step_r == size_t'(i_track_step));
   assign at_tracked_count = (size_t'(compares_r) == track_index);
@@ -361,15 +360,15 @@ module wjr_compare_check
   // ==========================================================================
   // The position of the next channel cycle that the unpacker hands out, in
   // packet and cycle, advanced by the pops as the sequencer stage issues them
-  logic [COUNT_WIDTH-1:0] consumed_packet_r;
-  size_t                  consumed_cycle_r;
-  logic [COUNT_WIDTH-1:0] consumed_packet_next;
-  size_t                  consumed_cycle_next;
-  size_t                  consumed_packet_cycles;
-  size_t                  pops;
+  logic  [COUNT_WIDTH-1:0] consumed_packet_r;
+  size_t                   consumed_cycle_r;
+  logic  [COUNT_WIDTH-1:0] consumed_packet_next;
+  size_t                   consumed_cycle_next;
+  size_t                   consumed_packet_cycles;
+  size_t                   pops;
 
   assign consumed_packet_cycles = cycles_of(consumed_packet_r, i_patterns, warmup, chain_len);
-  assign pops = size_t'(stim_pop) + size_t'(exp_pop);
+  assign pops                   = size_t'(stim_pop) + size_t'(exp_pop);
 
   always_comb begin
     consumed_packet_next = consumed_packet_r;
@@ -392,15 +391,15 @@ module wjr_compare_check
 
   // Model position: the next cycle that the model's state has not yet
   // consumed, and the observation steps it has issued
-  logic [COUNT_WIDTH-1:0] model_packet;
-  size_t                  model_cycle;
-  size_t                  model_compares;
-  size_t                  unloaded;
-  size_t                  loaded;
+  logic  [COUNT_WIDTH-1:0] model_packet;
+  size_t                   model_cycle;
+  size_t                   model_compares;
+  size_t                   unloaded;
+  size_t                   loaded;
 
   always_comb begin
-    unloaded = (advance_r < chain_len) ? advance_r : chain_len;
-    loaded   = (advance_r > pad_len) ? advance_r - pad_len : '0;
+    unloaded       = (advance_r < chain_len) ? advance_r : chain_len;
+    loaded         = (advance_r > pad_len) ? advance_r - pad_len : '0;
     model_packet   = load_r;
     model_cycle    = '0;
     model_compares = '0;
@@ -456,42 +455,43 @@ module wjr_compare_check
 
   // Words taken from the packet source: the unpacker holds the cycles from
   // the consumed position up to the fetched one
-  size_t                  word_cycles_full;
-  logic [COUNT_WIDTH-1:0] fetch_packet;
-  size_t                  fetch_cycle;
-  size_t                  held_expected;
-  size_t                  held;
-  size_t                  last_word_cycles;
-  size_t                  source_prev_cycles;
-  size_t                  track_distance;
-  logic                   track_held;
-  logic                   track_consumed;
-  logic [COMPACT_WIDTH-1:0] track_slot;
-  size_t                  word_end;
+  size_t                     word_cycles_full;
+  logic  [  COUNT_WIDTH-1:0] fetch_packet;
+  size_t                     fetch_cycle;
+  size_t                     held_expected;
+  size_t                     held;
+  size_t                     last_word_cycles;
+  size_t                     source_prev_cycles;
+  size_t                     track_distance;
+  logic                      track_held;
+  logic                      track_consumed;
+  logic  [COMPACT_WIDTH-1:0] track_slot;
+  size_t                     word_end;
 
   assign word_cycles_full = size_t'(WORD_BITS) >> chan_log;
-  assign fetch_packet     = source_packet_r;
-  assign fetch_cycle      = (source_word_r == '0) ? '0 : (source_word_r - 1'b1) << (3'd6 - 3'(chan_log));
-  assign source_prev_cycles  = cycles_of(source_packet_r - 1'b1, i_patterns, warmup, chain_len);
+  assign fetch_packet = source_packet_r;
+  assign fetch_cycle = (source_word_r == '0) ? '0 : (source_word_r - 1'b1) << (3'd6 - 3'(chan_log));
+  assign source_prev_cycles = cycles_of(source_packet_r - 1'b1, i_patterns, warmup, chain_len);
 
   // Distance in cycles from the consumed position to a later one
-  function automatic size_t distance(input logic [COUNT_WIDTH-1:0] from_packet,
-                                     input size_t from_cycle,
-                                     input logic [COUNT_WIDTH-1:0] to_packet,
-                                     input size_t to_cycle,
-                                     input logic [COUNT_WIDTH-1:0] patterns, input size_t w,
-                                     input size_t len);
+  function automatic size_t distance(
+      input logic [COUNT_WIDTH-1:0] from_packet, input size_t from_cycle,
+      input logic [COUNT_WIDTH-1:0] to_packet, input size_t to_cycle,
+      input logic [COUNT_WIDTH-1:0] patterns, input size_t w, input size_t len);
     if (to_packet == from_packet) return to_cycle - from_cycle;
     if (to_packet == from_packet + 1'b1) begin
       return cycles_of(from_packet, patterns, w, len) - from_cycle + to_cycle;
     end
-    return cycles_of(from_packet, patterns, w, len) - from_cycle
-         + cycles_of(from_packet + 1'b1, patterns, w, len) + to_cycle;
+    return cycles_of(
+        from_packet, patterns, w, len
+    ) - from_cycle + cycles_of(
+        from_packet + 1'b1, patterns, w, len
+    ) + to_cycle;
   endfunction
 
   always_comb begin
-    held_expected = distance(consumed_packet_r, consumed_cycle_r, fetch_packet, fetch_cycle, i_patterns,
-                             warmup, chain_len);
+    held_expected = distance(consumed_packet_r, consumed_cycle_r, fetch_packet, fetch_cycle,
+                             i_patterns, warmup, chain_len);
     held = size_t'(u_unpack.current_cycles_r)
          + (u_unpack.next_valid_r ? size_t'(u_unpack.next_cycles_r) : '0);
 
@@ -514,8 +514,15 @@ module wjr_compare_check
     track_held     = !track_consumed
                   && ((fetch_packet > i_track_packet)
                       || (fetch_packet == i_track_packet && fetch_cycle > track_cycle));
-    track_distance = distance(consumed_packet_r, consumed_cycle_r, i_track_packet, track_cycle,
-                              i_patterns, warmup, chain_len);
+    track_distance = distance(
+      consumed_packet_r,
+      consumed_cycle_r,
+      i_track_packet,
+      track_cycle,
+      i_patterns,
+      warmup,
+      chain_len
+    );
     if (track_distance < size_t'(u_unpack.current_cycles_r)) begin
       track_slot = COMPACT_WIDTH'(u_unpack.current_word_r >> (track_distance << chan_log));
     end else begin
@@ -525,6 +532,8 @@ module wjr_compare_check
     end
   end
 
+  logic expected_here;
+  logic expected_after;
   logic lemma_model;
   logic lemma_pops;
   logic lemma_compares;
@@ -537,17 +546,18 @@ module wjr_compare_check
   logic lemma_stage;
   logic lemma_ranges;
 
+  assign expected_here = expected_at(
+      consumed_packet_r, consumed_cycle_r, i_patterns, warmup, chain_len, pad_len
+  );
+  assign expected_after = expected_at(
+      consumed_packet_r, consumed_cycle_r + 1'b1, i_patterns, warmup, chain_len, pad_len
+  );
+
   always_comb begin
     // Specification level
-    lemma_model    = (consumed_packet_next == model_packet) && (consumed_cycle_next == model_cycle);
-    lemma_pops     = (!exp_pop || expected_at(consumed_packet_r, consumed_cycle_r, i_patterns, warmup,
-                                              chain_len, pad_len))
-                  && (!(stim_pop && !exp_pop)
-                      || !expected_at(consumed_packet_r, consumed_cycle_r, i_patterns, warmup,
-                                      chain_len, pad_len))
-                  && (!(stim_pop && exp_pop)
-                      || !expected_at(consumed_packet_r, consumed_cycle_r + 1'b1, i_patterns, warmup,
-                                      chain_len, pad_len));
+    lemma_model = (consumed_packet_next == model_packet) && (consumed_cycle_next == model_cycle);
+    lemma_pops     = (!exp_pop || expected_here) && (exp_pop || !stim_pop || !expected_here)
+                  && (!(stim_pop && exp_pop) || !expected_after);
     lemma_compares = (size_t'(compares_r) + size_t'(observe_r) == model_compares);
     lemma_obs      = !observe_r
                   || (size_t'(obs_response_r) * chain_len + obs_step_r == size_t'(compares_r));
@@ -560,7 +570,8 @@ module wjr_compare_check
                   && (source_packet_r <= i_patterns + 1'b1)
                   && (source_word_r <= payload_words)
                   && (source_packet_r <= i_patterns || source_word_r == '0)
-                  && (consumed_cycle_r < consumed_packet_cycles || consumed_packet_r == i_patterns + 1'b1)
+                  && (consumed_cycle_r < consumed_packet_cycles
+                      || consumed_packet_r == i_patterns + 1'b1)
                   && (fetch_packet < consumed_packet_r + 2'd2
                       || (fetch_packet == consumed_packet_r + 2'd2 && source_word_r == '0))
                   && (fetch_packet >= consumed_packet_r);
@@ -581,7 +592,8 @@ module wjr_compare_check
                       == ((fetch_packet > consumed_packet_r)
                           || (fetch_packet == consumed_packet_r && source_word_r != '0)))
                   && (!u_unpack.packet_valid_r
-                      || (size_t'(u_unpack.packet_left_r) == consumed_packet_cycles - consumed_cycle_r
+                      || (size_t'(u_unpack.packet_left_r)
+                          == consumed_packet_cycles - consumed_cycle_r
                           && u_unpack.packet_expected_r == (consumed_packet_r != '0)))
                   && (u_unpack.follow_valid_r
                       == ((fetch_packet > consumed_packet_r + 1'b1)
@@ -592,7 +604,8 @@ module wjr_compare_check
                           && u_unpack.follow_expected_r));
 
     // Tracked cycle in the word registers, then in the expected stage
-    lemma_track    = !track_held || ((track_slot & channel_mask) == (i_track_value & channel_mask));
+    lemma_track    = !track_held
+                  || ((track_slot & channel_mask) == (i_track_value & channel_mask));
     lemma_stage    = !(track_consumed && (size_t'(compares_r) == track_index))
                   || ((cmp_expected & channel_mask) == (i_track_value & channel_mask));
   end
@@ -605,15 +618,16 @@ module wjr_compare_check
     if (!i_rst_n || cmp_en) begin
       tag_held_r    <= 1'b0;
       tag_stalled_r <= 1'b0;
-    end else if (exp_pop && consumed_packet_r == i_track_packet && consumed_cycle_r == track_cycle) begin
+    end else if (exp_pop && consumed_packet_r == i_track_packet
+                 && consumed_cycle_r == track_cycle) begin
       tag_held_r <= 1'b1;
     end else if (tag_held_r && !issue) begin
       tag_stalled_r <= 1'b1;
     end
   end
 
-  assign o_done         = done_r;
-  assign o_compares     = compares_r;
+  assign o_done     = done_r;
+  assign o_compares = compares_r;
 
   // ==========================================================================
   // Properties for the proof

@@ -11,22 +11,22 @@ module wjr_compare_formal
   parameter  int unsigned MAX_PATTERNS = 3,
   localparam int unsigned COUNT_WIDTH  = $clog2(MAX_PATTERNS + 4)
 ) (
-  input logic                       i_clk,
+  input logic                             i_clk,
   // Sizes and tracked cycle, free but held from the first cycle
-  input chan_mode_e                 i_chan_mode,
-  input logic [CHAIN_LEN_WIDTH-1:0] i_chain_len,
-  input logic [CHAIN_LEN_WIDTH-1:0] i_load_len,
-  input logic [   WARMUP_WIDTH-1:0] i_warmup,
-  input logic [    COUNT_WIDTH-1:0] i_patterns,
-  input logic [    COUNT_WIDTH-1:0] i_track_packet,
-  input logic [CHAIN_LEN_WIDTH-1:0] i_track_step,
-  input logic [   MAX_CHANNELS-1:0] i_track_value,
+  input chan_mode_e                       i_chan_mode,
+  input logic       [CHAIN_LEN_WIDTH-1:0] i_chain_len,
+  input logic       [CHAIN_LEN_WIDTH-1:0] i_load_len,
+  input logic       [   WARMUP_WIDTH-1:0] i_warmup,
+  input logic       [    COUNT_WIDTH-1:0] i_patterns,
+  input logic       [    COUNT_WIDTH-1:0] i_track_packet,
+  input logic       [CHAIN_LEN_WIDTH-1:0] i_track_step,
+  input logic       [   MAX_CHANNELS-1:0] i_track_value,
   // Packet source and sequencer freedom
-  input logic                       i_fifo_valid,
-  input beat_t                      i_fifo_data,
-  input level_t                     i_fifo_level,
-  input logic                       i_mask_room,
-  input logic                       i_stall
+  input logic                             i_fifo_valid,
+  input beat_t                            i_fifo_data,
+  input level_t                           i_fifo_level,
+  input logic                             i_mask_room,
+  input logic                             i_stall
 );
 
   localparam int unsigned RESET_CYCLES = 3;
@@ -45,7 +45,14 @@ module wjr_compare_formal
   logic [CONFIG_WIDTH-1:0] config_r;
 
   assign config_now = {
-    i_chan_mode, i_chain_len, i_load_len, i_warmup, i_patterns, i_track_packet, i_track_step, i_track_value
+    i_chan_mode,
+    i_chain_len,
+    i_load_len,
+    i_warmup,
+    i_patterns,
+    i_track_packet,
+    i_track_step,
+    i_track_value
   };
 
   always_ff @(posedge i_clk) begin

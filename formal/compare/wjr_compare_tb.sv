@@ -23,23 +23,23 @@ module wjr_compare_tb;
   // ==========================================================================
   // Harness
   // ==========================================================================
-  logic                       clk = 1'b0;
-  logic                       rst_n;
-  chan_mode_e                 chan_mode;
-  logic [CHAIN_LEN_WIDTH-1:0] chain_len;
-  logic [CHAIN_LEN_WIDTH-1:0] load_len;
-  logic [   WARMUP_WIDTH-1:0] warmup;
-  logic [    COUNT_WIDTH-1:0] patterns;
-  logic [    COUNT_WIDTH-1:0] track_packet;
-  logic [CHAIN_LEN_WIDTH-1:0] track_step;
-  logic [   MAX_CHANNELS-1:0] track_value;
-  logic                       fifo_valid;
-  beat_t                      fifo_data;
-  level_t                     fifo_level;
-  logic                       mask_room;
-  logic                       stall;
-  logic                       done;
-  logic [  COMPARE_WIDTH-1:0] compares;
+  logic                             clk = 1'b0;
+  logic                             rst_n;
+  chan_mode_e                       chan_mode;
+  logic       [CHAIN_LEN_WIDTH-1:0] chain_len;
+  logic       [CHAIN_LEN_WIDTH-1:0] load_len;
+  logic       [   WARMUP_WIDTH-1:0] warmup;
+  logic       [    COUNT_WIDTH-1:0] patterns;
+  logic       [    COUNT_WIDTH-1:0] track_packet;
+  logic       [CHAIN_LEN_WIDTH-1:0] track_step;
+  logic       [   MAX_CHANNELS-1:0] track_value;
+  logic                             fifo_valid;
+  beat_t                            fifo_data;
+  level_t                           fifo_level;
+  logic                             mask_room;
+  logic                             stall;
+  logic                             done;
+  logic       [  COMPARE_WIDTH-1:0] compares;
 
   always #5 clk = ~clk;
 
@@ -153,14 +153,15 @@ module wjr_compare_tb;
 
     if (failures != 0) begin
       $display("FAIL compare_sva: %0d sessions failed", failures);
-    end else if (straddles == 0 || held_stalls == 0 || tracked_unload == 0 || pad_sessions == 0) begin
-      $display("FAIL compare_sva: straddled pairs %0d, stalls under a held compare %0d, %s%0d, %s%0d",
-               straddles, held_stalls, "tracked in an unload packet ", tracked_unload,
-               "sessions with pad cycles ", pad_sessions);
+    end else if (straddles == 0 || held_stalls == 0 || tracked_unload == 0
+                 || pad_sessions == 0) begin
+      $display(
+          "FAIL compare_sva: straddled pairs %0d, stalls under a held compare %0d, %s%0d, %s%0d",
+          straddles, held_stalls, "tracked in an unload packet ", tracked_unload,
+          "sessions with pad cycles ", pad_sessions);
     end else begin
       $display("PASS compare_sva: %0d sessions, %0d compares, %0d straddled pairs, %0d %s",
-               SESSIONS, compares_total, straddles, held_stalls,
-               "tracked compares after a stall");
+               SESSIONS, compares_total, straddles, held_stalls, "tracked compares after a stall");
     end
     $finish;
   end
