@@ -3033,12 +3033,13 @@ induction failure (an undecided proof, so the target fails). A bounded run
 of the properties alone, with the invariants left out by
 ``WJR_COMPARE_NO_INVARIANTS`` and depth 40, found a counterexample in which
 ``a_tracked_at_its_step`` and ``a_tracked_at_its_count`` fail at step 11.
-In the assertion run on seed 1 an assertion of the RTL fired first, and
-with those assertions (``SYNTHESIS`` defined for the copy) and the invariants
-left out ``a_tracked_at_its_count`` failed.
+In the assertion run on seed 1 ``a_invariants`` failed first. With the
+invariants left out, the assertion of the RTL named below failed first, and
+with those assertions left out as well (``SYNTHESIS`` defined for the copy)
+``a_tracked_at_its_count`` failed.
 
 ===================== ==================================== ===========================
-File                  Fault                                First assertion, seed 1
+File                  Fault                                RTL assertion, seed 1
 ===================== ==================================== ===========================
 ``wjr_seq_part``      No expected pop on unload cycle 1    ``a_compare_has_expected``
                       (``exp_need`` also requires
