@@ -143,8 +143,9 @@ TOP_COMPARE_PROTO_CASES := beats_first beats_pattern beats_unload unload_stream 
                            unload_repeat unload_early order_ahead order_unload
 $(foreach case,$(TOP_COMPARE_PROTO_CASES),$(eval $(call top_test,test-top-compare-proto-$(subst _,-,$(case)),compare_proto,$(TOP_COMPARE_ERROR_SEEDS),+CASE=$(case))))
 
-# Codes 4, 8, 9 and 10 offered in the hand-over, a load and a window
-$(eval $(call top_test,test-top-compare-proto-phases,compare_proto_phases,1))
+# Codes 4, 8, 9 and 10, each offered in the hand-over, a load and a window
+TOP_COMPARE_PHASE_CODES := 4 8 9 10
+$(foreach code,$(TOP_COMPARE_PHASE_CODES),$(eval $(call top_test,test-top-compare-proto-phases$(code),compare_proto_phases,1,+CODE=$(code))))
 
 # The packet order of a stream session in a compare session, then the
 # strict order
@@ -154,7 +155,8 @@ $(eval $(call top_test,test-top-compare-order,compare_order,$(TOP_COMPARE_ERROR_
 TOP_COMPARE_ERROR_TESTS := abort_shift abort_capture reset_core seq_modes stall overflow regs
 $(foreach test,$(TOP_COMPARE_ERROR_TESTS),$(eval $(call top_test,test-top-compare-$(subst _,-,$(test)),compare_$(test),$(TOP_COMPARE_ERROR_SEEDS))))
 
-TOP_COMPARE_ERROR_TARGETS := test-top-compare-order test-top-compare-proto-phases \
+TOP_COMPARE_ERROR_TARGETS := test-top-compare-order \
+                             $(foreach code,$(TOP_COMPARE_PHASE_CODES),test-top-compare-proto-phases$(code)) \
                              $(foreach case,$(TOP_COMPARE_PROTO_CASES),test-top-compare-proto-$(subst _,-,$(case))) \
                              $(foreach test,$(TOP_COMPARE_ERROR_TESTS),test-top-compare-$(subst _,-,$(test)))
 

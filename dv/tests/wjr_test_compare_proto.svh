@@ -339,7 +339,7 @@ endtask
 // partitions of 32 cells at 2 channels, W = 4, shift at 60 MHz and
 // functional clocks at 50 MHz make every phase long enough to aim at. The
 // stream session uses 30 cells and W = 2, where an unload packet has the
-// size of a pattern packet.
+// size of a pattern packet. +CODE=<n> runs the three phases of code n only.
 task automatic test_compare_proto_phases();
   localparam logic [7:0] ACTIVE = 8'h03;
   localparam int unsigned STAGES = 3;
@@ -360,7 +360,10 @@ task automatic test_compare_proto_phases();
   int unsigned         bad;
   string               what;
   string               landed = "";
+  int unsigned         only = 0;
+  int unsigned         codes[KINDS] = '{4, 8, 9, 10};
 
+  if (!$value$plusargs("CODE=%d", only)) only = 0;
   if (!$test$plusargs("WATCHDOG")) watchdog_limit = 300000;
   stream_clocks(2 << SHIFT_DIV, 20000);
   u_src.seed(seed_of(32'hC0B7_0202));
@@ -374,6 +377,7 @@ task automatic test_compare_proto_phases();
   compare_case_strict(set, none, strict);
 
   for (int kind = 0; kind < KINDS; kind++) begin
+    if (only != 0 && codes[kind] != only) continue;
     for (int stage = 0; stage < STAGES; stage++) begin
       wjr_tb_stream_set session = (kind == 1) ? plain : set;
       bit               compare = kind != 1;
