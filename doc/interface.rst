@@ -1448,13 +1448,16 @@ Bandwidth
 ---------
 
 A compare pattern packet carries about twice the bits of a stream packet. At
-eight partitions of 4 channels and 256-cell chains, ``W`` = 16 and 240 MHz
+eight partitions of 4 channels and 256-cell chains, ``W`` = 8 and 240 MHz
 shift, a pattern takes 35 beats per partition with its header, 280 beats in a
 pattern period of 272 shift cycles (544 core cycles). That is 51.5% of the
 port, within the 60% that the DMA offers, so such a session reaches the same
-shift efficiency as a stream session (at least 94%).
+shift efficiency as a stream session (at least 94%). The figure needs ``W``
+of 15 or less, because the ``W`` warm-up advances of a window start at
+``w`` = 1 and a window of 16 cycles is the efficiency limit (see
+`Efficiency`_).
 
-At 8 channels the same pattern takes 68 beats per partition, 544 beats per
+At 8 channels and ``W`` = 16 a pattern takes 68 beats per partition, 544 beats per
 544-core-cycle pattern, and the DMA's 60% limits it to about 907 core cycles
 per pattern, a shift efficiency of about 56.5% at 240 MHz. At 120 MHz shift
 the pattern period is 1,088 core cycles, the packets need 50% of the beats,
