@@ -1284,14 +1284,17 @@ Code  Error
 ===== ========================================================================
 
 A header that breaks several rules reports the lowest code. The checks of
-codes 9 and 10 are made on the header beat 0. An unload packet that arrives
+codes 9 and 10 are made on the header beat 0. An unload packet in a session
+without compare is checked against the unload packet size for code 4 and
+otherwise reports code 8. An unload packet that arrives
 before its partition's last-pattern packet reports code 9, because its index
 has no last pattern to be compared with yet.
 
 After a protocol error, or whenever no stream session is running, the ingress
 keeps ``o_s_axis_tready`` high and discards beats until the next stream
 session starts, so the DMA never hangs. Discarded beats are counted in
-``INGRESS_DROPPED``. Beats discarded outside a session also set
+``INGRESS_DROPPED``. After an error these are the beats that follow the beat
+on which it was found, and that beat itself is not counted. Beats discarded outside a session also set
 ``ERROR.STRAY_DATA``.
 
 Expected-response compare
@@ -1819,7 +1822,9 @@ The clear step of an aborted session         Every record that is still on its w
 
 A partition that mismatches in consecutive observation steps therefore keeps
 only some of its compare records, and the rest are counted in
-``FAIL_LOST``. Its first mismatch and its count in ``CMP_STATUS[p]`` are kept
+``FAIL_LOST``. Without checkpoint records, compare mismatches of each
+partition that are at least 16 observation steps apart lose no record while
+the log has room. Its first mismatch and its count in ``CMP_STATUS[p]`` are kept
 in full.
 
 A record waits in the collector from the shift cycle of its compare until it
@@ -1979,7 +1984,8 @@ Bits    Field          Action
 ======= ============== ================================================
 
 A start or restart while ``STATUS.BUSY`` is high, or with ``CTRL.MODE`` = 0,
-is refused and sets ``ERROR.START_REFUSED``. A restart with ``CTRL.MODE``
+is refused and sets ``ERROR.START_REFUSED``, and its configuration is not
+checked, so it never sets ``ERROR.CONFIG``. A restart with ``CTRL.MODE``
 other than LBIST, or with ``SNAP_SELECT`` at or above ``SNAP_STATUS.COUNT``,
 is refused with ``ERROR.CONFIG``, and START and RESTART written together run
 a restart. A start with an invalid configuration is refused and sets
@@ -1988,7 +1994,7 @@ a restart. A start with an invalid configuration is refused and sets
 ``PATTERN_COUNT`` of 0 in LBIST or tester mode, an invalid capture program, a
 ``SHIFT_CFG.SHIFT_DIV`` or ``SHIFT_CFG.CHAN_MODE`` of 3, a ``WINDOW_MIN``
 below ``W + 1`` in tester mode, a mode the build lacks, ``CTRL.COMPARE``
-set in a mode other than stream, or, in tester mode,
+set in a mode other than stream (for a restart as well), or, in tester mode,
 pins of an active partition that overlap those of another active partition
 or lie past pin 15. Fields of inactive partitions are not checked. Every
 check except the pin mapping is made in the cycle of
@@ -2092,7 +2098,7 @@ Bits    Field          Meaning
 (LBIST) or had no mismatch (compare session) and bits 15:8 for partitions
 that failed it. It reads zero after any other session. ``PROTO_INFO`` holds the error code in
 bits 3:0, the partition in bits 10:8 and the number of headers accepted
-before the error in bits 31:16. The partition is that of the header, and for
+before the error in the session in bits 31:16. The partition is that of the header, and for
 codes 7 and 9 found on an end-of-set packet it is the lowest active partition
 that fails the check. ``CHAIN_LEN[p]`` bits 8:0 hold ``L_p``.
 ``STATIC_MASK[p]`` bit ``g`` masks group ``g``. ``SEED[e]``, ``GOLDEN[p]`` and
