@@ -379,9 +379,12 @@ module wjr_stream_ingress
           end
         end
 
-        // A beat 0 error leaves beat 1 in the skid buffer, to be dropped
+        // A beat 0 error drops beat 1 at once, so that the skid buffer never
+        // fills and tready stays high from the error on
         ST_HEAD1: begin
           if (head_code_r != PROTO_NONE) begin
+            head_take  = head_valid;
+            drop       = head_valid;
             error_now  = 1'b1;
             error_code = head_code_r;
             state_nxt  = ST_DISCARD;
@@ -670,9 +673,10 @@ module wjr_stream_ingress
     accept_unload |-> o_fifo_data == (beat_t'(1) << MASK_WORD_UNLOAD_BIT));
 
   a_unload_no_mask :
-  assert property (@(posedge i_clk) disable iff (check_off) accept_unload |=> $stable(
+  assert property (@(posedge i_clk) disable iff (check_off)
+    accept_unload && (i_mask_free == '0) && i_session_open |=> $stable(
       mask_used_r
-  ) || (i_mask_free != '0) || !i_session_open);
+  ));
 
   a_expect_compare :
   assert property (@(posedge i_clk) disable iff (check_off)
