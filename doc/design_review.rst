@@ -9,8 +9,9 @@ Findings
 
 The architecture was reviewed before design work by reviewers who had only
 the requirements and the plan, and a second time later from the same
-material. Weighted fill was reviewed in the same way before its design,
-and DR-30 and DR-31 come from that review. Each finding below was checked against the plan and the plan was
+material. Weighted fill and the on-chip expected-response compare were
+reviewed in the same way before their design, and DR-28 to DR-32 come from
+that review. Each finding below was checked against the plan and the plan was
 fixed. The table gives the failing case, its severity, the fix, and the test
 or run that covers it with its current status.
 
@@ -419,6 +420,61 @@ or run that covers it with its current status.
        and random partial writes against a shadow of the specification's
        rules) and ``make test-ctrl`` (the same case at unit level, also over
        the TAP). Pass.
+   * - DR-28
+     - high
+     - Compare session at 8 channels, 256-cell chains and 67-word packets,
+       with the DMA in the ordinary order (P0/k, P0/k+1, P1/k). P0's FIFO
+       holds packet k and 61 free words, so the P0/k+1 header waits for
+       credit, window k-1 waits for P1/k's warm-up, and P1/k waits behind
+       that header on the port. The ingress hangs with no error.
+     - A compare session requires the strict order, in which every active
+       partition's packet of pattern k comes before any packet of pattern
+       k+1, and the unload packets count as pattern ``N``. The parser counts
+       the active partitions whose packet of the current pattern has been
+       accepted, and a header of a later pattern before the count is
+       complete is protocol error 10, found on beat 0 before any credit
+       wait.
+     - ``make test-top-compare-order`` (the same set in the ordinary order
+       ends in error 10 and an abort within a cycle limit, and in the strict
+       order it passes), ``make test-top-compare-proto-*`` (error 10 in
+       every phase) and ``make test-stream`` (the DR-28 case with the full
+       size and the sequencer model).
+       Pass on seeds 1 and 2.
+   * - DR-29
+     - high
+     - A defect that shows only in the last observation steps of the final
+       pass, in several partitions. With no egress to drain, the session
+       ended at the sequencer's last advance, and the records of the last
+       compared cycles were still in the expected stage or the record FIFO
+       when the clear step flushed them, so a partition could read pass.
+     - A compare session ends only after the last observation step of the
+       final pass has been compared and every record and per-partition
+       compare state has reached the core domain. The collector's settled
+       flag covers the compare slots, the lost count and the compare state,
+       and the result is formed before the clear step.
+     - ``make test-top-compare-last`` (a stuck cell seen only in step
+       ``L_p - 1`` of the final pass in three partitions, each reads fail
+       with its record and first mismatch) and ``make test-sig`` (collector
+       testbench, settled never high over an unaccounted mismatch).
+       Pass on seeds 1 and 2.
+   * - DR-32
+     - medium
+     - The compare budget gave 67 beats and "more than the port can carry"
+       at 8 channels. With ``W`` = 16 a packet is 68 beats, 544 beats per
+       544-core-cycle pattern, so the port can carry it and the DMA's 60% is
+       the limit.
+     - The Interface Specification (Expected-response compare, Bandwidth)
+       gives the recomputed figures: about 56.5% shift efficiency at 8
+       channels and 240 MHz, no stall at 120 MHz, and the stream target at
+       4 channels. It sizes the largest packet with the largest ``W`` (73
+       of 128 words).
+     - ``make test-top-compare-eff`` (4 channels, at least 94% asserted),
+       ``make test-top-compare-eff-c8`` (8 channels, 240 MHz, measured beside
+       the prediction) and ``make test-top-compare-eff-s120`` (8 channels,
+       120 MHz, no load stalled).
+       Pass: 271 shift cycles per pattern (94.5%) at 4 channels, a mean of
+       56.8% (worst pattern 54.6%) at 8 channels against the predicted
+       56.5%, and no stalled load at 120 MHz.
 
 Budgets
 =======

@@ -3156,7 +3156,7 @@ of partition 0, and the run fails its first check and then its watchdog.
 Equivalence proofs
 ------------------
 
-Three rows change a value that no output can show, so no test can kill them.
+Five rows change a value that no output can show, so no test can kill them.
 Each is proved equivalent by eqy's ``sby`` strategy with the ``abc pdr``
 engine, which gives an unbounded proof. eqy starts the gold design in an
 unknown state and accepts any gate value where the gold value is unknown, so
@@ -3186,13 +3186,26 @@ M38    Reset value of ``overrun_r`` in  Harness ``wjr_tap_network_eqy``: the
                                         partition. The controller leaves reset
                                         in Test-Logic-Reset, whose first TCK edge
                                         clears ``overrun_r`` before any capture.
+M50    Reset and clear of the packet    ``wjr_stream_unpack``, with the three
+       size and kind registers of       registers and the valid flags of both
+       ``wjr_stream_unpack`` taken      packets unmatched, default partitions.
+       only when both are active        The registers are read only while their
+                                        valid flag is set, and each flag rises
+                                        only in a cycle that also loads them.
+M57    The credit loop of               ``wjr_stream_ingress``, default name
+       ``wjr_stream_ingress`` runs one  matching and partitions. The extra
+       partition past the end           iteration writes outside
+                                        ``unload_next`` and ``room_next``, which
+                                        changes nothing.
 ====== ================================ =========================================
 
 Each setup was also run once against a change that an output does show, and
 eqy reported each not equivalent: slot ``s`` in place of ``s-1`` on the next
 line of M17, ``stored_r`` loaded with one on every read for M33, and
-``overrun_r`` set instead of cleared in Test-Logic-Reset for M38. These
-controls are not rows of the table. eqy's ``sat`` strategy reported the
+``overrun_r`` set instead of cleared in Test-Logic-Reset for M38, the
+fault of M58 and the reset condition of the packet-tracking block changed
+to ``&&`` for M50, and ``i_compare & done_r[p]`` changed to ``|`` for M57.
+These controls are not rows of the table. eqy's ``sat`` strategy reported the
 partition of ``overrun_r`` equivalent although its two reset values differ,
 so no setup uses that strategy.
 

@@ -33,9 +33,7 @@ COVERAGE_MAKE_ARGS := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 # Cover points and covergroup bins (names or patterns) that no test hits yet,
 # each group a line of the known issues in the README. They are reported but
 # do not fail the target.
-COVERAGE_KNOWN_ISSUES := cg_compare_proto.x_error_stage.beats_compare_x_handover \
-                         cg_compare_proto.x_error_stage.beats_compare_x_capture \
-                         cg_compare_proto.x_error_stage.strict_order_x_handover
+COVERAGE_KNOWN_ISSUES :=
 
 # The testbench rules do not know the files above, so a binary older than
 # any of them is removed before the runs

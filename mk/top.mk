@@ -163,13 +163,6 @@ TOP_COMPARE_ERROR_TARGETS := test-top-compare-order \
 .PHONY: test-top-compare-errors
 test-top-compare-errors: $(TOP_COMPARE_ERROR_TARGETS)
 
-# After a protocol error of a compare session the ingress holds tready low
-# for one cycle, which these runs see with a beat offered then. The README
-# lists them as known issues.
-TEST_KNOWN_ISSUES += test-top-compare-order test-top-compare-proto-phases4 \
-                     test-top-compare-proto-phases10 test-top-compare-proto-beats-first \
-                     test-top-compare-proto-beats-unload test-top-compare-proto-unload-repeat \
-                     test-top-compare-proto-unload-early test-top-compare-proto-order-unload
 
 # ============================================================================
 # Compare tests

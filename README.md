@@ -9,13 +9,13 @@ compressed patterns over 64-bit AXI4-Stream, with APB registers and a
 safety-manager handshake. The camera build adds an IEEE 1149.1 TAP and 16+16
 tester pins.
 
-This is release 1.0 with weighted-random fill per chain group added. Both
-builds carry every feature listed below, and no data corruption or hang is
-known. What is still unmet is in the known issues at the end. The later
-features of the requirements that are not built yet are on-chip
-expected-response compare for the stream build, staggered per-partition
-capture, deterministic in-field patterns streamed from flash and ordered
-inter-domain transition capture.
+This is release 1.0 with weighted-random fill per chain group and on-chip
+expected-response compare for the stream build added. Both builds carry
+every feature listed below, and no data corruption or hang is known. What is
+still unmet is in the known issues at the end. The later features of the
+requirements that are not built yet are staggered per-partition capture,
+deterministic in-field patterns streamed from flash and ordered inter-domain
+transition capture.
 
 The specification is `doc/interface.rst`. The microarchitecture of each unit
 is in `doc/design_*.rst`, the test plan in `doc/verification.rst` and the
@@ -86,6 +86,14 @@ build.
   stopped functional or tester clock.
 - AXI4-Stream ingress and egress with whole-packet credit, four mask entries
   per partition, one beat per core cycle.
+- On-chip expected-response compare in stream mode (central-compute build,
+  `CTRL.COMPARE`): the expected compacted response travels in the pattern
+  packets and in one unload packet per partition, each partition compares its
+  folded compactor output in every observation step, and the egress stays
+  idle. Compare fail records (partition, pattern, step, bit difference)
+  through the fail log, a first mismatch and a saturating mismatch count per
+  partition in `CMP_STATUS` that are never lost, and a strict packet order
+  whose violation is a protocol error instead of a hang.
 - IEEE 1149.1 TAP with a SIB register network, 16+16 tester pins with run-time
   mapping and per-pin deskew, 100 MHz tester shift clock (camera build).
 - Four-phase safety-manager handshake with grant timeout and run watchdog.
@@ -108,10 +116,10 @@ make lint test elab coverage formal mutants
 
 | Target | What it runs |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on each build (`wjr_lbist_cc`, `wjr_lbist_cam`), the fixture core and the primitives |
+| `make lint` | Verilator `-Wall` and slang on each build (`wjr_lbist_cc`, `wjr_lbist_cam`), the fixture core and the primitives, and Verilator `-Wall` on both top-level testbenches with their tests, models and cover modules, the model self-tests and every unit testbench except those of the register file, stream port and fail collector (waivers with reasons in `dv/lint_waivers.vlt`) |
 | `make test` | Unit and top-level tests of both builds, polynomial and model checks, encoding rates, the fixture core behind partition 0, each test and seed as its own job |
 | `make elab` | Yosys elaboration with latch, loop and driver checks |
-| `make formal` | SymbiYosys proofs of FIFO ordering, of the abort bound and of gate exclusion and whole pulses of one OCC through core resets (all unbounded), and the abort-bound assertions in a random-clock Verilator run |
+| `make formal` | SymbiYosys proofs of FIFO ordering, of the abort bound, of gate exclusion and whole pulses of one OCC through core resets and of the order of the expected bits of a compare session (all unbounded), and the abort-bound assertions in a random-clock Verilator run |
 | `make mutants` | The one-line RTL faults of `dv/mutants/mutants.csv` (deliberate test bugs, each applied to a copy) against their tests, and the eqy proofs of the rows that are equivalent |
 | `make synth` | Full-size synthesis of both builds onto ASAP7 with `fakeregfile_128x64` macros, slow-corner timing with OpenSTA, and a cell table per unit for both builds and the reduced build (outside CI) |
 | `make gls-reset` | The synthesized netlists in Icarus from an all-X start through reset, with the reset pin low from time zero and with it high first (outside CI) |
@@ -170,10 +178,20 @@ Each figure was measured by the make target beside it.
 | Stream sessions with every weight code and enable programmed | responses of the model without weights | pass on seeds 1 and 2 (8, 4 and 2 channels) | `make test-stream-weighted` |
 | Weights and enables written through the TAP, weighted LBIST run, camera build | signatures and result match the model | pass on seeds 1 and 2 | `make test-cam-weight` |
 | Weight-table writes: reserved codes, partial strobes that would join a reserved code (DR-31), locked writes, first cycle after a core reset | `PSLVERR` and no change as specified | pass on seeds 1 and 2 | `make test-top-weight-regs` |
-| Cells and `fakeregfile_128x64` macros, `wjr_lbist_cc` | reported (the design review budgets 25 macros) | 233,616 cells, 25 macros (193,580 before weighted fill) | `make synth` |
-| Cells and macros, `wjr_lbist_cam` | reported (9 macros budgeted) | 198,423 cells, 9 macros (157,927 before weighted fill) | `make synth` |
-| Worst setup slack before placement, ASAP7 slow corner, `wjr_lbist_cc` | no negative slack | core +679.2 ps, shift +954.8 ps, functional +733.0 ps, no failing endpoint | `make synth` |
-| Worst setup slack before placement, ASAP7 slow corner, `wjr_lbist_cam` | no negative slack | core +329.3 ps, shift from the divider +721.9 ps, shift from the tester clock +7460.5 ps, tester +7896.9 ps, TCK +9684.5 ps, functional +750.7 ps, no failing endpoint | `make synth` |
+| Compare sessions, eight partitions of unequal chains at 8, 4 and 2 channels, per-pattern masks over X sources, 60% source valid, unload packets held late at 4 channels | good device passes, stimulus in order, egress idle, signatures of the model | pass on seeds 1 and 2 | `make test-top-compare-c8`, `-c4`, `-c2` |
+| Compare session, stuck-at cell in one partition, and a dense defect that overflows the log | only that partition fails; `CMP_STATUS` and the fail records as the model predicts, `FAIL_COUNT + FAIL_LOST` equal to the model's mismatches | pass on seeds 1 and 2 (dense defect: 1,323 of 1,332 steps mismatching on seed 1) | `make test-top-compare-defect` |
+| Defect seen only in the last step of the final pass, three partitions (DR-29) | each reads fail with its record and first mismatch | pass on seeds 1 and 2 | `make test-top-compare-last` |
+| Compare shift efficiency, eight partitions, 4 channels, 256-cell chains, W = 8, 240 MHz, 60% source valid, four domains of two pulses | at least 94% | 271 shift cycles per pattern (94.5%) | `make test-top-compare-eff` |
+| The same at 8 channels, W = 16, 240 MHz (DR-32) | reported beside the specification's 56.5% | mean 56.8%, worst pattern 54.6% | `make test-top-compare-eff-c8` |
+| The same at 120 MHz | no load stalled on stimulus | 273 shift cycles per pattern, no stall | `make test-top-compare-eff-s120` |
+| Compare protocol errors 4, 8, 9 and 10 in mid-traffic and in each session phase, the ordinary packet order in a compare session (DR-28) | abort with the specified `PROTO_INFO`, `tready` high after the error, no hang | pass on seeds 1 and 2 (phases on seed 1) | `make test-top-compare-errors` |
+| Compare abort in shift and capture, core reset with an access in the first cycle after, compare and stream sessions in turn, stall on the last expected bits, log overflow, registers | as specified | pass on seeds 1 and 2 | `make test-top-compare-errors` |
+| `CTRL.COMPARE` and `CMP_STATUS`, camera build | bit reserved, `CMP_STATUS` refused with `PSLVERR` over APB and the TAP | pass on seeds 1 and 2 | `make test-cam-compare-regs` |
+| Expected bits of a compare session, unpacker and per-partition sequencer with a step model | the n-th expected group written is the one compared at the n-th compare, none skipped or repeated | proved, unbounded (k-induction, depth 4), and fails on copies with a dropped or doubled pop | `make formal-compare` |
+| Cells and `fakeregfile_128x64` macros, `wjr_lbist_cc` | reported (the design review budgets 25 macros) | 253,447 cells, 25 macros (233,616 before the compare, 193,580 before weighted fill) | `make synth` |
+| Cells and macros, `wjr_lbist_cam` | reported (9 macros budgeted) | 200,034 cells, 9 macros (198,423 before the compare) | `make synth` |
+| Worst setup slack before placement, ASAP7 slow corner, `wjr_lbist_cc` | no negative slack | core +378.6 ps, shift +759.6 ps, functional +733.4 ps, no failing endpoint | `make synth` |
+| Worst setup slack before placement, ASAP7 slow corner, `wjr_lbist_cam` | no negative slack | core +412.9 ps, shift from the divider +944.0 ps, shift from the tester clock +7455.3 ps, tester +7896.9 ps, TCK +9674.0 ps, functional +736.5 ps, no failing endpoint | `make synth` |
 | Line and branch coverage of the shipped RTL over every top-level test | at least 90% | 98.3% of lines, 97.7% of branches | `make coverage` |
 | Cover points of the corner cases and the checkpoint walk | every point hit | 5 of 5 | `make coverage` |
 | Covergroup bins | every bin hit or excluded with a reason | 194 of 207 hit (the nine weighted-fill bins among them), 13 excluded with a reason, none left | `make coverage` |
@@ -189,10 +207,10 @@ Each figure was measured by the make target beside it.
 | Mutants | every row killed or proved equivalent, at most two waived | 44 rows: 41 killed, 3 proved equivalent by eqy (M17, M33, M38), none waived, no survivor | `make mutants` |
 | Layout of the reduced build, unit `wjr_regfile` (26,190 cells, no macro, 3,749.7 um2) | every net routed, no router DRC, no negative setup or hold slack at WC and BC | pass: 0 unrouted, 0 DRC; core setup +273.1 / +882.6 ps, hold +61.2 / +38.9 ps (WC / BC) | `make pnr-regfile` |
 | Layout, unit `wjr_stream_port` (12,502 cells, 4 macros, 3,017 um2) | as above, and every driven net annotated | pass: 0 unrouted, 0 DRC; shift setup +935.3 / +1321.5 ps, hold +63.2 / +11.4 ps; core setup +640.4 / +1055.0 ps, hold +58.7 / +17.0 ps | `make pnr-stream` |
-| Layout, unit `wjr_fail_collect` (6,968 cells, 1,085 um2) | as above | pass: 0 unrouted, 0 DRC; shift setup +954.9 / +1340.2 ps, hold +21.4 / +28.9 ps; core setup +1071.4 / +1170.0 ps, hold +68.1 / +31.0 ps | `make pnr-collect` |
-| Layout, unit `wjr_seq` (5,497 cells, 782 um2) | as above | pass: 0 unrouted, 0 DRC; shift setup +558.1 / +782.5 ps, hold +29.2 / +24.9 ps; core setup +1365.4 / +1532.1 ps, hold +99.9 / +35.8 ps | `make pnr-seq` |
-| Layout, unit `wjr_partition_slice` with weighted fill (3,989 cells, 567.7 um2) | as above | pass: 0 unrouted, 0 DRC; shift setup +1889.5 / +2219.7 ps, hold +42.8 / +33.1 ps | `make pnr-slice` |
-| Layout, unit `wjr_lbist_ctrl` (1,913 cells, 354.8 um2) | as above | pass: 0 unrouted, 0 DRC; core setup +479.8 / +902.3 ps, hold +53.1 / +25.9 ps | `make pnr-ctrl` |
+| Layout, unit `wjr_fail_collect` with compare records (8,013 cells, 1,315.2 um2) | as above | pass: 0 unrouted, 0 DRC; shift setup +712.3 / +1242.3 ps, hold +33.1 / +23.6 ps; core setup +1072.5 / +1176.2 ps, hold +85.2 / +33.5 ps | `make pnr-collect` |
+| Layout, unit `wjr_seq` with the expected stages (5,683 cells, 802.1 um2) | as above | pass: 0 unrouted, 0 DRC; shift setup +450.4 / +777.3 ps, hold +27.4 / +24.3 ps; core setup +1413.4 / +1542.7 ps, hold +90.1 / +37.1 ps | `make pnr-seq` |
+| Layout, unit `wjr_partition_slice` with weighted fill and compare (4,135 cells, 595.3 um2) | as above | pass: 0 unrouted, 0 DRC; shift setup +1853.5 / +2204.5 ps, hold +41.6 / +32.7 ps | `make pnr-slice` |
+| Layout, unit `wjr_lbist_ctrl` with the compare result (2,575 cells, 505.2 um2) | as above | pass: 0 unrouted, 0 DRC; core setup +534.8 / +927.4 ps, hold +54.2 / +26.4 ps | `make pnr-ctrl` |
 | Layout, unit `wjr_fail_log` (1,155 cells, 1 macro, 446.2 um2) | as above | pass: 0 unrouted, 0 DRC; core setup +865.8 / +1142.1 ps, hold +57.5 / +18.0 ps | `make pnr-log` |
 | Layout, unit `wjr_clk_ctrl` (1,119 cells, 206.6 um2) | as above | pass: 0 unrouted, 0 DRC; shift setup +640.4 / +1029.1 ps, hold +36.0 / +15.7 ps; core setup +968.9 / +981.8 ps, hold +43.4 / +33.4 ps; functional setup +741.3 / +912.7 ps, hold +23.3 / +23.3 ps (worst of four) | `make pnr-clk` |
 | Layout, unit `wjr_clk_ctrl` with the tester clock, camera build (1,227 cells, 240.5 um2) | as above | pass: 0 unrouted, 0 DRC; shift setup +693.4 / +1046.5 ps, hold +33.8 / +17.4 ps; core setup +760.2 / +907.2 ps, hold +65.5 / +33.8 ps; functional setup +748.3 / +914.9 ps, hold +25.7 / +23.9 ps (worst of four); tester setup +7389.0 / +7708.0 ps, hold +33.6 / +31.1 ps | `make pnr-clkcam` |
