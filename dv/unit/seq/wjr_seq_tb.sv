@@ -1232,6 +1232,45 @@ module wjr_seq_tb;
     for (int p = 0; p < NP; p++) chain_len[p] = CHAIN_LEN_WIDTH'(rnd_range(low, high));
   endtask
 
+  // Withdraw the run at an advance of load 2 with the source starved, then
+  // halt and clear. A compare session must hold expected bits at the halt
+  // and have none after the clear.
+  task automatic withdraw_in_load(int at_advance);
+    warmup       = 6'd2;
+    num_patterns = 6;
+    set_load_len();
+    @(negedge shift_clk);
+    model_active = 1'b1;
+    model_hold   = 1'b0;
+    sessions++;
+    core_cycles(8);
+    @(negedge shift_clk);
+    tb_phase = T_IDLE;
+    run <= 1'b1;
+    wait (loads == 2 && advance_index == at_advance);
+    @(negedge shift_clk);
+    tb_phase     = T_OFF;
+    model_active = 1'b0;
+    run <= 1'b0;
+
+    // The step decided before the source ran dry is still issued
+    @(posedge shift_clk);
+    @(negedge shift_clk);
+    quiet_after_abort = 1'b1;
+    core_cycles(20);
+    check(u_dut.u_ctrl.state_r == SEQ_HALT, "sequencer halts on a withdrawn run");
+    check(!scan_en, "scan enable low after the run was withdrawn");
+    if (compare) check(cmp_expected != '0, "expected bits held in the stages at the halt");
+    clear <= 1'b1;
+    while (!clear_ack) @(posedge core_clk);
+    if (compare) check(cmp_expected == '0, "clear step empties the expected stages");
+    clear <= 1'b0;
+    while (clear_ack) @(posedge core_clk);
+    quiet_after_abort = 1'b0;
+    model_hold        = 1'b1;
+    repeat (2) @(posedge shift_clk);
+  endtask
+
   // Run one session to its end and through the clear step
   task automatic run_session(int run_delay = 8);
     int limit;
@@ -1906,37 +1945,7 @@ module wjr_seq_tb;
     scenario_begin("abort_in_load");
     mode = MODE_STREAM;
     random_lengths(6, 14);
-    warmup       = 6'd2;
-    num_patterns = 6;
-    set_load_len();
-    @(negedge shift_clk);
-    model_active = 1'b1;
-    model_hold   = 1'b0;
-    sessions++;
-    core_cycles(8);
-    @(negedge shift_clk);
-    tb_phase = T_IDLE;
-    run <= 1'b1;
-    wait (loads == 2 && advance_index == 3);
-    @(negedge shift_clk);
-    tb_phase     = T_OFF;
-    model_active = 1'b0;
-    run <= 1'b0;
-
-    // The step decided before the source ran dry is still issued
-    @(posedge shift_clk);
-    @(negedge shift_clk);
-    quiet_after_abort = 1'b1;
-    core_cycles(20);
-    check(u_dut.u_ctrl.state_r == SEQ_HALT, "sequencer halts on a withdrawn run");
-    check(!scan_en, "scan enable low after the run was withdrawn");
-    clear <= 1'b1;
-    while (!clear_ack) @(posedge core_clk);
-    clear <= 1'b0;
-    while (clear_ack) @(posedge core_clk);
-    quiet_after_abort = 1'b0;
-    model_hold        = 1'b1;
-    repeat (2) @(posedge shift_clk);
+    withdraw_in_load(3);
 
     scenario_begin("after_abort");
     mode = MODE_STREAM;
@@ -1952,36 +1961,7 @@ module wjr_seq_tb;
     mode    = MODE_STREAM;
     compare = 1'b1;
     random_lengths(6, 14);
-    warmup       = 6'd2;
-    num_patterns = 6;
-    set_load_len();
-    @(negedge shift_clk);
-    model_active = 1'b1;
-    model_hold   = 1'b0;
-    sessions++;
-    core_cycles(8);
-    @(negedge shift_clk);
-    tb_phase = T_IDLE;
-    run <= 1'b1;
-    wait (loads == 2 && advance_index == 4);
-    @(negedge shift_clk);
-    tb_phase     = T_OFF;
-    model_active = 1'b0;
-    run <= 1'b0;
-    @(posedge shift_clk);
-    @(negedge shift_clk);
-    quiet_after_abort = 1'b1;
-    core_cycles(20);
-    check(u_dut.u_ctrl.state_r == SEQ_HALT, "compare session halts on a withdrawn run");
-    check(cmp_expected != '0, "expected bits held in the stages at the halt");
-    clear <= 1'b1;
-    while (!clear_ack) @(posedge core_clk);
-    check(cmp_expected == '0, "clear step empties the expected stages");
-    clear <= 1'b0;
-    while (clear_ack) @(posedge core_clk);
-    quiet_after_abort = 1'b0;
-    model_hold        = 1'b1;
-    repeat (2) @(posedge shift_clk);
+    withdraw_in_load(4);
 
     scenario_begin("compare_after_abort");
     mode    = MODE_STREAM;
