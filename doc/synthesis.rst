@@ -114,6 +114,18 @@ flops. The two networks take 2,048 two-input XORs per partition, and the
 selection of each chain is a five-term AND-OR of about seven generic gates.
 The register file grows to 22,962 generic cells with 5,976 flops.
 
+The expected-response compare was measured by a later run of ``make synth``
+on the files before the last change of the ingress parser, which affects one
+line of its control. The flat ASAP7 netlists grow to 253,447 cells
+(``wjr_lbist_cc``) and 200,034 cells (``wjr_lbist_cam``), 19,831 and 1,611
+more than with weighted fill. In the central-compute build the growth is in
+the fail collector (a compare slot, a first mismatch and a 32-bit count per
+partition), the unpackers (paired pops), the sequencer's expected stages,
+the slices' compare registers and the ``CMP_STATUS`` read path of the
+register file and session control. The camera build gains only the start
+check and the tied-off ports. Every clock keeps positive setup slack before
+placement (the README gives the figures).
+
 The parts of the larger units are measured as below, in generic cells, with
 flops in parentheses.
 
@@ -438,7 +450,7 @@ flow's synthesis step.
 ========== ======================== ========= ======= ============ ==============
 Unit       Top                      Cells     Macros  Port bits    Utilization
 ========== ======================== ========= ======= ============ ==============
-regfile    ``wjr_regfile``          26,190    0       4,620        28%
+regfile    ``wjr_regfile``          26,419    0       4,767        26%
 sig        ``wjr_sig``              24,604    2       2,819        40%
 stream     ``wjr_stream_port``      12,247    4       373          40%
 collect    ``wjr_fail_collect``     6,949     0       539          40%
@@ -454,6 +466,10 @@ tap        ``wjr_tap``              1,377     0       92           40%
 
 The register file drives the whole configuration out of its ports and the
 session control takes all of it in, so the pins set the size of their dies.
+The compare status inputs took the register file to 4,767 port bits, more
+than the pin positions of the die at 28%, so it is laid out at 26%. The
+other counts of this table are those of the units before the compare, and
+the results below give the present ones.
 The die of the fail log is sized for its macro, which is 33.6 um tall and
 does not fit the die that 40% would give. The reduced build has two
 partition slices, and one is laid out.
@@ -588,13 +604,13 @@ The layout of sig did not finish, and its parts are laid out instead (see
 ========== ======== ====== ========== ======= ========= ===== =================
 Unit       Cells    Macros Area (um2) Nets    Unrouted  DRC   Result
 ========== ======== ====== ========== ======= ========= ===== =================
-regfile    26,190   0      3,749.7    25,740  0         0     pass
+regfile    26,419   0      3,794.9    26,348  0         0     pass
 sig        24,604   2      -          -       -         -     not routed
-stream     12,502   4      3,017.3    12,908  0         0     pass
-collect    6,968    0      1,084.7    7,442   0         0     pass
-seq        5,497    0      782.0      7,423   0         0     pass
-slice      3,989    0      567.7      4,741   0         0     pass
-ctrl       1,913    0      354.8      2,531   0         0     pass
+stream     15,735   4      3,389.1    15,754  0         0     pass
+collect    8,013    0      1,315.2    8,758   0         0     pass
+seq        5,683    0      802.1      7,605   0         0     pass
+slice      4,135    0      595.3      4,923   0         0     pass
+ctrl       2,575    0      505.2      3,668   0         0     pass
 log        1,155    1      446.2      1,542   0         0     pass
 clk        1,119    0      206.6      1,327   0         0     pass
 clkcam     1,227    0      240.5      1,547   0         0     pass
@@ -610,7 +626,7 @@ follows, in picoseconds, one table per unit.
 =============== ========== ========== ========== ==========
 Clock           Setup WC   Hold WC    Setup BC   Hold BC
 =============== ========== ========== ========== ==========
-``core_clk``    +273.1     +61.2      +882.6     +38.9
+``core_clk``    +283.9     +53.2      +822.2     +33.3
 =============== ========== ========== ========== ==========
 
 ``stream`` (``wjr_stream_port``), measured by ``make pnr-stream``:
@@ -618,8 +634,8 @@ Clock           Setup WC   Hold WC    Setup BC   Hold BC
 =============== ========== ========== ========== ==========
 Clock           Setup WC   Hold WC    Setup BC   Hold BC
 =============== ========== ========== ========== ==========
-``clk_shift``   +935.3     +63.2      +1,321.5   +11.4
-``core_clk``    +640.4     +58.7      +1,055.0   +17.0
+``clk_shift``   +747.9     +60.5      +1,222.1   +26.1
+``core_clk``    +735.3     +58.8      +1,079.4   +14.0
 =============== ========== ========== ========== ==========
 
 ``collect`` (``wjr_fail_collect``), measured by ``make pnr-collect``:
@@ -627,8 +643,8 @@ Clock           Setup WC   Hold WC    Setup BC   Hold BC
 =============== ========== ========== ========== ==========
 Clock           Setup WC   Hold WC    Setup BC   Hold BC
 =============== ========== ========== ========== ==========
-``clk_shift``   +954.9     +21.4      +1,340.2   +28.9
-``core_clk``    +1,071.4   +68.1      +1,170.0   +31.0
+``clk_shift``   +712.3     +33.1      +1,242.3   +23.6
+``core_clk``    +1,072.5   +85.2      +1,176.2   +33.5
 =============== ========== ========== ========== ==========
 
 ``seq`` (``wjr_seq``), measured by ``make pnr-seq``:
@@ -636,8 +652,8 @@ Clock           Setup WC   Hold WC    Setup BC   Hold BC
 =============== ========== ========== ========== ==========
 Clock           Setup WC   Hold WC    Setup BC   Hold BC
 =============== ========== ========== ========== ==========
-``clk_shift``   +558.1     +29.2      +782.5     +24.9
-``core_clk``    +1,365.4   +99.9      +1,532.1   +35.8
+``clk_shift``   +450.4     +27.4      +777.3     +24.3
+``core_clk``    +1,413.4   +90.1      +1,542.7   +37.1
 =============== ========== ========== ========== ==========
 
 ``slice`` (``wjr_partition_slice``), measured by ``make pnr-slice``:
@@ -645,7 +661,7 @@ Clock           Setup WC   Hold WC    Setup BC   Hold BC
 =============== ========== ========== ========== ==========
 Clock           Setup WC   Hold WC    Setup BC   Hold BC
 =============== ========== ========== ========== ==========
-``clk_shift``   +1,889.5   +42.8      +2,219.7   +33.1
+``clk_shift``   +1,853.5   +41.6      +2,204.5   +32.7
 =============== ========== ========== ========== ==========
 
 ``ctrl`` (``wjr_lbist_ctrl``), measured by ``make pnr-ctrl``:
@@ -653,7 +669,7 @@ Clock           Setup WC   Hold WC    Setup BC   Hold BC
 =============== ========== ========== ========== ==========
 Clock           Setup WC   Hold WC    Setup BC   Hold BC
 =============== ========== ========== ========== ==========
-``core_clk``    +479.8     +53.1      +902.3     +25.9
+``core_clk``    +534.8     +54.2      +927.4     +26.4
 =============== ========== ========== ========== ==========
 
 ``log`` (``wjr_fail_log``), measured by ``make pnr-log``:

@@ -3321,19 +3321,21 @@ Step         Checks
 ============ ==================================================================
 
 The figures below give the time of each step in one run of ``.ci/run``
-on a clean clone of the present files with an empty HOME, alone on an
-eight-core host. The run passed every step.
+on a clean clone with an empty HOME, on an eight-core host that also ran two
+layouts (``pnr-regfile`` on four threads and ``pnr-stream`` on two) through
+the lint, test and coverage steps. The run passed every step. The figures
+of an idle host are not measured.
 
 ============ ========= ==================================================
 Step         Time      Note
 ============ ========= ==================================================
-``lint``     107 s
-``test``     693 s     98 targets, ``TEST_JOBS=8``
-``elab``     66 s
-``coverage`` 390 s     Both instrumented builds and every top-level run
-``formal``   366 s
-``mutants``  440 s     44 rows, ccache with 1,965 hits and 608 misses
-Total        2,062 s   Against the aim of about 1,800 s
+``lint``     200 s     RTL and testbench lint side by side
+``test``     906 s     129 targets, ``TEST_JOBS=8``
+``elab``     53 s
+``coverage`` 1,030 s   Both instrumented builds and every top-level run
+``formal``   323 s
+``mutants``  505 s     56 rows, ccache with 2,552 hits and 749 misses
+Total        3,017 s   Against the aim of about 1,800 s
 ============ ========= ==================================================
 
 Test time

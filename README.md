@@ -192,9 +192,9 @@ Each figure was measured by the make target beside it.
 | Cells and macros, `wjr_lbist_cam` | reported (9 macros budgeted) | 200,034 cells, 9 macros (198,423 before the compare) | `make synth` |
 | Worst setup slack before placement, ASAP7 slow corner, `wjr_lbist_cc` | no negative slack | core +378.6 ps, shift +759.6 ps, functional +733.4 ps, no failing endpoint | `make synth` |
 | Worst setup slack before placement, ASAP7 slow corner, `wjr_lbist_cam` | no negative slack | core +412.9 ps, shift from the divider +944.0 ps, shift from the tester clock +7455.3 ps, tester +7896.9 ps, TCK +9674.0 ps, functional +736.5 ps, no failing endpoint | `make synth` |
-| Line and branch coverage of the shipped RTL over every top-level test | at least 90% | 98.3% of lines, 97.7% of branches | `make coverage` |
+| Line and branch coverage of the shipped RTL over every top-level test | at least 90% | 98.4% of lines, 97.8% of branches | `make coverage` |
 | Cover points of the corner cases and the checkpoint walk | every point hit | 5 of 5 | `make coverage` |
-| Covergroup bins | every bin hit or excluded with a reason | 194 of 207 hit (the nine weighted-fill bins among them), 13 excluded with a reason, none left | `make coverage` |
+| Covergroup bins | every bin hit or excluded with a reason | 234 of 247 hit (the 40 compare bins among them), 13 excluded with a reason, none left | `make coverage` |
 | TAP line and branch coverage over the camera tests | at least 90% | 226 of 229 lines (98.7%), 80 of 80 branches | `make coverage COVERAGE_TESTS='$(CAM_TARGETS)'` |
 | Functional reset of exactly two periods of its clock, 50 MHz domain in each of its four capture pulses, 480 MHz domain in shift and during another train | aborts with `FUNC_RESET` (specification) | 6 of 6 aborted on each of seeds 1 to 6 | `make test-lbist-reset-width` |
 | `CMD.ABORT` swept around the rise of `o_sm_done` at the end of an LBIST run | `INCOMPL` while `o_sm_done` is low at the write, no effect after (specification) | as specified on both seeds, 9 write points each | `make test-lbist-abort-phases` |
@@ -204,9 +204,9 @@ Each figure was measured by the make target beside it.
 | Key-on LBIST at 120 and 60 MHz shift | signatures match the model and the polynomial division | pass | `make test-lbist-keyon-s120`, `-s60` |
 | TAP reset by TRST and by five TMS-high clocks from six state groups during a tester session | outcome as the specification gives it | pass, access in flight performed in 11 of 12 resets | `make test-cam-tap-groups` |
 | Gate-level top-level test, reduced build (87,426 ASAP7 cells, 7 macros), `lbist_single` | passes on the netlist against the reference model and the polynomial division | pass, 163 checks, 11,553 core cycles and 213 shift cycles per 200-cell pattern, the same as the RTL (`make gls-top-rtl`) | `make synth-gls-top`, `make gls-top` |
-| Mutants | every row killed or proved equivalent, at most two waived | 44 rows: 41 killed, 3 proved equivalent by eqy (M17, M33, M38), none waived, no survivor | `make mutants` |
-| Layout of the reduced build, unit `wjr_regfile` (26,190 cells, no macro, 3,749.7 um2) | every net routed, no router DRC, no negative setup or hold slack at WC and BC | pass: 0 unrouted, 0 DRC; core setup +273.1 / +882.6 ps, hold +61.2 / +38.9 ps (WC / BC) | `make pnr-regfile` |
-| Layout, unit `wjr_stream_port` (12,502 cells, 4 macros, 3,017 um2) | as above, and every driven net annotated | pass: 0 unrouted, 0 DRC; shift setup +935.3 / +1321.5 ps, hold +63.2 / +11.4 ps; core setup +640.4 / +1055.0 ps, hold +58.7 / +17.0 ps | `make pnr-stream` |
+| Mutants | every row killed or proved equivalent, at most two waived | 56 rows: 51 killed, 5 proved equivalent by eqy (M17, M33, M38, M50, M57), none waived, no survivor (12 rows drawn on the compare lines) | `make mutants` |
+| Layout of the reduced build, unit `wjr_regfile` with `CMP_STATUS` (26,419 cells, no macro, 3,794.9 um2, 26% utilization for its pins) | every net routed, no router DRC, no negative setup or hold slack at WC and BC | pass: 0 unrouted, 0 DRC; core setup +283.9 / +822.2 ps, hold +53.2 / +33.3 ps (WC / BC) | `make pnr-regfile` |
+| Layout, unit `wjr_stream_port` with compare packets (15,735 cells, 4 macros, 3,389.1 um2) | as above, and every driven net annotated | pass: 0 unrouted, 0 DRC; shift setup +747.9 / +1222.1 ps, hold +60.5 / +26.1 ps; core setup +735.3 / +1079.4 ps, hold +58.8 / +14.0 ps | `make pnr-stream` |
 | Layout, unit `wjr_fail_collect` with compare records (8,013 cells, 1,315.2 um2) | as above | pass: 0 unrouted, 0 DRC; shift setup +712.3 / +1242.3 ps, hold +33.1 / +23.6 ps; core setup +1072.5 / +1176.2 ps, hold +85.2 / +33.5 ps | `make pnr-collect` |
 | Layout, unit `wjr_seq` with the expected stages (5,683 cells, 802.1 um2) | as above | pass: 0 unrouted, 0 DRC; shift setup +450.4 / +777.3 ps, hold +27.4 / +24.3 ps; core setup +1413.4 / +1542.7 ps, hold +90.1 / +37.1 ps | `make pnr-seq` |
 | Layout, unit `wjr_partition_slice` with weighted fill and compare (4,135 cells, 595.3 um2) | as above | pass: 0 unrouted, 0 DRC; shift setup +1853.5 / +2204.5 ps, hold +41.6 / +32.7 ps | `make pnr-slice` |
@@ -227,21 +227,21 @@ Each figure was measured by the make target beside it.
 The list below names every missed or unmeasured target, every test that
 fails and every known weakness. No feature of the release is missing.
 
-- `.ci/run` takes 2,062 s (34 minutes) on eight cores, four minutes over the aim of half an hour. It passed in one piece on a clean clone of the present files with an empty HOME, alone on an eight-core host. Its five longest steps were test (693 s), mutants (440 s), coverage (390 s), formal (366 s) and lint (107 s), with elab at 66 s, and its longest simulation runs were `test-lbist-weighted` (68 s on each seed) and `test-top-clock-reset` (39 and 38 s). Before the changes below the steps had taken 885 s (test), about 1,620 s (mutants, on a loaded host) and 714 s (coverage). Run time was moved out of them without dropping a check. The mutant runner shares compiled objects between its copies through ccache, starts the longest rows first and lets each row's make use the cores that the others leave free. The central-compute testbench writes the stuck cell of `lbist_fixture` after every edge instead of forcing it, because the force made every central-compute run evaluate the fixture core at every core edge. The unit testbenches compile in the job slots of make, and `make test` and `make coverage` start their longest runs first. No stimulus was shortened (the Test time section of the Verification Plan).
+- `.ci/run` took 3,017 s (50 minutes) on eight cores, against the aim of half an hour. It passed in one piece on a clean clone with an empty HOME, but beside two layout runs (`pnr-regfile` on four threads and `pnr-stream` on two) that held the host through its lint, test and coverage steps, so the figure is not that of an idle host. Its five longest steps were coverage (1,030 s), test (906 s, 129 targets), mutants (505 s, 56 rows), formal (323 s) and lint (200 s), with elab at 53 s, and its longest simulation runs were `test-lbist-weighted` (74 and 72 s) and `test-top-clock-reset` (44 and 39 s). The compare added 31 top-level targets of 2 to 15 s each on the shared testbench binary, the expected-bit proof (about 100 s), twelve mutant rows and the testbench lint, which took lint from 107 s to 200 s. No run time was moved out of the longest steps this time, and the run was not repeated on an idle host. The commits after that run change the README and the documents, and fold one duplicated scenario of the sequencer testbench into a task, after which `make test-seq lint-tb-seq` passed with the same figures.
 - The fixture transition figure (89.81%, `make faultcov`) counts 8,742 faults that only the shift detects, at the 240 MHz shift clock, as the coverage rule of the fixture requires. From launch-on-capture pairs alone it is 79.29%, under the 80% target. The 6,174 transition faults of the scan-enable network stay undetected in the denominator, because scan enable never changes between two at-speed edges.
 - The fixture fault list is not collapsed, has no clock-network transition faults, and MISR aliasing is neglected. The shift simulation runs the windows of patterns 1 to 1,024 of 16,384 (no new detection after pattern 256 with four pulses, one stuck-at fault between 257 and 512 with two), each window starts from the good response of the pattern before, and a transition fault acts where the good machine makes the transition.
 - `scripts/faultcov*.py` (1,512 lines) keeps its own three-valued observability pass for the fault classes and limits each kyupy `c_prop` to the gates that the fault or a differing cell reaches, because a whole-netlist `c_prop` takes about 9 ms per cycle at 256 patterns and the list has 171,922 faults.
 - The fixture core has 2,801 cells (the requirements give about 3,000) and no synthesis or timing target of its own. Its 512 chains do not fit the 128-chain ports of the reduced build, so `make gls-top` does not use it.
 - In `test-lbist-fixture` the signature of the stuck-cell run is not predicted, only its FAIL result and fail record, and the design assertions are off during that run because the fixture's shift assertion reports the stuck cell.
-- `make pnr` has not passed as a whole. The signature unit `wjr_sig` (24,604 cells, two macros) is not routed after three attempts. In the third, at 28% utilization instead of 40%, global routing again ended with no overflow and the first detailed pass with 6,697 violations (6,993 at 40%), 5,950 of them on M2 and M3, so the density was not their cause; the second pass was at 3,659 when the router, at 11 GB, was stopped by the machine's memory limit beside other runs, and a restart from the saved global route was stopped the same way (the Signature Unit section of the Synthesis document). Its parts were then laid out as units of their own from the same configuration and SDC (`make pnr-sig-parts`): `sigread` (snapshot read), `sigwrite` (snapshot write), `sigwalk` (one checkpoint walker) and `sigram` (the global snapshot RAM in flops, 14,671 cells) pass every criterion, and the two partition snapshot RAMs are macros. The logic of `wjr_sig` outside its parts (checkpoint table views, the expected-signature fetch port, the clear synchronizer and the snapshot count toggles) is not laid out, and the paths between the parts are timed only by their port budgets. Of the other units, `wjr_partition_slice` (with weighted fill), `wjr_regfile` (with the weight table) and `wjr_lbist_ctrl` (whose configuration port gained 64 weight bits that it does not use) pass on the present files, and `wjr_fail_collect`, `wjr_seq`, `wjr_fail_log`, `wjr_clk_ctrl` in both variants, `wjr_pin_router`, `wjr_tap` and `wjr_stream_port` pass on files that weighted fill did not change. The logic of `wjr_lbist_core` outside its units is not laid out, because it has no module of its own (the Layout section of the Synthesis document).
+- `make pnr` has not passed as a whole. The signature unit `wjr_sig` (24,604 cells, two macros) is not routed after three attempts. In the third, at 28% utilization instead of 40%, global routing again ended with no overflow and the first detailed pass with 6,697 violations (6,993 at 40%), 5,950 of them on M2 and M3, so the density was not their cause; the second pass was at 3,659 when the router, at 11 GB, was stopped by the machine's memory limit beside other runs, and a restart from the saved global route was stopped the same way (the Signature Unit section of the Synthesis document). Its parts were then laid out as units of their own from the same configuration and SDC (`make pnr-sig-parts`): `sigread` (snapshot read), `sigwrite` (snapshot write), `sigwalk` (one checkpoint walker) and `sigram` (the global snapshot RAM in flops, 14,671 cells) pass every criterion, and the two partition snapshot RAMs are macros. The logic of `wjr_sig` outside its parts (checkpoint table views, the expected-signature fetch port, the clear synchronizer and the snapshot count toggles) is not laid out, and the paths between the parts are timed only by their port budgets. Of the other units, the six that the compare changed (`wjr_stream_port`, `wjr_seq`, `wjr_partition_slice`, `wjr_fail_collect`, `wjr_regfile` and `wjr_lbist_ctrl`) pass on the present files, and `wjr_fail_log`, `wjr_clk_ctrl` in both variants, `wjr_pin_router` and `wjr_tap` pass on files that neither weighted fill nor the compare changed. The logic of `wjr_lbist_core` outside its units is not laid out, because it has no module of its own (the Layout section of the Synthesis document).
 - The unit layouts give each port 20% of the period outside the unit, so a path between two units may take up to 80% of the period in each of them. No run adds the two parts, so `make pnr` does not show that the paths between units meet timing.
 - Units with both a core and a shift clock port (`wjr_seq`, `wjr_sig`, `wjr_fail_collect`, `wjr_stream_port`) time the shift clock as rising with the core clock. In the build it starts at the divider flop, and in the `clkcam` layout its latency at the registers is 223 to 646 ps against 47 to 115 ps for the core clock, so the core-to-shift and shift-to-core paths inside those units are timed without that offset.
 - Both clock controller layouts build their clock trees without insertion delay (`-no_insertion_delay`), and `clkcam` repairs hold after clock tree synthesis with a buffer cap of 50% of its cells instead of the flow's 20%, because its partition gate enables need about 350 ps of hold buffers each. With the flow's cap that repair stopped at 70 ps of hold left.
 - `make synth` times the full netlists before placement with ideal clocks and no wire parasitics. Its port delays (20% of the period as maximum, 5% as minimum) are assumed, since no document states them; `make pnr` uses a hold budget of 25 ps instead, stated in the Synthesis document.
 - The two bits of each OCC take count must reach its synchronizer within one 480 MHz period of each other. OpenSTA has no skew check and the asynchronous clock groups cut these paths, so neither `make synth` nor `make pnr` checks the rule; both SDC files state it.
-- `wjr_lbist_cc` synthesizes to 233,616 ASAP7 cells (`make synth`) against the architecture's estimate of about 50,000. The largest parts are the stream port, the signature unit (snapshot RAMs built from flops), the partition slices and the register file. Each unit over twice its estimate has its reason in the Synthesis document, and the fixes listed there are not made.
+- `wjr_lbist_cc` synthesizes to 253,447 ASAP7 cells (`make synth`) against the architecture's estimate of about 50,000. The largest parts are the stream port, the signature unit (snapshot RAMs built from flops), the partition slices and the register file. Each unit over twice its estimate has its reason in the Synthesis document, and the fixes listed there are not made.
 - `make gls-top` runs the netlist's flops and clock gate on the project's own models (`dv/gls/cells`), because Verilator runs the platform's UDP tables in blocking order, so a flop wired straight to another flop's output can take that flop's new value on the same edge. With the platform's models the netlist ran each LBIST pattern 4 core cycles shorter than the RTL (211 against 213 shift cycles). No target compares the project's models with the platform's tables, and which flops took the early value was not traced cell by cell.
-- Top-level testbench code is built with `-Wno-lint`, so an undriven testbench net compiles without a warning and carries random data, which shows only as a model or monitor mismatch in the runs. The RTL is linted with `-Wall` by `make lint`; the testbench is not.
+- `make lint` does not lint the unit testbenches of the register file, the stream port and the fail collector, whose Verilator `-Wall` findings (204 in the register-file testbench, mostly widths) are not worked off yet, nor the Icarus, gate-level, fault-coverage and formal testbenches, and it runs no slang on any testbench. The testbench lint relies on waivers for class members, reads through instance paths and `ref` arguments, which Verilator does not see, so an undriven net of that kind still passes. The central-compute testbench does not check `o_irq`; only `cam_regs` covers the shared interrupt logic.
 - `make gls-top` is a two-state run without the design assertions, which the netlist does not contain; unknown values are checked by `make gls-reset` only. On the present files `make gls-top-rtl gls-top` took 475 s on a shared host after the 160 s synthesis.
 - In `make gls-reset` with the core reset pin low from time zero, `o_part_clk` is unknown for about 7 core cycles after the pin release, while the internal reset still holds, because in a four-state simulation the divider phase becomes known only at its restart after the release. The check therefore counts outputs other than those the reset holds low only from 17 core cycles after the release. Silicon is not affected.
 - `make test-clk` does not show that the heartbeat count of seven is needed: a copy with a count of 3 passes and only a count of 2 fails. A two-state simulation has no metastable sample or path delay, so the count rests on its derivation in the Clock Controller Design and on the gate-exclusion proof.
@@ -257,7 +257,7 @@ fails and every known weakness. No feature of the release is missing.
 - A module whose assertions look one edge back (`LOOK_BACK` of `wjr_assert_off`) starts checking one edge late when its first reset lasts a single edge of its clock, because that edge's `$past` value is still the power-up state.
 - `cam_trst_powerup` fails on seed 3, which is not a seed of `make test`: `o_tdo` and `o_tdo_en` are high in every core cycle without TCK when TRST is released before the core reset. The cause is the two-state start of Verilator, not the TAP, and runs confirm it. On that seed the random initial value of the TAP's internal reset is already low, so TRST gives it no falling edge and the flops that it resets asynchronously keep their random values. With only that value set high (a probe on a copy), seed 3 passes, and `make test-cam-tap-x` runs the same sequence four-state in Icarus and sees every control output of the TAP known and inactive without TCK. The test stays listed until it passes on seed 3.
 - On seeds where the TAP's internal reset starts low in Verilator (1 and 3 of seeds 1 to 4), the camera testbench also keeps a random pending register access, which the core performs about 44 core cycles after its reset. It was a refused access on both seeds, so no register changed. `cam_trst_powerup` checks registers and session outputs, not `o_tap_req`, so on such seeds its check that no access is made holds by chance. `make test-cam-tap-x` checks the request directly.
-- Mutants M17, M33 and M38 are equivalent to the design, proved by eqy in `make mutants`; the table counts them apart from the waivers, of which there are none. M31 is killed by the four-state ingress run of `make test-stream`. No camera test sets `OVERRUN` (an access started while the previous one is busy), so those two lines of the TAP network are not covered.
+- Mutants M17, M33, M38, M50 and M57 are equivalent to the design, proved by eqy in `make mutants`; the table counts them apart from the waivers, of which there are none. M31 is killed by the four-state ingress run of `make test-stream`. No camera test sets `OVERRUN` (an access started while the previous one is busy), so those two lines of the TAP network are not covered.
 - The four-cycle guard on the tester-clock shift-gate status rests on analysis only, since `test-clk` also passes with a guard of two. A tester clock stopped low holds that status until the loss is detected, which brings the return after an abort at the moment of the stop to an estimated 60 core cycles at 50 MHz (51 measured at worst by `make test-clk`).
 - The ASAP7 branches of the clock gate, clock mux and RAM wrappers are checked by `make synth`, `make gls-reset`, `make gls-top` and `make pnr` only, not by `make lint`, and the `fakeregfile_128x64` enable polarities are assumed. The simulation models of the macro and of the three sequential cells (`dv/gls`) are the project's own, so `make gls-top` checks how the clock-gate cell is wired but not the platform's model of it.
 - After an abort, a sink that never takes the egress packet already offered keeps the clear step, and `STATUS.BUSY`, waiting. Only a core reset recovers, because AXI4-Stream does not allow the offered beat to be withdrawn.
@@ -286,3 +286,9 @@ fails and every known weakness. No feature of the release is missing.
 - The weighted-phase covergroup bins sample starts and restarts written over APB only, so sessions started through the TAP are not counted, and the bins of codes in use count a start that the configuration check later refuses, as the existing LBIST-start bins do.
 - The weight registers of groups and partitions that the reduced build lacks are checked by `make test-ctrl` (reduced register configuration) only, not by a top-level test.
 - The weighted fill adds 40,036 cells to `wjr_lbist_cc` (`make synth`, 233,616 against 193,580), against the architecture's estimate of about 29,000 for the networks and the selection and 786 register-file flops.
+- The compare tests were not run against copies of the RTL with the feature broken. Their power to fail rests on the twelve mutants drawn on the compare lines (ten killed, two proved equivalent), the expected-bit proof, which fails on copies with a dropped or a doubled pop, the `+FLIP_EXPECTED` run of `compare_session`, which must and does fail, and the designers' unit-level checks on private copies.
+- With dense mismatches the specification leaves open which compare records the collector loses, so `test-top-compare-defect` checks that every stored record is a mismatch of the model in log order, that record 0 is the first mismatch and that `FAIL_COUNT + FAIL_LOST` equals the model's count, not an exact list. The saturation of the collector's 32-bit lost count is never simulated, and the saturating mismatch count is reached only from a forced preset in the collector testbench.
+- The expected-bit proof (`make formal-compare`) holds the unpacker and one partition's sequencer slice with a model of the step rule instead of `wjr_seq_ctrl`, and leaves out the lockstep of several partitions, clear, abort, reset, the ingress parser and the slice compare. Its invariants name registers inside the unpacker and the sequencer slice, so a change of those internals needs the invariants updated.
+- The compare efficiency targets run on seed 1 only, and the 45% to 59.5% band of the 8-channel figure at 240 MHz is the testbench's own sanity bound around the specification's prediction.
+- `CMP_STATUS` of partitions that the reduced build lacks is checked by `make test-ctrl` only, not by a top-level test.
+- `make synth` and the layouts of the register file, sequencer, fail collector, slice and session control ran on the files before the last ingress change (a beat-0 error drops beat 1 at once, so `tready` stays high), which touches only `wjr_stream_ingress`. `make pnr-stream` ran on the present files.
