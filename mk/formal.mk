@@ -54,15 +54,15 @@ $(FORMAL_BUILD)/abort_sva/sim: $(ABORT_RTL) $(ABORT_TB) $(FORMAL_INCLUDES) rtl/c
 	$(VERILATOR) $(ABORT_VFLAGS) --top-module wjr_abort_tb -Mdir $(@D)/obj -o ../sim \
 	  $(ABORT_RTL) $(ABORT_TB) > $(@D)/build.log 2>&1 || { tail -n 40 $(@D)/build.log; exit 1; }
 
-# $(call abort_sva,TARGET,SEEDS,PLUSARGS)
+# $(call sva_runs,TARGET,SEEDS,PLUSARGS,NAME)
 # Runs the binary once per seed. A run passes only with its PASS line, no
 # failed assertion and a clean exit.
-define abort_sva
+define sva_runs
 	@failed=""; for seed in $(2); do \
-	  log=$(FORMAL_BUILD)/abort_sva/$(1)_seed$$seed.log; \
+	  log=$(dir $<)$(1)_seed$$seed.log; \
 	  $< +verilator+seed+$$seed +verilator+rand+reset+2 $(3) > $$log 2>&1; code=$$?; \
-	  if grep -q '^PASS abort_sva:' $$log && ! grep -q '%Error' $$log && [ $$code -eq 0 ]; then \
-	    grep '^PASS abort_sva:' $$log | sed "s/^PASS abort_sva:/PASS abort_sva seed $$seed:/"; \
+	  if grep -q '^PASS $(4):' $$log && ! grep -q '%Error' $$log && [ $$code -eq 0 ]; then \
+	    grep '^PASS $(4):' $$log | sed "s/^PASS $(4):/PASS $(4) seed $$seed:/"; \
 	  else \
 	    grep -m 3 -E '^FAIL|%Error' $$log; failed="$$failed $$seed"; \
 	  fi; \
@@ -72,11 +72,11 @@ define abort_sva
 endef
 
 formal-abort-sva: $(FORMAL_BUILD)/abort_sva/sim
-	$(call abort_sva,formal-abort-sva,$(FORMAL_ABORT_SEEDS),)
+	$(call sva_runs,formal-abort-sva,$(FORMAL_ABORT_SEEDS),,abort_sva)
 
 # Functional resets inside sessions as well
 formal-abort-sva-reset: $(FORMAL_BUILD)/abort_sva/sim
-	$(call abort_sva,formal-abort-sva-reset,$(FORMAL_ABORT_RESET_SEEDS),+FUNC_RESET_ANYTIME)
+	$(call sva_runs,formal-abort-sva-reset,$(FORMAL_ABORT_RESET_SEEDS),+FUNC_RESET_ANYTIME,abort_sva)
 
 # ============================================================================
 # Gate exclusion after a retake
@@ -102,19 +102,8 @@ $(FORMAL_BUILD)/retake_sva/sim: $(ABORT_RTL) $(RETAKE_TB) $(FORMAL_INCLUDES) rtl
 	$(VERILATOR) $(ABORT_VFLAGS) --top-module wjr_retake_tb -Mdir $(@D)/obj -o ../sim \
 	  $(ABORT_RTL) $(RETAKE_TB) > $(@D)/build.log 2>&1 || { tail -n 40 $(@D)/build.log; exit 1; }
 
-# A run passes only with its PASS line, no failed assertion and a clean exit
 formal-retake-sva: $(FORMAL_BUILD)/retake_sva/sim
-	@failed=""; for seed in $(FORMAL_RETAKE_SEEDS); do \
-	  log=$(FORMAL_BUILD)/retake_sva/seed$$seed.log; \
-	  $< +verilator+seed+$$seed +verilator+rand+reset+2 > $$log 2>&1; code=$$?; \
-	  if grep -q '^PASS retake_sva:' $$log && ! grep -q '%Error' $$log && [ $$code -eq 0 ]; then \
-	    grep '^PASS retake_sva:' $$log | sed "s/^PASS retake_sva:/PASS retake_sva seed $$seed:/"; \
-	  else \
-	    grep -m 3 -E '^FAIL|%Error' $$log; failed="$$failed $$seed"; \
-	  fi; \
-	done; \
-	if [ -n "$$failed" ]; then echo "FAIL formal-retake-sva: seeds$$failed"; exit 1; fi; \
-	echo "PASS formal-retake-sva: seeds $(FORMAL_RETAKE_SEEDS)"
+	$(call sva_runs,formal-retake-sva,$(FORMAL_RETAKE_SEEDS),,retake_sva)
 
 # ============================================================================
 # Expected-bit order of a compare session
@@ -143,16 +132,5 @@ $(FORMAL_BUILD)/compare_sva/sim: $(COMPARE_RTL) $(COMPARE_TB) mk/formal.mk
 	$(VERILATOR) $(COMPARE_VFLAGS) --top-module wjr_compare_tb -Mdir $(@D)/obj -o ../sim \
 	  $(COMPARE_RTL) $(COMPARE_TB) > $(@D)/build.log 2>&1 || { tail -n 40 $(@D)/build.log; exit 1; }
 
-# A run passes only with its PASS line, no failed assertion and a clean exit
 formal-compare-sva: $(FORMAL_BUILD)/compare_sva/sim
-	@failed=""; for seed in $(FORMAL_COMPARE_SEEDS); do \
-	  log=$(FORMAL_BUILD)/compare_sva/seed$$seed.log; \
-	  $< +verilator+seed+$$seed +verilator+rand+reset+2 > $$log 2>&1; code=$$?; \
-	  if grep -q '^PASS compare_sva:' $$log && ! grep -q '%Error' $$log && [ $$code -eq 0 ]; then \
-	    grep '^PASS compare_sva:' $$log | sed "s/^PASS compare_sva:/PASS compare_sva seed $$seed:/"; \
-	  else \
-	    grep -m 3 -E '^FAIL|%Error' $$log; failed="$$failed $$seed"; \
-	  fi; \
-	done; \
-	if [ -n "$$failed" ]; then echo "FAIL formal-compare-sva: seeds$$failed"; exit 1; fi; \
-	echo "PASS formal-compare-sva: seeds $(FORMAL_COMPARE_SEEDS)"
+	$(call sva_runs,formal-compare-sva,$(FORMAL_COMPARE_SEEDS),,compare_sva)
