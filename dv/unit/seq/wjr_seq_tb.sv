@@ -317,6 +317,11 @@ module wjr_seq_tb;
     return {8'(k * 37 + p * 11 + 5), 8'(p), 8'(k), 8'hA5 ^ 8'(k + p)};
   endfunction
 
+  // Group mask applied while response k of partition p unloads
+  function automatic logic [MAX_GROUPS-1:0] response_mask(int k, int p);
+    return uses_table() ? table_mask(k, p) : packet_mask(k, p);
+  endfunction
+
   // ==========================================================================
   // Stream side model
   // ==========================================================================
@@ -338,8 +343,8 @@ module wjr_seq_tb;
   // In a pattern packet with expected bits, cycle o after the warm-up is an
   // expected cycle (layout_expected) of step layout_index, or stimulus.
   int unsigned packet_end        [NP] [MAX_PACKETS+1];
-  bit          layout_expected   [NP] [MAX_LAYOUT];
-  int          layout_index      [NP] [MAX_LAYOUT];
+  bit          layout_expected   [NP] [   MAX_LAYOUT];
+  int          layout_index      [NP] [   MAX_LAYOUT];
   int          num_packets;
 
   function automatic int packet_of(int p, int unsigned position);
@@ -439,8 +444,7 @@ module wjr_seq_tb;
       next_ok[p] = model_active && (mode == MODE_STREAM) && !next_block[p]
                 && (int'(packet) < num_patterns - 1)
                 && (next_index + unsigned'(last_advance_cycles(p, int'(packet))) == packet_end_now)
-                && (headers[p] > packet + 1)
-                && (produced[p] >= packet_end_now + 32'(warmup));
+          && (headers[p] > packet + 1) && (produced[p] >= packet_end_now + 32'(warmup));
       last[p] = model_active && (mode == MODE_STREAM) && (int'(packet) >= num_patterns - 1);
       resp_ok[p] = model_active && !resp_block[p]
                 && (int'(egress_fill[p]) + int'(resp_push[p]) < egress_room);
@@ -484,8 +488,8 @@ module wjr_seq_tb;
       if (mode == MODE_TESTER) begin
         new_produced = 32'h7FFF_FFFF;
       end else if (mode == MODE_STREAM && part_en[p] && chance(source_percent)) begin
-        total = packet_end[p][num_packets-1];
-        fill  = new_produced - new_consumed;
+        total      = packet_end[p][num_packets-1];
+        fill       = new_produced - new_consumed;
         headed_end = (new_headers == 0) ? 0 : packet_end[p][new_headers-1];
         if ((new_produced == headed_end) && (int'(new_headers) < num_packets) &&
             ((int'(new_headers) >= num_patterns) || (new_headers - new_pops < MASK_ENTRIES))) begin
@@ -676,6 +680,10 @@ module wjr_seq_tb;
     return count;
   endfunction
 
+  function automatic string step_name(string what, int p, int i);
+    return $sformatf("%s p%0d load %0d step %0d", what, p, load_pattern, i);
+  endfunction
+
   // Checks of one advance of a load or of the final pass
   task automatic check_advance(int t);
     int i = advance_index;
@@ -699,22 +707,17 @@ module wjr_seq_tb;
       end
       real_cycle = !final_pass && (i >= load_len - int'(chain_len[p]));
       observe    = observed && i >= 1 && (i - 1) < int'(chain_len[p]);
-      check(ring_advance[p] == real_cycle, $sformatf(
-            "ring advance p%0d load %0d step %0d", p, load_pattern, i));
-      check(stim_pop[p] == (real_cycle && is_compress()), $sformatf(
-            "pop p%0d load %0d step %0d", p, load_pattern, i));
-      check(misr_absorb[p] == observe, $sformatf("absorb p%0d load %0d step %0d", p, load_pattern, i
-            ));
-      check(resp_push[p] == (observe && is_compress() && !compare), $sformatf(
-            "push p%0d load %0d step %0d", p, load_pattern, i));
-      check(exp_pop[p] == (compare && observed && i < int'(chain_len[p])), $sformatf(
-            "expected pop p%0d load %0d step %0d", p, load_pattern, i));
+      check(ring_advance[p] == real_cycle, step_name("ring advance", p, i));
+      check(stim_pop[p] == (real_cycle && is_compress()), step_name("pop", p, i));
+      check(misr_absorb[p] == observe, step_name("absorb", p, i));
+      check(resp_push[p] == (observe && is_compress() && !compare), step_name("push", p, i));
+      check(exp_pop[p] == (compare && observed && i < int'(chain_len[p])), step_name(
+            "expected pop", p, i));
       if (observe) begin
         check(int'(obs_step) == i - 1, "observation step number");
         check(int'(unload_index) == load_pattern - (final_pass ? 0 : 1), "unload index");
-        check(pattern_mask[p] == (uses_table() ? table_mask(int'(unload_index), p) : packet_mask(
-              int'(unload_index), p)), $sformatf("pattern mask p%0d response %0d", p, unload_index
-              ));
+        check(pattern_mask[p] == response_mask(int'(unload_index), p), $sformatf(
+              "pattern mask p%0d response %0d", p, unload_index));
       end
     end
     check(scan_en, "scan enable high on an advance");
@@ -751,13 +754,14 @@ module wjr_seq_tb;
     advances_total++;
     advance_index++;
     if (advance_index == load_len) begin
-      tb_phase     = T_TAIL;
+      tb_phase = T_TAIL;
     end
   endtask
 
   // Nothing of a load may happen in this cycle
   task automatic check_quiet_chains(string where);
     check(!advance, {"advance in ", where});
+    check(stim_pop == '0 && ring_advance == '0, {"pop or ring advance in ", where});
     check(misr_absorb == '0, {"absorb in ", where});
     check(resp_push == '0, {"push in ", where});
   endtask
@@ -794,12 +798,29 @@ module wjr_seq_tb;
   endtask
 
   // Window closes and the next load or final pass begins in cycle t
-  task automatic window_closes(int t);
+  task automatic window_closes(int t, string what);
     if (!final_pass) begin
       loads++;
     end
     tb_phase      = T_LOAD;
     advance_index = 0;
+    check(advance == advance_ready(0, final_pass, observed, load_pattern), what);
+    if (advance) check_advance(t);
+    else stall_cycles++;
+  endtask
+
+  // Cycle of a session or window warm-up
+  task automatic warm_up_step(bit warm_expect, string where);
+    check(!advance, {"advance during ", where});
+    check(stim_pop == (warm_expect ? part_en : '0), {"warm-up pop during ", where});
+    if (warm_expect) warm_count++;
+  endtask
+
+  // Tester window over before the capture settled
+  task automatic capture_missed(string where);
+    check(expect_miss, {"unexpected capture miss in ", where});
+    check(!scan_en, {"scan enable falls on a capture miss in ", where});
+    tb_phase = T_HALTED;
   endtask
 
   always @(posedge shift_clk) begin
@@ -850,7 +871,8 @@ module wjr_seq_tb;
                 "expected and stimulus pop p%0d without pair_ok", p));
           check(consumed[p] < produced[p], $sformatf("expected pop p%0d from an empty FIFO", p));
           if (is_expected_cycle(p, consumed[p])) begin
-            expected_q[p].push_back('{packet_of(p, consumed[p]) - 1, expected_step(p, consumed[p])});
+            expected_q[p].push_back('{response: packet_of(p, consumed[p]) - 1,
+                                    step: expected_step(p, consumed[p])});
           end else begin
             check(1'b0, $sformatf("expected pop p%0d takes stimulus cycle %0d", p, consumed[p]));
           end
@@ -864,11 +886,16 @@ module wjr_seq_tb;
             automatic expected_rec_t head = expected_q[p].pop_front();
             check(head.response == int'(unload_index) && head.step == int'(obs_step), $sformatf(
                   "compare p%0d of response %0d step %0d holds the bits of %0d step %0d",
-                  p, unload_index, obs_step, head.response, head.step));
+                  p,
+                  unload_index,
+                  obs_step,
+                  head.response,
+                  head.step
+                  ));
           end
-          check(cmp_expected[p] == COMPACT_WIDTH'(expected_value(p, int'(unload_index), int'(obs_step)
-                )), $sformatf("expected bits p%0d response %0d step %0d", p, unload_index,
-                obs_step));
+          check(cmp_expected[p] == COMPACT_WIDTH'(expected_value(
+                p, int'(unload_index), int'(obs_step))), $sformatf(
+                "expected bits p%0d response %0d step %0d", p, unload_index, obs_step));
           compares_total[p]++;
           compares_all++;
         end
@@ -901,7 +928,6 @@ module wjr_seq_tb;
             begin_session(t);
           end else begin
             check_quiet_chains("idle");
-            check(stim_pop == '0, "pop while idle");
           end
         end
 
@@ -921,22 +947,11 @@ module wjr_seq_tb;
                 "seeding outside the first cycle");
           check(misr_absorb == '0 && resp_push == '0, "observation during session warm-up");
           if (tester_end && !close) begin
-            check(expect_miss, "unexpected capture miss in the session warm-up");
-            check(!scan_en, "scan enable falls on a miss");
-            tb_phase = T_HALTED;
+            capture_missed("session warm-up");
           end else begin
             check(scan_en, "scan enable high during session warm-up");
-          end
-          if (tb_phase == T_HALTED) begin
-          end else if (close) begin
-            window_closes(t);
-            check(advance == advance_ready(0, 1'b0, 1'b0, load_pattern), "first advance of load 0");
-            if (advance) check_advance(t);
-            else stall_cycles++;
-          end else begin
-            check(!advance, "advance before the session warm-up is done");
-            check(stim_pop == (warm_expect ? part_en : '0), "session warm-up pop");
-            if (warm_expect) warm_count++;
+            if (close) window_closes(t, "first advance of load 0");
+            else warm_up_step(warm_expect, "session warm-up");
           end
         end
 
@@ -961,7 +976,6 @@ module wjr_seq_tb;
             check_advance(t);
           end else begin
             stall_cycles++;
-            check(stim_pop == '0 && ring_advance == '0, "pop on a stall");
             check_quiet_chains("stall");
             check(scan_en, "scan enable high during a stall");
           end
@@ -982,8 +996,8 @@ module wjr_seq_tb;
                     "last observation push");
               if (observe) begin
                 check(int'(obs_step) == load_len - 1, "last observation step number");
-                check(pattern_mask[p] == (uses_table() ? table_mask(int'(unload_index), p
-                      ) : packet_mask(int'(unload_index), p)), "pattern mask on the last step");
+                check(pattern_mask[p] == response_mask(int'(unload_index), p),
+                      "pattern mask on the last step");
               end
             end
             if (final_pass) begin
@@ -997,13 +1011,13 @@ module wjr_seq_tb;
               reload_due = (mode == MODE_LBIST) && (reload_interval != 0) && !pattern_is_last(
                   load_pattern
               ) && ((next_pattern % int'(reload_interval)) == 0);
-              tb_phase            = T_WINDOW;
-              window_start        = t;
-              measuring           = 1'b1;
-              window_last         = pattern_is_last(load_pattern);
-              warm_count          = 0;
-              start_toggled       = 1'b0;
-              capture_done_cycle  = -1;
+              tb_phase           = T_WINDOW;
+              window_start       = t;
+              measuring          = 1'b1;
+              window_last        = pattern_is_last(load_pattern);
+              warm_count         = 0;
+              start_toggled      = 1'b0;
+              capture_done_cycle = -1;
               windows++;
               check(ring_clear == is_compress(), "ring clear at w=0");
               check(seed_load == reload_due, $sformatf("seed reload in window %0d", load_pattern));
@@ -1048,43 +1062,27 @@ module wjr_seq_tb;
           if (capture_start != capture_prev) begin
             check(!start_toggled, "second capture start in a window");
             check(w == 1 + int'(settle_fall), $sformatf("capture start at w=%0d", w));
-            start_toggled       = 1'b1;
+            start_toggled = 1'b1;
           end else if (w == 1 + int'(settle_fall)) begin
             check(1'b0, "capture start missing");
           end
           if (tester_end && !close) begin
-            check(!scan_en, "scan enable falls on a capture miss");
+            capture_missed($sformatf("window at w=%0d", w));
           end else begin
             check(scan_en == ((capture_done_cycle >= 0) && (t > capture_done_cycle)), $sformatf(
                   "scan enable at w=%0d", w));
-          end
-
-          if (tester_end && !close) begin
-            check(expect_miss, "unexpected capture miss");
-            tb_phase = T_HALTED;
-          end else if (close) begin
-            automatic int length = t - window_start;
-            check(
-                mode != MODE_TESTER || length == ((int'(window_min) > int'(warmup) + 1)
-                                                    ? int'(window_min) : int'(warmup) + 1),
-                "tester window length");
-            final_pass = window_last;
-            if (!window_last) load_pattern++;
-            observed = 1'b1;
-            window_closes(t);
-            check(advance == advance_ready(0, final_pass, 1'b1, load_pattern),
-                  "first advance after a window");
-            if (advance) begin
-              check_advance(t);
+            if (close) begin
+              automatic int length = t - window_start;
+              check(
+                  mode != MODE_TESTER || length == ((int'(window_min) > int'(warmup) + 1)
+                                                      ? int'(window_min) : int'(warmup) + 1),
+                  "tester window length");
+              final_pass = window_last;
+              if (!window_last) load_pattern++;
+              observed = 1'b1;
+              window_closes(t, "first advance after a window");
             end else begin
-              stall_cycles++;
-            end
-          end else begin
-            check(!advance, $sformatf("advance inside window at w=%0d", w));
-            check(stim_pop == (warm_expect ? part_en : '0), $sformatf(
-                  "window warm-up pop at w=%0d", w));
-            if (warm_expect) begin
-              warm_count++;
+              warm_up_step(warm_expect, $sformatf("window at w=%0d", w));
             end
           end
         end
@@ -1092,7 +1090,6 @@ module wjr_seq_tb;
         T_END: begin
           automatic int w = t - end_start;
           check_quiet_chains("end");
-          check(stim_pop == '0, "pop after the final pass");
           check(!scan_en, "scan enable after the final pass");
           check(compare_strobe == (w == 1 && mode == MODE_LBIST), "golden compare strobe");
           check(mask_pop == ((w == 1 && mode == MODE_STREAM) ? part_en : '0), "final mask pop");
@@ -1102,7 +1099,6 @@ module wjr_seq_tb;
 
         T_DONE, T_HALTED: begin
           check_quiet_chains("done");
-          check(stim_pop == '0 && ring_advance == '0, "ring activity after the session");
           check(!scan_en, "scan enable after the session");
         end
 
@@ -1232,21 +1228,74 @@ module wjr_seq_tb;
     for (int p = 0; p < NP; p++) chain_len[p] = CHAIN_LEN_WIDTH'(rnd_range(low, high));
   endtask
 
-  // Withdraw the run at an advance of load 2 with the source starved, then
-  // halt and clear. A compare session must hold expected bits at the halt
-  // and have none after the clear.
-  task automatic withdraw_in_load(int at_advance);
-    warmup       = 6'd2;
-    num_patterns = 6;
+  task automatic clear_totals();
+    for (int p = 0; p < NP; p++) begin
+      pops_total[p]     = 0;
+      absorb_total[p]   = 0;
+      maskpop_total[p]  = 0;
+      exp_pops_total[p] = 0;
+      compares_total[p] = 0;
+      expected_q[p].delete();
+    end
+    advances_total  = 0;
+    window_sum      = 0;
+    window_worst    = 0;
+    window_count    = 0;
+    expected_window = -1;
+  endtask
+
+  // Stream model on, then the run request. A run delay of zero raises the
+  // run at once and leaves the checker phase as it is.
+  task automatic open_session(int run_delay, int idle_cycles);
     set_load_len();
     @(negedge shift_clk);
     model_active = 1'b1;
     model_hold   = 1'b0;
     sessions++;
-    core_cycles(8);
-    @(negedge shift_clk);
-    tb_phase = T_IDLE;
+    if (run_delay > 0) begin
+      core_cycles(run_delay);
+      @(negedge shift_clk);
+      tb_phase = T_IDLE;
+      core_cycles(idle_cycles);
+    end
     run <= 1'b1;
+  endtask
+
+  task automatic close_session();
+    model_active = 1'b0;
+    model_hold   = 1'b1;
+    repeat (2) @(posedge shift_clk);
+  endtask
+
+  // Clear request up to its acknowledge, given up after 200 shift cycles
+  task automatic request_clear(output bit stream_clear_seen);
+    int limit = cycle + 200;
+    stream_clear_seen = 1'b0;
+    clear <= 1'b1;
+    while (!clear_ack) begin
+      @(posedge core_clk);
+      if (stream_clear) stream_clear_seen = 1'b1;
+      if (cycle > limit) begin
+        $display("ERROR: clear acknowledge missing in %s", scenario_name);
+        errors++;
+        break;
+      end
+    end
+  endtask
+
+  task automatic release_clear();
+    clear <= 1'b0;
+    while (clear_ack) @(posedge core_clk);
+  endtask
+
+  // Withdraw the run at an advance of load 2 with the source starved, then
+  // halt and clear. A compare session must hold expected bits at the halt
+  // and have none after the clear.
+  task automatic withdraw_in_load(int at_advance);
+    bit stream_clear_seen;
+    warmup       = 6'd2;
+    num_patterns = 6;
+    open_session(8, 0);
     wait (loads == 2 && advance_index == at_advance);
     @(negedge shift_clk);
     tb_phase     = T_OFF;
@@ -1261,48 +1310,23 @@ module wjr_seq_tb;
     check(u_dut.u_ctrl.state_r == SEQ_HALT, "sequencer halts on a withdrawn run");
     check(!scan_en, "scan enable low after the run was withdrawn");
     if (compare) check(cmp_expected != '0, "expected bits held in the stages at the halt");
-    clear <= 1'b1;
-    while (!clear_ack) @(posedge core_clk);
+    request_clear(stream_clear_seen);
+    check(stream_clear_seen || stream_clear, "stream clear during the clear step");
     if (compare) check(cmp_expected == '0, "clear step empties the expected stages");
-    clear <= 1'b0;
-    while (clear_ack) @(posedge core_clk);
+    release_clear();
     quiet_after_abort = 1'b0;
-    model_hold        = 1'b1;
-    repeat (2) @(posedge shift_clk);
+    close_session();
   endtask
 
   // Run one session to its end and through the clear step
   task automatic run_session(int run_delay = 8);
     int limit;
-    bit stream_clear_seen = 1'b0;
+    bit stream_clear_seen;
     if (mode != MODE_STREAM) num_patterns = int'(pattern_count);
-    set_load_len();
-    for (int p = 0; p < NP; p++) begin
-      pops_total[p]     = 0;
-      absorb_total[p]   = 0;
-      maskpop_total[p]  = 0;
-      exp_pops_total[p] = 0;
-      compares_total[p] = 0;
-      expected_q[p].delete();
-    end
-    advances_total  = 0;
-    window_sum      = 0;
-    window_worst    = 0;
-    window_count    = 0;
-    expected_window = -1;
-    @(negedge shift_clk);
-    model_active = 1'b1;
-    model_hold   = 1'b0;
-    sessions++;
+    clear_totals();
 
     // Configuration settles before the run request crosses
-    if (run_delay > 0) begin
-      core_cycles(run_delay);
-      @(negedge shift_clk);
-      tb_phase = T_IDLE;
-      core_cycles(2);
-    end
-    run <= 1'b1;
+    open_session(run_delay, 2);
 
     limit = cycle + WATCHDOG_CYCLES;
     while (!run_done && !(expect_miss && capture_miss)) begin
@@ -1318,7 +1342,8 @@ module wjr_seq_tb;
               egress_fill[p], stim_ok[p], resp_ok[p], next_ok[p]);
         end
         $display("  dut state %0d cnt %0d phase %0d warm %0d", u_dut.u_ctrl.state_r,
-                 u_dut.u_ctrl.cnt_r, u_dut.u_ctrl.u_window.phase_r, u_dut.u_ctrl.u_window.warm_cnt_r);
+                 u_dut.u_ctrl.cnt_r, u_dut.u_ctrl.u_window.phase_r,
+                 u_dut.u_ctrl.u_window.warm_cnt_r);
         errors++;
         break;
       end
@@ -1345,8 +1370,9 @@ module wjr_seq_tb;
               "absorbs p%0d", p));
         check(maskpop_total[p] == ((part_en[p] && mode == MODE_STREAM) ? patterns_run : 0),
               $sformatf("mask pops p%0d", p));
-        check(exp_pops_total[p] == ((part_en[p] && compare) ? patterns_run * int'(chain_len[p]) : 0),
-              $sformatf("expected pops p%0d: %0d", p, exp_pops_total[p]));
+        check(
+            exp_pops_total[p] == ((part_en[p] && compare) ? patterns_run * int'(chain_len[p]) : 0),
+            $sformatf("expected pops p%0d: %0d", p, exp_pops_total[p]));
         check(compares_total[p] == exp_pops_total[p], $sformatf("compares p%0d", p));
         check(expected_q[p].size() == 0, $sformatf("expected bits p%0d never compared", p));
       end
@@ -1365,32 +1391,19 @@ module wjr_seq_tb;
     // Clear step
     run <= 1'b0;
     core_cycles(6);
-    clear <= 1'b1;
-    limit = cycle + 200;
-    while (!clear_ack) begin
-      @(posedge core_clk);
-      if (stream_clear) stream_clear_seen = 1'b1;
-      if (cycle > limit) begin
-        $display("ERROR: clear acknowledge missing in %s", scenario_name);
-        errors++;
-        break;
-      end
-    end
+    request_clear(stream_clear_seen);
     check(stream_clear_seen || stream_clear, "stream clear during the clear step");
     check(!run_done, "run done falls in the clear step");
     check(cmp_expected == '0 && cmp_en == '0, "expected stages emptied by the clear step");
     @(negedge shift_clk);
     tb_phase = T_OFF;
-    clear <= 1'b0;
-    while (clear_ack) @(posedge core_clk);
+    release_clear();
     core_cycles(8);
     check(!stream_clear, "stream clear released");
     if (errors > 0) begin
       $fatal(1, "FAIL wjr_seq_tb: %0d errors in %s", errors, scenario_name);
     end
-    model_active = 1'b0;
-    model_hold   = 1'b1;
-    repeat (2) @(posedge shift_clk);
+    close_session();
   endtask
 
   // ==========================================================================
@@ -1400,6 +1413,17 @@ module wjr_seq_tb;
     scenario_name = name;
     scenarios++;
     default_config();
+  endtask
+
+  // Settle, window and capture timing of the efficiency budget
+  task automatic budget_timing();
+    warmup        = 6'd8;
+    num_patterns  = 5;
+    settle_fall   = 3'd1;
+    settle_rise   = 3'd1;
+    window_min    = 6'd0;
+    capture_min   = BUDGET_CAPTURE;
+    fixed_capture = 1'b1;
   endtask
 
   task automatic fill_table_basic();
@@ -1482,22 +1506,38 @@ module wjr_seq_tb;
     end
   endtask
 
+  // Stream session withdrawn in mid-load, then a whole session after it
+  task automatic abort_in_load(string prefix, bit with_compare, int at_advance);
+    scenario_begin({prefix, "abort_in_load"});
+    mode    = MODE_STREAM;
+    compare = with_compare;
+    random_lengths(6, 14);
+    withdraw_in_load(at_advance);
+
+    scenario_begin({prefix, "after_abort"});
+    mode    = MODE_STREAM;
+    compare = with_compare;
+    random_lengths(4, 12);
+    warmup             = 6'd3;
+    num_patterns       = 4;
+    source_percent     = 70;
+    pair_block_percent = with_compare ? 10 : 0;
+    run_session();
+  endtask
+
   initial begin
     int        lbist_windows;
     int        stream_windows;
     int        budget_cycles;
     int        budget_advances;
+    bit        clear_seen;
     static int intervals       [5] = '{1, 2, 5, 7, 0};
 
     default_config();
     model_active = 1'b0;
     run          = 1'b0;
     clear        = 1'b0;
-    for (int p = 0; p < NP; p++) begin
-      pops_total[p]    = 0;
-      absorb_total[p]  = 0;
-      maskpop_total[p] = 0;
-    end
+    clear_totals();
     assert_reset();
     release_reset();
 
@@ -1562,14 +1602,10 @@ module wjr_seq_tb;
       scenario_begin(variant == 0 ? "lbist_restart" : "lbist_restart_skip");
       random_lengths(3, 20);
       fill_table_basic();
-      pattern_count       = 32'd15;
-      reload_interval     = 32'd4;
-      restart             = 1'b1;
-      start_pattern       = 6;
-      restart_pattern     = 32'(start_pattern);
-      restart_seed_ptr    = SEED_PTR_WIDTH'(start_pattern / 4);
-      restart_reload_left = 32'(4 - (start_pattern % 4));
-      restart_mask_ptr    = (variant == 0) ? MASK_INDEX_WIDTH'(5) : '0;
+      pattern_count   = 32'd15;
+      reload_interval = 32'd4;
+      restart_from('{pattern: 6, seed_ptr: 6 / 4, reload_left: 4 - (6 % 4),
+                   mask_ptr: (variant == 0) ? 5 : 0});
       run_session();
     end
 
@@ -1686,13 +1722,7 @@ module wjr_seq_tb;
     scenario_begin("stream_budget");
     mode = MODE_STREAM;
     for (int p = 0; p < NP; p++) chain_len[p] = CHAIN_LEN_WIDTH'(MAX_CHAIN_LEN);
-    warmup        = 6'd8;
-    num_patterns  = 5;
-    settle_fall   = 3'd1;
-    settle_rise   = 3'd1;
-    window_min    = 6'd0;
-    capture_min   = BUDGET_CAPTURE;
-    fixed_capture = 1'b1;
+    budget_timing();
     run_session();
     budget_window   = window_worst;
     budget_cycles   = int'(session_cycles);
@@ -1704,14 +1734,8 @@ module wjr_seq_tb;
     scenario_begin("stream_budget_unequal");
     mode = MODE_STREAM;
     random_lengths(200, 256);
-    chain_len[3]  = CHAIN_LEN_WIDTH'(MAX_CHAIN_LEN);
-    warmup        = 6'd8;
-    num_patterns  = 5;
-    settle_fall   = 3'd1;
-    settle_rise   = 3'd1;
-    window_min    = 6'd0;
-    capture_min   = BUDGET_CAPTURE;
-    fixed_capture = 1'b1;
+    chain_len[3] = CHAIN_LEN_WIDTH'(MAX_CHAIN_LEN);
+    budget_timing();
     run_session();
     check(window_worst <= BUDGET_WINDOW, $sformatf(
           "eight unequal partitions: window %0d cycles", window_worst));
@@ -1802,13 +1826,7 @@ module wjr_seq_tb;
     mode    = MODE_STREAM;
     compare = 1'b1;
     for (int p = 0; p < NP; p++) chain_len[p] = CHAIN_LEN_WIDTH'(MAX_CHAIN_LEN);
-    warmup        = 6'd8;
-    num_patterns  = 5;
-    settle_fall   = 3'd1;
-    settle_rise   = 3'd1;
-    window_min    = 6'd0;
-    capture_min   = BUDGET_CAPTURE;
-    fixed_capture = 1'b1;
+    budget_timing();
     run_session();
     check(window_worst <= BUDGET_WINDOW, $sformatf("compare budget window %0d cycles", window_worst
           ));
@@ -1914,15 +1932,7 @@ module wjr_seq_tb;
     num_patterns = 8;
     capture_min  = 10;
     capture_max  = 14;
-    set_load_len();
-    @(negedge shift_clk);
-    model_active = 1'b1;
-    model_hold   = 1'b0;
-    sessions++;
-    core_cycles(8);
-    @(negedge shift_clk);
-    tb_phase = T_IDLE;
-    run <= 1'b1;
+    open_session(8, 0);
     wait (windows == 3 && start_toggled);
     @(negedge shift_clk);
     shift_enable = 1'b0;
@@ -1931,47 +1941,17 @@ module wjr_seq_tb;
     core_cycles(30);
     shift_enable = 1'b1;
     core_cycles(6);
-    clear <= 1'b1;
-    while (!clear_ack) @(posedge core_clk);
+    request_clear(clear_seen);
+    check(clear_seen || stream_clear, "stream clear during the clear step");
     check(!advance && !scan_en && stim_pop == '0, "sequencer quiet after abort and clear");
-    clear <= 1'b0;
-    while (clear_ack) @(posedge core_clk);
-    model_active = 1'b0;
-    model_hold   = 1'b1;
-    repeat (2) @(posedge shift_clk);
+    release_clear();
+    close_session();
 
     // Run withdrawn in mid-load while the source is starved: nothing of the
-    // proposed advance may be issued on the way to the halt
-    scenario_begin("abort_in_load");
-    mode = MODE_STREAM;
-    random_lengths(6, 14);
-    withdraw_in_load(3);
-
-    scenario_begin("after_abort");
-    mode = MODE_STREAM;
-    random_lengths(4, 12);
-    warmup         = 6'd3;
-    num_patterns   = 4;
-    source_percent = 70;
-    run_session();
-
-    // Compare session withdrawn in mid-load with expected bits held in the
-    // stages, then the clear step empties them
-    scenario_begin("compare_abort_in_load");
-    mode    = MODE_STREAM;
-    compare = 1'b1;
-    random_lengths(6, 14);
-    withdraw_in_load(4);
-
-    scenario_begin("compare_after_abort");
-    mode    = MODE_STREAM;
-    compare = 1'b1;
-    random_lengths(4, 12);
-    warmup             = 6'd3;
-    num_patterns       = 4;
-    source_percent     = 70;
-    pair_block_percent = 10;
-    run_session();
+    // proposed advance may be issued on the way to the halt. A compare
+    // session holds expected bits in the stages until the clear step.
+    abort_in_load("", 1'b0, 3);
+    abort_in_load("compare_", 1'b1, 4);
 
     // ------------------------------------------------------------------------
     // Reset in mid-traffic, and a run request in the first cycle after it
@@ -1981,15 +1961,7 @@ module wjr_seq_tb;
     random_lengths(20, 30);
     warmup       = 6'd4;
     num_patterns = 6;
-    set_load_len();
-    @(negedge shift_clk);
-    model_active = 1'b1;
-    model_hold   = 1'b0;
-    sessions++;
-    core_cycles(8);
-    @(negedge shift_clk);
-    tb_phase = T_IDLE;
-    run <= 1'b1;
+    open_session(8, 0);
     wait (loads == 2 && advance_index == 7);
     @(negedge shift_clk);
     tb_phase = T_OFF;
