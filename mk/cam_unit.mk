@@ -2,14 +2,14 @@
 # cam_unit.mk : TAP and pin router unit tests
 # ============================================================================
 
-TAP_BUILD := build/tap
+TAP_BUILD := $(BUILD_DIR)/tap
 TAP_TB    := $(TAP_BUILD)/obj/Vwjr_tap_tb
 TAP_SEEDS := 1 2 3
 TAP_RTL   := rtl/common/wjr_assert_off.sv \
              rtl/common/wjr_sync_bit.sv \
              $(shell grep -hv '^\s*//' rtl/tap.f | grep '\.sv')
 
-PIN_BUILD := build/pin
+PIN_BUILD := $(BUILD_DIR)/pin
 PIN_TB    := $(PIN_BUILD)/obj/Vwjr_pin_tb
 PIN_SEEDS := 1 2 3
 PIN_RTL   := rtl/pkg/wjr_lbist_pkg.sv \

@@ -2,7 +2,7 @@
 # seq.mk : Pattern sequencer lint and unit test
 # ============================================================================
 
-SEQ_BUILD := build/seq
+SEQ_BUILD := $(BUILD_DIR)/seq
 SEQ_TB    := $(SEQ_BUILD)/obj/Vwjr_seq_tb
 SEQ_SEEDS := 1 2 3
 SEQ_RTL   := rtl/pkg/wjr_lbist_pkg.sv \
