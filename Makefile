@@ -74,7 +74,8 @@ test:
 	  $(MAKE) --no-print-directory --output-sync=target -k -j$(TEST_JOBS) $(TEST_KNOWN_ISSUES) \
 	    || echo "KNOWN ISSUE: a target of $(TEST_KNOWN_ISSUES) failed, as listed in the README"; \
 	fi; \
-	echo "Longest simulation runs (s):"; cat $(BUILD_DIR)/runs/*.time 2>/dev/null | sort -rn | head -n 5; \
+	echo "Longest simulation runs (wall, user and system s):"; \
+	cat $(BUILD_DIR)/runs/*.time 2>/dev/null | grep '^[0-9]* ' | sort -rn | head -n 5; \
 	if [ $$status -ne 0 ]; then echo "FAIL test: see the FAIL lines above"; exit 1; fi; \
 	echo "PASS test: $(words $(filter-out $(TEST_KNOWN_ISSUES),$(TEST_TARGETS))) targets"
 

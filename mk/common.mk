@@ -61,15 +61,20 @@ TB_CC_FLAGS := --cc --exe --main --timing $(TB_SPLIT_FLAGS)
 # ============================================================================
 TEST_JOBS ?= $(shell nproc)
 
+# Testbench binaries built with coverage. Each of their runs writes its own
+# coverage data file beside its log, and make coverage merges them.
+COVERAGE_BINS :=
+
 # $(call sim_test,TARGET,BINARY,TEST,SEEDS,PLUSARGS)
 # Defines TARGET, which runs the simulation BINARY once per seed with
 # +TEST=TEST, every seed as its own job so that make -j runs them side by
 # side. A run passes only with its "PASS TEST" line and no failed assertion,
-# and the target fails when any seed failed or left no log. The binary of
-# every target is kept in SIM_BINARY_TARGET, so that make coverage finds the
-# runs of the top-level testbenches.
+# and the target fails when any seed failed or left no log. The binary and
+# seeds of every target are kept in SIM_BINARY_TARGET and SIM_SEEDS_TARGET,
+# so that make coverage finds the runs of the top-level testbenches.
 define sim_test
 SIM_BINARY_$(1) := $(2)
+SIM_SEEDS_$(1)  := $(4)
 .PHONY: $(1) $(foreach seed,$(4),$(1)/seed$(seed))
 $(1): $(foreach seed,$(4),$(1)/seed$(seed))
 	@failed=""; for seed in $(4); do \
@@ -81,20 +86,32 @@ $(1): $(foreach seed,$(4),$(1)/seed$(seed))
 $(foreach seed,$(4),$(eval $(call sim_seed,$(1),$(2),$(3),$(seed),$(5))))
 endef
 
+# With SIM_REUSE set, a run keeps the result it left when that is newer than
+# its inputs and every make file, and a passing run of a coverage binary also
+# needs its data file. SIM_CLEAN_TARGET_seedSEED lists files that a run writes
+# besides its log, removed before it starts. The time file holds the wall,
+# user and system seconds of the run.
 define sim_seed
 $(1)/seed$(4): $(2)
-	@mkdir -p $(BUILD_DIR)/runs; log=$(BUILD_DIR)/runs/$(1)_seed$(4).log; \
-	rm -f $(BUILD_DIR)/runs/$(1)_seed$(4).status; start=$$$$(date +%s); \
-	$(2) +TEST=$(3) +SEED=$(4) +verilator+seed+$(4) +verilator+rand+reset+2 \
-	  +verilator+error+limit+1000 $(5) > $$$$log 2>&1; code=$$$$?; \
-	echo "$$$$(( $$$$(date +%s) - start )) $(1)/seed$(4)" > $(BUILD_DIR)/runs/$(1)_seed$(4).time; \
+	@mkdir -p $(BUILD_DIR)/runs; run=$(BUILD_DIR)/runs/$(1)_seed$(4); log=$$$$run.log; \
+	if [ -n "$$(SIM_REUSE)" ] && [ -s $$$$run.status ]; then \
+	  current=1; for input in $$^ $$(MAKEFILE_LIST); do [ $$$$input -nt $$$$run.status ] && current=""; done; \
+	  $(if $(filter $(2),$(COVERAGE_BINS)),grep -qx 0 $$$$run.status && [ ! -s $$$$run.dat ] && current="";) \
+	  [ -n "$$$$current" ] && exit 0; \
+	fi; \
+	rm -f $$$$run.status $$$$run.dat $$(SIM_CLEAN_$(1)_seed$(4)); \
+	TIMEFORMAT="%0R $(1)/seed$(4) %1U %1S"; \
+	{ time $(2) +TEST=$(3) +SEED=$(4) +verilator+seed+$(4) +verilator+rand+reset+2 \
+	  +verilator+error+limit+1000 $(5) \
+	  $(if $(filter $(2),$(COVERAGE_BINS)),+verilator+coverage+file+$$$$run.dat) > $$$$log 2>&1; } \
+	  2> $$$$run.time; code=$$$$?; \
 	asserts=$$$$(grep -c -E '%Error' $$$$log); \
 	if grep -q '^PASS $(3):' $$$$log && [ $$$$asserts -eq 0 ] && [ $$$$code -eq 0 ]; then \
 	  grep '^PASS $(3):' $$$$log | sed "s/^PASS $(3):/PASS $(3) seed $(4):/"; \
-	  echo 0 > $(BUILD_DIR)/runs/$(1)_seed$(4).status; \
+	  echo 0 > $$$$run.status; \
 	else \
 	  grep -E '^(FAIL|ERROR)' $$$$log | head -8; grep -m 3 -E '%Error' $$$$log; \
 	  echo "FAIL $(3) seed $(4): $$$$asserts assertion errors, exit $$$$code, see $$$$log"; \
-	  echo 1 > $(BUILD_DIR)/runs/$(1)_seed$(4).status; \
+	  echo 1 > $$$$run.status; \
 	fi
 endef

@@ -39,10 +39,12 @@ TOP_FIXTURE_F   := rtl/wjr_fixture_core.f
 TOP_FIXTURE_SRC := $(filter-out $(TOP_RTL_SRC),$(shell grep -hv '^\s*//' $(TOP_FIXTURE_F) 2>/dev/null | grep '\.sv'))
 
 # The one simulation binary of the central-compute testbench. Every test of
-# every area runs on it, chosen with +TEST and +SEED.
+# every area runs on it, chosen with +TEST and +SEED, and every run writes
+# the coverage data that make coverage merges.
 TOP_BIN := $(TOP_BUILD)/tb/Vwjr_lbist_cc_tb
 
-TEST_BUILDS += $(TOP_BIN)
+TEST_BUILDS   += $(TOP_BIN)
+COVERAGE_BINS += $(TOP_BIN)
 
 TEST_TARGETS += test-top-selftest
 
@@ -64,14 +66,14 @@ $(eval $(call sim_test,test-top-selftest,$(TOP_SELFTEST_BIN),wjr_tb_selftest,1,)
 # Top-level testbench
 # ============================================================================
 $(TOP_BIN): $(TOP_RTL_F) $(TOP_RTL_SRC) $(TOP_FIXTURE_F) $(TOP_FIXTURE_SRC) $(TOP_MODEL) \
-            $(TOP_TB_MODELS) dv/tb/wjr_lbist_cc_tb.sv $(TOP_TESTS)
+            $(TOP_TB_MODELS) dv/tb/wjr_lbist_cc_tb.sv $(TOP_TESTS) $(COVERAGE_DEPS)
 	@mkdir -p $(TOP_BUILD)/tb
-	$(VERILATOR) $(TOP_VFLAGS) --top-module wjr_lbist_cc_tb -Mdir $(TOP_BUILD)/tb \
+	$(VERILATOR) $(TOP_VFLAGS) $(COVERAGE_VFLAGS) --top-module wjr_lbist_cc_tb -Mdir $(TOP_BUILD)/tb \
 	  -o Vwjr_lbist_cc_tb -Idv/tests -Idv/model -f $(TOP_RTL_F) $(TOP_FIXTURE_SRC) \
-	  $(TOP_TB_MODELS) $(TOP_MODEL) dv/tb/wjr_lbist_cc_tb.sv $(TOP_EXTRA_SRC) \
+	  $(TOP_TB_MODELS) $(TOP_MODEL) dv/tb/wjr_lbist_cc_tb.sv $(TOP_EXTRA_SRC) $(COVERAGE_CC_SRC) \
 	  > $(TOP_BUILD)/tb/build.log 2>&1 \
 	  || { tail -40 $(TOP_BUILD)/tb/build.log; exit 1; }
-	+@$(call tb_make,$(TOP_BUILD)/tb,Vwjr_lbist_cc_tb,$(TOP_MAKE_ARGS))
+	+@$(call tb_make,$(TOP_BUILD)/tb,Vwjr_lbist_cc_tb,$(COVERAGE_MAKE_ARGS) $(TOP_MAKE_ARGS))
 
 # $(call top_test,TARGET,TEST,SEEDS[,PLUSARGS]) runs TEST of the testbench
 # on every seed, in make test and in make coverage

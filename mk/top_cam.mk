@@ -63,16 +63,17 @@ test-cam:
 
 else
 
-TEST_BUILDS += $(CAM_BINARY)
+TEST_BUILDS   += $(CAM_BINARY)
+COVERAGE_BINS += $(CAM_BINARY)
 
 $(CAM_BINARY): $(CAM_RTL_F) $(CAM_RTL_SRC) $(CAM_MODEL) $(CAM_TB_MODELS) \
-               dv/tb/wjr_lbist_cam_tb.sv $(CAM_TESTS)
+               dv/tb/wjr_lbist_cam_tb.sv $(CAM_TESTS) $(COVERAGE_DEPS)
 	@mkdir -p $(CAM_BUILD)/tb
-	$(VERILATOR) $(CAM_VFLAGS) --top-module wjr_lbist_cam_tb -Mdir $(CAM_BUILD)/tb \
+	$(VERILATOR) $(CAM_VFLAGS) $(COVERAGE_VFLAGS) --top-module wjr_lbist_cam_tb -Mdir $(CAM_BUILD)/tb \
 	  -o Vwjr_lbist_cam_tb -Idv/tests -Idv/model -f $(CAM_RTL_F) $(CAM_TB_MODELS) $(CAM_MODEL) \
-	  dv/tb/wjr_lbist_cam_tb.sv $(CAM_EXTRA_SRC) > $(CAM_BUILD)/tb/build.log 2>&1 \
+	  dv/tb/wjr_lbist_cam_tb.sv $(CAM_EXTRA_SRC) $(COVERAGE_CAM_SRC) > $(CAM_BUILD)/tb/build.log 2>&1 \
 	  || { tail -40 $(CAM_BUILD)/tb/build.log; exit 1; }
-	+@$(call tb_make,$(CAM_BUILD)/tb,Vwjr_lbist_cam_tb,$(CAM_MAKE_ARGS))
+	+@$(call tb_make,$(CAM_BUILD)/tb,Vwjr_lbist_cam_tb,$(COVERAGE_MAKE_ARGS) $(CAM_MAKE_ARGS))
 
 # ============================================================================
 # Tests

@@ -9,15 +9,15 @@ LBIST_PYTHON ?= python3
 # $(call lbist_test,TARGET,TEST,RUNS[,PLUSARGS]): the simulation of every
 # seed, then the polynomial division of every signature that its runs
 # dumped. Each run named in RUNS must have left at least one dump for every
-# seed. Tests without dumps use top_test of top.mk.
+# seed, and a seed removes its own dumps before it starts. Tests without
+# dumps use top_test of top.mk.
 define lbist_test
 $(eval $(call sim_test,$(1)-runs,$(TOP_BIN),$(2),$(LBIST_SEEDS),+DUMP=$(LBIST_DUMP) $(4)))
+$(foreach seed,$(LBIST_SEEDS),$(eval SIM_CLEAN_$(1)-runs_seed$(seed) := \
+  $(foreach run,$(3),$(LBIST_DUMP)_seed$(seed)_$(run)_p*.txt)))
 SIM_BINARY_$(1) := $(TOP_BIN)
 TEST_TARGETS += $(1)
-.PHONY: $(1) $(1)-clean
-$(1)-clean:
-	@rm -f $(foreach run,$(3),$(LBIST_DUMP)_seed*_$(run)_p*.txt)
-$(foreach seed,$(LBIST_SEEDS),$(1)-runs/seed$(seed)): | $(1)-clean
+.PHONY: $(1)
 $(1): $(1)-runs
 	@dumps=""; for seed in $(LBIST_SEEDS); do for run in $(3); do \
 	  found=$$$$(ls $(LBIST_DUMP)_seed$$$${seed}_$$$${run}_p*.txt 2>/dev/null); \
