@@ -82,18 +82,28 @@ test:
 # ============================================================================
 # Elaboration
 # ============================================================================
+# Every top is its own target, and a sub-make runs them side by side
+ELAB_JOBS ?= $(shell nproc)
+
+ELAB_TARGETS := $(foreach job,$(BUILD_JOBS),elab-$(lastword $(subst :, ,$(job))))
+
+.PHONY: $(ELAB_TARGETS)
+
+define top_elab
+elab-$(2):
+	@mkdir -p $$(BUILD_DIR)/elab; log=$$(BUILD_DIR)/elab/$(2).log; \
+	TMPDIR=/tmp ELAB_FILELIST=$(1) ELAB_TOP=$(2) ELAB_NETLIST=$$(BUILD_DIR)/elab/$(2).il \
+	  $$(YOSYS) -q -l $$$$log -c syn/elab.tcl > /dev/null 2>&1 \
+	  || { tail -n 30 $$$$log; echo "FAIL elab-$(2) ($(1))"; exit 1; }; \
+	echo "PASS elab-$(2) ($(1))"
+endef
+
+$(foreach job,$(BUILD_JOBS),$(eval $(call top_elab,$(firstword $(subst :, ,$(job))),$(lastword $(subst :, ,$(job))))))
+
 elab:
-	@mkdir -p $(BUILD_DIR)/elab
-	@failed=""; \
-	for job in $(BUILD_JOBS); do \
-	  filelist=$${job%%:*}; top=$${job##*:}; log=$(BUILD_DIR)/elab/$$top.log; \
-	  echo "elab $$top ($$filelist)"; \
-	  TMPDIR=/tmp ELAB_FILELIST=$$filelist ELAB_TOP=$$top ELAB_NETLIST=$(BUILD_DIR)/elab/$$top.il \
-	    $(YOSYS) -q -l $$log -c syn/elab.tcl > /dev/null 2>&1 \
-	    || { tail -n 30 $$log; failed="$$failed $$top"; }; \
-	done; \
-	if [ -z "$(BUILD_JOBS)" ]; then echo "FAIL elab: no file list with a top line"; exit 1; fi; \
-	if [ -n "$$failed" ]; then echo "FAIL elab:$$failed"; exit 1; fi; \
+	@if [ -z "$(BUILD_JOBS)" ]; then echo "FAIL elab: no file list with a top line"; exit 1; fi; \
+	$(MAKE) --no-print-directory --output-sync=target -k -j$(ELAB_JOBS) $(ELAB_TARGETS) \
+	  || { echo "FAIL elab: see the FAIL lines above"; exit 1; }; \
 	echo "PASS elab: $(words $(BUILD_JOBS)) tops"
 
 # ============================================================================
@@ -102,12 +112,18 @@ elab:
 MUTANT_JOBS ?= $(shell nproc)
 
 mutants:
-	python3 scripts/mutants.py run --jobs $(MUTANT_JOBS)
+	python3 scripts/mutants.py run --jobs $(MUTANT_JOBS) --work $(BUILD_DIR)/mutants
 
 # ============================================================================
 # Formal
 # ============================================================================
-formal: $(FORMAL_TARGETS)
+# The proofs run side by side, each on the solver threads of its own setup
+FORMAL_JOBS ?= $(shell nproc)
+
+formal:
+	@$(MAKE) --no-print-directory --output-sync=target -k -j$(FORMAL_JOBS) $(FORMAL_TARGETS) \
+	  || { echo "FAIL formal: see the errors above"; exit 1; }; \
+	echo "PASS formal: $(FORMAL_TARGETS)"
 
 # ============================================================================
 # Formatting

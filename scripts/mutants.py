@@ -462,7 +462,7 @@ def run_longest_first(tasks, jobs, finished):
         thread.join()
 
 
-def run(ids, units, jobs, timeout):
+def run(ids, units, jobs, timeout, work):
     rows = read_table()
     if ids:
         rows = [row for row in rows if row["id"] in ids]
@@ -471,7 +471,6 @@ def run(ids, units, jobs, timeout):
     if not rows:
         print("no mutant rows selected")
         return 1
-    work = ROOT / "build" / "mutants"
     work.mkdir(parents=True, exist_ok=True)
     env, cached = build_environment(work)
     if cached:
@@ -576,11 +575,13 @@ def main():
     run_parser.add_argument("--units", nargs="*", default=[])
     run_parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     run_parser.add_argument("--timeout", type=int, default=1800)
+    run_parser.add_argument("--work", type=Path, default=ROOT / "build" / "mutants",
+                            help="folder of the copies, logs and compiler cache")
     args = parser.parse_args()
     if args.command == "draw":
         draw(args.count, args.units, args.since)
         return 0
-    return run(args.ids, args.units, args.jobs, args.timeout)
+    return run(args.ids, args.units, args.jobs, args.timeout, args.work.resolve())
 
 
 if __name__ == "__main__":
