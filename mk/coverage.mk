@@ -39,11 +39,11 @@ COVERAGE_KNOWN_ISSUES :=
 
 # Every target of make test that runs a top-level testbench, on all its
 # seeds. The targets are found by their binary, so a new test joins by
-# itself.
+# itself. The seeds of an LBIST test are those of its -runs target.
 COVERAGE_TESTS  = $(foreach target,$(sort $(TEST_TARGETS) $(TEST_KNOWN_ISSUES)),$(if \
                     $(filter $(COVERAGE_BINS),$(SIM_BINARY_$(target))),$(target)))
-COVERAGE_RUNS   = $(foreach target,$(COVERAGE_TESTS),$(foreach seed,$(SIM_SEEDS_$(target)), \
-                    $(target)_seed$(seed)))
+COVERAGE_RUNS   = $(sort $(foreach target,$(COVERAGE_TESTS) $(addsuffix -runs,$(COVERAGE_TESTS)), \
+                    $(foreach seed,$(SIM_SEEDS_$(target)),$(target)_seed$(seed))))
 
 # Longest runs first, by the run times that the last runs left, then the
 # targets without a time by name
