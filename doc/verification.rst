@@ -3321,22 +3321,29 @@ Step         Checks
 ============ ==================================================================
 
 The figures below give the time of each step in one run of ``.ci/run``
-on a clean clone with an empty HOME, on an eight-core host that also ran two
-layouts (``pnr-regfile`` on four threads and ``pnr-stream`` on two) through
-the lint, test and coverage steps. The run passed every step. The figures
-of an idle host are not measured.
+on a clean clone with an empty HOME, on an eight-core host with no other
+job. The run passed every step. ``make test`` builds the two top-level
+testbenches once, with coverage, and every seed that it runs writes the
+coverage data that ``make coverage`` merges, so the coverage step runs only
+the targets whose data is missing or older than their binary. Elaboration of
+each top and the formal proofs run side by side in sub-makes.
 
 ============ ========= ==================================================
 Step         Time      Note
 ============ ========= ==================================================
-``lint``     200 s     RTL and testbench lint side by side
-``test``     906 s     129 targets, ``TEST_JOBS=8``
-``elab``     53 s
-``coverage`` 1,030 s   Both instrumented builds and every top-level run
-``formal``   323 s
-``mutants``  505 s     56 rows, ccache with 2,552 hits and 749 misses
-Total        3,017 s   Against the aim of about 1,800 s
+``test``     513 s     129 targets, ``TEST_JOBS=8``
+``mutants``  412 s     56 rows
+``lint``     139 s     RTL and testbench lint side by side
+``formal``   86 s
+``elab``     27 s
+``coverage`` 10 s      Merge of the runs of ``make test``
+Total        1,187 s   Against the aim of about 1,800 s
 ============ ========= ==================================================
+
+The longest simulation runs were ``test-lbist-weighted`` (29 and 28 s, two
+seeds), ``test-top-clock-reset`` (25 and 24 s) and ``test-cam-tap-groups``
+(19 s). The whole run was estimated at about 9,700 CPU seconds, so on a two-core host
+it takes well over half an hour, mostly in ``test`` and ``mutants``.
 
 Test time
 ---------

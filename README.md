@@ -192,7 +192,7 @@ Each figure was measured by the make target beside it.
 | Cells and macros, `wjr_lbist_cam` | reported (9 macros budgeted) | 200,034 cells, 9 macros (198,423 before the compare) | `make synth` |
 | Worst setup slack before placement, ASAP7 slow corner, `wjr_lbist_cc` | no negative slack | core +378.6 ps, shift +759.6 ps, functional +733.4 ps, no failing endpoint | `make synth` |
 | Worst setup slack before placement, ASAP7 slow corner, `wjr_lbist_cam` | no negative slack | core +412.9 ps, shift from the divider +944.0 ps, shift from the tester clock +7455.3 ps, tester +7896.9 ps, TCK +9674.0 ps, functional +736.5 ps, no failing endpoint | `make synth` |
-| Line and branch coverage of the shipped RTL over every top-level test | at least 90% | 98.4% of lines, 97.8% of branches | `make coverage` |
+| Line and branch coverage of the shipped RTL over every top-level test | at least 90% | 98.6% of lines, 98.0% of branches | `make coverage` |
 | Cover points of the corner cases and the checkpoint walk | every point hit | 5 of 5 | `make coverage` |
 | Covergroup bins | every bin hit or excluded with a reason | 234 of 247 hit (the 40 compare bins among them), 13 excluded with a reason, none left | `make coverage` |
 | TAP line and branch coverage over the camera tests | at least 90% | 226 of 229 lines (98.7%), 80 of 80 branches | `make coverage COVERAGE_TESTS='$(CAM_TARGETS)'` |
@@ -227,7 +227,7 @@ Each figure was measured by the make target beside it.
 The list below names every missed or unmeasured target, every test that
 fails and every known weakness. No feature of the release is missing.
 
-- `.ci/run` took 3,017 s (50 minutes) on eight cores, against the aim of half an hour. It passed in one piece on a clean clone with an empty HOME, but beside two layout runs (`pnr-regfile` on four threads and `pnr-stream` on two) that held the host through its lint, test and coverage steps, so the figure is not that of an idle host. Its five longest steps were coverage (1,030 s), test (906 s, 129 targets), mutants (505 s, 56 rows), formal (323 s) and lint (200 s), with elab at 53 s, and its longest simulation runs were `test-lbist-weighted` (74 and 72 s) and `test-top-clock-reset` (44 and 39 s). The compare added 31 top-level targets of 2 to 15 s each on the shared testbench binary, the expected-bit proof (about 100 s), twelve mutant rows and the testbench lint, which took lint from 107 s to 200 s. No run time was moved out of the longest steps this time, and the run was not repeated on an idle host. The commits after that run change the README and the documents, and fold one duplicated scenario of the sequencer testbench into a task, after which `make test-seq lint-tb-seq` passed with the same figures.
+- `.ci/run` took 1,187 s (20 minutes) on eight cores, on a clean clone with an empty HOME and no other job on the host: test 513 s (129 targets), mutants 412 s (56 rows), lint 139 s, formal 86 s, elab 27 s and coverage 10 s. The top-level testbenches are now built once, with coverage, by `make test`, whose runs of every seed write the coverage data that `make coverage` merges (`make coverage` alone runs what is missing or stale), and elab and the formal proofs run side by side. The longest simulation runs were `test-lbist-weighted` (29 and 28 s) and `test-top-clock-reset` (25 and 24 s). The whole run was estimated at about 9,700 CPU seconds, so on a two-core host it stays well over half an hour, mostly in mutants and test.
 - The fixture transition figure (89.81%, `make faultcov`) counts 8,742 faults that only the shift detects, at the 240 MHz shift clock, as the coverage rule of the fixture requires. From launch-on-capture pairs alone it is 79.29%, under the 80% target. The 6,174 transition faults of the scan-enable network stay undetected in the denominator, because scan enable never changes between two at-speed edges.
 - The fixture fault list is not collapsed, has no clock-network transition faults, and MISR aliasing is neglected. The shift simulation runs the windows of patterns 1 to 1,024 of 16,384 (no new detection after pattern 256 with four pulses, one stuck-at fault between 257 and 512 with two), each window starts from the good response of the pattern before, and a transition fault acts where the good machine makes the transition.
 - `scripts/faultcov*.py` (1,512 lines) keeps its own three-valued observability pass for the fault classes and limits each kyupy `c_prop` to the gates that the fault or a differing cell reaches, because a whole-netlist `c_prop` takes about 9 ms per cycle at 256 patterns and the list has 171,922 faults.
@@ -250,7 +250,7 @@ fails and every known weakness. No feature of the release is missing.
 - The gate-exclusion proof models one OCC with the divided shift clock. The tester-clock mux of the camera build rests on `make test-clk` (tester variant) and the camera top-level tests, and the proof starts checking at the third core edge of the first reset, so a shorter first reset after power-up is not covered. A late done toggle of the previous slot's domain during the hand-over is left free in the harness; it keeps `all_ready` low, so no session can start with it.
 - The cover of an abort during a capture pulse (`make formal-abort-deep`, 110 s) runs outside `make formal` to keep the formal step short.
 - The abort proof covers running functional clocks of 48 MHz and faster on a half-core-cycle grid in the central-compute build, not the tester mux, a stopped functional clock or a core reset as the abort event.
-- `make coverage` counts Verilator's block and branch points only, with no expression, toggle or state coverage, and code that no test can reach (default arms of fully decoded cases) is counted as uncovered. The coverage runs use seed 1 only.
+- `make coverage` counts Verilator's block and branch points only, with no expression, toggle or state coverage, and code that no test can reach (default arms of fully decoded cases) is counted as uncovered. The coverage data comes from every seed of `make test`.
 - `COVERAGE_KNOWN_ISSUES` is empty. The run watchdog expiring in the clock hand-over is excluded as unreachable: after a core reset with a functional clock stopped the hand-over ends with `FUNC_CLOCK` at core edge 1,026, and the earliest watchdog expiry of a valid start is edge 1,049 (`make test-top-clock-watchdog`). The margin of 23 core cycles rests on the fewest register writes that make a valid start.
 - The minimum functional reset of two periods of its clock rests on the synchronizer argument in the Clock Controller Design. A two-state simulation has no metastable sample, so `test-lbist-reset-width` shows that the minimum aborts a run, but not that a shorter reset can be missed in silicon. It places the 480 MHz minimum reset in shift and during another domain's train, not inside its own pulse train.
 - The abort phase of the coverage model is taken at the ports. For a protocol error or the run watchdog it is the phase where activity stopped, and an abort just before a first pulse can count as the phase before.
