@@ -151,6 +151,11 @@ lint_off -rule PINCONNECTEMPTY -file "*dv/unit/decomp/wjr_decomp_tb.sv"
 lint_off -rule PINCONNECTEMPTY -file "*dv/unit/misr/wjr_misr_tb.sv"
 lint_off -rule PINCONNECTEMPTY -file "*dv/unit/sig/wjr_sig_tb.sv" -match "*'o_cmp_*"
 
+// The control test feeds session control from a stand-in for the collector's
+// compare status, and the collector's own compare outputs are checked by the
+// fail-collector test.
+lint_off -rule PINCONNECTEMPTY -file "*dv/unit/ctrl/wjr_ctrl_tb.sv" -match "*'o_cmp_*"
+
 // Variables passed by reference, which the linter does not count as loads
 lint_off -rule UNUSEDSIGNAL -file "*dv/unit/seq/wjr_seq_tb.sv" -match "*'table_ptr'*"
 lint_off -rule UNUSEDSIGNAL -file "*dv/unit/clk/wjr_clk_ctrl_tb.sv" -match "*'take_late_t'*"

@@ -27,7 +27,6 @@ module wjr_ctrl_tb;
   // build runs the register tests only
   localparam bit FULL_SIZE = (NP == 8) && (NUM_CHAINS == 512);
 
-  localparam logic [2:0] R_NONE = 3'd0;
   localparam logic [2:0] R_PASS = 3'd1;
   localparam logic [2:0] R_FAIL = 3'd2;
   localparam logic [2:0] R_INCOMPLETE = 3'd3;
@@ -150,8 +149,6 @@ module wjr_ctrl_tb;
   logic        [              NP-1:0][ 7:0] cmp_diff = '0;
   logic        [                31:0]       cmp_index = '0;
   logic        [ SHIFT_CNT_WIDTH-1:0]       cmp_step = '0;
-  cmp_status_t [              NP-1:0]       cmp_status;
-  logic        [              NP-1:0]       cmp_fail;
   logic                                     rec_valid;
   logic                                     rec_ready;
   logic                                     log_stall = 1'b0;
@@ -165,6 +162,7 @@ module wjr_ctrl_tb;
   logic                                     fail_overflow;
   logic                                     snap_rd_en;
   logic        [ SNAP_WORD_WIDTH-1:0]       snap_rd_addr;
+  logic        [                31:0]       snap_rd_data = '0;
 
   // Compare results: stand-in collector to session control to registers
   cmp_status_t [              NP-1:0]       cmp_stand;
@@ -227,7 +225,7 @@ module wjr_ctrl_tb;
     .i_snap_status     (snap_status_tb),
     .o_snap_rd_en      (snap_rd_en),
     .o_snap_rd_addr    (snap_rd_addr),
-    .i_snap_rd_data    ('0),
+    .i_snap_rd_data    (snap_rd_data),
     .i_capture_stats   (capture_stats_tb),
     .i_error_set       (error_set),
     .i_event_set       ({fail_event, event_done}),
@@ -316,8 +314,8 @@ module wjr_ctrl_tb;
     .i_cmp_diff      (cmp_diff),
     .o_golden_pass   (golden_pass),
     .o_golden_fail   (golden_fail),
-    .o_cmp_status    (cmp_status),
-    .o_cmp_fail      (cmp_fail),
+    .o_cmp_status    (),
+    .o_cmp_fail      (),
     .o_settled       (fail_settled),
     .i_clear         (clear),
     .o_clear_ack     (fail_clear_ack),
@@ -343,6 +341,16 @@ module wjr_ctrl_tb;
     .o_event_fail(fail_event),
     .o_overflow  (fail_overflow)
   );
+
+  // Snapshot store stand-in with a registered read, as the store's RAM. Each
+  // word holds its own index, so the window reads also check the address.
+  function automatic logic [31:0] snap_word(input int unsigned word);
+    return {16'h5A5A, 8'(word), 8'(~word)};
+  endfunction
+
+  always @(posedge core_clk) begin
+    if (snap_rd_en) snap_rd_data <= snap_word(32'(snap_rd_addr));
+  end
 
   // Compare side of the collector, core domain. The compare state moves
   // while the run lasts and for cmp_settle_delay cycles after its end, with
@@ -470,6 +478,32 @@ module wjr_ctrl_tb;
     end
   endfunction
 
+  function automatic void check_word(input logic [31:0] got, input logic [31:0] exp,
+                                     input string msg);
+    checks++;
+    if (got !== exp) begin
+      fails++;
+      $display("[%0t] FAIL (%s): %s: got 0x%0h, expected 0x%0h", $time, test_name, msg, got, exp);
+    end
+  endfunction
+
+  function automatic void check_bit(input logic got, input logic exp, input string msg);
+    checks++;
+    if (got !== exp) begin
+      fails++;
+      $display("[%0t] FAIL (%s): %s: got %b, expected %b", $time, test_name, msg, got, exp);
+    end
+  endfunction
+
+  function automatic void check_count(input int unsigned got, input int unsigned exp,
+                                      input string msg);
+    checks++;
+    if (got != exp) begin
+      fails++;
+      $display("[%0t] FAIL (%s): %s: got %0d, expected %0d", $time, test_name, msg, got, exp);
+    end
+  endfunction
+
   function automatic void monitor_fail(input string msg);
     fails++;
     $display("[%0t] FAIL (%s, monitor): %s", $time, test_name, msg);
@@ -517,6 +551,7 @@ module wjr_ctrl_tb;
   logic        seq_ack_q = 1'b0;
   logic        fail_ack_q = 1'b0;
   logic        run_q = 1'b0;
+  logic        tester_sel_q = 1'b0;
 
   always @(posedge core_clk) begin
     if (core_rst_n) begin
@@ -558,6 +593,12 @@ module wjr_ctrl_tb;
       if (clear && (!clk_released || clk_taken || clk_take))
         monitor_fail("clear while clocks are taken");
 
+      // Tester select spans the take, run and release of a tester session
+      if (tester_sel && !tester_sel_q && !(clk_take && !take_q))
+        monitor_fail("tester select rose without the clock take");
+      if (tester_sel != (status.clocks && u_ctrl.mode_r == MODE_TESTER))
+        monitor_fail("tester select differs from the clocks of a tester session");
+
       if ((clk_take || run || clear || sm_req || sm_done || session_open) && !busy) begin
         monitor_fail("session step while not busy");
       end
@@ -588,6 +629,7 @@ module wjr_ctrl_tb;
     seq_ack_q     = seq_clear_ack;
     fail_ack_q    = fail_clear_ack;
     run_q         = run;
+    tester_sel_q  = tester_sel;
     cyc++;
 
     if (cyc > MAX_CYCLES) begin
@@ -671,7 +713,7 @@ module wjr_ctrl_tb;
   task automatic rd_check(input logic [11:0] addr, input logic [31:0] exp, input string what);
     logic [31:0] data;
     rd(addr, data);
-    check_eq(data, exp, $sformatf("%s (0x%03h)", what, addr));
+    check_word(data, exp, $sformatf("%s (0x%03h)", what, addr));
   endtask
 
   // WEIGHT write checked against the model, then read back
@@ -809,7 +851,7 @@ module wjr_ctrl_tb;
     map_add(12'h024, ACC_RW, 1, 32'h003F_0733, '0, 0);
     map_add(12'h028, ACC_RW, 1, 32'h0000_3F77, '0, 0);
     map_add(12'h02C, ACC_RW, 1, 32'h1F1F_1F1F, '0, 0);
-    for (int a = 12'h030; a <= 12'h040; a += 4) map_add(12'(a), ACC_RW, 1, '1, '0, 0);
+    for (int a = 'h030; a <= 'h040; a += 4) map_add(12'(a), ACC_RW, 1, '1, '0, 0);
     map_add(12'h044, ACC_RO, 0, '0, pattern_index_tb, 0);
     map_add(12'h048, ACC_RO, 0, '0, '0, 0);
     map_add(12'h04C, ACC_RO, 0, '0, '0, 0);
@@ -823,19 +865,19 @@ module wjr_ctrl_tb;
     map_add(12'h06C, ACC_RO, 0, '0, capture_stats_tb, 0);
     map_add(12'h070, CAMERA ? ACC_RW : ACC_NONE, 1, '1, '0, 0);
     map_add(12'h074, ACC_RW, 1, 32'h0000_FFFF, '0, 0);
-    for (int a = 12'h078; a < 12'h080; a += 4) map_add(12'(a), ACC_NONE, 0, '0, '0, 0);
+    for (int a = 'h078; a < 'h080; a += 4) map_add(12'(a), ACC_NONE, 0, '0, '0, 0);
     for (int p = 0; p < 8; p++) begin
       map_add(12'(12'h080 + 4 * p), ACC_RW, 1, p < NP ? 32'h0000_01FF : '0, '0, 0);
       map_add(12'(12'h0A0 + 4 * p), ACC_RW, 1, p < NP ? GROUP_BITS : '0, '0, 0);
     end
     map_add(12'h0C0, CAMERA ? ACC_RW : ACC_NONE, 1, 32'h7777_7777, '0, 0);
     map_add(12'h0C4, CAMERA ? ACC_RW : ACC_NONE, 1, 32'h7777_7777, '0, 0);
-    for (int a = 12'h0C8; a < 12'h100; a += 4) map_add(12'(a), ACC_NONE, 0, '0, '0, 0);
-    for (int a = 12'h100; a < 12'h180; a += 4) map_add(12'(a), ACC_RW, 1, '1, '0, 0);
-    for (int a = 12'h180; a < 12'h1C0; a += 4) begin
-      map_add(12'(a), ACC_RW, 1, ((a - 12'h180) / 8 < NP) ? '1 : '0, '0, 0);
+    for (int a = 'h0C8; a < 'h100; a += 4) map_add(12'(a), ACC_NONE, 0, '0, '0, 0);
+    for (int a = 'h100; a < 'h180; a += 4) map_add(12'(a), ACC_RW, 1, '1, '0, 0);
+    for (int a = 'h180; a < 'h1C0; a += 4) begin
+      map_add(12'(a), ACC_RW, 1, ((a - 'h180) / 8 < NP) ? '1 : '0, '0, 0);
     end
-    for (int a = 12'h1C0; a < 12'h200; a += 4) map_add(12'(a), ACC_RO, 0, '0, '0, 0);
+    for (int a = 'h1C0; a < 'h200; a += 4) map_add(12'(a), ACC_RO, 0, '0, '0, 0);
     for (int e = 0; e < 16; e++) begin
       map_add(12'(12'h200 + 16 * e), ACC_RW, 1, '1, '0, 0);
       map_add(12'(12'h204 + 16 * e), ACC_RW, 1, 32'h8000_0007, '0, 0);
@@ -846,16 +888,18 @@ module wjr_ctrl_tb;
       map_add(12'(12'h308 + 16 * e), ACC_RW, 1, '1, '0, 0);
       map_add(12'(12'h30C + 16 * e), ACC_RW, 1, '1, '0, 0);
     end
-    for (int a = 12'h400; a < 12'h500; a += 4) map_add(12'(a), ACC_RO, 0, '0, '0, 1);
-    for (int a = 12'h500; a < 12'h510; a += 4) map_add(12'(a), ACC_RO, 0, '0, '0, 1);
-    for (int a = 12'h510; a < 12'h540; a += 4) map_add(12'(a), ACC_NONE, 0, '0, '0, 0);
-    for (int a = 12'h5F0; a < 12'h600; a += 4) map_add(12'(a), ACC_NONE, 0, '0, '0, 0);
-    for (int a = 12'h600; a < 12'h680; a += 4) begin
+    for (int a = 'h400; a < 'h500; a += 4) begin
+      map_add(12'(a), ACC_RO, 0, '0, snap_word((a - 'h400) / 4), 1);
+    end
+    for (int a = 'h500; a < 'h510; a += 4) map_add(12'(a), ACC_RO, 0, '0, '0, 1);
+    for (int a = 'h510; a < 'h540; a += 4) map_add(12'(a), ACC_NONE, 0, '0, '0, 0);
+    for (int a = 'h5F0; a < 'h600; a += 4) map_add(12'(a), ACC_NONE, 0, '0, '0, 0);
+    for (int a = 'h600; a < 'h680; a += 4) begin
       map_add(12'(a), ACC_RW, 1, weight_bits(12'(a)), '0, 0);
     end
-    for (int a = 12'h680; a < 12'h700; a += 4)
+    for (int a = 'h680; a < 'h700; a += 4)
     map_add(12'(a), CAMERA ? ACC_NONE : ACC_RO, 0, '0, '0, 0);
-    for (int a = 12'h700; a < 12'h710; a += 4) map_add(12'(a), ACC_NONE, 0, '0, '0, 0);
+    for (int a = 'h700; a < 'h710; a += 4) map_add(12'(a), ACC_NONE, 0, '0, '0, 0);
     map_add(12'h7FC, ACC_NONE, 0, '0, '0, 0);
     map_add(12'h800, ACC_NONE, 0, '0, '0, 0);
     map_add(12'hFFC, ACC_NONE, 0, '0, '0, 0);
@@ -866,7 +910,6 @@ module wjr_ctrl_tb;
   // ==========================================================================
   logic [NP-1:0]      part_en_tb;
   logic [NP-1:0][8:0] chain_len_tb;
-  logic [  31:0]      pattern_count_tb;
 
   task automatic clear_sticky();
     wr(ADDR_ERROR, 32'hFFFF);
@@ -875,8 +918,7 @@ module wjr_ctrl_tb;
 
   task automatic program_session(input logic [NP-1:0] part_en, input logic [31:0] patterns,
                                  input logic [31:0] grant_timeout, input logic [31:0] watchdog);
-    part_en_tb       = part_en;
-    pattern_count_tb = patterns;
+    part_en_tb = part_en;
     wr(ADDR_PART_ENABLE, 32'(part_en));
     for (int p = 0; p < NP; p++) begin
       chain_len_tb[p] = 9'(1 + ($urandom % MAX_CHAIN_LEN));
@@ -930,17 +972,17 @@ module wjr_ctrl_tb;
   task automatic check_status(input logic [2:0] result, input logic [3:0] cause);
     logic [31:0] data;
     rd(ADDR_STATUS, data);
-    check_eq(data[0], 1'b0, "STATUS.BUSY after the session");
-    check_eq(data[1], 1'b0, "STATUS.CLOCKS after the session");
-    check_eq(data[2], 1'b1, "STATUS.DONE after the session");
-    check_eq(data[6:4], result, "STATUS.RESULT");
-    check_eq(data[11:8], cause, "STATUS.CAUSE");
+    check_bit(data[0], 1'b0, "STATUS.BUSY after the session");
+    check_bit(data[1], 1'b0, "STATUS.CLOCKS after the session");
+    check_bit(data[2], 1'b1, "STATUS.DONE after the session");
+    check_word(32'(data[6:4]), 32'(result), "STATUS.RESULT");
+    check_word(32'(data[11:8]), 32'(cause), "STATUS.CAUSE");
   endtask
 
   task automatic check_errors(input logic [15:0] expected);
     logic [31:0] data;
     rd(ADDR_ERROR, data);
-    check_eq(data, 32'(expected), "ERROR bits");
+    check_word(data, 32'(expected), "ERROR bits");
     wr(ADDR_ERROR, 32'hFFFF);
   endtask
 
@@ -957,8 +999,8 @@ module wjr_ctrl_tb;
 
   task automatic check_misr_registers();
     for (int p = 0; p < NP; p++) begin
-      rd_check(12'(ADDR_MISR + 8 * p), u_seq.misr_plan[p][31:0], $sformatf("MISR[%0d] low", p));
-      rd_check(12'(ADDR_MISR + 8 * p + 4), u_seq.misr_plan[p][63:32], $sformatf("MISR[%0d] high", p
+      rd_check(ADDR_MISR + 12'(8 * p), u_seq.misr_plan[p][31:0], $sformatf("MISR[%0d] low", p));
+      rd_check(ADDR_MISR + 12'(8 * p + 4), u_seq.misr_plan[p][63:32], $sformatf("MISR[%0d] high", p
                ));
     end
   endtask
@@ -977,15 +1019,15 @@ module wjr_ctrl_tb;
     end
   endtask
 
-  function automatic logic [127:0] expected_record(
-      input int unsigned part, input int unsigned kind, input int unsigned step,
-      input logic [31:0] pattern, input logic [63:0] signature);
-    logic [127:0] r = '0;
-    r[2:0]    = 3'(part);
-    r[5:4]    = 2'(kind);
-    r[23:16]  = 8'(step);
-    r[63:32]  = pattern;
-    r[127:64] = signature;
+  // Low half of a fail record, the signature half is checked on its own
+  function automatic logic [63:0] expected_fields(input int unsigned part, input int unsigned kind,
+                                                  input int unsigned step,
+                                                  input logic [31:0] pattern);
+    logic [63:0] r = '0;
+    r[2:0]   = 3'(part);
+    r[5:4]   = 2'(kind);
+    r[23:16] = 8'(step);
+    r[63:32] = pattern;
     return r;
   endfunction
 
@@ -1004,8 +1046,8 @@ module wjr_ctrl_tb;
         check(err, $sformatf("read of unmapped 0x%03h without PSLVERR", map[i].addr));
       end else begin
         check(!err, $sformatf("read of 0x%03h with PSLVERR", map[i].addr));
-        check_eq(data, map[i].value, $sformatf("reset value of 0x%03h", map[i].addr));
-        check_eq(waits, map[i].window ? 1 : 0, $sformatf("wait cycles of 0x%03h", map[i].addr));
+        check_word(data, map[i].value, $sformatf("reset value of 0x%03h", map[i].addr));
+        check_count(waits, map[i].window ? 1 : 0, $sformatf("wait cycles of 0x%03h", map[i].addr));
       end
     end
     // Unaligned addresses are not in the map
@@ -1014,14 +1056,11 @@ module wjr_ctrl_tb;
     apb_xfer(1'b1, 12'h102, 32'h1, 4'hF, data, err, waits);
     check(err, "unaligned write without PSLVERR");
     rd_check(12'h100, 32'h0, "seed word after unaligned write");
-    check_eq(irq, 1'b0, "interrupt after reset");
+    check_bit(irq, 1'b0, "interrupt after reset");
   endtask
 
   task automatic test_access_rules();
-    logic        [31:0] data;
-    logic        [31:0] value;
-    bit                 err;
-    int unsigned        waits;
+    logic [31:0] value;
     test_name = "access rules";
     foreach (map[i]) begin
       value = $urandom;
@@ -1058,13 +1097,13 @@ module wjr_ctrl_tb;
     end
 
     // The configuration port carries the fields
-    check_eq(cfg.part_en, map[8].value[NP-1:0], "cfg.part_en");
-    check_eq(cfg.warmup, map[9].value[21:16], "cfg.warmup");
-    check_eq(cfg.capture[1].domain, map[11].value[9:8], "cfg.capture[1].domain");
+    check_word(32'(cfg.part_en), 32'(map[8].value[NP-1:0]), "cfg.part_en");
+    check_word(32'(cfg.warmup), 32'(map[9].value[21:16]), "cfg.warmup");
+    check_word(32'(cfg.capture[1].domain), 32'(map[11].value[9:8]), "cfg.capture[1].domain");
     check_eq(cfg.seed[3], {map_value(12'h11C), map_value(12'h118)}, "cfg.seed[3]");
-    check_eq(cfg.golden[NP-1][63:32], map_value(12'(12'h184 + 8 * (NP - 1))), "cfg.golden");
-    check_eq(cfg.checkpoint[5].step, map_value(12'h354) & 32'hFF, "cfg.checkpoint[5].step");
-    check_eq(cfg.mask_table[15].valid, map_value(12'h2F4) >> 31, "cfg.mask_table[15].valid");
+    check_word(cfg.golden[NP-1][63:32], map_value(12'(12'h184 + 8 * (NP - 1))), "cfg.golden");
+    check_word(32'(cfg.checkpoint[5].step), map_value(12'h354) & 32'hFF, "cfg.checkpoint[5].step");
+    check_bit(cfg.mask_table[15].valid, 1'(map_value(12'h2F4) >> 31), "cfg.mask_table[15].valid");
 
     // The command register reads zero, and its write-only bits act once
     rd_check(ADDR_CMD, 32'h0, "CMD reads zero");
@@ -1086,25 +1125,23 @@ module wjr_ctrl_tb;
   endtask
 
   task automatic test_weight_table();
-    logic        [31:0] data;
-    logic        [31:0] old;
-    logic        [31:0] merged;
-    bit                 err;
-    int unsigned        waits;
-    logic        [11:0] addr;
+    logic [31:0] data;
+    logic [31:0] old;
+    logic [31:0] merged;
+    logic [11:0] addr;
     test_name = "weight table";
     clear_sticky();
 
     // WEIGHT_ENABLE keeps the all-ones strobe rule
     wr(ADDR_WEIGHT_ENABLE, 32'hFFFF_A5C3);
     rd_check(ADDR_WEIGHT_ENABLE, 32'h0000_A5C3, "WEIGHT_ENABLE bits 15:0");
-    check_eq(cfg.weight_enable, 16'hA5C3, "cfg.weight_enable");
+    check_word(32'(cfg.weight_enable), 32'h0000_A5C3, "cfg.weight_enable");
     wr_expect(ADDR_WEIGHT_ENABLE, 32'h0000_0001, 4'h1, 1'b1);
     rd_check(ADDR_WEIGHT_ENABLE, 32'h0000_A5C3, "WEIGHT_ENABLE after a partial write");
 
     // Legal codes in every word, then a reserved code in each stored field
-    for (int a = 12'h600; a < 12'h680; a += 4) weight_wr(12'(a), random_weight_word(), 4'hF, 1'b0);
-    for (int a = 12'h600; a < 12'h680; a += 4) begin
+    for (int a = 'h600; a < 'h680; a += 4) weight_wr(12'(a), random_weight_word(), 4'hF, 1'b0);
+    for (int a = 'h600; a < 'h680; a += 4) begin
       for (int unsigned i = 0; i < 10; i++) begin
         data         = random_weight_word();
         data[3*i+:3] = 3'($urandom_range(5, 7));
@@ -1120,7 +1157,7 @@ module wjr_ctrl_tb;
     clear_sticky();
     wr_expect(12'h600, 32'h0000_0040, 4'b0001, 1'b1);
     rd_check(12'h600, 32'h0000_0100, "merged code 101 refused");
-    check_eq(cfg.weight[0][2], 3'd4, "cfg.weight[0][2] after the refused write");
+    check_word(32'(cfg.weight[0][2]), 32'd4, "cfg.weight[0][2] after the refused write");
     check_errors(16'h0);
 
     // Merged partial writes that store legal codes
@@ -1142,11 +1179,11 @@ module wjr_ctrl_tb;
 
     // Reserved bits and fields the build lacks read zero and never refuse
     test_name = "weight fields the build lacks";
-    for (int a = 12'h600; a < 12'h680; a += 4) begin
+    for (int a = 'h600; a < 'h680; a += 4) begin
       data = random_weight_word() | ~weight_bits(12'(a));
       weight_wr(12'(a), data, 4'hF, 1'b0);
     end
-    for (int a = 12'h600; a < 12'h680; a += 4) begin
+    for (int a = 'h600; a < 'h680; a += 4) begin
       data = 32'hFFFF_FFFF & ~weight_bits(12'(a));
       weight_wr(12'(a), data, 4'hF, 1'b0);
     end
@@ -1154,7 +1191,8 @@ module wjr_ctrl_tb;
     // The configuration port carries the model codes
     for (int unsigned p = 0; p < NP; p++) begin
       for (int unsigned g = 0; g < NG; g++) begin
-        check_eq(cfg.weight[p][g], weight_model[p][g], $sformatf("cfg.weight[%0d][%0d]", p, g));
+        check_word(32'(cfg.weight[p][g]), 32'(weight_model[p][g]), $sformatf(
+                   "cfg.weight[%0d][%0d]", p, g));
       end
     end
     check_errors(16'h0);
@@ -1178,13 +1216,10 @@ module wjr_ctrl_tb;
 
     // Clear the table for the later tests
     wr(ADDR_WEIGHT_ENABLE, 32'h0);
-    for (int a = 12'h600; a < 12'h680; a += 4) weight_wr(12'(a), 32'h0, 4'hF, 1'b0);
+    for (int a = 'h600; a < 'h680; a += 4) weight_wr(12'(a), 32'h0, 4'hF, 1'b0);
   endtask
 
   task automatic test_sticky_irq();
-    logic        [31:0] data;
-    bit                 err;
-    int unsigned        waits;
     test_name = "W1C and interrupt";
     clear_sticky();
 
@@ -1199,10 +1234,10 @@ module wjr_ctrl_tb;
     rd_check(ADDR_ERROR, 32'(1 << ERR_START_REFUSED), "restart in functional mode");
 
     // The interrupt follows the enabled bits
-    check_eq(irq, 1'b0, "interrupt disabled");
+    check_bit(irq, 1'b0, "interrupt disabled");
     wr(ADDR_IRQ_ENABLE, 32'(1 << ERR_START_REFUSED));
     wait_cycles(2);
-    check_eq(irq, 1'b1, "interrupt enabled");
+    check_bit(irq, 1'b1, "interrupt enabled");
 
     // Writing zero clears nothing, writing the bit clears it
     wr(ADDR_ERROR, 32'h0);
@@ -1213,7 +1248,7 @@ module wjr_ctrl_tb;
     wr(ADDR_ERROR, 32'(1 << ERR_START_REFUSED));
     rd_check(ADDR_ERROR, 32'(1 << ERR_STRAY_DATA), "W1C clears only its bit");
     wait_cycles(2);
-    check_eq(irq, 1'b0, "interrupt after clearing");
+    check_bit(irq, 1'b0, "interrupt after clearing");
 
     // A set in the cycle of its clear wins
     apb_end_time = -1.0;
@@ -1238,12 +1273,11 @@ module wjr_ctrl_tb;
     wr(ADDR_ERROR, 32'hFFFF);
     wr(ADDR_IRQ_ENABLE, 32'h0003_0000);
     rd_check(ADDR_IRQ_ENABLE, 32'h0003_0000, "IRQ_ENABLE events");
-    check_eq(irq, 1'b0, "no event pending");
+    check_bit(irq, 1'b0, "no event pending");
     wr(ADDR_IRQ_ENABLE, 32'h0);
   endtask
 
   task automatic test_start_checks();
-    logic [31:0] data;
     test_name = "start checks";
     clear_sticky();
     program_session('1, 10, 0, 0);
@@ -1257,12 +1291,12 @@ module wjr_ctrl_tb;
     check_errors(16'(1 << ERR_CONFIG));
     wr(ADDR_PART_ENABLE, 32'(part_en_tb));
 
-    wr(ADDR_CHAIN_LEN + 4 * (NP - 1), 32'd0);
+    wr(ADDR_CHAIN_LEN + 12'(4 * (NP - 1)), 32'd0);
     wr(ADDR_CMD, 32'h1);
     wait_cycles(3);
     check(!busy, "chain length 0 refused");
     check_errors(16'(1 << ERR_CONFIG));
-    wr(ADDR_CHAIN_LEN + 4 * (NP - 1), 32'(MAX_CHAIN_LEN + 1));
+    wr(ADDR_CHAIN_LEN + 12'(4 * (NP - 1)), 32'(MAX_CHAIN_LEN + 1));
     wr(ADDR_CMD, 32'h1);
     wait_cycles(3);
     check(!busy, "chain length above MAX refused");
@@ -1280,7 +1314,7 @@ module wjr_ctrl_tb;
     check_errors(16'(1 << ERR_GRANT_TIMEOUT));
     u_sm.refuse = 1'b0;
     wr(ADDR_PART_ENABLE, 32'(part_en_tb));
-    wr(ADDR_CHAIN_LEN + 4 * (NP - 1), 32'(MAX_CHAIN_LEN));
+    wr(ADDR_CHAIN_LEN + 12'(4 * (NP - 1)), 32'(MAX_CHAIN_LEN));
 
     // Capture programs: slot 0 off, a gap, a gap after slot 0, a repeated domain
     begin
@@ -1352,7 +1386,6 @@ module wjr_ctrl_tb;
   endtask
 
   task automatic test_lbist_pass();
-    logic [31:0] data;
     test_name = "LBIST pass";
     clear_sticky();
     program_session(NP'('1), 100, 0, 0);
@@ -1367,9 +1400,9 @@ module wjr_ctrl_tb;
       int unsigned aborts = abort_count;
       start_session(MODE_LBIST);
       wait_idle(20000);
-      check_eq(u_sm.dones, dones + 1, "one done seen by the safety manager");
-      check_eq(u_sm.last_pass, 1'b1, "pass seen by the safety manager");
-      check_eq(abort_count, aborts, "no abort");
+      check_count(u_sm.dones, dones + 1, "one done seen by the safety manager");
+      check_bit(u_sm.last_pass, 1'b1, "pass seen by the safety manager");
+      check_count(abort_count, aborts, "no abort");
     end
     check(t_take_rise > t_gnt_rise, "clocks taken after the grant");
     check(t_clear_rise > t_released, "clear after the clocks are back");
@@ -1408,7 +1441,7 @@ module wjr_ctrl_tb;
     u_sm.grant_delay = 3;
     start_session(MODE_LBIST);
     wait_idle(20000);
-    check_eq(u_sm.last_pass, 1'b0, "fail seen by the safety manager");
+    check_bit(u_sm.last_pass, 1'b0, "fail seen by the safety manager");
     check_status(R_FAIL, 4'd0);
     rd_check(ADDR_RESULT, 32'(part_en & match) | (32'(fail_parts) << 8), "RESULT bits");
     rd_check(ADDR_FAIL_COUNT, 32'($countones(fail_parts)), "FAIL_COUNT");
@@ -1417,7 +1450,7 @@ module wjr_ctrl_tb;
     for (int p = 0; p < NP; p++) begin
       if (fail_parts[p]) begin
         read_record(index, record);
-        check_eq(record[63:0], expected_record(p, 2, chain_len_tb[p] - 1, 32'd32, '0), $sformatf(
+        check_eq(record[63:0], expected_fields(p, 2, int'(chain_len_tb[p]) - 1, 32'd32), $sformatf(
                  "record %0d fields", index));
         check_eq(record[127:64], u_seq.misr_plan[p], $sformatf("record %0d signature", index));
         index++;
@@ -1443,8 +1476,8 @@ module wjr_ctrl_tb;
       int unsigned dones = u_sm.dones;
       start_session(MODE_LBIST);
       wait_idle(20000);
-      check_eq(abort_count, aborts + 1, "one abort");
-      check_eq(u_sm.dones, dones, "no done after a revocation");
+      check_count(abort_count, aborts + 1, "one abort");
+      check_count(u_sm.dones, dones, "no done after a revocation");
     end
     check_eq(t_abort, t_gnt_fall + 1, "abort in the cycle after the grant fell");
     check(t_req_fall > t_released, "request falls once the clocks are back");
@@ -1465,7 +1498,7 @@ module wjr_ctrl_tb;
       int unsigned takes = take_count;
       start_session(MODE_LBIST);
       wait_idle(2000);
-      check_eq(take_count, takes, "no clocks taken");
+      check_count(take_count, takes, "no clocks taken");
     end
     check_eq(t_req_fall - t_req_rise, 20, "request high for GRANT_TIMEOUT cycles");
     check_status(R_GNT_TO, 4'd0);
@@ -1525,7 +1558,7 @@ module wjr_ctrl_tb;
     wr(ADDR_CMD, 32'h1);
     wait_cycles(20);
     check(busy && !sm_req && sm_done, "retry refused while the grant is high");
-    check_eq(take_count, takes, "clocks never taken for the late grant");
+    check_count(take_count, takes, "clocks never taken for the late grant");
     u_sm.manual_gnt = 1'b0;
     wait_idle(200);
     check_eq(t_done_fall, t_gnt_fall + 1, "done falls in the cycle after the grant");
@@ -1589,7 +1622,7 @@ module wjr_ctrl_tb;
     check(sm_req, "request waiting");
     wr(ADDR_CMD, 32'h2);
     wait_idle(500);
-    check_eq(abort_count, aborts, "no clock abort before the clocks are taken");
+    check_count(abort_count, aborts, "no clock abort before the clocks are taken");
     check_status(R_INCOMPLETE, 4'(CAUSE_SW_ABORT));
     check_errors(16'(1 << ERR_SW_ABORT));
     u_sm.refuse = 1'b0;
@@ -1602,7 +1635,7 @@ module wjr_ctrl_tb;
     aborts = abort_count;
     wr(ADDR_CMD, 32'h3);
     wait_idle(2000);
-    check_eq(abort_count, aborts + 1, "one clock abort");
+    check_count(abort_count, aborts + 1, "one clock abort");
     check_status(R_INCOMPLETE, 4'(CAUSE_SW_ABORT));
     check_errors(16'(1 << ERR_SW_ABORT));
 
@@ -1617,8 +1650,8 @@ module wjr_ctrl_tb;
       wait_state(7, 5000);
       wr(ADDR_CMD, 32'h2);
       wait_idle(2000);
-      check_eq(u_sm.dones, dones + 1, "done for an aborted run with the grant high");
-      check_eq(u_sm.last_pass, 1'b0, "pass low for an aborted run");
+      check_count(u_sm.dones, dones + 1, "done for an aborted run with the grant high");
+      check_bit(u_sm.last_pass, 1'b0, "pass low for an aborted run");
     end
     u_sm.release_delay = 3;
     check_status(R_INCOMPLETE, 4'(CAUSE_SW_ABORT));
@@ -1637,7 +1670,7 @@ module wjr_ctrl_tb;
     wait_cycles(5);
     check(busy, "session running");
     rd(ADDR_STATUS, data);
-    check_eq(data[2:0], 3'b001, "STATUS busy, clocks not taken, done cleared");
+    check_word(32'(data[2:0]), 32'b001, "STATUS busy, clocks not taken, done cleared");
 
     wr_expect(ADDR_CHAIN_LEN, 32'h55, 4'hF, 1'b1);
     rd_check(ADDR_CHAIN_LEN, 32'(chain_len_tb[0]), "locked CHAIN_LEN unchanged");
@@ -1673,8 +1706,7 @@ module wjr_ctrl_tb;
   endtask
 
   task automatic test_stream();
-    logic        [31:0] data;
-    int unsigned        aborts;
+    int unsigned aborts;
     test_name = "stream session";
     clear_sticky();
     program_session(NP'('1), 0, 0, 0);
@@ -1707,9 +1739,9 @@ module wjr_ctrl_tb;
       wait_cycles(10);
       u_stream.pulse_proto_error(4'd3, 3'd5, 16'h0123);
       wait_idle(3000);
-      check_eq(u_stream.aborts, stream_aborts + 1, "stream abort sent");
+      check_count(u_stream.aborts, stream_aborts + 1, "stream abort sent");
     end
-    check_eq(abort_count, aborts + 1, "clock abort sent");
+    check_count(abort_count, aborts + 1, "clock abort sent");
     check_status(R_INCOMPLETE, 4'(CAUSE_PROTOCOL));
     rd_check(ADDR_PROTO_INFO, 32'h0123_0503, "PROTO_INFO");
     check_errors(16'(1 << ERR_PROTOCOL));
@@ -1723,7 +1755,7 @@ module wjr_ctrl_tb;
     start_session(MODE_STREAM);
     u_stream.pulse_end_of_set();
     wait_idle(5000);
-    check_eq(abort_count, aborts, "no clock abort after the release");
+    check_count(abort_count, aborts, "no clock abort after the release");
     check_status(R_INCOMPLETE, 4'(CAUSE_RUN_TIMEOUT));
     check_errors(16'(1 << ERR_RUN_TIMEOUT));
     u_stream.egress_stuck = 1'b0;
@@ -1808,7 +1840,7 @@ module wjr_ctrl_tb;
           if (b == 0 && p == 1) continue;
           if (index % 7 == 0 || index == 63) begin
             read_record(index, record);
-            check_eq(record[63:0], expected_record(p, 1, 16 * b + p, 32'(1000 + b), '0), $sformatf(
+            check_eq(record[63:0], expected_fields(p, 1, 16 * b + p, 32'(1000 + b)), $sformatf(
                      "checkpoint record %0d fields", index));
             check_eq(record[127:64], burst_sig[b][p], $sformatf(
                      "checkpoint record %0d signature", index));
@@ -1820,7 +1852,7 @@ module wjr_ctrl_tb;
 
     // The last stored record is the golden mismatch of partition 0
     read_record(63, record);
-    check_eq(record[63:0], expected_record(0, 2, chain_len_tb[0] - 1, 32'd76, '0),
+    check_eq(record[63:0], expected_fields(0, 2, int'(chain_len_tb[0]) - 1, 32'd76),
              "golden record after the checkpoints");
     check_eq(record[127:64], u_seq.misr_plan[0], "golden record signature");
 
@@ -1881,8 +1913,8 @@ module wjr_ctrl_tb;
     for (int unsigned index = 0; index < stored; index++) begin
       read_record(index, record);
       if (record[5:4] == 2'd2) continue;
-      while (next < driven.size() && record[63:0] != expected_record(
-          driven[next].part, 1, driven[next].step, driven[next].pattern, '0
+      while (next < driven.size() && record[63:0] != expected_fields(
+          driven[next].part, 1, driven[next].step, driven[next].pattern
       )) begin
         check(next >= first_kept, $sformatf(
               "record of burst 0 partition %0d missing", driven[next].part));
@@ -1939,11 +1971,11 @@ module wjr_ctrl_tb;
       check_status(golden_fails != 0 ? R_FAIL : R_PASS, 4'd0);
       rd(ADDR_FAIL_COUNT, count);
       rd(ADDR_FAIL_LOST, lost);
-      check_eq(count + lost, 32'(driven.size() + golden_fails),
-               "FAIL_COUNT plus FAIL_LOST equals the mismatches");
+      check_word(count + lost, 32'(driven.size() + golden_fails),
+                 "FAIL_COUNT plus FAIL_LOST equals the mismatches");
       check(lost != 0, "closely spaced bursts drop records");
       rd(ADDR_ERROR, errors);
-      check_eq(errors[ERR_FAIL_OVERFLOW], 1'b1, "ERROR.FAIL_OVERFLOW with records lost");
+      check_bit(errors[ERR_FAIL_OVERFLOW], 1'b1, "ERROR.FAIL_OVERFLOW with records lost");
       wr(ADDR_ERROR, 32'hFFFF);
 
       // Every partition's first mismatch found its slot free
@@ -2002,14 +2034,13 @@ module wjr_ctrl_tb;
     check_status(R_FAIL, 4'd0);
     rd_check(ADDR_FAIL_COUNT, 32'd1, "only the new record");
     read_record(0, record);
-    check_eq(record[63:0], expected_record(NP - 1, 2, chain_len_tb[NP-1] - 1, 32'd39, '0),
+    check_eq(record[63:0], expected_fields(NP - 1, 2, int'(chain_len_tb[NP-1]) - 1, 32'd39),
              "new golden record");
     clear_sticky();
   endtask
 
   // Core reset in mid-session, then accesses in the first cycle after reset
   task automatic test_core_reset();
-    logic [31:0] data;
     test_name = "core reset";
     clear_sticky();
     program_session(NP'('1), 100, 0, 0);
@@ -2037,7 +2068,7 @@ module wjr_ctrl_tb;
     penable    = 1'b1;
     @(negedge core_clk);
     check(apb_complete, "read completes in the first cycle after reset");
-    check_eq(apb_rdata_s, ID_VALUE, "ID read in the first cycle after reset");
+    check_word(apb_rdata_s, ID_VALUE, "ID read in the first cycle after reset");
     check(!apb_err_s, "no error in the first cycle after reset");
 
     // Back-to-back write and window read
@@ -2156,20 +2187,22 @@ module wjr_ctrl_tb;
           2:       exp = cmp_model[p].count;
           default: exp = '0;
         endcase
-        rd_check(12'(12'h680 + 16 * p + 4 * w), exp, $sformatf(
+        rd_check(12'('h680 + 16 * p + 4 * w), exp, $sformatf(
                  "%s, CMP_STATUS[%0d]+%0d", what, p, 4 * w));
       end
     end
   endtask
 
   function automatic logic [NP-1:0] cmp_fails(input logic [NP-1:0] part_en);
-    logic [NP-1:0] fails = '0;
-    for (int p = 0; p < NP; p++) fails[p] = part_en[p] & cmp_plan[p].found;
-    return fails;
+    logic [NP-1:0] failing = '0;
+    for (int p = 0; p < NP; p++) failing[p] = part_en[p] & cmp_plan[p].found;
+    return failing;
   endfunction
 
   function automatic logic [31:0] cmp_result_word(input logic [NP-1:0] part_en);
-    return 32'(part_en & ~cmp_fails(part_en)) | (32'(cmp_fails(part_en)) << 8);
+    logic [NP-1:0] failing = cmp_fails(part_en);
+    logic [NP-1:0] passing = part_en & ~failing;
+    return 32'(passing) | (32'(failing) << 8);
   endfunction
 
   // Result of a compare session that ended normally
@@ -2197,7 +2230,6 @@ module wjr_ctrl_tb;
   task automatic test_compare();
     logic [NP-1:0] part_en;
     logic [NP-1:0] found;
-    logic [  31:0] data;
     test_name = "compare bit";
     clear_sticky();
     cmp_model_clear();
@@ -2208,10 +2240,10 @@ module wjr_ctrl_tb;
     // CTRL.COMPARE reads back and reaches the configuration
     wr(ADDR_CTRL, ctrl_word(MODE_STREAM, 1'b1));
     rd_check(ADDR_CTRL, ctrl_word(MODE_STREAM, 1'b1), "CTRL with COMPARE");
-    check_eq(cfg.compare, 1'b1, "cfg.compare");
+    check_bit(cfg.compare, 1'b1, "cfg.compare");
     wr(ADDR_CTRL, 32'hFFFF_FFFA);
     rd_check(ADDR_CTRL, 32'h0000_0002, "CTRL reserved bits");
-    check_eq(cfg.compare, 1'b0, "cfg.compare cleared");
+    check_bit(cfg.compare, 1'b0, "cfg.compare cleared");
 
     // A pass: no mismatch in any active partition. The egress is never
     // waited for and the end waits for the collector.
@@ -2409,7 +2441,7 @@ module wjr_ctrl_tb;
     clear_sticky();
     wr(ADDR_CTRL, ctrl_word(MODE_LBIST, 1'b1));
     rd_check(ADDR_CTRL, 32'(MODE_LBIST), "COMPARE reads zero");
-    check_eq(cfg.compare, 1'b0, "cfg.compare stays zero");
+    check_bit(cfg.compare, 1'b0, "cfg.compare stays zero");
     if (FULL_SIZE) begin
       program_session(NP'('1), 10, 0, 0);
       seq_plan(40, '1);
@@ -2448,12 +2480,12 @@ module wjr_ctrl_tb;
     @(negedge core_clk);
     check(apb_complete, "CMP_STATUS read completes in the first cycle after reset");
     check(!apb_err_s, "no error in the first cycle after reset");
-    check_eq(apb_rdata_s, 32'h0, "CMP_STATUS in the first cycle after reset");
+    check_word(apb_rdata_s, 32'h0, "CMP_STATUS in the first cycle after reset");
     psel         = 1'b0;
     penable      = 1'b0;
     apb_end_time = $realtime;
     rd_check(ADDR_CTRL, 32'h0, "CTRL after reset");
-    check_eq(cfg.compare, 1'b0, "cfg.compare after reset");
+    check_bit(cfg.compare, 1'b0, "cfg.compare after reset");
     cmp_model_clear();
     check_cmp_status("after reset");
     rd_check(ADDR_STATUS, 32'h0, "STATUS after reset");
@@ -2564,7 +2596,7 @@ module wjr_ctrl_tb;
     bit                 err;
     int unsigned        cycles;
     tap_xfer(1'b1, addr, data, rdata, err, cycles);
-    check_eq(err, exp_err, $sformatf("TAP write to 0x%03h error", addr));
+    check_bit(err, exp_err, $sformatf("TAP write to 0x%03h error", addr));
   endtask
 
   task automatic tap_rd_check(input logic [11:0] addr, input logic [31:0] exp, input string what);
@@ -2573,7 +2605,7 @@ module wjr_ctrl_tb;
     int unsigned        cycles;
     tap_xfer(1'b0, addr, '0, rdata, err, cycles);
     check(!err, $sformatf("TAP read of 0x%03h without error", addr));
-    check_eq(rdata, exp, $sformatf("%s over the TAP (0x%03h)", what, addr));
+    check_word(rdata, exp, $sformatf("%s over the TAP (0x%03h)", what, addr));
   endtask
 
   // One APB transfer with a TAP access whose request rises offset cycles after
@@ -2623,8 +2655,8 @@ module wjr_ctrl_tb;
     rd_check(ADDR_PATTERN_COUNT, 32'h1234_5678, "TAP write seen by APB");
     wr(ADDR_RELOAD_INTERVAL, 32'h0BAD_F00D);
     tap_rd_check(ADDR_RELOAD_INTERVAL, 32'h0BAD_F00D, "APB write seen by the TAP");
-    tap_wr(12'(ADDR_SEED + 8 * 5 + 4), 32'hCAFE_0005, 1'b0);
-    rd_check(12'(ADDR_SEED + 8 * 5 + 4), 32'hCAFE_0005, "seed word written over the TAP");
+    tap_wr(ADDR_SEED + 12'(8 * 5 + 4), 32'hCAFE_0005, 1'b0);
+    rd_check(ADDR_SEED + 12'(8 * 5 + 4), 32'hCAFE_0005, "seed word written over the TAP");
     tap_rd_check(ADDR_SNAP_STATUS, snap_status_tb, "SNAP_STATUS");
 
     // The weight table over the TAP, whole words only
@@ -2649,15 +2681,15 @@ module wjr_ctrl_tb;
     tap_xfer(1'b0, 12'h7FC, '0, data, err, cycles);
     check(err, "TAP read of an unmapped address with error");
     tap_xfer(1'b0, 12'h0C0, '0, data, err, cycles);
-    check_eq(err, !CAMERA, "TAP read of DESKEW");
+    check_bit(err, !CAMERA, "TAP read of DESKEW");
     check_errors(16'h0);
 
     // Acknowledge without APB traffic: decode, access, then the pulse
     tap_xfer(1'b0, ADDR_PATTERN_COUNT, '0, data, err, cycles);
-    check_eq(cycles, 2, "TAP register read acknowledged two cycles after the request");
+    check_count(cycles, 2, "TAP register read acknowledged two cycles after the request");
     tap_xfer(1'b0, ADDR_FAIL_DATA, '0, data, err, cycles);
-    check_eq(cycles, 3, "TAP window read acknowledged three cycles after the request");
-    check_eq(data, 32'h0, "fail window with no record");
+    check_count(cycles, 3, "TAP window read acknowledged three cycles after the request");
+    check_word(data, 32'h0, "fail window with no record");
 
     // APB first when both arrive together, TAP first when it arrived before
     test_name = "TAP and APB order";
@@ -2669,28 +2701,28 @@ module wjr_ctrl_tb;
       // A request raised in the cycle before the setup is served in the setup
       // cycle, before the write, and costs the APB transfer one wait state
       if (offset == -1) begin
-        check_eq(tap_data, 32'h0, "TAP read before the APB write");
-        check_eq(waits, 1, "APB write waits for the TAP access");
+        check_word(tap_data, 32'h0, "TAP read before the APB write");
+        check_count(waits, 1, "APB write waits for the TAP access");
       end else begin
-        check_eq(tap_data, (offset < -1) ? 32'h0 : value, $sformatf(
-                 "TAP read with request at offset %0d", offset));
-        check_eq(waits, 0, $sformatf("APB write without wait at offset %0d", offset));
+        check_word(tap_data, (offset < -1) ? 32'h0 : value, $sformatf(
+                   "TAP read with request at offset %0d", offset));
+        check_count(waits, 0, $sformatf("APB write without wait at offset %0d", offset));
       end
     end
     for (int offset = -2; offset <= 2; offset++) begin
       wr(ADDR_RELOAD_INTERVAL, 32'h0);
       value = value + 32'h0001_0000;
       apb_tap_race(1'b0, 1'b1, ADDR_RELOAD_INTERVAL, '0, value, offset, apb_data, tap_data, waits);
-      check_eq(apb_data, (offset <= -1) ? value : 32'h0, $sformatf(
-               "APB read with TAP write at offset %0d", offset));
+      check_word(apb_data, (offset <= -1) ? value : 32'h0, $sformatf(
+                 "APB read with TAP write at offset %0d", offset));
     end
 
     // A window read whose setup cycle the TAP used still returns its data
     wr(ADDR_FAIL_SELECT, 32'd0);
     for (int offset = -1; offset <= 1; offset++) begin
       apb_tap_race(1'b0, 1'b0, ADDR_FAIL_DATA, '0, 32'd0, offset, apb_data, tap_data, waits);
-      check_eq(apb_data, 32'h0, "fail window during a TAP window read");
-      check_eq(tap_data, 32'h0, "TAP window read during an APB window read");
+      check_word(apb_data, 32'h0, "fail window during a TAP window read");
+      check_word(tap_data, 32'h0, "TAP window read during an APB window read");
       check(waits == 1 || waits == 2, $sformatf("window read with %0d waits", waits));
     end
 
@@ -2734,8 +2766,7 @@ module wjr_ctrl_tb;
   // Tester pin-map check
   // ==========================================================================
   task automatic tester_refused(input string what);
-    logic        [31:0] data;
-    int unsigned        n = 0;
+    int unsigned n = 0;
     wr(ADDR_CMD, 32'h1);
     check(busy, {what, ": busy during the check"});
     while (busy && n < 10) begin
@@ -2783,7 +2814,7 @@ module wjr_ctrl_tb;
     wr(ADDR_PIN_MAP, NP > 3 ? 32'h0000_E00E : 32'h0000_00EE);
     tester_refused("base 14 twice at two channels");
     rd_check(ADDR_STATUS, status_before, "STATUS unchanged by the refusals");
-    check_eq(take_count, takes, "no clocks taken by a refused start");
+    check_count(take_count, takes, "no clocks taken by a refused start");
 
     // Tester-only refusals
     wr(ADDR_SHIFT_CFG, 32'h0002_0020);
@@ -2836,7 +2867,7 @@ module wjr_ctrl_tb;
       end
     join
     wait_idle(2000);
-    check_eq(take_count, takes, "no clocks taken after an abort in the check");
+    check_count(take_count, takes, "no clocks taken after an abort in the check");
     check_status(R_INCOMPLETE, 4'(CAUSE_TAP_RESET));
     check_errors(16'(1 << ERR_TAP_RESET));
     wr(ADDR_EVENT, 32'h3);
@@ -2860,13 +2891,13 @@ module wjr_ctrl_tb;
       int unsigned dones = u_sm.dones;
       start_session(MODE_LBIST);
       wait_idle(5000);
-      check_eq(abort_count, aborts + 1, "one abort after the late hand-over");
-      check_eq(u_sm.dones, dones + 1, "done after a late hand-over with the grant high");
-      check_eq(u_sm.last_pass, 1'b0, "pass low after a late hand-over");
+      check_count(abort_count, aborts + 1, "one abort after the late hand-over");
+      check_count(u_sm.dones, dones + 1, "done after a late hand-over with the grant high");
+      check_bit(u_sm.last_pass, 1'b0, "pass low after a late hand-over");
     end
     check_eq(t_abort, t_take_late + 1, "abort in the cycle after the late report");
     check_status(R_INCOMPLETE, 4'(CAUSE_FUNC_CLOCK));
-    check_eq(irq, 1'b1, "interrupt of ERROR.FUNC_CLOCK");
+    check_bit(irq, 1'b1, "interrupt of ERROR.FUNC_CLOCK");
     check_errors(16'(1 << ERR_FUNC_CLOCK));
     u_clk.take_delay    = 6;
 
@@ -2877,8 +2908,8 @@ module wjr_ctrl_tb;
       int unsigned dones = u_sm.dones;
       start_session(MODE_LBIST);
       wait_idle(5000);
-      check_eq(u_sm.dones, dones + 1, "done after a late return with the grant high");
-      check_eq(u_sm.last_pass, 1'b0, "pass low after a late return");
+      check_count(u_sm.dones, dones + 1, "done after a late return with the grant high");
+      check_bit(u_sm.last_pass, 1'b0, "pass low after a late return");
     end
     check_status(R_INCOMPLETE, 4'(CAUSE_FUNC_CLOCK));
     check_errors(16'(1 << ERR_FUNC_CLOCK));
@@ -2985,7 +3016,7 @@ module wjr_ctrl_tb;
     wait_cycles(state == 4 ? 20 : 1);
     u_sm.manual_gnt = 1'b0;
     wait_idle(5000);
-    check_eq(u_sm.dones, dones, {what, ": no done"});
+    check_count(u_sm.dones, dones, {what, ": no done"});
     check(!sm_pass, {what, ": pass low"});
     check_status(R_INCOMPLETE, 4'(CAUSE_GRANT_REVOKED));
     rd_check(ADDR_RESULT, 32'h0, {what, ": RESULT empty"});
@@ -3056,7 +3087,7 @@ module wjr_ctrl_tb;
     wait_cycles(30);
     wr(ADDR_CMD, 32'h2);
     wait_idle(5000);
-    check_eq(u_sm.dones, dones + 1, "software abort: one done");
+    check_count(u_sm.dones, dones + 1, "software abort: one done");
     abort_exit_check("software abort", 4'(CAUSE_SW_ABORT));
     check_errors(16'(1 << ERR_SW_ABORT));
 
@@ -3066,7 +3097,7 @@ module wjr_ctrl_tb;
     dones = u_sm.dones;
     start_session(MODE_LBIST);
     wait_idle(5000);
-    check_eq(u_sm.dones, dones + 1, "run watchdog: one done");
+    check_count(u_sm.dones, dones + 1, "run watchdog: one done");
     abort_exit_check("run watchdog", 4'(CAUSE_RUN_TIMEOUT));
     check_errors(16'(1 << ERR_RUN_TIMEOUT));
     wr(ADDR_RUN_WATCHDOG, 32'd0);
@@ -3082,7 +3113,7 @@ module wjr_ctrl_tb;
     @(negedge core_clk);
     func_reset = 1'b0;
     wait_idle(5000);
-    check_eq(u_sm.dones, dones + 1, "functional reset: one done");
+    check_count(u_sm.dones, dones + 1, "functional reset: one done");
     abort_exit_check("functional reset", 4'(CAUSE_FUNC_RESET));
     check_errors(16'(1 << ERR_FUNC_RESET));
 
@@ -3131,7 +3162,7 @@ module wjr_ctrl_tb;
     begin
       int unsigned aborts = abort_count;
       revoke_in_state(7, "in the clear step");
-      check_eq(abort_count, aborts, "no clock abort in the clear step");
+      check_count(abort_count, aborts, "no clock abort in the clear step");
     end
     u_seq.clear_delay = 6;
 
@@ -3150,10 +3181,8 @@ module wjr_ctrl_tb;
 
   // Random sessions: a scenario with random timing, checked against its outcome
   task automatic test_random();
-    logic        [  31:0] data;
     int unsigned          kind;
     logic        [   2:0] exp_result;
-    logic        [   3:0] exp_cause;
     logic        [NP-1:0] part_en;
     logic        [NP-1:0] match;
     for (int n = 0; n < RANDOM_RUNS; n++) begin
