@@ -501,8 +501,7 @@ module wjr_stream_port_tb;
   int     mask_index       [PARTS];
   longint exp_checked = 0;
   longint pair_stalls = 0;
-  int slot_pos = 0;
-  int slot_stalls = 0;
+  int     slot_pos = 0;
 
   function automatic void account_current();
     for (int p = 0; p < PARTS; p++) begin
