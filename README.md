@@ -116,7 +116,7 @@ make lint test elab coverage formal mutants
 
 | Target | What it runs |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on each build (`wjr_lbist_cc`, `wjr_lbist_cam`), the fixture core and the primitives, and Verilator `-Wall` on both top-level testbenches with their tests, models and cover modules, the model self-tests and every unit testbench except those of the register file, stream port and fail collector (waivers with reasons in `dv/lint_waivers.vlt`) |
+| `make lint` | Verilator `-Wall` and slang on each build (`wjr_lbist_cc`, `wjr_lbist_cam`), the fixture core and the primitives, and Verilator `-Wall` on both top-level testbenches with their tests, models and cover modules, the model self-tests and every unit testbench except that of the fail collector (waivers with reasons in `dv/lint_waivers.vlt`) |
 | `make test` | Unit and top-level tests of both builds, polynomial and model checks, encoding rates, the fixture core behind partition 0, each test and seed as its own job |
 | `make elab` | Yosys elaboration with latch, loop and driver checks |
 | `make formal` | SymbiYosys proofs of FIFO ordering, of the abort bound, of gate exclusion and whole pulses of one OCC through core resets and of the order of the expected bits of a compare session (all unbounded), and the abort-bound assertions in a random-clock Verilator run |
