@@ -13,29 +13,31 @@ serves the APB port. The fail path moves fail records from the shift domain
 into a log that software reads through a window. The modules are listed
 below.
 
-====================== ========== ===========================================
-Module                 Domain     Function
-====================== ========== ===========================================
-``wjr_regfile``        core       Configuration, sticky errors and events,
-                                  interrupt, read mux and window addresses
-``wjr_reg_access``     core       APB4 slave and TAP register master,
-                                  decode, access checks, window wait
-``wjr_lbist_ctrl``     core       Session state machine, safety-manager
-                                  handshake, end and clear steps, result,
-                                  status and compare results
-``wjr_start_check``    core       Configuration checks of a start, one
-                                  register stage
-``wjr_pin_check``      core       Tester pin-map check in three stages,
-                                  inside ``wjr_start_check``
-``wjr_session_timers`` core       Grant timeout and run watchdog
-``wjr_abort_cause``    core       Abort causes, reported cause, error bits
-``wjr_fail_collect``   shift      Golden results, record slots, count of
-                                  dropped records, one record per cycle into
-                                  an 8-entry dual-clock FIFO of 128-bit
-                                  words, clear acknowledge
-``wjr_fail_log``       core       Log of 64 records in a 128 x 64 RAM,
-                                  ``FAIL_COUNT``, ``FAIL_LOST``, read port
-====================== ========== ===========================================
+======================== ========== ===========================================
+Module                   Domain     Function
+======================== ========== ===========================================
+``wjr_regfile``          core       Configuration, sticky errors and events,
+                                    interrupt, read mux and window addresses
+``wjr_reg_access``       core       APB4 slave and TAP register master,
+                                    decode, access checks, window wait
+``wjr_lbist_ctrl``       core       Session state machine, safety-manager
+                                    handshake, end and clear steps, result,
+                                    status and compare results
+``wjr_start_check``      core       Configuration checks of a start, one
+                                    register stage
+``wjr_pin_check``        core       Tester pin-map check in three stages,
+                                    inside ``wjr_start_check``
+``wjr_session_timers``   core       Grant timeout and run watchdog
+``wjr_abort_cause``      core       Abort causes, reported cause, error bits
+``wjr_fail_collect``     shift      Golden results, record slots, count of
+                                    dropped records, one record per cycle into
+                                    an 8-entry dual-clock FIFO of 128-bit
+                                    words, clear acknowledge
+``wjr_fail_group_queue`` shift      Slot groups of one record kind in
+                                    arrival order, two instances
+``wjr_fail_log``         core       Log of 64 records in a 128 x 64 RAM,
+                                    ``FAIL_COUNT``, ``FAIL_LOST``, read port
+======================== ========== ===========================================
 
 The package ``wjr_lbist_regs_pkg`` holds the address map, the field
 positions, the configuration struct ``cfg_t``, the status struct, the table
@@ -425,8 +427,9 @@ Record collection
 
 ``wjr_fail_collect`` has one checkpoint slot, one golden slot and one
 compare slot per partition, and two queues of slot groups that keep the
-records of each kind in the order of the log. The Signature Unit Design,
-section Fail Collector, describes the slots and the group queues. A mismatch
+records of each kind in the order of the log. Both queues are instances of
+``wjr_fail_group_queue``. The Signature Unit Design, section Fail Collector,
+describes the slots and the group queues. A mismatch
 is kept when its slot is free, or when the slot hands its record to the
 output register in the same cycle. Otherwise it is dropped and added to a
 count of lost records, which is never silent. The count leaves through the

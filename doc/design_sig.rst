@@ -14,17 +14,18 @@ loads a snapshot for a restart. The fail collector ``wjr_fail_collect`` takes
 the checkpoint and golden mismatches into the core domain. The modules are
 listed in the table below.
 
-==================== ========= ============================================================
-Module               Domain    Function
-==================== ========= ============================================================
-``wjr_sig``          both      Unit top, snapshot RAMs, checkpoint table views and fetch
-                               port, clear and event synchronizers
-``wjr_snap_write``   shift     Snapshot sampling, slot pointer, RAM writes
-``wjr_snap_read``    core      Count and overflow, ``SNAP_DATA`` window, restart load
-``wjr_ckpt_walk``    shift     Checkpoint pointer and compare of one partition
-``wjr_fail_collect`` both      Fail record slots and the dual-clock record FIFO
-``wjr_sig_pkg``      (package) Slot count, RAM layout, global part type
-==================== ========= ============================================================
+======================== ========= ============================================================
+Module                   Domain    Function
+======================== ========= ============================================================
+``wjr_sig``              both      Unit top, snapshot RAMs, checkpoint table views and fetch
+                                   port, clear and event synchronizers
+``wjr_snap_write``       shift     Snapshot sampling, slot pointer, RAM writes
+``wjr_snap_read``        core      Count and overflow, ``SNAP_DATA`` window, restart load
+``wjr_ckpt_walk``        shift     Checkpoint pointer and compare of one partition
+``wjr_fail_collect``     both      Fail record slots and the dual-clock record FIFO
+``wjr_fail_group_queue`` shift     Slot groups of one record kind in arrival order
+``wjr_sig_pkg``          (package) Slot count, RAM layout, global part type
+======================== ========= ============================================================
 
 Snapshots
 =========
@@ -165,10 +166,10 @@ fail path. Checkpoints that keep the spacing of the Interface Specification,
 section Checkpoints, never find the slot taken. Every group holds at least one
 pending slot, so the group queue cannot overflow, which an assertion checks.
 
-Compare records have one slot per partition and a second group queue of the
-same kind, with one entry per partition. The difference of observation step
-``i`` reaches the collector one shift cycle after the sequencer shows ``i``
-and its unload index, so both pass through one register, and a compare slot
+Compare records have one slot per partition and a second group queue with
+one entry per partition. The difference of observation step ``i`` reaches
+the collector one shift cycle after the sequencer shows ``i`` and its unload
+index, so both pass through one register, and a compare slot
 takes the partition, the delayed index and step, and the 8-bit difference.
 Compare records of one shift cycle therefore leave lowest partition first,
 and those of later cycles after them. The output register takes a
@@ -177,6 +178,30 @@ otherwise, so a partition that mismatches on every step cannot delay the
 checkpoint records. The specification leaves the order of a compare record
 and a checkpoint record free. A compare mismatch of a partition whose compare
 slot is still taken is dropped and counted as lost.
+
+Both group queues are instances of ``wjr_fail_group_queue``, whose ports are
+listed in the table below. ``S`` is the slot count and ``D`` the queue depth,
+which must be a power of two. For checkpoint and golden records both are
+twice ``NUM_PARTITIONS``. For compare records ``S`` is ``NUM_PARTITIONS`` and
+``D`` is that count rounded up to a power of two.
+
+=============== === ========= ======================================================
+Port            Dir Width     Description
+=============== === ========= ======================================================
+``i_arrive``    in  S         Slots filled in this cycle, which form one group
+``i_taken``     in  1         The selected slot moves to the output register
+``o_valid``     out 1         The group at the head has a slot left
+``o_select``    out log2(S)   Lowest slot left in the group at the head
+``o_empty``     out 1         No group is held, at the head or behind it
+=============== === ========= ======================================================
+
+When no group waits, a group that arrives while the head group is empty, or
+in the cycle its last slot is taken, becomes the head group at once.
+Otherwise it waits in the queue. The assertions of the module check that no group is pushed into a
+full queue, that a slot is taken only while one is selected, that the
+selected slot is the lowest one of the head group, and that no slot arrives
+while it is still held. The collector checks that the queue holds exactly
+its pending slots.
 
 Ports
 =====

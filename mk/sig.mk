@@ -15,7 +15,7 @@ SIG_RTL := rtl/pkg/wjr_lbist_pkg.sv rtl/pkg/wjr_lbist_tables_pkg.sv rtl/pkg/wjr_
            rtl/common/wjr_sync_toggle.sv rtl/common/wjr_ram_1r1w.sv rtl/common/wjr_fifo_dc.sv \
            rtl/sig/wjr_ckpt_walk.sv \
            rtl/sig/wjr_snap_write.sv rtl/sig/wjr_snap_read.sv rtl/sig/wjr_sig.sv \
-           rtl/ctrl/wjr_fail_collect.sv
+           rtl/ctrl/wjr_fail_group_queue.sv rtl/ctrl/wjr_fail_collect.sv
 SIG_TB  := dv/unit/sig/wjr_sig_tb.sv
 COLLECT_TB := dv/unit/sig/wjr_fail_collect_tb.sv
 COLLECT_RTL := $(filter-out rtl/sig/%,$(SIG_RTL)) rtl/ctrl/wjr_fail_log.sv

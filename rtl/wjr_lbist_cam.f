@@ -51,6 +51,7 @@ rtl/ctrl/wjr_start_check.sv
 rtl/ctrl/wjr_session_timers.sv
 rtl/ctrl/wjr_abort_cause.sv
 rtl/ctrl/wjr_lbist_ctrl.sv
+rtl/ctrl/wjr_fail_group_queue.sv
 rtl/ctrl/wjr_fail_collect.sv
 rtl/ctrl/wjr_fail_log.sv
 rtl/tap/wjr_tap_pkg.sv

@@ -52,9 +52,7 @@ module wjr_fail_collect
   localparam int unsigned NUM_SLOTS = 2 * NUM_PARTITIONS;
   localparam int unsigned SLOT_WIDTH = $clog2(NUM_SLOTS);
   localparam int unsigned LEVEL_WIDTH = $clog2(RECORD_DEPTH) + 1;
-  localparam int unsigned GROUP_PTR_WIDTH = $clog2(NUM_SLOTS);
   localparam int unsigned CMP_QUEUE_DEPTH = 2 ** $clog2(NUM_PARTITIONS);
-  localparam int unsigned CMP_PTR_WIDTH = $clog2(CMP_QUEUE_DEPTH);
   localparam int unsigned DROP_WIDTH = $clog2(NUM_SLOTS + NUM_PARTITIONS + 1);
   localparam int unsigned LOST_WIDTH = 32;
   localparam logic [CMP_COUNT_WIDTH-1:0] CMP_COUNT_MAX = '1;
@@ -168,40 +166,32 @@ module wjr_fail_collect
   end
 
   // ==========================================================================
-  // Compare groups in arrival order
+  // Record groups in arrival order
   // ==========================================================================
-  // The slots filled in one cycle form a group. Groups leave in the order
-  // they arrived, and the records of a group lowest slot first, so records
-  // keep the order of their compares. Every group holds at least one
-  // pending slot, so the queue never holds more groups than there are slots.
-  logic [    NUM_SLOTS-1:0] group_r      [NUM_SLOTS];
-  logic [GROUP_PTR_WIDTH:0] group_wr_r;
-  logic [GROUP_PTR_WIDTH:0] group_rd_r;
-  logic [    NUM_SLOTS-1:0] current_r;
-  logic [    NUM_SLOTS-1:0] current_left;
-  logic                     group_empty;
-  logic                     group_push;
-  logic                     group_pop;
-  logic                     group_bypass;
+  // Records leave in the order of their compares, and checkpoint slots come
+  // ahead of golden slots in a group. Every group holds at least one pending
+  // slot, so the queue never holds more groups than there are slots.
+  logic                  select_any;
+  logic [SLOT_WIDTH-1:0] select;
+  logic                  group_empty;
+  logic                  load;
 
-  assign group_empty = (group_wr_r == group_rd_r);
+  wjr_fail_group_queue #(
+    .NUM_SLOTS(NUM_SLOTS),
+    .DEPTH    (NUM_SLOTS)
+  ) u_group_queue (
+    .i_clk   (i_clk),
+    .i_rst_n (i_rst_n),
+    .i_arrive(arrive),
+    .i_taken (load),
+    .o_valid (select_any),
+    .o_select(select),
+    .o_empty (group_empty)
+  );
 
-  // Lowest slot of the current group first
-  logic                       select_any;
-  logic      [SLOT_WIDTH-1:0] select;
   fail_rec_t                  select_rec;
   logic                       select_golden;
   logic      [SLOT_WIDTH-1:0] select_part;
-
-  always_comb begin
-    select_any = |current_r;
-    select     = '0;
-    for (int s = NUM_SLOTS - 1; s >= 0; s--) begin
-      if (current_r[s]) begin
-        select = SLOT_WIDTH'(s);
-      end
-    end
-  end
 
   assign select_golden = select >= SLOT_WIDTH'(NUM_PARTITIONS);
   assign select_part   = select_golden ? select - SLOT_WIDTH'(NUM_PARTITIONS) : select;
@@ -228,30 +218,24 @@ module wjr_fail_collect
   // The same scheme as above, for the compare slots alone. Checkpoint and
   // golden records go ahead of compare records, so a partition failing on
   // every step cannot hold back the checkpoint records.
-  logic      [NUM_PARTITIONS-1:0] cmp_group_r      [CMP_QUEUE_DEPTH];
-  logic      [   CMP_PTR_WIDTH:0] cmp_group_wr_r;
-  logic      [   CMP_PTR_WIDTH:0] cmp_group_rd_r;
-  logic      [NUM_PARTITIONS-1:0] cmp_current_r;
-  logic      [NUM_PARTITIONS-1:0] cmp_current_left;
-  logic                           cmp_group_empty;
-  logic                           cmp_group_push;
-  logic                           cmp_group_pop;
-  logic                           cmp_group_bypass;
-  logic                           cmp_select_any;
-  logic      [    PART_WIDTH-1:0] cmp_select;
-  fail_rec_t                      cmp_select_rec;
+  logic                       cmp_select_any;
+  logic      [PART_WIDTH-1:0] cmp_select;
+  logic                       cmp_group_empty;
+  logic                       cmp_load;
+  fail_rec_t                  cmp_select_rec;
 
-  assign cmp_group_empty = (cmp_group_wr_r == cmp_group_rd_r);
-
-  always_comb begin
-    cmp_select_any = |cmp_current_r;
-    cmp_select     = '0;
-    for (int p = NUM_PARTITIONS - 1; p >= 0; p--) begin
-      if (cmp_current_r[p]) begin
-        cmp_select = PART_WIDTH'(p);
-      end
-    end
-  end
+  wjr_fail_group_queue #(
+    .NUM_SLOTS(NUM_PARTITIONS),
+    .DEPTH    (CMP_QUEUE_DEPTH)
+  ) u_cmp_group_queue (
+    .i_clk   (i_clk),
+    .i_rst_n (i_rst_n),
+    .i_arrive(cmp_arrive),
+    .i_taken (cmp_load),
+    .o_valid (cmp_select_any),
+    .o_select(cmp_select),
+    .o_empty (cmp_group_empty)
+  );
 
   always_comb begin
     cmp_select_rec           = '0;
@@ -287,82 +271,31 @@ module wjr_fail_collect
   logic      out_free;
   logic      wr_ready;
   logic      wr_empty;
-  logic      load;
 
-  logic      cmp_load;
+  assign out_free  = ~out_valid_r | wr_ready;
+  assign load      = select_any & out_free;
+  assign cmp_load  = ~select_any & cmp_select_any & out_free;
+  assign lost_load = ~select_any & ~cmp_select_any & (lost_r != '0) & out_free;
+  assign freed     = NUM_SLOTS'(load) << select;
+  assign cmp_freed = NUM_PARTITIONS'(cmp_load) << cmp_select;
 
-  assign out_free         = ~out_valid_r | wr_ready;
-  assign load             = select_any & out_free;
-  assign cmp_load         = ~select_any & cmp_select_any & out_free;
-  assign lost_load        = ~select_any & ~cmp_select_any & (lost_r != '0) & out_free;
-  assign freed            = NUM_SLOTS'(load) << select;
-  assign cmp_freed        = NUM_PARTITIONS'(cmp_load) << cmp_select;
-
-  assign lost_sum         = {1'b0, (lost_load ? '0 : lost_r)} + (LOST_WIDTH + 1)'(drop_count);
-
-  // The current group refills in the cycle its last record leaves
-  assign current_left     = current_r & ~freed;
-  assign group_pop        = (current_left == '0) && !group_empty;
-  assign group_bypass     = (current_left == '0) && group_empty && (arrive != '0);
-  assign group_push       = (arrive != '0) && !group_bypass;
-
-  assign cmp_current_left = cmp_current_r & ~cmp_freed;
-  assign cmp_group_pop    = (cmp_current_left == '0) && !cmp_group_empty;
-  assign cmp_group_bypass = (cmp_current_left == '0) && cmp_group_empty && (cmp_arrive != '0);
-  assign cmp_group_push   = (cmp_arrive != '0) && !cmp_group_bypass;
+  assign lost_sum  = {1'b0, (lost_load ? '0 : lost_r)} + (LOST_WIDTH + 1)'(drop_count);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      pending_r      <= '0;
-      current_r      <= '0;
-      group_wr_r     <= '0;
-      group_rd_r     <= '0;
-      out_valid_r    <= 1'b0;
-      lost_r         <= '0;
-      cmp_pending_r  <= '0;
-      cmp_current_r  <= '0;
-      cmp_group_wr_r <= '0;
-      cmp_group_rd_r <= '0;
+      pending_r     <= '0;
+      out_valid_r   <= 1'b0;
+      lost_r        <= '0;
+      cmp_pending_r <= '0;
     end else begin
       pending_r     <= (pending_r & ~freed) | arrive;
       cmp_pending_r <= (cmp_pending_r & ~cmp_freed) | cmp_arrive;
-      if (cmp_group_pop) begin
-        cmp_current_r  <= cmp_group_r[cmp_group_rd_r[CMP_PTR_WIDTH-1:0]];
-        cmp_group_rd_r <= cmp_group_rd_r + 1'b1;
-      end else if (cmp_group_bypass) begin
-        cmp_current_r <= cmp_arrive;
-      end else begin
-        cmp_current_r <= cmp_current_left;
-      end
-      if (cmp_group_push) begin
-        cmp_group_wr_r <= cmp_group_wr_r + 1'b1;
-      end
-      if (group_pop) begin
-        current_r  <= group_r[group_rd_r[GROUP_PTR_WIDTH-1:0]];
-        group_rd_r <= group_rd_r + 1'b1;
-      end else if (group_bypass) begin
-        current_r <= arrive;
-      end else begin
-        current_r <= current_left;
-      end
-      if (group_push) begin
-        group_wr_r <= group_wr_r + 1'b1;
-      end
       if (load || cmp_load || lost_load) begin
         out_valid_r <= 1'b1;
       end else if (wr_ready) begin
         out_valid_r <= 1'b0;
       end
       lost_r <= lost_sum[LOST_WIDTH] ? LOST_MAX : lost_sum[LOST_WIDTH-1:0];
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (group_push) begin
-      group_r[group_wr_r[GROUP_PTR_WIDTH-1:0]] <= arrive;
-    end
-    if (cmp_group_push) begin
-      cmp_group_r[cmp_group_wr_r[CMP_PTR_WIDTH-1:0]] <= cmp_arrive;
     end
   end
 
@@ -574,21 +507,14 @@ module wjr_fail_collect
   a_one_load :
   assert property (@(posedge i_clk) disable iff (check_off) $onehot0({load, cmp_load, lost_load}));
 
-  // The group queue never overflows
-  a_group_room :
+  // The group queues hold exactly the pending slots
+  a_group_pending :
   assert property (@(posedge i_clk) disable iff (check_off)
-    group_push |-> (group_wr_r - group_rd_r) < (GROUP_PTR_WIDTH + 1)'(NUM_SLOTS));
+    (!select_any || pending_r[select]) && (group_empty == (pending_r == '0)));
 
-  a_cmp_group_room :
+  a_cmp_group_pending :
   assert property (@(posedge i_clk) disable iff (check_off)
-    cmp_group_push |-> (cmp_group_wr_r - cmp_group_rd_r) < (CMP_PTR_WIDTH + 1)'(CMP_QUEUE_DEPTH));
-
-  // Every record of the current group is still pending
-  a_current_pending :
-  assert property (@(posedge i_clk) disable iff (check_off) (current_r & ~pending_r) == '0);
-
-  a_cmp_current_pending :
-  assert property (@(posedge i_clk) disable iff (check_off) (cmp_current_r & ~cmp_pending_r) == '0);
+    (!cmp_select_any || cmp_pending_r[cmp_select]) && (cmp_group_empty == (cmp_pending_r == '0)));
 
   // Compare records carry the difference in the low bits only
   a_cmp_record_diff :

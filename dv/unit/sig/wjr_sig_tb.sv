@@ -253,6 +253,7 @@ module wjr_sig_tb;
   int       mismatch_cycles_multi;
   int       queued_groups;
   int       max_queue;
+  int       queue_level;
   int       behind_skips;
   int       skip_samples;
   int       restart_waits         [    $];
@@ -343,11 +344,13 @@ module wjr_sig_tb;
         mismatch_cycles_multi++;
       end
       // A group that waits behind another in the fail collector
-      if (u_fail_collect.group_push) begin
+      if (u_fail_collect.u_group_queue.group_push) begin
         queued_groups++;
       end
-      if (int'(32'(u_fail_collect.group_wr_r) - 32'(u_fail_collect.group_rd_r)) > max_queue) begin
-        max_queue = int'(32'(u_fail_collect.group_wr_r) - 32'(u_fail_collect.group_rd_r));
+      queue_level = int'(32'(u_fail_collect.u_group_queue.group_wr_r)
+                        - 32'(u_fail_collect.u_group_queue.group_rd_r));
+      if (queue_level > max_queue) begin
+        max_queue = queue_level;
       end
       for (int p = 0; p < P; p++) begin
         if (ckpt_valid[p]) begin
