@@ -3311,7 +3311,7 @@ Step         Checks
 ``lint``     Verilator ``-Wall`` and slang on each shipped build, and Verilator
              ``-Wall`` on the top-level testbenches with their tests, models
              and cover modules and on the unit testbenches but those of the
-             register file, stream port and fail collector
+             register file and stream port
 ``test``     Unit and top-level tests, every seed, known issues apart
 ``elab``     Yosys elaboration of each shipped build
 ``coverage`` Line, branch and functional coverage over the top-level tests

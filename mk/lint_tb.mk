@@ -23,11 +23,11 @@ lint-tb-$(1):
 	fi
 endef
 
-# Testbenches that make lint checks, longest first. The control, stream
-# port and fail-collector testbenches have targets but are not checked yet,
-# because their findings are not worked off.
+# Testbenches that make lint checks, longest first. The control and stream
+# port testbenches have targets but are not checked yet, because their
+# findings are not worked off.
 LINT_TB_TARGETS := lint-tb-cc lint-tb-cam lint-tb-clk lint-tb-decomp lint-tb-misr \
-                   lint-tb-slice lint-tb-seq lint-tb-sig lint-tb-tap lint-tb-model \
+                   lint-tb-slice lint-tb-seq lint-tb-sig lint-tb-collect lint-tb-tap lint-tb-model \
                    lint-tb-pin lint-tb-fixture lint-tb-selftest lint-tb-clk_prims \
                    lint-tb-fifo_dc
 
