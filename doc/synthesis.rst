@@ -453,7 +453,7 @@ Unit       Top                      Cells     Macros  Port bits    Utilization
 regfile    ``wjr_regfile``          26,419    0       4,767        26%
 sig        ``wjr_sig``              24,604    2       2,819        40%
 stream     ``wjr_stream_port``      12,247    4       373          40%
-collect    ``wjr_fail_collect``     6,949     0       539          40%
+collect    ``wjr_fail_collect``     8,204     0       539          40%
 seq        ``wjr_seq``              5,497     0       1,249        40%
 slice      ``wjr_partition_slice``  3,989     0       821          40%
 ctrl       ``wjr_lbist_ctrl``       1,913     0       4,288        2%
@@ -601,13 +601,19 @@ figures had not finished its layout when the table was last updated.
 The layout of sig did not finish, and its parts are laid out instead (see
 `Signature Unit`_).
 
+The collect figures are from the files in which both group queues of the
+fail collector are instances of ``wjr_fail_group_queue``. The synthesis step
+of ``make pnr-collect`` maps them to 8,204 cells, 210 more than the same
+step gives for the files before that change (7,994), with 0.4% more cell
+area.
+
 ========== ======== ====== ========== ======= ========= ===== =================
 Unit       Cells    Macros Area (um2) Nets    Unrouted  DRC   Result
 ========== ======== ====== ========== ======= ========= ===== =================
 regfile    26,419   0      3,794.9    26,348  0         0     pass
 sig        24,604   2      -          -       -         -     not routed
 stream     15,735   4      3,389.1    15,754  0         0     pass
-collect    8,013    0      1,315.2    8,758   0         0     pass
+collect    8,223    0      1,315.5    8,948   0         0     pass
 seq        5,683    0      802.1      7,605   0         0     pass
 slice      4,135    0      595.3      4,923   0         0     pass
 ctrl       2,575    0      505.2      3,668   0         0     pass
@@ -643,8 +649,8 @@ Clock           Setup WC   Hold WC    Setup BC   Hold BC
 =============== ========== ========== ========== ==========
 Clock           Setup WC   Hold WC    Setup BC   Hold BC
 =============== ========== ========== ========== ==========
-``clk_shift``   +712.3     +33.1      +1,242.3   +23.6
-``core_clk``    +1,072.5   +85.2      +1,176.2   +33.5
+``clk_shift``   +725.2     +18.8      +1,235.2   +21.2
+``core_clk``    +1,052.2   +89.1      +1,201.2   +31.7
 =============== ========== ========== ========== ==========
 
 ``seq`` (``wjr_seq``), measured by ``make pnr-seq``:

@@ -207,7 +207,7 @@ Each figure was measured by the make target beside it.
 | Mutants | every row killed or proved equivalent, at most two waived | 56 rows: 51 killed, 5 proved equivalent by eqy (M17, M33, M38, M50, M57), none waived, no survivor (12 rows drawn on the compare lines) | `make mutants` |
 | Layout of the reduced build, unit `wjr_regfile` with `CMP_STATUS` (26,419 cells, no macro, 3,794.9 um2, 26% utilization for its pins) | every net routed, no router DRC, no negative setup or hold slack at WC and BC | pass: 0 unrouted, 0 DRC; core setup +283.9 / +822.2 ps, hold +53.2 / +33.3 ps (WC / BC) | `make pnr-regfile` |
 | Layout, unit `wjr_stream_port` with compare packets (15,735 cells, 4 macros, 3,389.1 um2) | as above, and every driven net annotated | pass: 0 unrouted, 0 DRC; shift setup +747.9 / +1222.1 ps, hold +60.5 / +26.1 ps; core setup +735.3 / +1079.4 ps, hold +58.8 / +14.0 ps | `make pnr-stream` |
-| Layout, unit `wjr_fail_collect` with compare records (8,013 cells, 1,315.2 um2) | as above | pass: 0 unrouted, 0 DRC; shift setup +712.3 / +1242.3 ps, hold +33.1 / +23.6 ps; core setup +1072.5 / +1176.2 ps, hold +85.2 / +33.5 ps | `make pnr-collect` |
+| Layout, unit `wjr_fail_collect` with compare records and its two group queues (8,223 cells, 1,315.5 um2) | as above | pass: 0 unrouted, 0 DRC; shift setup +725.2 / +1235.2 ps, hold +18.8 / +21.2 ps; core setup +1052.2 / +1201.2 ps, hold +89.1 / +31.7 ps | `make pnr-collect` |
 | Layout, unit `wjr_seq` with the expected stages (5,683 cells, 802.1 um2) | as above | pass: 0 unrouted, 0 DRC; shift setup +450.4 / +777.3 ps, hold +27.4 / +24.3 ps; core setup +1413.4 / +1542.7 ps, hold +90.1 / +37.1 ps | `make pnr-seq` |
 | Layout, unit `wjr_partition_slice` with weighted fill and compare (4,135 cells, 595.3 um2) | as above | pass: 0 unrouted, 0 DRC; shift setup +1853.5 / +2204.5 ps, hold +41.6 / +32.7 ps | `make pnr-slice` |
 | Layout, unit `wjr_lbist_ctrl` with the compare result (2,575 cells, 505.2 um2) | as above | pass: 0 unrouted, 0 DRC; core setup +534.8 / +927.4 ps, hold +54.2 / +26.4 ps | `make pnr-ctrl` |
