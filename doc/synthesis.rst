@@ -124,7 +124,15 @@ partition), the unpackers (paired pops), the sequencer's expected stages,
 the slices' compare registers and the ``CMP_STATUS`` read path of the
 register file and session control. The camera build gains only the start
 check and the tied-off ports. Every clock keeps positive setup slack before
-placement (the README gives the figures).
+placement.
+
+The latest run of ``make synth`` is on the present files, in which the fail
+collector's two group queues are instances of ``wjr_fail_group_queue``. The
+flat ASAP7 netlists have 253,675 cells (``wjr_lbist_cc``) and 198,839 cells
+(``wjr_lbist_cam``) with the same macros, and every clock keeps positive
+setup slack before placement (the README gives the figures). The
+hierarchical run counts 9,029 (cc), 9,012 (cam) and 4,202 (p2c128) generic
+cells in the fail collector.
 
 The parts of the larger units are measured as below, in generic cells, with
 flops in parentheses.
