@@ -50,6 +50,7 @@ FILE_TESTS = {
     "rtl/slice/wjr_weight_fill.sv": "test-slice",
     "rtl/slice/wjr_partition_slice.sv": "test-slice",
     "rtl/ctrl/wjr_fail_collect.sv": "test-sig",
+    "rtl/ctrl/wjr_fail_group_queue.sv": "test-sig",
 }
 
 # Fixed operator list, tried in this order on each drawn line
