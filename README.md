@@ -116,7 +116,7 @@ make lint test elab coverage formal mutants
 
 | Target | What it runs |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on each build (`wjr_lbist_cc`, `wjr_lbist_cam`), the fixture core and the primitives, and Verilator `-Wall` on both top-level testbenches with their tests, models and cover modules, the model self-tests and every unit testbench except that of the fail collector (waivers with reasons in `dv/lint_waivers.vlt`) |
+| `make lint` | Verilator `-Wall` and slang on each build (`wjr_lbist_cc`, `wjr_lbist_cam`), the fixture core and the primitives, and Verilator `-Wall` on both top-level testbenches with their tests, models and cover modules, the model self-tests and every unit testbench (waivers with reasons in `dv/lint_waivers.vlt`) |
 | `make test` | Unit and top-level tests of both builds, polynomial and model checks, encoding rates, the fixture core behind partition 0, each test and seed as its own job |
 | `make elab` | Yosys elaboration with latch, loop and driver checks |
 | `make formal` | SymbiYosys proofs of FIFO ordering, of the abort bound, of gate exclusion and whole pulses of one OCC through core resets and of the order of the expected bits of a compare session (all unbounded), and the abort-bound assertions in a random-clock Verilator run |
@@ -188,10 +188,10 @@ Each figure was measured by the make target beside it.
 | Compare abort in shift and capture, core reset with an access in the first cycle after, compare and stream sessions in turn, stall on the last expected bits, log overflow, registers | as specified | pass on seeds 1 and 2 | `make test-top-compare-errors` |
 | `CTRL.COMPARE` and `CMP_STATUS`, camera build | bit reserved, `CMP_STATUS` refused with `PSLVERR` over APB and the TAP | pass on seeds 1 and 2 | `make test-cam-compare-regs` |
 | Expected bits of a compare session, unpacker and per-partition sequencer with a step model | the n-th expected group written is the one compared at the n-th compare, none skipped or repeated | proved, unbounded (k-induction, depth 4), and fails on copies with a dropped or doubled pop | `make formal-compare` |
-| Cells and `fakeregfile_128x64` macros, `wjr_lbist_cc` | reported (the design review budgets 25 macros) | 253,447 cells, 25 macros (233,616 before the compare, 193,580 before weighted fill) | `make synth` |
-| Cells and macros, `wjr_lbist_cam` | reported (9 macros budgeted) | 200,034 cells, 9 macros (198,423 before the compare) | `make synth` |
-| Worst setup slack before placement, ASAP7 slow corner, `wjr_lbist_cc` | no negative slack | core +378.6 ps, shift +759.6 ps, functional +733.4 ps, no failing endpoint | `make synth` |
-| Worst setup slack before placement, ASAP7 slow corner, `wjr_lbist_cam` | no negative slack | core +412.9 ps, shift from the divider +944.0 ps, shift from the tester clock +7455.3 ps, tester +7896.9 ps, TCK +9674.0 ps, functional +736.5 ps, no failing endpoint | `make synth` |
+| Cells and `fakeregfile_128x64` macros, `wjr_lbist_cc` | reported (the design review budgets 25 macros) | 253,675 cells, 25 macros (233,616 before the compare, 193,580 before weighted fill) | `make synth` |
+| Cells and macros, `wjr_lbist_cam` | reported (9 macros budgeted) | 198,839 cells, 9 macros (198,423 before the compare) | `make synth` |
+| Worst setup slack before placement, ASAP7 slow corner, `wjr_lbist_cc` | no negative slack | core +419.4 ps, shift +785.2 ps, functional +742.1 ps, no failing endpoint | `make synth` |
+| Worst setup slack before placement, ASAP7 slow corner, `wjr_lbist_cam` | no negative slack | core +434.1 ps, shift from the divider +823.1 ps, shift from the tester clock +7475.1 ps, tester +7896.9 ps, TCK +9674.0 ps, functional +739.4 ps, no failing endpoint | `make synth` |
 | Line and branch coverage of the shipped RTL over every top-level test | at least 90% | 98.6% of lines, 98.0% of branches | `make coverage` |
 | Cover points of the corner cases and the checkpoint walk | every point hit | 5 of 5 | `make coverage` |
 | Covergroup bins | every bin hit or excluded with a reason | 234 of 247 hit (the 40 compare bins among them), 13 excluded with a reason, none left | `make coverage` |
@@ -207,7 +207,7 @@ Each figure was measured by the make target beside it.
 | Mutants | every row killed or proved equivalent, at most two waived | 56 rows: 51 killed, 5 proved equivalent by eqy (M17, M33, M38, M50, M57), none waived, no survivor (12 rows drawn on the compare lines) | `make mutants` |
 | Layout of the reduced build, unit `wjr_regfile` with `CMP_STATUS` (26,419 cells, no macro, 3,794.9 um2, 26% utilization for its pins) | every net routed, no router DRC, no negative setup or hold slack at WC and BC | pass: 0 unrouted, 0 DRC; core setup +283.9 / +822.2 ps, hold +53.2 / +33.3 ps (WC / BC) | `make pnr-regfile` |
 | Layout, unit `wjr_stream_port` with compare packets (15,735 cells, 4 macros, 3,389.1 um2) | as above, and every driven net annotated | pass: 0 unrouted, 0 DRC; shift setup +747.9 / +1222.1 ps, hold +60.5 / +26.1 ps; core setup +735.3 / +1079.4 ps, hold +58.8 / +14.0 ps | `make pnr-stream` |
-| Layout, unit `wjr_fail_collect` with compare records (8,013 cells, 1,315.2 um2) | as above | pass: 0 unrouted, 0 DRC; shift setup +712.3 / +1242.3 ps, hold +33.1 / +23.6 ps; core setup +1072.5 / +1176.2 ps, hold +85.2 / +33.5 ps | `make pnr-collect` |
+| Layout, unit `wjr_fail_collect` with compare records and its two group queues (8,223 cells, 1,315.5 um2) | as above | pass: 0 unrouted, 0 DRC; shift setup +725.2 / +1235.2 ps, hold +18.8 / +21.2 ps; core setup +1052.2 / +1201.2 ps, hold +89.1 / +31.7 ps | `make pnr-collect` |
 | Layout, unit `wjr_seq` with the expected stages (5,683 cells, 802.1 um2) | as above | pass: 0 unrouted, 0 DRC; shift setup +450.4 / +777.3 ps, hold +27.4 / +24.3 ps; core setup +1413.4 / +1542.7 ps, hold +90.1 / +37.1 ps | `make pnr-seq` |
 | Layout, unit `wjr_partition_slice` with weighted fill and compare (4,135 cells, 595.3 um2) | as above | pass: 0 unrouted, 0 DRC; shift setup +1853.5 / +2204.5 ps, hold +41.6 / +32.7 ps | `make pnr-slice` |
 | Layout, unit `wjr_lbist_ctrl` with the compare result (2,575 cells, 505.2 um2) | as above | pass: 0 unrouted, 0 DRC; core setup +534.8 / +927.4 ps, hold +54.2 / +26.4 ps | `make pnr-ctrl` |
@@ -239,9 +239,9 @@ fails and every known weakness. No feature of the release is missing.
 - Both clock controller layouts build their clock trees without insertion delay (`-no_insertion_delay`), and `clkcam` repairs hold after clock tree synthesis with a buffer cap of 50% of its cells instead of the flow's 20%, because its partition gate enables need about 350 ps of hold buffers each. With the flow's cap that repair stopped at 70 ps of hold left.
 - `make synth` times the full netlists before placement with ideal clocks and no wire parasitics. Its port delays (20% of the period as maximum, 5% as minimum) are assumed, since no document states them; `make pnr` uses a hold budget of 25 ps instead, stated in the Synthesis document.
 - The two bits of each OCC take count must reach its synchronizer within one 480 MHz period of each other. OpenSTA has no skew check and the asynchronous clock groups cut these paths, so neither `make synth` nor `make pnr` checks the rule; both SDC files state it.
-- `wjr_lbist_cc` synthesizes to 253,447 ASAP7 cells (`make synth`) against the architecture's estimate of about 50,000. The largest parts are the stream port, the signature unit (snapshot RAMs built from flops), the partition slices and the register file. Each unit over twice its estimate has its reason in the Synthesis document, and the fixes listed there are not made.
+- `wjr_lbist_cc` synthesizes to 253,675 ASAP7 cells (`make synth`) against the architecture's estimate of about 50,000. The largest parts are the stream port, the signature unit (snapshot RAMs built from flops), the partition slices and the register file. Each unit over twice its estimate has its reason in the Synthesis document, and the fixes listed there are not made.
 - `make gls-top` runs the netlist's flops and clock gate on the project's own models (`dv/gls/cells`), because Verilator runs the platform's UDP tables in blocking order, so a flop wired straight to another flop's output can take that flop's new value on the same edge. With the platform's models the netlist ran each LBIST pattern 4 core cycles shorter than the RTL (211 against 213 shift cycles). No target compares the project's models with the platform's tables, and which flops took the early value was not traced cell by cell.
-- `make lint` does not lint the unit testbench of the fail collector, whose Verilator `-Wall` findings are not worked off yet, nor the Icarus, gate-level, fault-coverage and formal testbenches, and it runs no slang on any testbench. The testbench lint relies on waivers for class members, reads through instance paths and `ref` arguments, which Verilator does not see, so an undriven net of that kind still passes. The central-compute testbench does not check `o_irq`; only `cam_regs` covers the shared interrupt logic.
+- `make lint` does not lint the Icarus, gate-level, fault-coverage and formal testbenches, and it runs no slang on any testbench. The testbench lint relies on waivers for class members, reads through instance paths and `ref` arguments, which Verilator does not see, so an undriven net of that kind still passes. The central-compute testbench does not check `o_irq`; only `cam_regs` covers the shared interrupt logic.
 - `make gls-top` is a two-state run without the design assertions, which the netlist does not contain; unknown values are checked by `make gls-reset` only. On the present files `make gls-top-rtl gls-top` took 475 s on a shared host after the 160 s synthesis.
 - In `make gls-reset` with the core reset pin low from time zero, `o_part_clk` is unknown for about 7 core cycles after the pin release, while the internal reset still holds, because in a four-state simulation the divider phase becomes known only at its restart after the release. The check therefore counts outputs other than those the reset holds low only from 17 core cycles after the release. Silicon is not affected.
 - `make test-clk` does not show that the heartbeat count of seven is needed: a copy with a count of 3 passes and only a count of 2 fails. A two-state simulation has no metastable sample or path delay, so the count rests on its derivation in the Clock Controller Design and on the gate-exclusion proof.
