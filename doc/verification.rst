@@ -138,7 +138,51 @@ Stream rules                An offered egress beat stays unchanged until taken.
 Safety-manager handshake    The request rises only with the grant low, done and
                             pass fall together with the request, and pass does
                             not change while done is held.
+Interrupt                   ``o_irq`` agrees with the values read from
+                            ``ERROR``, ``EVENT`` and ``IRQ_ENABLE`` (see
+                            `Interrupt monitor`_). This check is made by every
+                            test of the central-compute testbench.
 =========================== ====================================================
+
+Interrupt monitor
+-----------------
+
+``wjr_tb_irq_mon`` checks ``o_irq`` against the register reads seen on the
+APB port. It keeps a copy of the latest read of ``ERROR``, ``EVENT`` and
+``IRQ_ENABLE``, each with the setup cycle whose value the read returned and
+with ``o_irq`` in that cycle. Between two writes to these three registers,
+and outside a core reset, an ``ERROR`` or ``EVENT`` bit can only be set and
+``IRQ_ENABLE`` does not change. A bit seen set therefore stays set, and a bit
+seen clear was clear in every earlier cycle back to the write. Every write to
+one of the three registers and every core reset drops all three copies. A
+read with wait states, or one whose setup cycle directly follows the access
+cycle of such a write, gives no copy.
+
+A bit is pending when it is set in the copy of ``ERROR`` (bits 15:0) or
+``EVENT`` (bits 1:0) and its enable is set in the copy of ``IRQ_ENABLE``
+(bits 15:0 and 17:16). Once all three copies are held, every completed read
+of one of the registers is checked by the rules in the table below.
+
+=================== ==========================================================
+Copies              Rule
+=================== ==========================================================
+A pending bit       ``o_irq`` is high in the access cycle of the read and in
+                    every later cycle until the next write to one of the
+                    three registers or core reset.
+No pending bit      ``o_irq`` was low in the setup cycle of the oldest copy.
+=================== ==========================================================
+
+The Interface Specification gives no latency from a register bit to
+``o_irq``. Both rules hold whether ``o_irq`` follows the bits in the same core
+cycle or one cycle later, and a latency of two cycles or more can fail them.
+
+The rules need reads, so ``finish_test`` reads the three registers
+back-to-back with the enables of the test, writes ``IRQ_ENABLE`` with every
+enable set (0x3FFFF), reads the three again and restores ``IRQ_ENABLE``. A
+test in which the monitor made no check fails. The reads are left out, with
+a note in the log, when the APB has hung or the core reset is asserted at
+the end of the test. The log line of the monitor gives the number of reads
+checked with and without a pending bit and the cycles held high.
 
 Running
 =======
@@ -159,8 +203,9 @@ the central-compute testbench run on one simulation binary under
 Target                    Run
 ========================= ======================================================
 ``test-top-selftest``     Standalone check of the source, sink, APB master,
-                          safety manager, partition model and clock monitor
-                          (one run)
+                          safety manager, partition model, clock monitor and
+                          interrupt monitor, which must report an interrupt
+                          tied low and one that ignores its enables (one run)
 ``test-top-stream``       ``stream_single``, seeds 1 to 4
 ========================= ======================================================
 
@@ -293,6 +338,37 @@ merged word holds a code of 5 to 7. The steps are listed below.
    001), a read there returns zero, and a ``WEIGHT_ENABLE`` write there is
    stored. The transfer must complete at least 12 core cycles after the
    release.
+
+irq_regs
+--------
+
+The interrupt test runs on the central-compute testbench (``make
+test-top-irq-regs``, seeds 1 and 2). After every step it reads ``ERROR``,
+``EVENT`` and ``IRQ_ENABLE`` back-to-back, compares them with the contents
+that the steps give, and requires ``o_irq`` to hold for 16 core cycles the
+level that these contents give, from the third cycle after the last read.
+Refused starts raise the error bits (``START_REFUSED`` in functional mode,
+``CONFIG`` in stream mode with no active partition). A short LBIST run of one
+partition raises the event bits, with the model's signature as golden
+(``DONE``) or with a golden signature that differs in bit 0 (``DONE`` and
+``FAIL``). The steps are listed below.
+
+1. Every register reads zero and ``o_irq`` is low after reset.
+2. With only the ``START_REFUSED`` enable set, ``o_irq`` is low until the bit
+   is raised, high while it is set and low after it is cleared.
+3. With every enable clear, and then with every enable but its own set, the
+   raised bit leaves ``o_irq`` low. Its enable written while the bit is set
+   raises ``o_irq``, and clearing the enable lowers it.
+4. With ``START_REFUSED`` and ``CONFIG`` set and only ``CONFIG`` enabled,
+   ``o_irq`` falls when ``CONFIG`` is cleared.
+5. ``DONE`` is raised with its enable set and cleared. ``FAIL`` is raised
+   with its enable set and cleared while ``DONE`` stays set, then ``DONE`` is
+   enabled and cleared.
+6. ``DONE`` and ``FAIL`` raised with only the ``ERROR`` enables set leave
+   ``o_irq`` low.
+
+The interrupt monitor must have checked at least one read with a pending bit
+and one without.
 
 Measured results
 ================

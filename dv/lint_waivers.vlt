@@ -116,10 +116,6 @@ lint_off -rule PINCONNECTEMPTY -file "*dv/tb/wjr_lbist_cc_tb.sv" -match "*'o_re*
 lint_off -rule UNUSEDSIGNAL -file "*dv/tb/wjr_lbist_cc_tb.sv" -match "*'tester_clk'*"
 lint_off -rule UNUSEDSIGNAL -file "*dv/tb/wjr_lbist_cc_tb.sv" -match "*'tck'*"
 
-// No central-compute test checks o_irq. The interrupt logic sits in the
-// shared core and is checked by the cam_regs test of the camera testbench.
-lint_off -rule UNUSEDSIGNAL -file "*dv/tb/wjr_lbist_cc_tb.sv" -match "*'irq'*"
-
 // The weight register constants are shared by both testbenches, and the
 // camera tests use a subset.
 lint_off -rule UNUSEDPARAM -file "*dv/tests/wjr_test_weight_regs_lib.svh"

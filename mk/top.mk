@@ -26,7 +26,8 @@ TOP_TB_MODELS := dv/tb/wjr_tb_pkg.sv \
                  dv/tb/wjr_tb_apb_master.sv \
                  dv/tb/wjr_tb_partition.sv \
                  dv/tb/wjr_tb_clk_mon.sv \
-                 dv/tb/wjr_tb_x_mon.sv
+                 dv/tb/wjr_tb_x_mon.sv \
+                 dv/tb/wjr_tb_irq_mon.sv
 
 TOP_MODEL   := dv/model/wjr_ref_pkg.sv dv/tb/wjr_tb_predict_pkg.sv
 TOP_TESTS   := $(filter-out dv/tests/wjr_test_cam_% dv/tests/wjr_tests_cam.svh,$(wildcard dv/tests/*.svh))
@@ -133,6 +134,9 @@ test-top-stream-all: $(TOP_STREAM_TARGETS)
 TOP_REG_SEEDS ?= 1 2
 
 $(eval $(call top_test,test-top-weight-regs,weight_regs,$(TOP_REG_SEEDS)))
+
+# Error and event bits raised and cleared with their enables set and clear
+$(eval $(call top_test,test-top-irq-regs,irq_regs,$(TOP_REG_SEEDS)))
 
 # ============================================================================
 # Compare errors, resets, sequences and registers

@@ -175,6 +175,18 @@ module wjr_lbist_cc_tb;
     .i_test_mode(test_mode)
   );
 
+  wjr_tb_irq_mon u_irqmon (
+    .i_clk    (core_clk),
+    .i_rst_n  (core_rst_n),
+    .i_psel   (apb_psel),
+    .i_penable(apb_penable),
+    .i_pwrite (apb_pwrite),
+    .i_paddr  (apb_paddr),
+    .i_prdata (apb_prdata),
+    .i_pready (apb_pready),
+    .i_irq    (irq)
+  );
+
   // ==========================================================================
   // Partitions and their window records
   // ==========================================================================
@@ -524,21 +536,49 @@ module wjr_lbist_cc_tb;
   endfunction
 
   function automatic int unsigned monitor_errors();
-    return u_mon.errors + u_apb.errors + u_sm.errors + u_sink.protocol_errors + u_xmon.errors;
+    return u_mon.errors + u_apb.errors + u_sm.errors + u_sink.protocol_errors + u_xmon.errors +
+        u_irqmon.errors;
   endfunction
+
+  // Interrupt registers read back-to-back, with the enables of the test and
+  // then with every enable set, so the interrupt monitor checks every test
+  bit irq_probing = 1'b0;
+
+  task automatic irq_probe();
+    logic [31:0] enable;
+    logic [31:0] data;
+    if (irq_probing || u_apb.hung || !core_rst_n) begin
+      $display("INFO %s: no interrupt probe (%s)", test_name,
+               irq_probing ? "probe failed" : (u_apb.hung ? "APB hung" : "core reset asserted"));
+      return;
+    end
+    irq_probing = 1'b1;
+    read_reg(REG_ERROR, data);
+    read_reg(REG_EVENT, data);
+    read_reg(REG_IRQ_ENABLE, enable);
+    write_reg(REG_IRQ_ENABLE, 32'h0003_FFFF);
+    read_reg(REG_ERROR, data);
+    read_reg(REG_EVENT, data);
+    read_reg(REG_IRQ_ENABLE, data);
+    write_reg(REG_IRQ_ENABLE, enable);
+    check(u_irqmon.high_checks + u_irqmon.low_checks != 0, "interrupt monitor made no check");
+  endtask
 
   task automatic finish_test(string measured);
     string verdict;
     repeat (20) @(posedge core_clk);
+    irq_probe();
     check(monitor_errors() == 0, $sformatf(
-          "models reported errors: clock %0d, APB %0d, SM %0d, AXIS %0d, X %0d",
+          "models reported errors: clock %0d, APB %0d, SM %0d, AXIS %0d, X %0d, IRQ %0d",
           u_mon.errors,
           u_apb.errors,
           u_sm.errors,
           u_sink.protocol_errors,
-          u_xmon.errors
+          u_xmon.errors,
+          u_irqmon.errors
           ));
     $display("INFO %s: X monitor: %s", test_name, u_xmon.summary());
+    $display("INFO %s: interrupt monitor: %s", test_name, u_irqmon.summary());
     $display("INFO %s: clock monitor: %0d windows checked against the capture program", test_name,
              u_mon.windows_checked);
     verdict = (failures == 0) ? "PASS" : "FAIL";

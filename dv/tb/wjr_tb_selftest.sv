@@ -99,7 +99,8 @@ module wjr_tb_selftest;
   // ==========================================================================
   // APB master against a small slave
   // ==========================================================================
-  // The slave inserts one wait state on odd words and errors above 0x800.
+  // The slave inserts one wait state on odd words below 0x010 and errors
+  // above 0x800.
   logic        psel;
   logic        penable;
   logic        pwrite;
@@ -128,7 +129,7 @@ module wjr_tb_selftest;
   );
 
   always_comb begin
-    pready  = psel && penable && (!paddr[2] || slave_waited);
+    pready  = psel && penable && (!paddr[2] || paddr[11:4] != 8'h00 || slave_waited);
     pslverr = pready && paddr[11];
     prdata  = pready ? slave_mem[paddr[11:2]] : 32'h0;
   end
@@ -153,6 +154,47 @@ module wjr_tb_selftest;
     .o_gnt  (sm_gnt),
     .i_done (sm_done),
     .i_pass (sm_pass)
+  );
+
+  // ==========================================================================
+  // Interrupt monitor against the slave's words
+  // ==========================================================================
+  // Words 5 to 7 of the slave stand for ERROR, EVENT and IRQ_ENABLE, and the
+  // interrupt follows them one cycle later. The broken modes tie it low or
+  // ignore the enables.
+  typedef enum int unsigned {
+    IRQ_GOOD,
+    IRQ_TIED_LOW,
+    IRQ_NO_ENABLE
+  } irq_mode_e;
+
+  logic      irq = 1'b0;
+  irq_mode_e irq_mode = IRQ_GOOD;
+
+  always @(posedge core_clk) begin
+    logic [31:0] error;
+    logic [31:0] event_bits;
+    logic [31:0] enable;
+    error      = slave_mem[REG_ERROR[11:2]];
+    event_bits = slave_mem[REG_EVENT[11:2]];
+    enable     = slave_mem[REG_IRQ_ENABLE[11:2]];
+    case (irq_mode)
+      IRQ_TIED_LOW:  irq <= 1'b0;
+      IRQ_NO_ENABLE: irq <= |{event_bits[1:0], error[15:0]};
+      default:       irq <= |{event_bits[1:0] & enable[17:16], error[15:0] & enable[15:0]};
+    endcase
+  end
+
+  wjr_tb_irq_mon u_irqmon (
+    .i_clk    (core_clk),
+    .i_rst_n  (rst_n),
+    .i_psel   (psel),
+    .i_penable(penable),
+    .i_pwrite (pwrite),
+    .i_paddr  (paddr),
+    .i_prdata (prdata),
+    .i_pready (pready),
+    .i_irq    (irq)
   );
 
   task automatic check(bit condition, string what);
@@ -315,6 +357,38 @@ module wjr_tb_selftest;
     u_apb.errors = 0;
   endtask
 
+  task automatic irq_read_all();
+    logic [31:0] data;
+    u_apb.read(REG_ERROR, data);
+    u_apb.read(REG_EVENT, data);
+    u_apb.read(REG_IRQ_ENABLE, data);
+  endtask
+
+  task automatic irq_check();
+    u_apb.write(REG_ERROR, 32'h0000_1000);
+    u_apb.write(REG_EVENT, 32'h0000_0002);
+    u_apb.write(REG_IRQ_ENABLE, 32'h0000_1000);
+    irq_read_all();
+    u_apb.write(REG_IRQ_ENABLE, 32'h0002_0000);
+    irq_read_all();
+    u_apb.write(REG_IRQ_ENABLE, 32'h0001_0FFF);
+    irq_read_all();
+    check(u_irqmon.errors == 0 && u_irqmon.high_checks != 0 && u_irqmon.low_checks != 0,
+          "interrupt monitor against a correct interrupt");
+
+    // Each broken mode must be reported
+    irq_mode = IRQ_NO_ENABLE;
+    irq_read_all();
+    check(u_irqmon.errors != 0, "interrupt monitor missed an interrupt that ignores its enables");
+    u_irqmon.errors = 0;
+    irq_mode        = IRQ_TIED_LOW;
+    u_apb.write(REG_IRQ_ENABLE, 32'h0000_1000);
+    irq_read_all();
+    check(u_irqmon.errors != 0, "interrupt monitor missed an interrupt tied low");
+    u_irqmon.errors = 0;
+    irq_mode        = IRQ_GOOD;
+  endtask
+
   task automatic sm_check();
     u_sm.grant_delay   = 5;
     u_sm.release_delay = 3;
@@ -370,6 +444,7 @@ module wjr_tb_selftest;
     rst_n = 1'b1;
     stream_loopback();
     apb_check();
+    irq_check();
     sm_check();
     partition_check();
     if (failures == 0 && u_mon.errors == 0 && u_apb.errors == 0) begin

@@ -4,8 +4,10 @@
 
 `include "wjr_test_weight_regs_lib.svh"
 `include "wjr_test_weight_regs.svh"
+`include "wjr_test_irq_regs.svh"
 
 // ============================================================================
 // Dispatch
 // ============================================================================
 `WJR_TEST("weight_regs", test_weight_regs())
+`WJR_TEST("irq_regs", test_irq_regs())

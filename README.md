@@ -241,7 +241,8 @@ fails and every known weakness. No feature of the release is missing.
 - The two bits of each OCC take count must reach its synchronizer within one 480 MHz period of each other. OpenSTA has no skew check and the asynchronous clock groups cut these paths, so neither `make synth` nor `make pnr` checks the rule; both SDC files state it.
 - `wjr_lbist_cc` synthesizes to 253,447 ASAP7 cells (`make synth`) against the architecture's estimate of about 50,000. The largest parts are the stream port, the signature unit (snapshot RAMs built from flops), the partition slices and the register file. Each unit over twice its estimate has its reason in the Synthesis document, and the fixes listed there are not made.
 - `make gls-top` runs the netlist's flops and clock gate on the project's own models (`dv/gls/cells`), because Verilator runs the platform's UDP tables in blocking order, so a flop wired straight to another flop's output can take that flop's new value on the same edge. With the platform's models the netlist ran each LBIST pattern 4 core cycles shorter than the RTL (211 against 213 shift cycles). No target compares the project's models with the platform's tables, and which flops took the early value was not traced cell by cell.
-- `make lint` does not lint the unit testbench of the fail collector, whose Verilator `-Wall` findings are not worked off yet, nor the Icarus, gate-level, fault-coverage and formal testbenches, and it runs no slang on any testbench. The testbench lint relies on waivers for class members, reads through instance paths and `ref` arguments, which Verilator does not see, so an undriven net of that kind still passes. The central-compute testbench does not check `o_irq`; only `cam_regs` covers the shared interrupt logic.
+- `make lint` does not lint the unit testbench of the fail collector, whose Verilator `-Wall` findings are not worked off yet, nor the Icarus, gate-level, fault-coverage and formal testbenches, and it runs no slang on any testbench. The testbench lint relies on waivers for class members, reads through instance paths and `ref` arguments, which Verilator does not see, so an undriven net of that kind still passes.
+- The Interface Specification gives no latency from an `ERROR`, `EVENT` or `IRQ_ENABLE` bit to `o_irq`. The interrupt monitor of the central-compute testbench accepts the same core cycle or one cycle later, and `irq_regs` and `cam_regs` sample `o_irq` only from a few cycles after the change, so no test pins the latency down. The camera testbench has no interrupt monitor, so its tests check `o_irq` only in `cam_regs`.
 - `make gls-top` is a two-state run without the design assertions, which the netlist does not contain; unknown values are checked by `make gls-reset` only. On the present files `make gls-top-rtl gls-top` took 475 s on a shared host after the 160 s synthesis.
 - In `make gls-reset` with the core reset pin low from time zero, `o_part_clk` is unknown for about 7 core cycles after the pin release, while the internal reset still holds, because in a four-state simulation the divider phase becomes known only at its restart after the release. The check therefore counts outputs other than those the reset holds low only from 17 core cycles after the release. Silicon is not affected.
 - `make test-clk` does not show that the heartbeat count of seven is needed: a copy with a count of 3 passes and only a count of 2 fails. A two-state simulation has no metastable sample or path delay, so the count rests on its derivation in the Clock Controller Design and on the gate-exclusion proof.
