@@ -2057,7 +2057,9 @@ returns the register as it was in its setup cycle.
 ended), bit 1 FAIL (a fail record was written).
 
 ``IRQ_ENABLE`` bits 15:0 enable the ``ERROR`` bits and bits 17:16 the
-``EVENT`` bits. ``o_irq`` is high while any enabled bit is set.
+``EVENT`` bits. ``o_irq`` is high while any enabled bit is set. It is
+registered, so it changes one ``i_core_clk`` cycle after the ``ERROR``,
+``EVENT`` or ``IRQ_ENABLE`` bit that causes the change.
 
 ``PART_ENABLE`` bits ``NUM_PARTITIONS-1:0`` select the active partitions.
 
