@@ -1577,10 +1577,11 @@ Test                       Stimulus and checks
                            until the model gives it 2 to 48 mismatches at least
                            16 observation steps apart, so every record is
                            logged. In the second, every cell of the chains of
-                           four groups of another partition is stuck at a level
-                           of its own, which mismatches in nearly every
-                           observation step, and the log overflows. Only the
-                           defective partition may fail.
+                           four groups of a partition with ``L_p`` = 256 is
+                           stuck at a level of its own, which mismatches in
+                           nearly every observation step, the last step of the
+                           final pass among them, and the log overflows. Only
+                           the defective partition may fail.
 ``compare_last``           Five patterns at 8 channels. Three partitions (the
                            longest at 256 cells, the shortest at 180 and one
                            drawn) each get a stuck-at cell in the last cell of
@@ -1597,12 +1598,13 @@ Test                       Stimulus and checks
                            and leaves the window its capture time, and every
                            pattern must reach 94%. At 8 channels ``W`` = 16. At
                            240 MHz the mean over the patterns is reported
-                           beside the predicted 56.5% and must lie between 45%
-                           and 59.5%. The upper bound is the prediction from
-                           the DMA's 60% plus three points for the random valid
-                           pattern over five patterns, and the lower bound is
-                           a fifth below the prediction, because the
-                           specification names the DMA rate as the limit. At
+                           beside the predicted 56.5% and must lie within
+                           three points of it, between 53.5% and 59.5%. The
+                           three points allow for the random valid pattern of
+                           the DMA over five patterns (about 4.5 standard
+                           deviations of the mean), so a sequencer that loses
+                           shift cycles of its own while the DMA is the limit
+                           still fails. At
                            120 MHz no load and no final pass may stall on
                            stimulus, that is every one must give its ``L``
                            advances in ``L`` consecutive shift cycles.
@@ -1676,6 +1678,21 @@ the seven loads, counting the final pass, stalled on stimulus, as the DMA
 rate predicts. The dense defect of ``compare_defect`` mismatched in 1,323 of
 1,332 observation steps on seed 1 and in 1,157 of 1,164 on seed 2, and the
 log kept the first 64 records that reached it.
+
+Tests against broken copies
+---------------------------
+
+Each compare target was also run against a copy of the tracked tree in
+which one small edit of the RTL breaks the part of the compare that the
+target covers. These are deliberate test bugs, applied to copies outside the
+repository, and none of them is a switch in the design. Each copy was built
+once, with its C++ compiled at ``-O0`` to shorten the build, and only the
+named targets were run in it on the seeds of their make targets. A build
+error or a wall-clock time-out would have counted as no result. An intact
+copy built the same way passed the targets first. The edits and outcomes are
+given in the table below.
+
+BROKEN_COPY_TABLE
 
 Open failures
 -------------

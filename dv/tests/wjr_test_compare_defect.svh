@@ -93,7 +93,10 @@ task automatic test_compare_defect();
   // ==========================================================================
   set = compare_random_set(generator, 8'hFF, PATTERNS, channels, 8);
   set.predict_compare();
-  dense_part = generator.range(0, NUM_PARTITIONS - 1);
+  // A partition of the longest chains, so that the defect also mismatches in
+  // the observation step after the last advance of the final pass
+  do dense_part = generator.range(0, NUM_PARTITIONS - 1);
+  while (set.chain_len[dense_part] != 256);
   compare_dense_defect(set, dense_part, generator);
   check(set.unknown_bits == 0, $sformatf("model sees %0d unknown bits", set.unknown_bits));
   check(set.compare.found == (8'h1 << dense_part), $sformatf(

@@ -7,9 +7,10 @@
 // channels and 240 MHz every pattern must reach 94%, with W = 8, which
 // gives the same 35 beats per packet as W = 16 and leaves the window time
 // for the capture. At 8 channels W = 16, as in the predicted figures. At
-// 240 MHz the DMA limits the session, and the mean must lie between 45% and
-// 59.5% around the predicted 56.5%. At 120 MHz no load may stall on
-// stimulus. +WARMUP sets another W.
+// 240 MHz the DMA limits the session, and the mean must lie within three
+// points of the predicted 56.5%, so a sequencer that loses shift cycles of
+// its own while the DMA is the limit still fails. At 120 MHz no load may
+// stall on stimulus. +WARMUP sets another W.
 task automatic test_compare_eff();
   localparam int unsigned PATTERNS = 6;
   localparam real PREDICTED_C8 = 56.5;
@@ -76,8 +77,8 @@ task automatic test_compare_eff();
     measured = {measured, " (target 94%)"};
   end
   if (channels == 8 && shift_div == 0) begin
-    check(mean_efficiency >= 45.0 && mean_efficiency <= 59.5, $sformatf(
-          "mean efficiency %.1f%% outside 45%% to 59.5%%", mean_efficiency));
+    check(mean_efficiency >= 53.5 && mean_efficiency <= 59.5, $sformatf(
+          "mean efficiency %.1f%% outside 53.5%% to 59.5%%", mean_efficiency));
     measured = {measured, $sformatf(" (predicted %.1f%%)", PREDICTED_C8)};
   end
   if (shift_div == 1) begin

@@ -55,6 +55,7 @@ endtask
 task automatic compare_case_locked(logic [31:0] ctrl, string what);
   logic [31:0] data;
   compare_case_access(1'b1, REG_CTRL, ctrl ^ 32'h4, 1'b1, what, data);
+  compare_case_expect(REG_CTRL, ctrl, $sformatf("%s, COMPARE toggled", what));
   compare_case_access(1'b1, REG_CTRL, ctrl, 1'b1, what, data);
   compare_case_expect(REG_CTRL, ctrl, what);
   compare_case_error(32'h1 << COMPARE_CASE_ERR_LOCKED_WRITE, what);

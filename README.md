@@ -290,6 +290,6 @@ fails and every known weakness. No feature of the release is missing.
 - The compare tests were not run against copies of the RTL with the feature broken. Their power to fail rests on the twelve mutants drawn on the compare lines (ten killed, two proved equivalent), the expected-bit proof, which fails on copies with a dropped or a doubled pop, the `+FLIP_EXPECTED` run of `compare_session`, which must and does fail, and the designers' unit-level checks on private copies.
 - With dense mismatches the specification leaves open which compare records the collector loses, so `test-top-compare-defect` checks that every stored record is a mismatch of the model in log order, that record 0 is the first mismatch and that `FAIL_COUNT + FAIL_LOST` equals the model's count, not an exact list. The saturation of the collector's 32-bit lost count is never simulated, and the saturating mismatch count is reached only from a forced preset in the collector testbench.
 - The expected-bit proof (`make formal-compare`) holds the unpacker and one partition's sequencer slice with a model of the step rule instead of `wjr_seq_ctrl`, and leaves out the lockstep of several partitions, clear, abort, reset, the ingress parser and the slice compare. Its invariants name registers inside the unpacker and the sequencer slice, so a change of those internals needs the invariants updated.
-- The compare efficiency targets run on seed 1 only, and the 45% to 59.5% band of the 8-channel figure at 240 MHz is the testbench's own sanity bound around the specification's prediction.
+- The compare efficiency targets run on seed 1 only, and the 53.5% to 59.5% band of the 8-channel figure at 240 MHz is the testbench's own bound of three points around the specification's prediction, checked on that seed only.
 - `CMP_STATUS` of partitions that the reduced build lacks is checked by `make test-ctrl` only, not by a top-level test.
 - `make synth` and the layouts of the register file, sequencer, fail collector, slice and session control ran on the files before the last ingress change (a beat-0 error drops beat 1 at once, so `tready` stays high), which touches only `wjr_stream_ingress`. `make pnr-stream` ran on the present files.
