@@ -382,19 +382,19 @@ The eight-partition stream figures are in the Stream mode section.
 =================================== ============ ============== ===============================
 Figure                              Target       Measured       Make target
 =================================== ============ ============== ===============================
-Shift cycles per 256-cell pattern,  at most 272  270 (94.8%)    ``test-top-stream``
+Shift cycles per 256-cell pattern,  at most 272  271 (94.5%)    ``test-top-stream``
 one partition, 240 MHz shift,       (94%)
 60% source valid, four domains of
 two pulses at 480 MHz
 Shift cycles per 200-cell LBIST     none         212            ``test-lbist-single``
 pattern, three domains of 1, 3 and
 2 pulses at 480 MHz
-Shift cycles per 256-cell LBIST     at most 272  270 (94.8%)    ``test-lbist-keyon-full``, seed 1
+Shift cycles per 256-cell LBIST     at most 272  271 (94.5%)    ``test-lbist-keyon-full``, seed 1
 pattern, eight partitions, 240 MHz  (94%)
 shift, four domains of 2, 4, 1 and
 2 pulses at 480 MHz
-Same, four domains of 2, 2, 4 and   at most 272  272 (94.1%)    ``test-lbist-keyon-full``, seed 2
-4 pulses at 480 MHz                 (94%)
+Same, four domains of 2, 2, 4 and   at most 272  273 (93.8%),   ``test-lbist-keyon-full``, seed 2
+4 pulses at 480 MHz                 (94%)        missed
 =================================== ============ ============== ===============================
 
 Coverage of the requirements
@@ -1686,13 +1686,446 @@ Each compare target was also run against a copy of the tracked tree in
 which one small edit of the RTL breaks the part of the compare that the
 target covers. These are deliberate test bugs, applied to copies outside the
 repository, and none of them is a switch in the design. Each copy was built
-once, with its C++ compiled at ``-O0`` to shorten the build, and only the
-named targets were run in it on the seeds of their make targets. A build
-error or a wall-clock time-out would have counted as no result. An intact
-copy built the same way passed the targets first. The edits and outcomes are
-given in the table below.
+once, with its C++ compiled at ``-O0`` (``OPT_FAST``, ``OPT_SLOW`` and
+``OPT_GLOBAL``) to shorten the build, which changes only the speed of the
+simulation, and only the named targets were run in it on the seeds of their
+make targets. A build error or a wall-clock time-out would have counted as
+no result, and none occurred. An intact copy built the same way passed every
+target first. The copies were taken before the group queue of the fail
+collector became a module of its own, which no edit touches, and before the
+three test changes given after the table. The edits and outcomes are given
+in the table below.
 
-BROKEN_COPY_TABLE
+.. list-table::
+   :header-rows: 1
+   :widths: 14 40 16 30
+
+   * - Copy
+     - Edit
+     - Test
+     - Outcome
+   * - Strict order not counted
+     - ``rtl/stream/wjr_stream_ingress.sv``, old ``round_nxt = round_r |
+       part_onehot;``, new ``round_nxt = round_r;``, so the set of
+       partitions whose packet of the current pattern was accepted never
+       grows and error 10 is never raised.
+     - ``test-top-compare-order``
+     - Fail on seeds 1 and 2, 43 of 268 checks each. In the case ahead from
+       pattern 0 the header of the leading partition's pattern 1 was
+       accepted and the session deadlocked. ``tready`` was low in 139,710
+       and 139,712 core cycles after that header, the session was still busy
+       20,000 core cycles later with 848 beats left in the source, ``ERROR``
+       and ``PROTO_INFO`` read zero and the 32 functional clock checks
+       failed. The case ahead from pattern 3 then read code 1 instead of 10,
+       with ``INGRESS_DROPPED`` 1,876 against 443. No assertion (the strict
+       order assertion ``a_strict_order`` reads the same set). No cycle
+       watchdog.
+   * - Expected bits ignored in the advance rule
+     - ``rtl/seq/wjr_seq_part.sv``, old ``data_ok   = (pop_need && exp_need)
+       ? i_pair_ok : (!(pop_need || exp_need) || i_stim_ok);``, new
+       ``data_ok   = !pop_need || i_stim_ok;``
+     - ``test-top-compare-stall``
+     - Fail on seeds 1 and 2 through the sequencer assertion
+       ``a_exp_pop_needs_data`` and the unpacker assertions ``a_pop_data``,
+       ``a_pop_packet`` and ``a_pop_announced`` in partitions 1, 4 and 7,
+       which stopped each run at the error limit of 1,000. The same binary
+       run again with the limit raised failed 78 of 161 checks on both seeds.
+       The final pass ran without the unload packets (5,391 partition cycles
+       away from advance 0 while they were held back), advance 248 of load 4
+       was never reached, the last-beat hold failed with 1,800 partition
+       cycles, ``CMP_STATUS`` of all three partitions was wrong (first
+       mismatch at step 0 and 248 or 249 mismatches instead of one at step 248) and
+       the log held 64 records with 681 (seed 2: 680) lost, against 3
+       mismatches.
+   * - Compare packet only into an empty FIFO
+     - ``rtl/stream/wjr_stream_ingress.sv``, old ``compare_room_r[p] <=
+       room_t'(FIFO_DEPTH) - room_t'(compare_beats_r[p]) - room_t'(1);``,
+       new ``compare_room_r[p] <= '0;``, so a pattern packet with expected
+       bits gets credit only when its FIFO is empty and the DMA can no longer
+       run ahead.
+     - ``test-top-compare-eff``
+     - Fail on seed 1, 1 of 178 checks. 461 to 483 shift cycles per pattern
+       (worst 53.0%, mean 54.5%) against the limit of 272, and 5 of 7 loads
+       stalled. No assertion.
+   * - Compare packet only into an empty FIFO
+     - As above.
+     - ``test-top-compare-eff-c8``
+     - Fail on seed 1, 1 of 178 checks. Mean efficiency 38.1% (659 to 686
+       shift cycles per pattern), outside 45% to 59.5%. No assertion.
+   * - Bubble after an expected pop
+     - ``rtl/seq/wjr_seq_part.sv``, old ``assign o_ready = !i_active ||
+       (data_ok && (!push_need || i_resp_ok));``, new ``assign o_ready =
+       !i_active || (data_ok && (!push_need || i_resp_ok) && !o_exp_pop);``,
+       so no advance is issued in the shift cycle after an expected pop.
+     - ``test-top-compare-eff-s120``
+     - Fail on seed 1, 1 of 178 checks. 6 of 7 loads stalled, with 273 to
+       529 shift cycles per pattern (mean 477.8) against 273. No assertion.
+   * - Bubble after an expected pop
+     - As above.
+     - ``test-top-compare-eff-c8``
+     - Pass on seed 1 with the former bound of 45%, 178 checks, 0 failed.
+       429 to 529 shift cycles per pattern, mean 509.0 (mean 50.3%, worst
+       48.4%) against 450.8 (56.8%) on the intact copy, and 7 of 7 loads
+       stalled. Taken again after the test changes, the copy fails on seed
+       1, 1 of 179 checks (mean 50.3% outside 53.5% to 59.5%). No assertion.
+   * - Expected stage of four channels
+     - ``rtl/seq/wjr_seq_part.sv``, old ``expected_r <=
+       COMPACT_WIDTH'(i_exp_data);``, new ``expected_r <=
+       COMPACT_WIDTH'(i_exp_data[MAX_CHANNELS/2-1:0]);``, so at 8 channels
+       folded outputs 7:4 are compared with zero.
+     - ``test-top-compare-c8``
+     - Fail on seeds 1 and 2, 76 of 241 checks each. ``STATUS`` read FAIL,
+       ``RESULT`` 0xFF00, and the ``CMP_STATUS`` of every partition showed
+       1,016 to 1,439 mismatches against none. ``FAIL_COUNT`` read 64 and
+       ``FAIL_LOST`` 9,476 (seed 2: 9,930) against zero, and none of the 64
+       records is a mismatch of the model. Loads, captures and signatures
+       matched. No assertion.
+   * - Pair pop shifts C bits
+     - ``rtl/stream/wjr_stream_unpack.sv``, old ``current_word_r <=
+       current_word_r >> (pops << chan_shift_r);``, new ``current_word_r <=
+       current_word_r >> (1 << chan_shift_r);``, so a pair of expected and
+       stimulus bits taken from within one word drops only ``C`` bits.
+     - ``test-top-compare-c4``
+     - Fail on seeds 1 and 2, 164 of 244 checks each. Loads 1 to 5 and
+       their captures differed in all eight partitions (61,527 cells in load
+       1 of partition 0 on seed 1, for example), and so did all eight
+       signatures. ``STATUS`` read FAIL,
+       ``RESULT`` 0xFF00, ``CMP_STATUS`` of all eight partitions was
+       non-zero, and ``FAIL_LOST`` read 9,595 (seed 2: 9,707), with 64
+       records that the model does not predict. The held unload packets were
+       still waited for. No assertion.
+   * - Responses pushed in a compare session
+     - ``rtl/seq/wjr_seq_part.sv``, old ``push_need = observe && i_compress
+       && !i_compare;``, new ``push_need = observe && i_compress;``
+     - ``test-top-compare-c2``
+     - Fail on seeds 1 and 2 through the sequencer assertion
+       ``a_no_push_in_compare`` and the stream port assertion
+       ``a_no_response_in_compare``, which stopped each run at the error
+       limit of 1,000. The same binary run again with the limit raised
+       failed 2 of 178 checks on both seeds. ``o_m_axis_tvalid`` was high in
+       617 (seed 2: 625) core cycles of the session and the sink received 48
+       packets. Result, ``CMP_STATUS``, loads, captures and signatures
+       matched.
+   * - No compare-result clear at start
+     - ``rtl/ctrl/wjr_lbist_ctrl.sv``, old ``if (accept || (session_end &&
+       ended_nxt)) begin``, new ``if (session_end && ended_nxt) begin``, so
+       an accepted start no longer clears ``CMP_STATUS``.
+     - ``test-top-compare-seq-modes``
+     - Fail on seeds 1 and 2 through the controller assertion
+       ``a_compare_only``, which stopped each run at the error limit of
+       1,000. The same binary run again with the limit raised failed 11 of
+       364 checks on both seeds. After the stream session that follows the
+       failing 2-channel compare session, ``CMP_STATUS[4]`` to ``[7]`` still
+       held the first mismatch and count of the earlier session. The third
+       session passed its checks.
+   * - Pattern size unchecked
+     - ``rtl/stream/wjr_stream_ingress.sv``, pattern branch of the beat 0
+       code, old ``end else if (beat_beats != part_pattern_beats) begin``,
+       new ``end else if (1'b0) begin``
+     - ``test-top-compare-proto-phases4``
+     - Fail on seed 1, 117 of 266 checks. In the hand-over, the load and the
+       capture window the wrongly sized pattern packet was taken without a
+       protocol error (``ERROR`` without ``PROTOCOL``, ``PROTO_INFO`` zero,
+       ``INGRESS_DROPPED`` zero), the session was still busy 20,000 core
+       cycles later, and the functional clocks were not given back (32 clock
+       checks per phase). No assertion.
+   * - First pattern size unchecked
+     - ``rtl/stream/wjr_stream_ingress.sv``, old ``end else if (beat_beats
+       != part_pattern_beats) begin``, new ``end else if ((beat_beats !=
+       part_pattern_beats) && part_started) begin``, so the size of the first
+       pattern packet of a partition is never checked
+     - ``test-top-compare-proto-beats-first``
+     - Fail on seeds 1 and 2 through the cycle watchdog, which expired after
+       250,000 core cycles (556 s and 553 s of wall time). Before it each
+       seed logged 64 errors: pattern 0 with the size of a later pattern was
+       taken, ``PROTO_INFO`` read zero, ``tready`` stayed low for 139,617
+       (seed 2: 139,634) cycles after the faulty header with the DMA source
+       still holding beats, the session stayed busy, and the writes that
+       program the following session got ``PSLVERR``. No assertion.
+   * - Stimulus-only size taken for a later pattern
+     - ``rtl/stream/wjr_stream_ingress.sv``, old ``end else if (beat_beats
+       != part_pattern_beats) begin``, new ``end else if ((beat_beats !=
+       part_pattern_beats) && (beat_beats != part_beats)) begin``, so a
+       compare session also takes a pattern packet of the size outside
+       compare
+     - ``test-top-compare-proto-beats-pattern``
+     - Fail on seeds 1 and 2, 131 and 132 of 225 checks. Pattern 3 was taken
+       at the size outside compare, ``PROTO_INFO`` read zero, the session
+       was still busy 20,000 core cycles later, the programming of the
+       following session was refused with ``PSLVERR``, and the following
+       session failed its loads, fail records and ``CMP_STATUS``. Seed 2
+       also fired ``a_expected_packet`` of ``u_unpack`` of partition 5 (32
+       times); seed 1 fired no assertion.
+   * - Unload packet taken in a stream session
+     - ``rtl/stream/wjr_stream_ingress.sv``, unload branch, old ``end else
+       if (!i_compare) begin``, new ``end else if (1'b0) begin``
+     - ``test-top-compare-proto-phases8``
+     - Fail on seed 1, 114 of 290 checks. In all three phases the unload
+       packet was taken, ``a_unload_compare`` fired (once per phase), no
+       protocol error was recorded, and the session was still busy 20,000
+       core cycles later with test mode high and the functional clocks not
+       given back.
+   * - Unload packet taken in a stream session
+     - As above.
+     - ``test-top-compare-proto-unload-stream``
+     - Fail on seeds 1 and 2, 5 of 240 checks each, and
+       ``a_unload_compare`` (once). The session ran to its end with result
+       ``COMPLETE`` (``STATUS`` 0x54) instead of incomplete with cause
+       ``PROTOCOL``, ``PROTO_INFO`` read zero, ``INGRESS_DROPPED`` read 0
+       instead of the 35 beats behind the faulty header, and ``tready`` was
+       low in 308 (seed 2: 285) cycles after it.
+   * - Unload before the last pattern taken
+     - ``rtl/stream/wjr_stream_ingress.sv``, unload branch, old ``end else
+       if (!part_done || part_unloaded) begin``, new ``end else if
+       (part_unloaded) begin``
+     - ``test-top-compare-proto-phases9``
+     - Fail on seed 1, 117 of 266 checks, and ``a_unload_after_last`` (once
+       per phase). In all three phases the early unload packet was taken, no
+       protocol error was recorded, and the session was still busy 20,000
+       core cycles later.
+   * - Unload before the last pattern taken
+     - As above.
+     - ``test-top-compare-proto-unload-early``
+     - Fail on seeds 1 and 2, 3 of 192 checks each, and
+       ``a_unload_after_last`` (once). The early unload packet was taken and
+       the session was aborted only later with code 10 (``PROTO_INFO``
+       0x0016020a, seed 2 0x0017050a, that is after 22 and 23 headers
+       instead of code 9 after 20), ``tready`` was low in 37 (54) cycles
+       after the faulty header, and ``INGRESS_DROPPED`` read 69 (60) instead
+       of 95 (100).
+   * - Second unload packet taken
+     - ``rtl/stream/wjr_stream_ingress.sv``, unload branch, old ``end else
+       if (!part_done || part_unloaded) begin``, new ``end else if
+       (!part_done) begin``
+     - ``test-top-compare-proto-unload-repeat``
+     - Fail on seeds 1 and 2, 5 of 192 checks each, and
+       ``a_unload_after_last`` (once). The repeated unload packet was taken
+       and the session ended with ``PASS`` (``STATUS`` 0x14, ``RESULT``
+       0xa6), ``ERROR`` without ``PROTOCOL``, ``PROTO_INFO`` zero and
+       ``INGRESS_DROPPED`` 0 instead of 8 (seed 2: 9).
+   * - Pattern header ahead of the strict order taken
+     - ``rtl/stream/wjr_stream_ingress.sv``, pattern branch, old ``end else
+       if (i_compare && part_round) begin``, new ``end else if (1'b0)
+       begin``
+     - ``test-top-compare-proto-phases10``
+     - Fail on seed 1, 117 of 266 checks, and ``a_strict_order`` (once per
+       phase). In all three phases the early pattern header was taken, no
+       protocol error was recorded, and the session was still busy 20,000
+       core cycles later.
+   * - Pattern header ahead of the strict order taken
+     - As above.
+     - ``test-top-compare-proto-order-ahead``
+     - Fail on seeds 1 and 2, 6 of 192 checks each, and ``a_strict_order``
+       (twice on seed 1, three times on seed 2). The FIFOs had room, so the
+       session ran to its end with ``PASS`` (``STATUS`` 0x14, ``RESULT``
+       0xa6), ``PROTO_INFO`` read zero, ``INGRESS_DROPPED`` 0 instead of 204
+       (214), and ``tready`` was low in 70 (102) cycles after the faulty
+       header.
+   * - Unload size unchecked
+     - ``rtl/stream/wjr_stream_ingress.sv``, unload branch, old ``end else
+       if (beat_beats != part_unload_beats) begin``, new ``end else if
+       (1'b0) begin``
+     - ``test-top-compare-proto-beats-unload``
+     - Fail on seeds 1 and 2, 5 of 192 checks each. The unload packet one
+       beat too long was taken, and the session ended with ``PASS``
+       (``STATUS`` 0x14, ``RESULT`` 0xa6), ``ERROR`` without ``PROTOCOL``,
+       ``PROTO_INFO`` zero and ``INGRESS_DROPPED`` 0 instead of 25 (seed 2:
+       20). No assertion.
+   * - End of set without every unload taken
+     - ``rtl/stream/wjr_stream_ingress.sv``, end-of-set branch, old ``end
+       else if (i_compare && (|unload_missing)) begin``, new ``end else if
+       (1'b0) begin``
+     - ``test-top-compare-proto-unload-missing``
+     - Fail on seeds 1 and 2, 63 and 64 of 158 checks, and
+       ``a_end_unloaded`` (once). The end-of-set packet was taken without the
+       target's unload packet, no protocol error was recorded, and the
+       session was still busy 20,000 core cycles later with scan enable and
+       test mode high. The programming of the following session was refused
+       with ``PSLVERR``, and that session failed its loads, signatures,
+       result, fail log and ``CMP_STATUS``.
+   * - Unload packet ahead of the strict order taken
+     - ``rtl/stream/wjr_stream_ingress.sv``, unload branch, old ``end else
+       if (part_round) begin``, new ``end else if (1'b0) begin``
+     - ``test-top-compare-proto-order-unload``
+     - Fail on seeds 1 and 2, 5 of 192 checks each, and ``a_strict_order``
+       (once). The unload packet ahead of the other partitions' last
+       pattern was taken and the session ended with ``PASS`` (``STATUS``
+       0x14, ``RESULT`` 0xa6), ``ERROR`` without ``PROTOCOL``,
+       ``PROTO_INFO`` zero and ``INGRESS_DROPPED`` 0 instead of 82 (seed 2:
+       86).
+   * - Bit 7 of the difference dropped
+     - ``rtl/slice/wjr_partition_slice.sv``, old ``localparam logic
+       [COMPACT_WIDTH-1:0] USED_8 = '1;``, new ``localparam logic
+       [COMPACT_WIDTH-1:0] USED_8 = 8'h7F;``
+     - ``test-top-compare-last``
+     - Pass on seed 1, 166 of 166 checks. Fail on seed 2, 4 of 165 checks
+       (``RESULT``, ``CMP_STATUS[0]`` zero and ``FAIL_COUNT`` 2 of 3, because
+       the defect of partition 0 in chain 159 shows on compactor output 7 only).
+       No assertion.
+   * - Bit 7 of the difference dropped
+     - As above.
+     - ``test-top-compare-defect``
+     - Fail on seeds 1 and 2, 37 and 32 of 419 checks. All of them are in the dense-defect
+       session. The ``CMP_STATUS`` count is 3 short (seed 1) and 8 short
+       (seed 2), ``FAIL_COUNT + FAIL_LOST`` is short by the same number, and
+       stored records lack bit 7 of the difference. No assertion.
+   * - Last compare of the final pass skipped
+     - ``rtl/seq/wjr_seq_part.sv``, old ``cmp_en_r  <= fire && observe &&
+       i_compare;``, new ``cmp_en_r  <= fire && observe && i_compare &&
+       !(i_step.final_pass && (i_step.kind == STEP_OBSERVE));``
+     - ``test-top-compare-last``
+     - Fail on seeds 1 and 2, 4 of 165 checks each. The 256-cell partition
+       read pass (``RESULT``, ``CMP_STATUS[0]`` zero where the model has
+       pattern 4 step 255 count 1, and ``FAIL_COUNT`` 2 of 3). No assertion.
+   * - Last compare of the final pass skipped
+     - As above.
+     - ``test-top-compare-defect``
+     - Pass on seeds 1 and 2, 419 of 419 checks each, because the dense
+       defect lay in partitions of 222 and 194 cells, whose last observation
+       step comes before the skipped one. Taken again after the test
+       changes, with the dense defect in a partition of 256-cell chains, the
+       copy fails on seeds 1 and 2, 2 of 420 checks each (the ``CMP_STATUS``
+       count and ``FAIL_COUNT + FAIL_LOST`` one short of the model's 1,532
+       and 1,530). No assertion.
+   * - ``COMPARE`` allowed outside stream mode
+     - ``rtl/ctrl/wjr_start_check.sv``, the line ``| (i_cfg.compare &
+       (i_cfg.mode != MODE_STREAM))`` removed from ``config_bad_r``.
+     - ``test-top-compare-regs``
+     - Fail on seeds 1 and 2, 7 of 357 checks each. The LBIST start with
+       ``COMPARE`` was taken (request and test mode high, ``STATUS`` busy,
+       no ``ERROR.CONFIG``), and the following checks failed because that
+       session was running. The start-check assertion
+       ``a_compare_stream`` fired 593 times in each run.
+   * - Aborted session forms its compare result
+     - ``rtl/ctrl/wjr_lbist_ctrl.sv``, two lines. Old ``state_nxt        =
+       ended_nxt ? S_CLEAR : S_SETTLE;``, new ``state_nxt        =
+       S_SETTLE;`` in ``S_RELEASE``, and old ``if (accept || (session_end &&
+       ended_nxt)) begin``, new ``if (accept) begin`` before ``cmp_status_r
+       <= '0;``.
+     - ``test-top-compare-abort-shift``
+     - Fail on seeds 1 and 2, 8 of 210 and 2 of 207 checks. ``CMP_STATUS``
+       of the partitions that had mismatched before the abort read their
+       first mismatch and count. The assertion ``a_compare_abort`` fired
+       once in each run.
+   * - Aborted session forms its compare result
+     - As above.
+     - ``test-top-compare-abort-capture``
+     - Fail on seeds 1 and 2, 8 and 7 of 211 checks (``CMP_STATUS`` as
+       above). The assertion ``a_compare_abort`` fired once in each run.
+   * - Fail log cleared at an abort
+     - ``rtl/ctrl/wjr_lbist_ctrl.sv``, in the abort outcome, old ``if
+       (abort_hit) begin ended_nxt      = 1'b1;``, new ``if (abort_hit)
+       begin log_clear_nxt  = 1'b1; ended_nxt      = 1'b1;`` (one line
+       added).
+     - ``test-top-compare-abort-shift``
+     - Fail on seeds 1 and 2, 1 of 206 checks each. No record was kept, but
+       4 (seed 1) and 1 (seed 2) corrupted cycles of pattern 0 had been
+       compared a load earlier. No assertion.
+   * - Fail log cleared at an abort
+     - As above.
+     - ``test-top-compare-abort-capture``
+     - Fail on seeds 1 and 2, 1 of 207 checks each. No record was kept
+       where 1 (seed 1) and 2 (seed 2) were due. No assertion.
+   * - Compare state without reset
+     - ``rtl/ctrl/wjr_fail_collect.sv``, compare-state block, old ``if
+       (!i_rst_n || clear) begin``, new ``if (clear) begin`` before
+       ``cmp_status_r <= '0;``
+     - ``test-top-compare-reset-core``
+     - Fail on seeds 1 and 2. On seed 1 the assertion ``a_cmp_count_found``
+       fired on the random power-up state and stopped the run at the error
+       limit of 1,000. The same binary run again with the limit raised
+       failed 13 of 198 checks. On seed 2, 12 of 198 checks failed and no
+       assertion fired. In both, ``RESULT`` and ``CMP_STATUS`` of the session
+       after the core reset held the state of the aborted session (and on seed 1
+       the power-up garbage in the counts).
+   * - Count only recorded mismatches
+     - ``rtl/ctrl/wjr_fail_collect.sv``, compare-state block, old ``if
+       (cmp_mismatch[p]) begin``, new ``if (cmp_arrive[p]) begin``
+     - ``test-top-compare-overflow``
+     - Fail on seeds 1 and 2, 4 of 425 checks each. In the collector-busy
+       session ``CMP_STATUS`` counted 4, 4, 4 and 3 mismatches where each
+       partition had 12. The log-full session passed its checks. The
+       assertion ``a_cmp_count_step`` fired 33 times in each run.
+   * - Records beyond a full log not counted
+     - ``rtl/ctrl/wjr_fail_log.sv``, old ``assign lost_add    = (pop &
+       ~store) ? (lost_count ? 32'(i_rec_data.pattern) : 32'd1) :
+       32'd0;``, new ``assign lost_add    = (pop & ~store) ? (lost_count ?
+       32'(i_rec_data.pattern) : (full ? 32'd0 : 32'd1)) : 32'd0;``
+     - ``test-top-compare-overflow``
+     - Fail on seeds 1 and 2 through the fail-log assertion
+       ``a_records_accounted``, which stopped each run at the error limit of
+       1,000. The same binary run again with the limit raised failed 3 of
+       425 checks on both seeds (log full: ``FAIL_COUNT`` 64 +
+       ``FAIL_LOST`` 0 of 80 mismatches, ``FAIL_LOST`` 0 where 16 were
+       due, and ``ERROR.FAIL_OVERFLOW`` set with no loss counted).
+   * - Camera ``CTRL.COMPARE`` stored
+     - ``rtl/ctrl/wjr_regfile.sv``, old ``if (!CAMERA) begin``, new ``if
+       (1'b1) begin`` above ``cfg_r.compare <= wr_data[CTRL_COMPARE_BIT];``
+     - ``test-cam-compare-regs``
+     - Fail on seeds 1 and 2. Two checks failed (``CTRL`` read 0x7 and 0x6),
+       then the register-file assertion ``a_compare_reserved`` stopped each
+       run at the error limit. The same binary run again with the limit raised
+       failed 5 of 120 checks on both seeds (``CTRL`` also read 0x5 through the TAP, the LBIST
+       start with bit 2 was refused with ``ERROR.CONFIG``, and so the abort
+       found no session).
+   * - ``CTRL`` not locked in a session
+     - ``rtl/ctrl/wjr_reg_access.sv``, ``ADDR_CTRL`` moved from the locked
+       group to the unlocked one. Old ``ADDR_CMD, ADDR_ERROR, ADDR_EVENT,
+       ADDR_IRQ_ENABLE, ADDR_FAIL_SELECT: begin``, new ``ADDR_CMD,
+       ADDR_ERROR, ADDR_EVENT, ADDR_IRQ_ENABLE, ADDR_FAIL_SELECT, ADDR_CTRL:
+       begin``, and old ``ADDR_CTRL, ADDR_PART_ENABLE, ADDR_SHIFT_CFG,
+       ...``, new ``ADDR_PART_ENABLE, ADDR_SHIFT_CFG, ...``.
+     - ``test-top-compare-regs``
+     - Fail on seeds 1 and 2, 6 of 357 checks each. Both ``CTRL`` writes
+       completed without ``PSLVERR`` and without ``LOCKED_WRITE``, in the
+       compare session and in the stream session. The register-file
+       assertion ``a_locked_stable`` fired 4 times in each run.
+   * - Locked ``CTRL`` write stored
+     - ``rtl/ctrl/wjr_reg_access.sv``, old ``assign apb_write_fire =
+       access_done & write_r & ~access_error;``, new ``assign apb_write_fire
+       = access_done & write_r & (~access_error | (locked_write & (addr_r ==
+       ADDR_CTRL)));``, so a locked ``CTRL`` write still gives ``PSLVERR``
+       and ``LOCKED_WRITE`` but is stored. Taken after the test changes.
+     - ``test-top-compare-regs``
+     - Fail on seeds 1 and 2, 2 of 362 checks each (``CTRL`` read back after
+       the write that toggles ``COMPARE``, in the compare and the stream
+       session), and the register-file assertion ``a_locked_stable``.
+
+Every target failed on at least one copy. Three runs passed on a copy
+that breaks their part of the feature, and two of them led to the test
+changes below, after which those copies were taken again from the changed
+tree and built and run the same way.
+
+- A bubble after every expected pop slows the final pass and each compare
+  load by about a tenth at 8 channels and 240 MHz, which the former lower
+  bound of ``compare_eff`` (a fifth below the prediction) let pass. The
+  bound is now three points below the prediction, as the upper bound is
+  three points above it.
+- The copy that skips the last compare of the final pass passed
+  ``compare_defect``, whose dense defect lay in a partition of shorter
+  chains. The dense defect is now placed in a partition of 256-cell chains.
+  ``compare_last``, the test of this case, failed on the copy from the
+  start.
+- The copy that drops bit 7 of the difference passed ``compare_last`` on
+  seed 1. At 8 channels a single stuck cell of chain ``x`` mismatches on
+  compactor output ``x`` mod 8 only, and the three chains of seed 1 map to
+  outputs 3, 0 and 1. Seed 2 and ``compare_defect``, whose dense defect
+  covers every output, catch the copy. This test was not changed.
+
+The third change adds a read-back of ``CTRL`` after the locked write that
+toggles ``COMPARE``, because the test wrote the old value back before it
+read, so a locked write that is refused but stored was seen by the
+register-file assertion only. The copy with that fault was built after the
+change.
+
+Four copies of the protocol checks (the unload size, a repeated unload, and
+a pattern or unload header ahead of the strict order) ran their sessions to
+the end with ``PASS``, and only the checks of the error path (abort cause,
+``ERROR.PROTOCOL``, ``PROTO_INFO`` and ``INGRESS_DROPPED``) caught them. No
+design assertion checks the size of an accepted packet against its mode, so
+three of the four copies of code 4 fired none. In the copy that freezes the
+count of the strict order the assertion ``a_strict_order`` cannot fire,
+because it reads the same count.
 
 Open failures
 -------------

@@ -277,6 +277,7 @@ fails and every known weakness. No feature of the release is missing.
 - The partition model's capture function mixes chains only within one group of 16, and each chain lies in one domain. Cross-domain capture is exercised only by the fixture core on partition 0 (`test-lbist-fixture`).
 - The reference model and its Python checks were written together, so a misreading of the specification shared by both would not be caught.
 - The encoding rate at 1% care bits and 8 channels is 99.25% on 2,000 cubes (`make encoding`), which meets 99% with a 95% confidence interval reaching down to about 98.9%.
+- An LBIST pattern of 256 cells with a capture program of 2, 2, 4 and 4 pulses (12 pulses at 480 MHz) takes 273 shift cycles (17 of overhead, 93.8%, `make test-lbist-keyon-full`, seed 2), over the 94% target of at most 272. The program of 2, 4, 1 and 2 pulses takes 271 (94.5%). The capture time grows with the pulse count, and no change was made to meet the target with 12 pulses.
 - The 16-cycle capture window has no margin: every synchronizer hand-over that loses a destination cycle costs 0.35 points of shift efficiency. The done toggle of each slot leaves on the falling edge that ends its last pulse, so that a clock stopped high can never let the shift branch open behind it, and this half functional period per slot took the stream figure from 270 to 271 shift cycles per pattern (94.5%).
 - The dual-clock FIFO does not support a reset of one side alone, and `wjr_sync_pulse` needs its source pulses spaced by at least three destination periods plus one source period.
 - A checkpoint table whose entries of one partition are closer than the specified 16 observation steps may have entries skipped without a compare, as the specification allows, and such a skip is not counted anywhere.
@@ -287,9 +288,9 @@ fails and every known weakness. No feature of the release is missing.
 - The weighted-phase covergroup bins sample starts and restarts written over APB only, so sessions started through the TAP are not counted, and the bins of codes in use count a start that the configuration check later refuses, as the existing LBIST-start bins do.
 - The weight registers of groups and partitions that the reduced build lacks are checked by `make test-ctrl` (reduced register configuration) only, not by a top-level test.
 - The weighted fill adds 40,036 cells to `wjr_lbist_cc` (`make synth`, 233,616 against 193,580), against the architecture's estimate of about 29,000 for the networks and the selection and 786 register-file flops.
-- The compare tests were not run against copies of the RTL with the feature broken. Their power to fail rests on the twelve mutants drawn on the compare lines (ten killed, two proved equivalent), the expected-bit proof, which fails on copies with a dropped or a doubled pop, the `+FLIP_EXPECTED` run of `compare_session`, which must and does fail, and the designers' unit-level checks on private copies.
+- Each compare target fails on a copy of the RTL with its part of the compare broken (the Verification document, Expected-response compare, Tests against broken copies), but some checks rest on the tests alone: no design assertion checks the size of an accepted packet against its mode, so three of the four copies without a code-4 check fired none, the assertion `a_strict_order` reads the count that it guards, and four copies of the protocol checks ended their sessions with `PASS`, caught only by the checks of the error path. `test-top-compare-last` passed on seed 1 on a copy that drops bit 7 of the difference, because its stuck cells show on other compactor outputs; seed 2 and `test-top-compare-defect` catch that copy.
 - With dense mismatches the specification leaves open which compare records the collector loses, so `test-top-compare-defect` checks that every stored record is a mismatch of the model in log order, that record 0 is the first mismatch and that `FAIL_COUNT + FAIL_LOST` equals the model's count, not an exact list. The saturation of the collector's 32-bit lost count is never simulated, and the saturating mismatch count is reached only from a forced preset in the collector testbench.
 - The expected-bit proof (`make formal-compare`) holds the unpacker and one partition's sequencer slice with a model of the step rule instead of `wjr_seq_ctrl`, and leaves out the lockstep of several partitions, clear, abort, reset, the ingress parser and the slice compare. Its invariants name registers inside the unpacker and the sequencer slice, so a change of those internals needs the invariants updated.
 - The compare efficiency targets run on seed 1 only, and the 53.5% to 59.5% band of the 8-channel figure at 240 MHz is the testbench's own bound of three points around the specification's prediction, checked on that seed only.
 - `CMP_STATUS` of partitions that the reduced build lacks is checked by `make test-ctrl` only, not by a top-level test.
-- `make synth` and the layouts of the register file, sequencer, fail collector, slice and session control ran on the files before the last ingress change (a beat-0 error drops beat 1 at once, so `tready` stays high), which touches only `wjr_stream_ingress`. `make pnr-stream` ran on the present files.
+- The layouts of the register file, sequencer, slice and session control ran on the files before the last ingress change (a beat-0 error drops beat 1 at once, so `tready` stays high), which touches only `wjr_stream_ingress` and so none of those units. `make synth`, `make pnr-stream` and `make pnr-collect` ran on the present files.
