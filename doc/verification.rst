@@ -3857,19 +3857,20 @@ each top and the formal proofs run side by side in sub-makes.
 ============ ========= ==================================================
 Step         Time      Note
 ============ ========= ==================================================
-``test``     513 s     129 targets, ``TEST_JOBS=8``
-``mutants``  412 s     56 rows
-``lint``     139 s     RTL and testbench lint side by side
-``formal``   86 s
-``elab``     27 s
-``coverage`` 10 s      Merge of the runs of ``make test``
-Total        1,187 s   Against the aim of about 1,800 s
+``test``     573 s     130 targets, ``TEST_JOBS=8``
+``mutants``  495 s     56 rows, ccache with 2,520 hits and 746 misses
+``formal``   120 s
+``lint``     80 s      RTL and testbench lint side by side
+``elab``     25 s
+``coverage`` 9 s       Merge of the runs of ``make test``
+Total        1,302 s   Against the aim of about 1,800 s
 ============ ========= ==================================================
 
-The longest simulation runs were ``test-lbist-weighted`` (29 and 28 s, two
-seeds), ``test-top-clock-reset`` (25 and 24 s) and ``test-cam-tap-groups``
-(19 s). The whole run was estimated at about 9,700 CPU seconds, so on a two-core host
-it takes well over half an hour, mostly in ``test`` and ``mutants``.
+The run used 9,268 CPU seconds (user and system), so on a two-core host it
+would take about 80 minutes, mostly in ``test`` and ``mutants``. The
+longest simulation runs were ``test-lbist-weighted`` (31 s on each of its
+two seeds), ``test-top-clock-reset`` (29 and 27 s) and
+``test-cam-tap-groups`` (26 s).
 
 Test time
 ---------

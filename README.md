@@ -192,7 +192,7 @@ Each figure was measured by the make target beside it.
 | Cells and macros, `wjr_lbist_cam` | reported (9 macros budgeted) | 198,839 cells, 9 macros (198,423 before the compare) | `make synth` |
 | Worst setup slack before placement, ASAP7 slow corner, `wjr_lbist_cc` | no negative slack | core +419.4 ps, shift +785.2 ps, functional +742.1 ps, no failing endpoint | `make synth` |
 | Worst setup slack before placement, ASAP7 slow corner, `wjr_lbist_cam` | no negative slack | core +434.1 ps, shift from the divider +823.1 ps, shift from the tester clock +7475.1 ps, tester +7896.9 ps, TCK +9674.0 ps, functional +739.4 ps, no failing endpoint | `make synth` |
-| Line and branch coverage of the shipped RTL over every top-level test | at least 90% | 98.6% of lines, 98.0% of branches | `make coverage` |
+| Line and branch coverage of the shipped RTL over every top-level test | at least 90% | 98.6% of lines, 97.9% of branches | `make coverage` |
 | Cover points of the corner cases and the checkpoint walk | every point hit | 5 of 5 | `make coverage` |
 | Covergroup bins | every bin hit or excluded with a reason | 234 of 247 hit (the 40 compare bins among them), 13 excluded with a reason, none left | `make coverage` |
 | TAP line and branch coverage over the camera tests | at least 90% | 226 of 229 lines (98.7%), 80 of 80 branches | `make coverage COVERAGE_TESTS='$(CAM_TARGETS)'` |
@@ -227,7 +227,7 @@ Each figure was measured by the make target beside it.
 The list below names every missed or unmeasured target, every test that
 fails and every known weakness. No feature of the release is missing.
 
-- `.ci/run` took 1,187 s (20 minutes) on eight cores, on a clean clone with an empty HOME and no other job on the host: test 513 s (129 targets), mutants 412 s (56 rows), lint 139 s, formal 86 s, elab 27 s and coverage 10 s. The top-level testbenches are now built once, with coverage, by `make test`, whose runs of every seed write the coverage data that `make coverage` merges (`make coverage` alone runs what is missing or stale), and elab and the formal proofs run side by side. The longest simulation runs were `test-lbist-weighted` (29 and 28 s) and `test-top-clock-reset` (25 and 24 s). The whole run was estimated at about 9,700 CPU seconds, so on a two-core host it stays well over half an hour, mostly in mutants and test.
+- `.ci/run` took 1,302 s (22 minutes) on eight cores, on a clean clone with an empty HOME and no other job on the host, and used 9,268 CPU seconds (user and system): test 573 s (130 targets), mutants 495 s (56 rows), formal 120 s, lint 80 s, elab 25 s and coverage 9 s. `make test` builds the top-level testbenches once, with coverage, and the runs of every seed write the coverage data that `make coverage` merges (`make coverage` alone runs what is missing or stale); elab and the formal proofs run side by side. The longest simulation runs were `test-lbist-weighted` (31 s per seed), `test-top-clock-reset` (29 and 27 s) and `test-cam-tap-groups` (26 s). On a two-core host the run would take about 80 minutes, mostly in test and mutants.
 - The fixture transition figure (89.81%, `make faultcov`) counts 8,742 faults that only the shift detects, at the 240 MHz shift clock, as the coverage rule of the fixture requires. From launch-on-capture pairs alone it is 79.29%, under the 80% target. The 6,174 transition faults of the scan-enable network stay undetected in the denominator, because scan enable never changes between two at-speed edges.
 - The fixture fault list is not collapsed, has no clock-network transition faults, and MISR aliasing is neglected. The shift simulation runs the windows of patterns 1 to 1,024 of 16,384 (no new detection after pattern 256 with four pulses, one stuck-at fault between 257 and 512 with two), each window starts from the good response of the pattern before, and a transition fault acts where the good machine makes the transition.
 - `scripts/faultcov*.py` (1,512 lines) keeps its own three-valued observability pass for the fault classes and limits each kyupy `c_prop` to the gates that the fault or a differing cell reaches, because a whole-netlist `c_prop` takes about 9 ms per cycle at 256 patterns and the list has 171,922 faults.
