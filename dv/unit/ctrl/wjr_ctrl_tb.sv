@@ -480,11 +480,7 @@ module wjr_ctrl_tb;
 
   function automatic void check_word(input logic [31:0] got, input logic [31:0] exp,
                                      input string msg);
-    checks++;
-    if (got !== exp) begin
-      fails++;
-      $display("[%0t] FAIL (%s): %s: got 0x%0h, expected 0x%0h", $time, test_name, msg, got, exp);
-    end
+    check_eq(64'(got), 64'(exp), msg);
   endfunction
 
   function automatic void check_bit(input logic got, input logic exp, input string msg);
