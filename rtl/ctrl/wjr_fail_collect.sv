@@ -516,6 +516,15 @@ module wjr_fail_collect
   assert property (@(posedge i_clk) disable iff (check_off)
     (!cmp_select_any || cmp_pending_r[cmp_select]) && (cmp_group_empty == (cmp_pending_r == '0)));
 
+  // Every slot of the current group is still pending
+  a_current_pending :
+  assert property (@(posedge i_clk) disable iff (check_off)
+    (u_group_queue.current_r & ~pending_r) == '0);
+
+  a_cmp_current_pending :
+  assert property (@(posedge i_clk) disable iff (check_off)
+    (u_cmp_group_queue.current_r & ~cmp_pending_r) == '0);
+
   // Compare records carry the difference in the low bits only
   a_cmp_record_diff :
   assert property (@(posedge i_clk) disable iff (check_off)
