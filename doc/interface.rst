@@ -140,9 +140,9 @@ Port                      Dir   Width                         Description
 ``i_func_clk[d]`` and ``i_func_rst_n[d]`` belong to functional domain ``d``.
 The APB and safety-manager ports are synchronous to ``i_core_clk``.
 ``o_part_clk[p][d]`` clocks the cells of domain ``d`` in partition ``p``.
-The scan ports of a partition change only on the rising edge of that
-partition's clocks during an advance, and ``i_scan_out`` is sampled on the
-same edge. The partition model must therefore present the bit leaving each
+``o_scan_in`` holds its value between the advances of a load and may change
+outside loads without a partition clock edge. ``i_scan_out`` is sampled on
+the rising edge of each advance. The partition model must therefore present the bit leaving each
 chain on ``i_scan_out`` as a registered output of its last cell.
 
 Central-compute ports
@@ -831,8 +831,9 @@ The handshake is four-phase on every exit.
 3. At the end of the run it compares every active partition's MISR with its
    ``GOLDEN[p]``, raises ``o_sm_done`` with ``o_sm_pass`` (high when every
    active partition matches) and holds both.
-4. When ``i_sm_gnt`` is seen low, ``o_sm_req``, ``o_sm_done`` and
-   ``o_sm_pass`` fall together in the next cycle.
+4. At the core edge that first samples ``i_sm_gnt`` low, ``o_sm_req``,
+   ``o_sm_done`` and ``o_sm_pass`` fall together, so they read low in the
+   next cycle.
 
 A grant first sampled low at a rising edge of ``i_core_clk`` before the edge
 at which ``o_sm_done`` rises is a revocation. A grant first sampled low at
@@ -845,7 +846,7 @@ the run the same way without a clock abort.
 With ``GRANT_TIMEOUT`` nonzero, a grant not seen within that many core cycles
 of the request rising ends the run with result ``GRANT_TIMEOUT``. The
 request falls and the controller waits for the grant to read low. A grant
-that rises in the meantime is answered with ``o_sm_done`` high and
+that rises before ``STATUS.BUSY`` falls is answered with ``o_sm_done`` high and
 ``o_sm_pass`` low, without the clocks being taken, and the four-phase exit
 above follows. The status reads busy until the grant is low again.
 
@@ -1048,19 +1049,21 @@ Code  Cause             Event
 
 On an abort, in this order and without waiting for the shift domain:
 
-1. The core-domain session flop clears at the core edge that sees the abort
-   event, so every shift-gate enable falls. ``o_scan_en`` falls at exactly
-   the first core edge after it (see `Scan enable`_).
+1. The core-domain session flop clears at the first core edge after the
+   edge that samples the abort event (for ``CMD.ABORT`` the access edge of
+   the write, for a revocation the edge that first samples ``i_sm_gnt``
+   low), so every shift-gate enable falls. A last shift pulse can rise at
+   that edge. ``o_scan_en`` falls one core edge later (see `Scan enable`_).
 2. The divider stops ``clk_shift`` within two core cycles (in tester mode the
    tester-clock branch is gated off, and forced off without a tester-clock
    edge if the tester clock has stopped).
-3. A pulse train in progress stops after its current pulse and never produces
-   a shortened pulse.
+3. A pulse train in progress stops at a pulse boundary within two cycles of
+   its functional clock and never produces a shortened pulse.
 4. Every OCC switches back to its functional branch.
 5. ``clk_shift`` restarts from the divider and the clear step runs.
 
 For functional clocks of 50 MHz and faster the functional clocks are back on
-every ``o_part_clk`` within 64 core cycles of the core edge that sees the
+every ``o_part_clk`` within 64 core cycles of the edge that samples the
 abort event. The status then reads incomplete with the cause, and never pass.
 In stream mode an egress packet whose first header beat has been offered
 (``o_m_axis_tvalid`` high) is completed through ``tlast``, with zero beats in
@@ -1849,7 +1852,8 @@ Access
 
 The APB slave serves one access per core cycle with ``PREADY`` high in the
 access phase, except for the snapshot and fail-log windows, which take one
-extra cycle, and a transfer that gives its setup cycle to a TAP access, which
+extra cycle (a misaligned address in a window completes with ``PSLVERR``
+without the extra cycle), and a transfer that gives its setup cycle to a TAP access, which
 takes one more (see below). Accesses must be 32-bit and word aligned (``PSTRB`` all ones on
 writes). The accesses below complete with ``PSLVERR`` and change nothing:
 
@@ -1920,7 +1924,7 @@ Offset    Register               Access  Purpose
 0x060     ``SNAP_SELECT``        RW, L   Snapshot to read or restart from
 0x064     ``SNAP_STATUS``        RO      Snapshots stored, overflow
 0x068     ``FAIL_SELECT``        RW      Fail record to read
-0x06C     ``CAPTURE_STATS``      RO      Last window length in shift cycles
+0x06C     ``CAPTURE_STATS``      RO      Last and longest window length
 0x070     ``PIN_MAP``            RW, L   Tester pin base of each partition
 0x074     ``WEIGHT_ENABLE``      RW, L   Weighted fill of each seed entry
 0x080     ``CHAIN_LEN[p]``       RW, L   Chain length of partition p, at 0x080 + 4p
@@ -2051,7 +2055,13 @@ Bits    Field            Set by
 For an ingress beat discarded outside a session, ``INGRESS_DROPPED`` counts
 the beat from the first rising edge of ``i_core_clk`` after the edge that
 transfers it, and ``STRAY_DATA`` reads set from the second. An APB read
-returns the register as it was in its setup cycle.
+returns the register as it was in its setup cycle. ``INGRESS_DROPPED`` and
+``EGRESS_DISCARDED`` count from reset, and a start does not clear them.
+
+``CAPTURE_STATS`` holds the length of the last capture window of the last
+session in bits 15:0 and the longest window of that session in bits 31:16,
+each counted in shift cycles without an advance between the last advance of
+a load and the next advance. Both are cleared when a session starts.
 
 ``EVENT`` holds sticky events, cleared by writing one: bit 0 DONE (a session
 ended), bit 1 FAIL (a fail record was written).
@@ -2106,6 +2116,7 @@ that fails the check. ``CHAIN_LEN[p]`` bits 8:0 hold ``L_p``.
 ``STATIC_MASK[p]`` bit ``g`` masks group ``g``. ``SEED[e]``, ``GOLDEN[p]`` and
 ``MISR[p]`` are 64-bit values, low word first. ``MISR[p]`` reads the
 signature captured when the clear step of the last session was acknowledged.
+After an aborted session the value of ``MISR[p]`` is not specified.
 ``PROTO_INFO`` holds the last protocol error since reset. ``SNAP_SELECT``
 uses bits 4:0 and ``FAIL_SELECT`` bits 5:0. ``SNAP_STATUS`` holds the
 number of snapshots stored (0 to 32) in bits 5:0 and ``OVERFLOW`` in bit 8. A fail record at or above
