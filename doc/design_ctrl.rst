@@ -286,8 +286,12 @@ merges the quads and registers the result. The check is read in ``CHECK``,
 three cycles after the start, when the locked configuration has passed every
 stage. A refused start goes back to ``IDLE`` without the bookkeeping of an
 accepted one, so ``STATUS``, ``RESULT`` and the fail log keep their values.
-An abort cause in ``CHECK`` accepts the session with its outcome fixed and
-goes to ``CLEAR``, as an abort in the grant wait does.
+The outcome of the previous session is dropped on entry to ``CHECK``, so an
+abort cause in any of the three cycles counts, also after a session that
+ended incomplete. An abort cause in ``CHECK`` accepts the session with its
+outcome fixed and goes to ``CLEAR``, as an abort in the grant wait does. This
+holds at the edge at which the check ends as well, where the abort wins over
+both the accept and a refusal of the pin map.
 
 ``START`` and ``ABORT`` written together act as an abort. ``START`` and
 ``RESTART`` written together start a restart.
@@ -335,7 +339,9 @@ start inputs and keeps the watchdog running while the next state is
 ``TAKE``, ``RUN``, ``RELEASE`` or ``SETTLE``.
 
 An abort cause counts while the session is live, which is from the accepted
-start until the outcome is fixed and the controller reaches ``EXIT``.
+start (in tester mode from the entry to ``CHECK``) until the outcome is fixed
+and the controller reaches ``EXIT``. The assertion ``a_check_live`` checks
+that the whole of ``CHECK`` is live.
 ``wjr_abort_cause`` forms the causes from the session phase that the state
 machine gives it. Causes that arrive in the same cycle all set their
 ``ERROR`` bits, and the lowest cause code is reported in ``STATUS.CAUSE``. Causes that arrive after the
@@ -595,6 +601,12 @@ TAP access              Both masters on one map, ``WEIGHT`` and
 pin-map check (camera)  Overlaps and pins past 15 refused within three cycles
                         with the status kept, tester-only refusals, eight
                         partitions at two channels, TAP reset in the check
+abort in check (camera) Each start follows a session that ended incomplete.
+                        ``CMD.ABORT``, TAP reset and a lost tester clock at
+                        each of the three check edges and the edge after:
+                        ``INCOMPL`` with the cause, the ``ERROR`` bit, and no
+                        clock take before the check ends. A refused pin map
+                        then keeps the ``INCOMPL`` status
 functional clock        Late hand-over aborts, late return after a run and
                         after a software abort, interrupt of bit 15
 restart                 Refusal by the snapshot count, run held for the

@@ -316,8 +316,13 @@ module wjr_lbist_ctrl
           end else if (config_bad || (i_cmd_restart && restart_bad)) begin
             error_set_nxt[ERR_CONFIG] = 1'b1;
           end else if (i_cfg.mode == MODE_TESTER) begin
+            // Drop the outcome of the last session here, not at the accept,
+            // because a stale ended_r would mask every abort in the check
             mode_nxt        = i_cfg.mode;
             restart_nxt     = 1'b0;
+            ended_nxt       = 1'b0;
+            end_result_nxt  = RESULT_NONE;
+            end_cause_nxt   = CAUSE_NONE;
             check_count_nxt = '0;
             state_nxt       = S_CHECK;
           end else begin
@@ -787,6 +792,10 @@ module wjr_lbist_ctrl
       status_done_r
   ) && (status_result_r == RESULT_INCOMPLETE) |-> cmp_status_r == '0 && o_result_pass == '0 &&
       o_result_fail == '0);
+
+  // Every abort cause of the pin check is seen
+  a_check_live :
+  assert property (@(posedge i_clk) disable iff (check_off) (state_r == S_CHECK) |-> live);
 
   // The outcome is fixed once reported
   a_status_on_idle :

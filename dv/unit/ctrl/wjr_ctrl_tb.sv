@@ -531,6 +531,8 @@ module wjr_ctrl_tb;
   longint      t_status_done = -1;
   longint      t_egress_idle = -1;
   longint      t_take_late = -1;
+  longint      t_cmd_start = -1;
+  longint      t_cause = -1;
   int unsigned abort_count = 0;
   int unsigned take_count = 0;
   int unsigned req_count = 0;
@@ -575,6 +577,8 @@ module wjr_ctrl_tb;
       end
       if (clk_released && !released_q) t_released = cyc;
       if (take_late) t_take_late = cyc;
+      if (cmd_start) t_cmd_start = cyc;
+      if (cmd_abort || tap_reset || tester_clk_lost) t_cause = cyc;
 
       if (clear && !clear_q) begin
         t_clear_rise = cyc;
@@ -2871,6 +2875,111 @@ module wjr_ctrl_tb;
   endtask
 
   // ==========================================================================
+  // Abort in the pin check after an incomplete session
+  // ==========================================================================
+  // Drives one abort cause so that the controller sees it at the core edge
+  // offset cycles after the access edge of the CMD.START write. A software
+  // abort goes through the TAP port, which fires two edges after its request
+  // rises and waits out an APB access phase. Offset 1 thus needs the request
+  // in the setup cycle of the start.
+  task automatic start_with_cause(input int unsigned kind, input int unsigned offset);
+    fork
+      begin
+        apb_end_time = -1.0;
+        wr(ADDR_CMD, 32'h1);
+        sessions++;
+      end
+      begin
+        @(negedge core_clk);
+        if (kind == 0) begin
+          if (offset > 1) repeat (offset) @(negedge core_clk);
+          tap_req   = 1'b1;
+          tap_write = 1'b1;
+          tap_addr  = ADDR_CMD;
+          tap_wdata = 32'h2;
+          do @(negedge core_clk); while (!tap_ack);
+          check(!tap_err, "CMD.ABORT over the TAP without error");
+          tap_req = 1'b0;
+        end else begin
+          repeat (offset + 1) @(negedge core_clk);
+          tap_reset       = (kind == 1);
+          tester_clk_lost = (kind == 2);
+          @(negedge core_clk);
+          tap_reset       = 1'b0;
+          tester_clk_lost = 1'b0;
+        end
+      end
+    join
+  endtask
+
+  task automatic test_check_after_incomplete();
+`ifdef WJR_CAMERA
+    string       names  [3] = '{"CMD.ABORT", "TAP reset", "tester clock lost"};
+    int unsigned codes  [3] = '{1, 7, 8};
+    int unsigned bits   [3] = '{4, 6, 14};
+    int unsigned takes;
+    int unsigned aborts;
+    test_name = "pin check after an incomplete session";
+    clear_sticky();
+    program_session(NP'('1), 4, 0, 0);
+    wr(ADDR_CTRL, 32'(MODE_TESTER));
+    wr(ADDR_SHIFT_CFG, 32'h0002_0020);
+    wr(ADDR_WINDOW_CFG, 32'h0000_0311);
+    wr(ADDR_PART_ENABLE, 32'h3);
+    wr(ADDR_PIN_MAP, 32'h0000_0080);
+
+    // Incomplete session ahead of the first start
+    seq_plan(3000, '1);
+    start_session(MODE_TESTER);
+    wait_state(4, 5000);
+    wait_cycles(20);
+    wr(ADDR_CMD, 32'h2);
+    wait_idle(3000);
+    check_status(R_INCOMPLETE, 4'(CAUSE_SW_ABORT));
+    check_errors(16'(1 << ERR_SW_ABORT));
+
+    // Every start follows a session that ended incomplete. Offsets 1 to 3
+    // are the check cycles, offset 4 the first edge with the take high.
+    for (int kind = 0; kind < 3; kind++) begin
+      for (int unsigned offset = 1; offset <= 4; offset++) begin
+        test_name = $sformatf("%s at start + %0d after an incomplete session", names[kind], offset);
+        seq_plan(3000, '1);
+        takes  = take_count;
+        aborts = abort_count;
+        start_with_cause(kind, offset);
+        check_eq(64'(t_cause - t_cmd_start), 64'(offset), "cause edge after the start edge");
+        wait_idle(5000);
+
+        // A session left running is aborted, so the next case starts alike
+        if (busy) begin
+          wr(ADDR_CMD, 32'h2);
+          wait_idle(5000);
+        end
+        if (offset <= 3) begin
+          check_count(take_count, takes, "no clocks taken");
+          check_count(abort_count, aborts, "no clock abort");
+        end else begin
+          check_count(take_count, takes + 1, "clocks taken once after the check");
+          check_count(abort_count, aborts + 1, "one clock abort");
+        end
+        check_status(R_INCOMPLETE, 4'(codes[kind]));
+        check_errors(16'(1 << bits[kind]));
+      end
+    end
+
+    // A refused pin map keeps the status of the incomplete session
+    test_name = "pin map refused after an incomplete session";
+    takes     = take_count;
+    wr(ADDR_PIN_MAP, 32'h0000_0070);
+    tester_refused("overlap after an incomplete session");
+    check_count(take_count, takes, "no clocks taken by the refused start");
+    check_status(R_INCOMPLETE, 4'(codes[2]));
+    wr(ADDR_PIN_MAP, 32'h0000_0080);
+    wr(ADDR_EVENT, 32'h3);
+`endif
+  endtask
+
+  // ==========================================================================
   // Stopped functional clock
   // ==========================================================================
   task automatic test_func_clock();
@@ -3297,6 +3406,7 @@ module wjr_ctrl_tb;
     test_tap_access();
     if (FULL_SIZE) begin
       test_pin_check();
+      test_check_after_incomplete();
       test_func_clock();
       test_restart();
       test_abort_steps();
