@@ -30,8 +30,8 @@ Module               Contents
 ``wjr_tap_fsm``      Sixteen-state controller and its reset level
 ``wjr_tap_network``  SIB chain, status segment, register-access segment, access
                      request and overrun flag
-``wjr_tap_access``   Four-phase handshake from TCK into the core domain and the
-                     captured result
+``wjr_tap_access``   Four-phase handshake from TCK into the core domain, core
+                     reset flag and the captured result
 ``wjr_tap_rst_sync`` Reset synchronizer with asynchronous assertion
 ``wjr_tap_pkg``      Controller states, instruction codes, segment layouts
 ``wjr_pin_router``   Routing tables, channel registers, scan-out registers,
@@ -48,15 +48,16 @@ TAP
 Resets
 ------
 
-The TAP is the only logic of the camera build with an asynchronous reset.
-IEEE 1149.1 requires ``i_trst_n`` to act without TCK, and a tester may hold
-TCK stopped for any time. ``wjr_tap_rst_sync`` clears its two stages
+The TAP is the only logic of the camera build with an asynchronous reset. IEEE
+1149.1 requires ``i_trst_n`` to act without TCK, and a tester may hold TCK
+stopped for any time. ``wjr_tap_rst_sync`` clears its two stages
 asynchronously and releases them on the rising edges of TCK, so every flop
 that it resets leaves reset on a clock edge. It resets asynchronously the
 controller state, the reset level, the instruction, both SIB update bits, the
-last address and overrun flag of the access segment, the access request, the
-captured result and the TDO stage. The shift registers of the data registers
-are loaded at every Capture-DR before they are read, so they have no reset.
+last address and overrun flag of the access segment, the state and request of
+the access unit, the captured result and the TDO stage. The shift registers of
+the data registers are loaded at every Capture-DR before they are read, so
+they have no reset.
 
 Test-Logic-Reset has the same effect one edge later, through a synchronous
 clear. The reset level of the controller is a flop of its own (``in_reset_r``
@@ -103,10 +104,25 @@ the assertion ``a_fields_held`` checks.
 The core side runs a four-phase handshake. It raises ``o_tap_req`` in the
 cycle after it sees the request, holds it with stable fields until
 ``i_tap_ack``, stores the error and the read data (zero for a write or an
-error) and raises its acknowledge level. The TCK side takes the result when it
-sees the acknowledge and drops the request. The core side drops the
-acknowledge when it sees the request low. ``BUSY`` is the request OR the
-synchronized acknowledge, so a new request waits until both sides are idle.
+error) and raises its acknowledge level. The result is stable while the
+acknowledge is high. The core side drops the acknowledge when it sees the
+request low.
+
+The TCK side runs the states below. ``BUSY`` is high in every state other
+than IDLE and while the synchronized acknowledge is high.
+
+=========== ===================================================================
+State       Action
+=========== ===================================================================
+IDLE        An update with START set moves to REQUEST
+REQUEST     Request high. The acknowledge, seen with the reset flag low, takes
+            the core result into a holding register and moves to RELEASE.
+RELEASE     Request low. The acknowledge low moves to HOLD.
+HOLD        One TCK edge, then IDLE, which copies the held result to ERROR and
+            RDATA
+=========== ===================================================================
+
+ERROR and RDATA therefore change only at the edge at which ``BUSY`` falls.
 
 The latency from the Update-DR edge ``u`` is given below for a core clock of
 480 MHz, with the register file acknowledging 2 to 5 core cycles after the
@@ -120,20 +136,57 @@ Request seen in the core domain            3 core cycles after ``u``
 ``i_tap_ack``                              9 core cycles
 Acknowledge level high                     10 core cycles (20.8 ns)
 Acknowledge seen by TCK, request falls     edge ``u + 4``
-Acknowledge low                            4 core cycles later
-``BUSY`` low                               edge ``u + 6``
+Acknowledge low                            4 core cycles later (8.3 ns)
+Acknowledge low seen by TCK, HOLD          edge ``u + 7``
+``BUSY`` low, result shown                 edge ``u + 8``
 ========================================== ==============================
 
-The specification states 8 TCK cycles, which leaves two cycles of margin for
-phase alignment.
+The specification states 8 TCK cycles. The bound is met at every phase of TCK
+against the core clock, because the acknowledge is sampled with 19 ns to
+spare and its fall with 11.7 ns to spare.
 
 The synchronizer of the acknowledge into TCK has no reset. After a TAP reset
 it must still show an acknowledge that the core has not yet withdrawn, so
 that ``BUSY`` keeps a new request out until the old handshake has ended. A TAP
 reset clears the request, so the core side either never raises
-``o_tap_req`` or completes the access it has already raised. A core reset
-clears the core side only. The TCK request is still high, so the access is
-made again after the reset.
+``o_tap_req`` or completes the access it has already raised.
+
+Core reset
+----------
+
+A core reset clears the core side of the handshake and its result, and sets
+the reset flag (``flag_core_r``). The flag crosses into TCK through a
+synchronizer without reset, and its synchronized copy is sent back as the
+echo. The core side clears the flag when it sees the echo high and serves
+requests again (``ready_core_r``) only after it has seen the echo low, so
+TCK has seen the flag of the last core reset before any later acknowledge.
+A second core reset before that point is merged with the first. The echo
+needs TCK, so with TCK stopped the core side serves no request after a core
+reset.
+
+The flag seen in REQUEST keeps the request high and ignores the acknowledge.
+The flag seen in RELEASE or HOLD drops the held result and returns to
+REQUEST. An access that is in flight at a core reset, including one that was
+already made and whose acknowledge is falling, is therefore made exactly once
+after the core side is ready again, and its result is the one captured.
+
+The synchronizer of the acknowledge can still hold a sample taken before the
+reset, which could end the handshake with a result that the reset has
+cleared. The reset clears the acknowledge and sets the flag at the same core
+edge, so every TCK sample after the one that may be metastable sees the
+acknowledge low and the flag high. With both synchronizers two stages deep,
+the flag reaches the TCK logic at most one edge after the acknowledge has
+fallen there, and it stays high for at least two edges, because only its echo
+clears it. HOLD covers that edge. A stale acknowledge can move REQUEST to
+RELEASE, but the flag then returns the unit to REQUEST before ``BUSY`` falls,
+and the result that it took, which may have been sampled while the core reset
+cleared it, is never shown.
+
+An access in flight at a core reset ends at most 12 TCK edges after the
+reset is released, as measured by ``make test-cam-tap`` over its sweep of
+reset starts and lengths. A request whose Update-DR edge comes within about
+four TCK cycles of a core reset waits for the flag handshake as well, and
+its ``BUSY`` can stay high for more than 8 TCK cycles.
 
 Crossings
 =========
@@ -148,6 +201,8 @@ Request fields           TCK            core           Held while the request is
 Access acknowledge       core           TCK            Two-flop synchronizer, no reset
 Read data and error      core           TCK            Held while the acknowledge is
                                                        high
+Core reset flag          core           TCK            Two-flop synchronizer, no reset
+Reset flag echo          TCK            core           Two-flop synchronizer
 TAP reset level          TCK            core           Two-flop synchronizer, reset
                                                        value one
 ``STATUS.BUSY``          core           TCK            Core register, then two flops
@@ -241,7 +296,11 @@ Overrun                    A request while busy is ignored, OVERRUN is shown
                            once and then clears
 Core reset                 During an access and in its acknowledge cycle: the
                            access is made again after the reset and its new
-                           result is captured
+                           result is captured 24 TCK cycles after the release
+Core reset sweep           A reset of 2 to 30 core cycles starting 0 to 20
+                           core cycles after the update, at four TCK phases,
+                           for a read and a write: exactly one access after
+                           the reset, its result captured, ``BUSY`` low
 TAP reset                  TRST just after the update and after the core has
                            raised its request: at most one access, within 8
                            TCK cycles, no result captured, and an access in
@@ -272,9 +331,9 @@ high when the wait starts, a shift reset in mid-session followed by a wait in
 the first cycle after it, and the clear step.
 
 Concurrent assertions at the end of each module check the TRST release, the
-controller reset level, the access handshake and its stable fields, one
-request at a time, the SIB update rule, pops and pushes only after go, no mask
-pop in the camera, and the go delay.
+controller reset level, the access handshake and its stable fields, the core
+reset flag handshake, one request at a time, the SIB update rule, pops and
+pushes only after go, no mask pop in the camera, and the go delay.
 
 The tester session at the top level, with the core, is covered by the camera
 top-level tests (``make test-cam``), which are written from the specification

@@ -33,16 +33,24 @@ module wjr_tap_access
   // ==========================================================================
   // TCK side
   // ==========================================================================
-  logic                         req_r;
-  logic                         write_r;
-  logic [ACCESS_ADDR_WIDTH-1:0] addr_r;
-  logic [ACCESS_DATA_WIDTH-1:0] wdata_r;
-  logic                         error_r;
-  logic [ACCESS_DATA_WIDTH-1:0] rdata_r;
-  logic                         ack_tck;
-  logic                         ack_core_r;
-  logic                         error_core_r;
-  logic [ACCESS_DATA_WIDTH-1:0] rdata_core_r;
+  access_state_e                         state_r;
+  access_state_e                         state_nxt;
+  logic                                  req_r;
+  logic                                  write_r;
+  logic          [ACCESS_ADDR_WIDTH-1:0] addr_r;
+  logic          [ACCESS_DATA_WIDTH-1:0] wdata_r;
+  logic                                  take;
+  logic                                  publish;
+  logic                                  taken_error_r;
+  logic          [ACCESS_DATA_WIDTH-1:0] taken_rdata_r;
+  logic                                  error_r;
+  logic          [ACCESS_DATA_WIDTH-1:0] rdata_r;
+  logic                                  ack_tck;
+  logic                                  flag_tck;
+  logic                                  ack_core_r;
+  logic                                  flag_core_r;
+  logic                                  error_core_r;
+  logic          [ACCESS_DATA_WIDTH-1:0] rdata_core_r;
 
   // Left without reset: after a TAP reset the busy flag must still see an
   // acknowledge that the core has not yet withdrawn.
@@ -57,23 +65,85 @@ module wjr_tap_access
     .o_q    (ack_tck)
   );
 
-  // Request and result, reset by TRST without TCK
+  // Also left without reset, because its output is the echo that releases
+  // the core after a core reset, also while the TAP is in reset.
+  wjr_sync_bit #(
+    .WIDTH      (1),
+    .STAGES     (SYNC_STAGES),
+    .RESET_VALUE(1'b0)
+  ) u_flag_sync (
+    .i_clk  (i_tck),
+    .i_rst_n(1'b1),
+    .i_d    (flag_core_r),
+    .o_q    (flag_tck)
+  );
+
+  // A core reset flag seen while busy throws away any acknowledge and result
+  // and requests the access again. HOLD keeps busy one edge after the
+  // acknowledge falls, which is as late as the flag of a reset that cleared
+  // the acknowledge can arrive.
+  always_comb begin
+    state_nxt = state_r;
+    take      = 1'b0;
+    publish   = 1'b0;
+    case (state_r)
+      ACC_IDLE: begin
+        if (i_request) begin
+          state_nxt = ACC_REQUEST;
+        end
+      end
+      ACC_REQUEST: begin
+        if (ack_tck && !flag_tck) begin
+          state_nxt = ACC_RELEASE;
+          take      = 1'b1;
+        end
+      end
+      ACC_RELEASE: begin
+        if (flag_tck) begin
+          state_nxt = ACC_REQUEST;
+        end else if (!ack_tck) begin
+          state_nxt = ACC_HOLD;
+        end
+      end
+      ACC_HOLD: begin
+        if (flag_tck) begin
+          state_nxt = ACC_REQUEST;
+        end else begin
+          state_nxt = ACC_IDLE;
+          publish   = 1'b1;
+        end
+      end
+      default: state_nxt = ACC_IDLE;
+    endcase
+  end
+
+  // State, request and result, reset by TRST without TCK
   always_ff @(posedge i_tck or negedge i_tck_rst_n) begin
     if (!i_tck_rst_n) begin
+      state_r <= ACC_IDLE;
       req_r   <= 1'b0;
       error_r <= 1'b0;
       rdata_r <= '0;
     end else if (i_tck_clear) begin
+      state_r <= ACC_IDLE;
       req_r   <= 1'b0;
       error_r <= 1'b0;
       rdata_r <= '0;
-    end else if (i_request) begin
-      req_r <= 1'b1;
-    end else if (req_r && ack_tck) begin
-      // The core result is stable while its acknowledge is high
-      req_r   <= 1'b0;
-      error_r <= error_core_r;
-      rdata_r <= rdata_core_r;
+    end else begin
+      state_r <= state_nxt;
+      req_r   <= (state_nxt == ACC_REQUEST);
+      if (publish) begin
+        error_r <= taken_error_r;
+        rdata_r <= taken_rdata_r;
+      end
+    end
+  end
+
+  // Core result, stable while its acknowledge is high
+  always_ff @(posedge i_tck) begin
+    if (take) begin
+      taken_error_r <= error_core_r;
+      taken_rdata_r <= rdata_core_r;
     end
   end
 
@@ -86,7 +156,7 @@ module wjr_tap_access
     end
   end
 
-  assign o_busy  = req_r | ack_tck;
+  assign o_busy  = (state_r != ACC_IDLE) | ack_tck;
   assign o_error = error_r;
   assign o_rdata = rdata_r;
 
@@ -94,6 +164,8 @@ module wjr_tap_access
   // Core side
   // ==========================================================================
   logic                         req_core;
+  logic                         echo_core;
+  logic                         ready_core_r;
   logic                         core_req_r;
   logic                         core_write_r;
   logic [ACCESS_ADDR_WIDTH-1:0] core_addr_r;
@@ -109,6 +181,33 @@ module wjr_tap_access
     .i_d    (req_r),
     .o_q    (req_core)
   );
+
+  wjr_sync_bit #(
+    .WIDTH      (1),
+    .STAGES     (SYNC_STAGES),
+    .RESET_VALUE(1'b0)
+  ) u_echo_sync (
+    .i_clk  (i_core_clk),
+    .i_rst_n(i_core_rst_n),
+    .i_d    (flag_tck),
+    .o_q    (echo_core)
+  );
+
+  // Reset flag: set by the core reset, cleared by its echo from TCK. No
+  // access is served until the echo has fallen again, so TCK has seen the
+  // flag before any acknowledge that follows the reset.
+  always_ff @(posedge i_core_clk) begin
+    if (!i_core_rst_n) begin
+      flag_core_r  <= 1'b1;
+      ready_core_r <= 1'b0;
+    end else if (flag_core_r) begin
+      if (echo_core) begin
+        flag_core_r <= 1'b0;
+      end
+    end else if (!echo_core) begin
+      ready_core_r <= 1'b1;
+    end
+  end
 
   // Four-phase handshake: issue, acknowledge, wait for the request to fall
   always_ff @(posedge i_core_clk) begin
@@ -128,7 +227,7 @@ module wjr_tap_access
       if (!req_core) begin
         ack_core_r <= 1'b0;
       end
-    end else if (req_core) begin
+    end else if (req_core && ready_core_r) begin
       core_req_r <= 1'b1;
     end
   end
@@ -136,7 +235,7 @@ module wjr_tap_access
   // The TCK fields have been stable for two core cycles when the request is
   // seen, so they are sampled directly.
   always_ff @(posedge i_core_clk) begin
-    if (!core_req_r && !ack_core_r && req_core) begin
+    if (!core_req_r && !ack_core_r && req_core && ready_core_r) begin
       core_write_r <= write_r;
       core_addr_r  <= addr_r;
       core_wdata_r <= wdata_r;
@@ -177,6 +276,20 @@ module wjr_tap_access
       {write_r, addr_r, wdata_r}
   ));
 
+  // TCK side: the reset flag keeps or restores the request
+  a_request_state :
+  assert property (@(posedge i_tck) disable iff (tck_check_off) req_r == (state_r == ACC_REQUEST));
+
+  a_flag_no_take :
+  assert property (@(posedge i_tck) disable iff (tck_check_off)
+    flag_tck && !i_tck_clear && state_r != ACC_IDLE |=> req_r);
+
+  a_result_after_hold :
+  assert property (@(posedge i_tck) disable iff (tck_check_off)
+    !(state_r == ACC_HOLD && !flag_tck) && !i_tck_clear |=> $stable(
+      {error_r, rdata_r}
+  ));
+
   // Core side: the request is held until acknowledged, with stable fields
   a_core_req_held :
   assert property (@(posedge i_core_clk) disable iff (core_check_off)
@@ -186,6 +299,27 @@ module wjr_tap_access
 
   a_ack_with_req :
   assert property (@(posedge i_core_clk) disable iff (core_check_off) i_tap_ack |-> core_req_r);
+
+  // Core side: no access until the reset flag handshake has ended
+  a_serve_ready :
+  assert property (@(posedge i_core_clk) disable iff (core_check_off)
+    core_req_r || ack_core_r |-> ready_core_r);
+
+  a_flag_not_ready :
+  assert property (@(posedge i_core_clk) disable iff (core_check_off)
+    !(flag_core_r && ready_core_r));
+
+  a_flag_on_echo :
+  assert property (@(posedge i_core_clk) disable iff (core_check_off)
+    flag_core_r && !echo_core |=> flag_core_r);
+
+  a_ready_on_echo_low :
+  assert property (@(posedge i_core_clk) disable iff (core_check_off)
+    !ready_core_r && echo_core |=> !ready_core_r);
+
+  a_ready_kept :
+  assert property (@(posedge i_core_clk) disable iff (core_check_off)
+    ready_core_r |=> ready_core_r && !flag_core_r);
 
 `endif
 `endif

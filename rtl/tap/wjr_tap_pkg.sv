@@ -85,4 +85,14 @@ package wjr_tap_pkg;
     logic                         start;
   } access_update_t;
 
+  // ==========================================================================
+  // Access unit
+  // ==========================================================================
+  typedef enum logic [1:0] {
+    ACC_IDLE    = 2'd0,
+    ACC_REQUEST = 2'd1,
+    ACC_RELEASE = 2'd2,
+    ACC_HOLD    = 2'd3
+  } access_state_e;
+
 endpackage

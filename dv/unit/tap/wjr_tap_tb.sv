@@ -24,6 +24,12 @@ module wjr_tap_tb;
   localparam int SPEC_RESET_SYNC_CORE = 3;
   localparam int FLUSH_BITS = 8;
 
+  // Core reset sweep: lengths in core cycles, TCK phase steps in ps
+  localparam int CORE_RESET_LENGTHS[9] = '{2, 3, 4, 6, 9, 13, 18, 24, 30};
+  localparam int CORE_RESET_PHASES = 4;
+  localparam int CORE_RESET_PHASE_PS = 521;
+  localparam int CORE_RESET_WAIT_TCK = 24;
+
   // ==========================================================================
   // Errors
   // ==========================================================================
@@ -657,7 +663,7 @@ module wjr_tap_tb;
     core_rst_n = 1'b1;
     serve_min  = 1;
     serve_max  = 1;
-    idle(SPEC_BUSY_TCK);
+    idle(CORE_RESET_WAIT_TCK);
     net_scan(net_status_open, 1'b1, '0, status_seen, access_seen);
     check_result(access_seen, 1'b0, 1'b0, 1'b0, 32'h0, 12'h020, "access across a core reset");
     if (access_log.size() != log_size + 1) begin
@@ -677,13 +683,107 @@ module wjr_tap_tb;
     model_regs[12'h020] = 32'h0BAD_F00D;
     repeat (3) @(posedge core_clk);
     core_rst_n = 1'b1;
-    idle(SPEC_BUSY_TCK);
+    idle(CORE_RESET_WAIT_TCK);
     net_scan(net_status_open, 1'b1, '0, status_seen, access_seen);
     check_result(access_seen, 1'b0, 1'b0, 1'b0, 32'h0BAD_F00D, 12'h020,
                  "access performed again after a core reset");
     if (access_log.size() != log_size + 2) begin
       fail("access not performed again after a core reset");
     end
+  endtask
+
+  // Core reset in every part of the handshake: a reset of length core
+  // cycles starting offset core cycles after the Update-DR edge. The model
+  // register file is reset with the core, so only an access made after the
+  // reset gives the expected value.
+  task automatic core_reset_point(input bit write, input int offset, input int length,
+                                  input int phase, output bit point_failed);
+    logic   [ 7:0] status_seen;
+    logic   [47:0] access_seen;
+    logic   [11:0] addr;
+    logic   [31:0] wdata;
+    logic   [31:0] after_value;
+    longint        release_cycle;
+    int            busy_edges;
+    int            errors_before;
+    int            log_size;
+    int            performed;
+    errors_before    = errors;
+    addr             = write ? 12'h030 : 12'h000;
+    wdata            = $urandom | 32'h1;
+    after_value      = $urandom | 32'h1;
+    model_regs[addr] = write ? 32'h0 : ~after_value;
+    log_size         = access_log.size();
+
+    // Shifts the TCK phase against the core clock
+    #(phase);
+    fork
+      net_scan(net_status_open, 1'b1, access_request(1'b1, write, addr, wdata), status_seen,
+               access_seen, CORE_RESET_WAIT_TCK);
+      begin
+        wait (ref_state == S_UPD_DR);
+        @(posedge tck);
+        repeat (offset) @(posedge core_clk);
+        #1;
+        core_rst_n       = 1'b0;
+        model_regs[addr] = write ? 32'h0 : after_value;
+        repeat (length) @(posedge core_clk);
+        #1;
+        core_rst_n    = 1'b1;
+        release_cycle = longint'(core_cycle);
+        busy_edges    = 0;
+        while (u_dut.access_busy === 1'b1 && busy_edges < CORE_RESET_WAIT_TCK) begin
+          @(posedge tck);
+          #1;
+          busy_edges++;
+        end
+        busy_edges_max = (busy_edges > busy_edges_max) ? busy_edges : busy_edges_max;
+      end
+    join
+    net_scan(net_status_open, 1'b1, '0, status_seen, access_seen);
+
+    performed = 0;
+    for (int i = log_size; i < access_log.size(); i++) begin
+      if (access_log[i].cycle >= release_cycle) begin
+        performed++;
+      end
+    end
+    if (performed != 1) begin
+      fail($sformatf("%0d accesses after the core reset", performed));
+    end
+    check_result(access_seen, 1'b0, 1'b0, 1'b0, write ? 32'h0 : after_value, addr,
+                 "access in flight at a core reset");
+    if (write && model_regs[addr] !== wdata) begin
+      fail("write not performed after the core reset");
+    end
+    point_failed = (errors != errors_before);
+  endtask
+
+  int busy_edges_max = 0;
+
+  task automatic test_core_reset_sweep();
+    int points = 0;
+    int failed_points = 0;
+    bit point_failed;
+    serve_min = 1;
+    serve_max = 4;
+    for (int write = 0; write < 2; write++) begin
+      for (int offset = 0; offset <= 20; offset++) begin
+        foreach (CORE_RESET_LENGTHS[l]) begin
+          core_reset_point(1'(write), offset, CORE_RESET_LENGTHS[l],
+                           CORE_RESET_PHASE_PS * (points % CORE_RESET_PHASES), point_failed);
+          if (point_failed) begin
+            failed_points++;
+            $display("core reset sweep: %s, reset of %0d cycles at offset %0d failed",
+                     (write != 0) ? "write" : "read", CORE_RESET_LENGTHS[l], offset);
+          end
+          points++;
+        end
+      end
+    end
+    $display(
+        "core reset sweep: %0d of %0d points failed, BUSY low at most %0d TCK edges after the reset",
+        failed_points, points, busy_edges_max);
   endtask
 
   // A TAP reset while a request is in flight: at most one access, no result
@@ -808,6 +908,7 @@ module wjr_tap_tb;
     test_random_accesses();
     test_overrun();
     test_core_reset();
+    test_core_reset_sweep();
     test_tap_reset();
     test_tms_reset();
     if (errors != 0) begin
