@@ -352,11 +352,18 @@ The grant goes round robin, starting after the partition granted last. A
 granted packet is sent as header beat 0 (type 8, partition, beat count
 ``eb_p``, and the partition's response index counted from zero), header beat
 1 (``L_p`` in bits 15:0, ``C`` in bits 19:16) and ``eb_p`` payload words with
-``tlast`` on the last. The beats pass through a two-entry output buffer whose
-control uses registered state only. The framer writes one beat per cycle
-while the buffer has room and can start the next packet in the cycle after
-the last payload beat of the previous one, so with the sink ready there is no
-idle cycle between packets.
+``tlast`` on the last. The beats pass through a two-entry output buffer. The
+framer writes one beat per cycle while the buffer has room. It starts a
+packet (grants a partition and writes header beat 0) only when the header
+beat goes straight into the port-facing entry, which is when the buffer is
+empty or its only beat is taken in the same cycle. A header is therefore
+never queued behind the last beat of the packet before it, and every header
+beat 0 in the buffer is offered on the port in the next cycle. With the sink
+ready in every cycle there is no idle cycle between packets, and under
+backpressure the next header is offered in the cycle after the last beat of
+the previous packet is taken. The grant depends on ``i_m_axis_tready``
+through two gates and feeds only the framer's own registers, the output
+buffer and the per-partition counts.
 
 Session end, clear and abort
 ============================
@@ -379,8 +386,9 @@ inputs until ``o_stream_clear_done`` is seen, and it must keep
 Abort
 -----
 
-``i_abort`` stops the egress from starting any further packet. A packet whose
-header beat 0 is already in the output buffer is finished through ``tlast``.
+``i_abort`` stops the egress from starting any further packet in the cycle
+in which it is seen. A packet whose header beat 0 is already in the output
+buffer has been offered on the port and is finished through ``tlast``.
 Its words come from the FIFO while the FIFO holds them, and once
 ``i_egress_clear`` has started the rest of the packet is sent as zero beats.
 Such a packet is never completed with data of a later session, also when
@@ -454,9 +462,11 @@ Compare sessions                 Full-size sets at full rate and at 60% valid, a
                                  ``o_pair_ok`` in mid-load, and random sets, all through
                                  the sequencer model with its expected pops
 Abort                            Sink stalled inside a packet, abort, clear, then drain. Also
-                                 with the sink held until the clear has ended, and with
+                                 with the sink held until the clear has ended, with
                                  responses that go on after the abort until a packet
-                                 completes one shift cycle before the clear
+                                 completes one shift cycle before the clear, and with the
+                                 sink at 10% ready held on the last beat of a packet while
+                                 another complete packet waits
 Header credit                    Partitions 0 and 1, partition 0 two patterns ahead as the
                                  packet order allows, sequencer waiting. Short packets run
                                  out of mask entries at pattern 4, long ones out of FIFO

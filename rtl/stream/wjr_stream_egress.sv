@@ -206,10 +206,16 @@ module wjr_stream_egress
   logic                       emit;
   out_entry_t                 emit_entry;
   logic                       can_emit;
+  logic                       can_start;
 
-  assign out_take = (out_count_r != 2'd0) & i_m_axis_tready;
-  assign can_emit = (out_count_r < 2'(OUT_DEPTH));
-  assign out_slot = out_count_r[0] & ~out_take;
+  assign out_take  = (out_count_r != 2'd0) & i_m_axis_tready;
+  assign can_emit  = (out_count_r < 2'(OUT_DEPTH));
+  assign out_slot  = out_count_r[0] & ~out_take;
+
+  // A header beat 0 is written only into the port-facing slot, so it is on
+  // the port in the next cycle. A header queued behind the last beat of the
+  // packet before it could not be withdrawn at an abort.
+  assign can_start = (out_count_r == 2'd0) | ((out_count_r == 2'd1) & i_m_axis_tready);
 
   always_comb begin
     out_nxt = out_r;
@@ -296,7 +302,7 @@ module wjr_stream_egress
 
     case (state_r)
       EG_IDLE: begin
-        if (can_emit && pick_valid && !stop) begin
+        if (can_start && pick_valid && !stop) begin
           emit               = 1'b1;
           emit_entry.data    = head0;
           grant_onehot[pick] = 1'b1;
@@ -417,6 +423,20 @@ module wjr_stream_egress
 
   a_out_bound :
   assert property (@(posedge i_clk) disable iff (check_off) out_count_r <= 2'(OUT_DEPTH));
+
+  // Every header in the output buffer is offered at the port
+  a_head_port_slot :
+  assert property (@(posedge i_clk) disable iff (check_off)
+    state_r == EG_IDLE && emit |-> !out_slot);
+
+  a_no_start_stopped :
+  assert property (@(posedge i_clk) disable iff (check_off) stop |-> grant_onehot == '0);
+
+  a_head_offered :
+  assert property (@(posedge i_clk) disable iff (check_off)
+    state_r == EG_IDLE && emit |=> o_m_axis_tvalid && o_m_axis_tdata == $past(
+      emit_entry.data
+  ));
 
   // A granted packet is complete, so its words never run dry before a clear
   a_payload_present :

@@ -265,17 +265,18 @@ module wjr_stream_port_tb;
   // ==========================================================================
   int                 sink_ready_pct = 100;
   bit                 sink_hold = 0;
+  bit                 sink_hold_at_last = 0;
   bit                 sink_zero_ok = 0;
   int                 sink_beat = 0;
   int                 sink_part = 0;
   int                 sink_left = 0;
-  int                 egress_next          [PARTS];
+  int                 egress_next           [PARTS];
   longint             packets_started = 0;
   longint             packets_finished = 0;
   longint             rr_checks = 0;
-  time                beat_time            [    2];
-  bit     [PARTS-1:0] owed                 [PARTS];
-  bit     [PARTS-1:0] served               [PARTS];
+  time                beat_time             [    2];
+  bit     [PARTS-1:0] owed                  [PARTS];
+  bit     [PARTS-1:0] served                [PARTS];
   bit                 busy_check = 0;
   longint             busy_margin = 32;
   longint             completion_seen = 0;
@@ -337,6 +338,11 @@ module wjr_stream_port_tb;
       end
       beat_time[1] = beat_time[0];
       beat_time[0] = $time;
+    end
+    // Hold the sink on a last beat that was offered and not taken
+    if (sink_hold_at_last && core_rst_n && m_tvalid && m_tlast && !m_tready &&
+        completion_seen > packets_started) begin
+      sink_hold = 1;
     end
     m_tready <= !sink_hold && ($urandom_range(99, 0) < sink_ready_pct);
   end
@@ -1355,7 +1361,11 @@ module wjr_stream_port_tb;
   // so the open packet must keep taking zeros afterwards. With late_packet
   // the responses run on after the abort, as the sequencer's do, until a
   // packet completes just before the clear.
-  task automatic abort_session(bit hold_through, bit late_packet);
+  //
+  // With at_last the sink is held on the last beat of a packet while another
+  // complete packet waits, so the next header would queue behind it. That
+  // packet never left and must be discarded, not sent.
+  task automatic abort_session(bit hold_through, bit late_packet, bit at_last = 1'b0);
     int     lengths          [MAX_PARTS];
     longint discarded_before;
     longint started_at_abort;
@@ -1367,16 +1377,35 @@ module wjr_stream_port_tb;
     discarded_before = longint'(egress_discarded);
     open_session();
     source_valid_pct = 100;
-    sink_ready_pct   = 70;
+    sink_ready_pct   = at_last ? 10 : 70;
+    busy_margin      = 2 * shift_div + 24;
     source_enable    = 1;
     consumer_run     = 1;
 
-    // Stall the sink on a payload beat that is not the last
+    // Stall the sink on a payload beat that is not the last, or on the last
     guard            = 0;
-    while (guard < SESSION_LIMIT &&
-           !(packets_started >= 2 && sink_beat >= 2 && sink_left > 2 && m_tvalid)) begin
-      @(posedge core_clk);
-      guard++;
+    if (at_last) begin
+      // Hold inside a packet until another one is complete
+      wait (packets_started >= 2);
+      sink_hold = 1;
+      while (guard < SESSION_LIMIT && completion_seen <= packets_started) begin
+        @(posedge core_clk);
+        guard++;
+      end
+      sink_hold_at_last = 1;
+      sink_hold         = 0;
+      while (guard < SESSION_LIMIT && !sink_hold) begin
+        @(posedge core_clk);
+        guard++;
+      end
+      sink_hold_at_last = 0;
+      wait_core(4);
+    end else begin
+      while (guard < SESSION_LIMIT &&
+             !(packets_started >= 2 && sink_beat >= 2 && sink_left > 2 && m_tvalid)) begin
+        @(posedge core_clk);
+        guard++;
+      end
     end
     if (guard >= SESSION_LIMIT) $fatal(1, "FAIL wjr_stream_port_tb: no packet to abort");
     sink_hold = 1;
@@ -1433,7 +1462,7 @@ module wjr_stream_port_tb;
     wait_core(200);
     if (sink_beat != 0) fail("aborted egress packet not finished");
     if (packets_started != started_at_abort) fail("egress packet started after an abort");
-    if (completed_total - packets_started < (late_packet ? 2 : 3)) begin
+    if (completed_total - packets_started < (late_packet || at_last ? 2 : 3)) begin
       fail("abort case without waiting packets");
     end
     if (longint'(egress_discarded) - discarded_before != completed_total - packets_started) begin
@@ -1869,6 +1898,8 @@ module wjr_stream_port_tb;
     abort_session(1'b1, 1'b0);
     abort_session(1'b0, 1'b1);
     abort_session(1'b1, 1'b1);
+    abort_session(1'b0, 1'b0, 1'b1);
+    abort_session(1'b1, 1'b0, 1'b1);
     credit_session(1'b0);
     credit_session(1'b1);
     reset_session();
