@@ -113,18 +113,25 @@ Pipeline
 --------
 
 Beats enter a two-entry skid buffer. ``o_s_axis_tready`` is a flop that is
-high whenever the buffer will have a free entry in the next cycle, so the
-port takes one beat in every cycle while the parser keeps up. It is low
-during reset. Each entry also records whether its beat was taken while
-``i_session_open`` was low.
+high while the buffer will have a free entry in the next cycle and no header
+waits for credit (see `Credits`_). It is low during reset. Each entry also
+records whether its beat was taken while ``i_session_open`` was low.
 
-The parser takes one beat per cycle from the head of the buffer. Header beat
-0 is decoded and checked in the cycle it is taken, and the result is
-registered. In the next state the parser reports a beat-0 error at once, or
-waits for beat 1 and for credit, writes the header word and moves on to the
-payload. Every 32-bit compare (index against the expected index, index
-against the last index, and the end-of-set count against each partition) is a
-single operation on registered values.
+A beat counts as header beat 0 when it is the first beat taken in the
+session or follows a beat with ``tlast``, and the second beat of a packet is
+header beat 1. Header beat 0 is decoded and checked in the cycle it is taken
+at the port, and the result is registered. Every 32-bit compare (index
+against the expected index, index against the last index, and the end-of-set
+count against each partition) is a single operation between the beat and a
+register.
+
+The parser takes the head of the buffer in every cycle in which it holds a
+beat, so the buffer never holds more than one beat and the port takes one beat
+in every cycle while credit is available. When it takes header beat 0 the
+parser moves to the header state, in which it reports a beat-0 error at once,
+or waits for beat 1, writes the header word and moves on to the payload. The
+next header beat 0 cannot enter the port before beat 1 has reached the
+parser, so the registered result is never overwritten while it is in use.
 
 The payload sizes of each partition are registered from the locked
 configuration and are given in the table below. ``i_compare`` is the locked
@@ -221,30 +228,38 @@ taken while the session was closed raises ``o_stray``.
 Credits
 -------
 
-A header is accepted only when its partition has room for the whole packet
-and, for a pattern packet, a free mask entry. Both conditions are registered
-per partition:
+Credit is taken at the port, in the cycle in which header beat 0 of a pattern
+or unload packet that passes every beat-0 check is taken. The partition and
+the payload beat count ``n`` are read from beat 0 itself. The packet has
+credit when both conditions below hold:
 
-* room: ``level + owed <= 128 - (n + 1)``, where ``level`` is the write-side
-  level of the FIFO, ``owed`` the payload words still to come for a packet of
-  that partition being written, and ``n`` the payload beat count of the
-  partition's next packet,
-* mask entry: fewer than four accepted pattern headers whose masks have not
-  been freed.
+* room: ``level + owed + n + 1 <= 128``, where ``level`` is the write-side
+  level of the partition's FIFO and ``owed`` the words of packets whose credit
+  has been taken but which are not yet written,
+* mask entry (pattern packet only): fewer than four pattern packets whose
+  credit has been taken and whose masks have not been freed.
 
-In a compare session the next packet of a partition is its unload packet once
-its last-pattern packet is in, so ``n`` is ``nu_p`` and no mask entry is
-needed. After its first pattern packet ``n`` is ``nc_p``, and before it, or
-outside a compare session, ``nb_p``. A header of another type for the
-partition fails on beat 0 before its credit is used. An unload packet
-therefore needs ``nu_p + 1`` free words and never waits for a mask entry.
+With credit, ``owed`` grows by ``n + 1`` and, for a pattern packet, the mask
+count by one, in the same cycle. Without credit the header waits,
+``o_s_axis_tready`` is low for header beat 1, and the conditions are checked
+again in every cycle from registered values until they hold. Header beat 1 is
+the only beat on which the port stalls, and no payload beat of an accepted
+packet is ever stalled. The stall decision is a registered function of the
+``tdata`` of beat 0, so there is no combinational path from
+``i_s_axis_tdata`` to ``o_s_axis_tready``.
 
-The mask count rises when a header is accepted and falls on a pulse from the
-shift side, sent through ``wjr_sync_pulse`` when the sequencer pops a mask.
-Two packets of one partition are at least three cycles apart, so the
-registered conditions are never stale when they are used. While no session is
-open the counts and credits are held at their start values, so they reload
-only after the clear step.
+Because beat 0 has passed its checks, ``n`` is the size of the packet
+(``nb_p``, ``nc_p`` or ``nu_p``), so an unload packet needs ``nu_p + 1`` free
+words and never waits for a mask entry. A header that fails a beat-0 check
+takes no credit and never stalls the port. After an error, and while no
+session is open, no credit is taken and ``o_s_axis_tready`` stays high. The
+parser accepts a header when its beat 1 arrives, because beat 1 is taken only
+after the credit. An error found on beat 1 ends the session with the credit
+of its packet taken, and the credits return at the clear step.
+
+The mask count falls on a pulse from the shift side, sent through
+``wjr_sync_pulse`` when the sequencer pops a mask. While no session is open
+the counts are held at zero, so they reload only after the clear step.
 
 Ingress FIFO words
 ------------------
@@ -470,7 +485,11 @@ Abort                            Sink stalled inside a packet, abort, clear, the
 Header credit                    Partitions 0 and 1, partition 0 two patterns ahead as the
                                  packet order allows, sequencer waiting. Short packets run
                                  out of mask entries at pattern 4, long ones out of FIFO
-                                 room at pattern 3, and that header must wait
+                                 room at pattern 3, and exactly header beat 0 of that
+                                 packet must be taken
+Header wait                      Partition 0 alone, ``C`` = 4, ``W`` = 0, ``L`` = 23 (two
+                                 payload beats), source and sink always ready, sequencer
+                                 waiting. The port must stop on beat 1 of pattern 4
 Core reset                       Reset in mid-traffic, the next session's first beat offered
                                  during reset and taken in the first cycle after it
 Stray beats                      Beats outside a session dropped and flagged
@@ -490,8 +509,11 @@ every mask pop, that nothing is left over and that no egress beat is sent. A
 stall of a warm-up pop inside a window is an error. The egress must stay busy while a packet that
 completed more than ``2 * div + 24`` core cycles earlier is waiting, and a
 partition that had a complete packet waiting when another partition was
-granted must be served before that partition is granted again. The protocol
-cases check the code, partition and header count, ``tready`` after the error,
+granted must be served before that partition is granted again. A monitor
+places every ingress beat in its packet and fails the run when ``tready`` is
+low on a header beat 0 or a payload beat in a session before any protocol
+error. The protocol cases check the code, partition and header count,
+``tready`` after the error,
 the number of dropped beats and the stray flags. The abort case checks that
 the open packet ends with ``tlast``, that no packet starts after the abort and
 that ``o_egress_discarded`` grows by the complete packets never sent. A

@@ -72,28 +72,28 @@ module wjr_stream_ingress
     ST_DISCARD
   } parse_state_e;
 
+  typedef enum logic [1:0] {
+    PORT_HEAD0,
+    PORT_HEAD1,
+    PORT_PAYLOAD
+  } port_state_e;
+
   // ==========================================================================
   // Per-partition sizes
   // ==========================================================================
   beats_t  [NUM_PARTITIONS-1:0] payload_beats_r;
-  room_t   [NUM_PARTITIONS-1:0] room_limit_r;
   cycles_t [NUM_PARTITIONS-1:0] compare_cycles_r;
   beats_t  [NUM_PARTITIONS-1:0] compare_beats_r;
-  room_t   [NUM_PARTITIONS-1:0] compare_room_r;
   beats_t  [NUM_PARTITIONS-1:0] unload_beats_r;
-  room_t   [NUM_PARTITIONS-1:0] unload_room_r;
 
   always_ff @(posedge i_clk) begin
     for (int p = 0; p < NUM_PARTITIONS; p++) begin
       payload_beats_r[p] <= beats_for(cycles_t'(i_warmup) + cycles_t'(i_chain_len[p]), i_chan_mode);
-      room_limit_r[p] <= room_t'(FIFO_DEPTH) - room_t'(payload_beats_r[p]) - room_t'(1);
 
       // Compare session: pattern k >= 1 and unload packets
       compare_cycles_r[p] <= cycles_t'(i_warmup) + (cycles_t'(i_chain_len[p]) << 1);
       compare_beats_r[p] <= beats_for(compare_cycles_r[p], i_chan_mode);
-      compare_room_r[p] <= room_t'(FIFO_DEPTH) - room_t'(compare_beats_r[p]) - room_t'(1);
       unload_beats_r[p] <= beats_for(cycles_t'(i_chain_len[p]), i_chan_mode);
-      unload_room_r[p] <= room_t'(FIFO_DEPTH) - room_t'(unload_beats_r[p]) - room_t'(1);
     end
   end
 
@@ -110,6 +110,7 @@ module wjr_stream_ingress
   skid_entry_t                  head;
   logic                         head_take;
   logic                         skid_slot;
+  logic                         hold_nxt;
 
   assign o_s_axis_tready = tready_r;
   assign in_take         = i_s_axis_tvalid & tready_r;
@@ -141,12 +142,36 @@ module wjr_stream_ingress
       tready_r     <= 1'b0;
     end else begin
       skid_count_r <= skid_count_nxt;
-      tready_r     <= (skid_count_nxt < 2'(SKID_DEPTH));
+      tready_r     <= (skid_count_nxt < 2'(SKID_DEPTH)) & ~hold_nxt;
     end
   end
 
   always_ff @(posedge i_clk) begin
     skid_r <= skid_nxt;
+  end
+
+  // ==========================================================================
+  // Beat position at the port
+  // ==========================================================================
+  port_state_e port_state_r;
+  logic        in_head0;
+
+  assign in_head0 = in_take & i_session_open & (port_state_r == PORT_HEAD0);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !i_session_open) begin
+      port_state_r <= PORT_HEAD0;
+    end else if (in_take) begin
+      case (port_state_r)
+        PORT_HEAD0: port_state_r <= PORT_HEAD1;
+        PORT_HEAD1: port_state_r <= i_s_axis_tlast ? PORT_HEAD0 : PORT_PAYLOAD;
+        default: begin
+          if (i_s_axis_tlast) begin
+            port_state_r <= PORT_HEAD0;
+          end
+        end
+      endcase
+    end
   end
 
   // ==========================================================================
@@ -161,7 +186,6 @@ module wjr_stream_ingress
   logic          [NUM_PARTITIONS-1:0] round_r;
   logic          [NUM_PARTITIONS-1:0] round_nxt;
   mask_count_t   [NUM_PARTITIONS-1:0] mask_used_r;
-  logic          [NUM_PARTITIONS-1:0] credit_ok_r;
   logic                               last_known_r;
   index_t                             last_index_r;
   header_count_t                      headers_r;
@@ -180,6 +204,8 @@ module wjr_stream_ingress
   // ==========================================================================
   // Header beat 0 checks
   // ==========================================================================
+  // Beat 0 is checked as it enters the port, so that a header that fails
+  // takes no credit and never stalls its beat 1
   logic          [HDR_TYPE_WIDTH-1:0] beat_type;
   logic          [HDR_PART_WIDTH-1:0] beat_part;
   beats_t                             beat_beats;
@@ -207,11 +233,11 @@ module wjr_stream_ingress
   proto_code_e                        beat0_code;
   logic          [HDR_PART_WIDTH-1:0] beat0_part;
 
-  assign beat_type  = head.data[HDR_TYPE_LSB+:HDR_TYPE_WIDTH];
-  assign beat_part  = head.data[HDR_PART_LSB+:HDR_PART_WIDTH];
-  assign beat_beats = head.data[HDR_BEATS_LSB+:BEAT_CNT_WIDTH];
-  assign beat_flag  = head.data[HDR_LAST_BIT];
-  assign beat_index = head.data[HDR_INDEX_LSB+:PATTERN_WIDTH];
+  assign beat_type  = i_s_axis_tdata[HDR_TYPE_LSB+:HDR_TYPE_WIDTH];
+  assign beat_part  = i_s_axis_tdata[HDR_PART_LSB+:HDR_PART_WIDTH];
+  assign beat_beats = i_s_axis_tdata[HDR_BEATS_LSB+:BEAT_CNT_WIDTH];
+  assign beat_flag  = i_s_axis_tdata[HDR_LAST_BIT];
+  assign beat_index = i_s_axis_tdata[HDR_INDEX_LSB+:PATTERN_WIDTH];
 
   // Partition lookups
   always_comb begin
@@ -244,7 +270,7 @@ module wjr_stream_ingress
   // Pattern 0 carries no expected bits
   assign part_pattern_beats = (i_compare && part_started) ? part_compare_beats : part_beats;
 
-  // Each compare below is one 32-bit operation on registered inputs
+  // Each compare below is one 32-bit operation between the beat and a register
   assign index_match = (beat_index == part_expected);
   assign index_is_last = (beat_index == last_index_r);
   assign index_past_last = (beat_index >= last_index_r);
@@ -285,7 +311,7 @@ module wjr_stream_ingress
         beat0_code = PROTO_INDEX;
       end else if (beat_beats != part_pattern_beats) begin
         beat0_code = PROTO_BEATS;
-      end else if (head.last) begin
+      end else if (i_s_axis_tlast) begin
         beat0_code = PROTO_TLAST;
       end else if (last_conflict) begin
         beat0_code = PROTO_LAST;
@@ -299,7 +325,7 @@ module wjr_stream_ingress
         beat0_code = PROTO_INDEX;
       end else if (beat_beats != part_unload_beats) begin
         beat0_code = PROTO_BEATS;
-      end else if (head.last) begin
+      end else if (i_s_axis_tlast) begin
         beat0_code = PROTO_TLAST;
       end else if (!i_compare) begin
         beat0_code = PROTO_UNLOAD_MODE;
@@ -311,7 +337,7 @@ module wjr_stream_ingress
     end else if (beat_type == PKT_END) begin
       if (beat_beats != '0) begin
         beat0_code = PROTO_BEATS;
-      end else if (head.last) begin
+      end else if (i_s_axis_tlast) begin
         beat0_code = PROTO_TLAST;
       end else if (|count_mismatch) begin
         beat0_code = PROTO_COUNT;
@@ -329,7 +355,6 @@ module wjr_stream_ingress
   // Parser
   // ==========================================================================
   logic                             drop;
-  logic                             take_head0;
   logic                             accept_packet;
   logic                             accept_pattern;
   logic                             accept_unload;
@@ -337,16 +362,13 @@ module wjr_stream_ingress
   logic                             write_payload;
   logic                             error_now;
   proto_code_e                      error_code;
-  logic                             head_credit;
   logic        [NUM_PARTITIONS-1:0] part_onehot;
 
   always_comb begin
     part_onehot = '0;
-    head_credit = 1'b0;
     for (int p = 0; p < NUM_PARTITIONS; p++) begin
       if (head_part_r == HDR_PART_WIDTH'(p)) begin
         part_onehot[p] = 1'b1;
-        head_credit    = credit_ok_r[p];
       end
     end
   end
@@ -355,7 +377,6 @@ module wjr_stream_ingress
     state_nxt     = state_r;
     head_take     = 1'b0;
     drop          = 1'b0;
-    take_head0    = 1'b0;
     accept_packet = 1'b0;
     accept_end    = 1'b0;
     write_payload = 1'b0;
@@ -373,14 +394,13 @@ module wjr_stream_ingress
       case (state_r)
         ST_HEAD0: begin
           if (head_valid) begin
-            head_take  = 1'b1;
-            take_head0 = 1'b1;
-            state_nxt  = ST_HEAD1;
+            head_take = 1'b1;
+            state_nxt = ST_HEAD1;
           end
         end
 
-        // A beat 0 error drops beat 1 at once, so that the skid buffer never
-        // fills and tready stays high from the error on
+        // Beat 1 enters only once the credit of the packet is taken. A beat 0
+        // error drops beat 1 at once.
         ST_HEAD1: begin
           if (head_code_r != PROTO_NONE) begin
             head_take  = head_valid;
@@ -389,17 +409,16 @@ module wjr_stream_ingress
             error_code = head_code_r;
             state_nxt  = ST_DISCARD;
           end else if (head_valid) begin
+            head_take = 1'b1;
             if (head.last == head_is_end_r) begin
-              head_take = head_is_end_r | head_credit;
               if (head_is_end_r) begin
                 accept_end = 1'b1;
                 state_nxt  = ST_HEAD0;
-              end else if (head_credit) begin
+              end else begin
                 accept_packet = 1'b1;
                 state_nxt     = ST_PAYLOAD;
               end
             end else begin
-              head_take  = 1'b1;
               error_now  = 1'b1;
               error_code = PROTO_TLAST;
               state_nxt  = ST_DISCARD;
@@ -456,9 +475,10 @@ module wjr_stream_ingress
 
   assign o_fifo_data = accept_packet ? header_word : head.data;
 
-  // Header beat 0 registers
+  // Header beat 0 registers, loaded at the port. The parser reads them in
+  // ST_HEAD1, before the next header beat 0 can enter.
   always_ff @(posedge i_clk) begin
-    if (take_head0) begin
+    if (in_head0) begin
       head_code_r      <= beat0_code;
       head_part_r      <= beat0_part;
       head_is_end_r    <= (beat_type == PKT_END);
@@ -535,44 +555,95 @@ module wjr_stream_ingress
   // ==========================================================================
   // Credits
   // ==========================================================================
-  // The next packet of a partition in a compare session is an unload packet
-  // once its last-pattern packet is in, and any other type fails on beat 0
-  logic  [NUM_PARTITIONS-1:0] unload_next;
-  room_t [NUM_PARTITIONS-1:0] room_next;
+  // The credit of a packet is taken in the cycle its header beat 0 enters the
+  // port, from the partition and the checked beat count in that beat. Without
+  // credit tready falls for beat 1, so that no payload beat is ever stalled.
+  logic                        parse_stop;
+  logic                        in_claim;
+  logic                        hold_r;
+  logic   [HDR_PART_WIDTH-1:0] hold_part_r;
+  beats_t                      hold_beats_r;
+  logic                        hold_mask_r;
+  logic                        claim_valid;
+  logic   [HDR_PART_WIDTH-1:0] claim_part;
+  beats_t                      claim_beats;
+  logic                        claim_mask;
+  logic                        claim_fits;
+  logic                        claim_take;
+  logic   [NUM_PARTITIONS-1:0] claim_onehot;
+  room_t  [NUM_PARTITIONS-1:0] owed_r;
+  room_t  [NUM_PARTITIONS-1:0] used;
+  room_t  [NUM_PARTITIONS-1:0] space;
+  logic   [NUM_PARTITIONS-1:0] room_fits;
+  logic   [NUM_PARTITIONS-1:0] mask_fits;
 
+  assign parse_stop  = error_now | (state_r == ST_DISCARD);
+
+  // A checked pattern or unload header beat 0 taken now, or a header waiting
+  assign in_claim    = in_head0 & ~parse_stop & (beat0_code == PROTO_NONE) & (beat_type != PKT_END);
+
+  assign claim_valid = in_claim | hold_r;
+  assign claim_part  = hold_r ? hold_part_r : beat_part;
+  assign claim_beats = hold_r ? hold_beats_r : beat_beats;
+  assign claim_mask  = hold_r ? hold_mask_r : (beat_type == PKT_PATTERN);
+
+  // Room for the header word and the payload, and a mask entry for a pattern
+  // packet. Words owed by packets whose credit is taken count as used.
   always_comb begin
     for (int p = 0; p < NUM_PARTITIONS; p++) begin
-      unload_next[p] = i_compare & done_r[p];
-      if (unload_next[p]) begin
-        room_next[p] = unload_room_r[p];
-      end else if (i_compare && started_r[p]) begin
-        room_next[p] = compare_room_r[p];
-      end else begin
-        room_next[p] = room_limit_r[p];
+      used[p]      = room_t'(i_fifo_level[p]) + owed_r[p];
+      space[p]     = room_t'(FIFO_DEPTH - 1) - used[p];
+      room_fits[p] = (used[p] < room_t'(FIFO_DEPTH)) & (claim_beats <= beats_t'(space[p]));
+      mask_fits[p] = mask_used_r[p] < mask_count_t'(MASK_QUEUE_DEPTH);
+    end
+  end
+
+  always_comb begin
+    claim_onehot = '0;
+    claim_fits   = 1'b0;
+    for (int p = 0; p < NUM_PARTITIONS; p++) begin
+      if (claim_part == HDR_PART_WIDTH'(p)) begin
+        claim_onehot[p] = 1'b1;
+        claim_fits      = room_fits[p] & (mask_fits[p] | ~claim_mask);
       end
+    end
+  end
+
+  assign claim_take = claim_valid & claim_fits;
+  assign hold_nxt   = claim_valid & ~claim_fits & ~parse_stop & i_session_open;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !i_session_open) begin
+      hold_r <= 1'b0;
+    end else begin
+      hold_r <= hold_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (in_claim) begin
+      hold_part_r  <= beat_part;
+      hold_beats_r <= beat_beats;
+      hold_mask_r  <= (beat_type == PKT_PATTERN);
     end
   end
 
   always_ff @(posedge i_clk) begin
     for (int p = 0; p < NUM_PARTITIONS; p++) begin
       if (!i_rst_n || !i_session_open) begin
+        owed_r[p]      <= '0;
         mask_used_r[p] <= '0;
-        credit_ok_r[p] <= 1'b0;
       end else begin
+        owed_r[p] <= owed_r[p] - room_t'(o_fifo_valid[p]) +
+            ((claim_take && claim_onehot[p]) ? room_t'(claim_beats) + room_t'(1) : '0);
+
         case ({
-          accept_pattern & part_onehot[p], i_mask_free[p] & (mask_used_r[p] != '0)
+          claim_take & claim_mask & claim_onehot[p], i_mask_free[p] & (mask_used_r[p] != '0)
         })
           2'b10:   mask_used_r[p] <= mask_used_r[p] + mask_count_t'(1);
           2'b01:   mask_used_r[p] <= mask_used_r[p] - mask_count_t'(1);
           default: mask_used_r[p] <= mask_used_r[p];
         endcase
-
-        // Words still owed by the packet being written count as used. An
-        // unload packet takes no mask entry.
-        credit_ok_r[p] <= (unload_next[p] | (mask_used_r[p] < mask_count_t'(MASK_QUEUE_DEPTH))) &
-            ((room_t'(i_fifo_level[p]) +
-              ((state_r == ST_PAYLOAD && part_onehot[p]) ? room_t'(beats_left_r) : '0))
-             <= room_next[p]) & ~room_next[p][ROOM_WIDTH-1];
       end
     end
   end
@@ -649,6 +720,30 @@ module wjr_stream_ingress
   // Credit keeps every write inside its FIFO
   a_fifo_room :
   assert property (@(posedge i_clk) disable iff (check_off) (o_fifo_valid & ~i_fifo_ready) == '0);
+
+  for (genvar p = 0; p < NUM_PARTITIONS; p++) begin : g_owed
+    a_write_owed :
+    assert property (@(posedge i_clk) disable iff (check_off) o_fifo_valid[p] |-> owed_r[p] != '0);
+
+    a_owed_bound :
+    assert property (@(posedge i_clk) disable iff (check_off)
+      room_t'(i_fifo_level[p]) + owed_r[p] <= room_t'(FIFO_DEPTH));
+  end
+
+  // The parser never waits, so tready falls only for beat 1 of a header
+  // without credit and no payload beat is stalled
+  a_stall_beat1 :
+  assert property (@(posedge i_clk) disable iff (check_off) $past(
+      i_rst_n
+  ) && !o_s_axis_tready |-> hold_r && port_state_r == PORT_HEAD1);
+
+  a_payload_ready :
+  assert property (@(posedge i_clk) disable iff (check_off) $past(
+      i_rst_n
+  ) && port_state_r == PORT_PAYLOAD |-> o_s_axis_tready);
+
+  a_skid_drains :
+  assert property (@(posedge i_clk) disable iff (check_off) head_valid |-> head_take);
 
   a_fifo_onehot :
   assert property (@(posedge i_clk) disable iff (check_off) $onehot0(o_fifo_valid));

@@ -448,6 +448,43 @@ module wjr_stream_port_tb;
   end
 
   // ==========================================================================
+  // Ingress stalls
+  // ==========================================================================
+  // Beats are placed in their packets as the source sends them (header beat
+  // 0, header beat 1, payload up to tlast). A header that waits for credit
+  // may stall the port on beat 1 only, and no payload beat is ever stalled.
+  int     in_beat_pos = 0;
+  longint payload_stalls = 0;
+  longint head0_stalls = 0;
+  longint head1_stalls = 0;
+
+  bit     in_reset_before = 1;
+
+  always @(posedge core_clk) begin
+    if (!core_rst_n || !session_open) begin
+      in_beat_pos = 0;
+    end else begin
+      if (s_tvalid && !s_tready && proto_seen == 0 && !in_reset_before) begin
+        if (in_beat_pos == 0) begin
+          head0_stalls++;
+          if (head0_stalls <= 3) fail("ingress stalled on header beat 0");
+        end else if (in_beat_pos == 1) begin
+          head1_stalls++;
+        end else begin
+          payload_stalls++;
+          if (payload_stalls <= 3) fail("ingress stalled on a payload beat");
+        end
+      end
+      if (s_tvalid && s_tready) begin
+        if (in_beat_pos == 0) in_beat_pos = 1;
+        else if (s_tlast) in_beat_pos = 0;
+        else in_beat_pos = 2;
+      end
+    end
+    in_reset_before = !core_rst_n;
+  end
+
+  // ==========================================================================
   // Ingress FIFO write sides
   // ==========================================================================
   // Every word written into an ingress FIFO is the next one that the
@@ -1511,8 +1548,8 @@ module wjr_stream_port_tb;
     open_session();
 
     // Partition 0 holds patterns 0 to 3 (masks) or as many as its FIFO takes
-    // (a header needs room for its whole packet). The waiting header and at
-    // most two beats after it sit in the parser.
+    // (a header needs room for its whole packet). Beat 0 of the waiting
+    // header is taken and the port stops on its beat 1.
     packet_words = stim_beats(cfg_warmup, cfg_len[0], cfg_chans) + 1;
     held_head    = FIFO_DEPTH / packet_words;
     if (held_head > 4) held_head = 4;
@@ -1528,7 +1565,7 @@ module wjr_stream_port_tb;
     source_enable    = 1;
     wait_core(4000);
     taken = longint'(source_total) - longint'(source_q.size());
-    if (taken < head_pos || taken > head_pos + 3) begin
+    if (taken != head_pos + 1) begin
       fail($sformatf(
            "credit: %0d beats taken, header of pattern %0d at beat %0d", taken, held_head, head_pos
            ));
@@ -1536,6 +1573,40 @@ module wjr_stream_port_tb;
     credit_cases++;
 
     // The sequencer frees room and the session completes
+    busy_margin  = 2 * shift_div + 24;
+    busy_check   = 1;
+    consumer_run = 1;
+    finish_session();
+  endtask
+
+  // One partition of short packets (header, two payload beats) at full rate
+  // while the sequencer waits: pattern 4 finds no mask entry, and its header
+  // must stop the port on beat 1 with no payload beat taken
+  task automatic header_wait_session();
+    int     lengths  [MAX_PARTS];
+    longint head_pos;
+    longint taken;
+    foreach (lengths[p]) lengths[p] = 23;
+    set_config(1, 0, 6, PARTS'(1), lengths);
+    build_source(0);
+    open_session();
+    head_pos = -1;
+    foreach (source_q[i]) begin
+      if (head_pos < 0 && source_q[i].data[3:0] == 4'h1 && int'(source_q[i].data[63:32]) == 4) begin
+        head_pos = longint'(i);
+      end
+    end
+    source_valid_pct = 100;
+    sink_ready_pct   = 100;
+    source_enable    = 1;
+    wait_core(400);
+    taken = longint'(source_total) - longint'(source_q.size());
+    if (taken != head_pos + 1) begin
+      fail($sformatf(
+           "header wait: %0d beats taken, header of pattern 4 at beat %0d", taken, head_pos));
+    end
+    if (!s_tvalid || s_tready) fail("header wait: port not stopped");
+    credit_cases++;
     busy_margin  = 2 * shift_div + 24;
     busy_check   = 1;
     consumer_run = 1;
@@ -1828,15 +1899,15 @@ module wjr_stream_port_tb;
   // Compare session through the channel interface: every expected and
   // stimulus cycle reaches its pop in stream order, the egress stays silent
   task automatic compare_session(int chan_sel, int warm, bit full_len, int valid_pct);
-    int             lengths[MAX_PARTS];
-    bit [PARTS-1:0] enable;
-    longint         egress_before;
-    int             top;
+    int                 lengths       [MAX_PARTS];
+    bit     [PARTS-1:0] enable;
+    longint             egress_before;
+    int                 top;
     enable = full_len ? '1 : PARTS'($urandom());
     if (enable == '0) enable[$urandom_range(PARTS-1, 0)] = 1'b1;
     top = full_len ? MAX_CHAIN_LEN : $urandom_range(MAX_CHAIN_LEN, 1);
-    foreach (lengths[p]) lengths[p] = (full_len || $urandom_range(2, 0) == 0) ? top :
-        $urandom_range(top, 1);
+    foreach (lengths[p])
+      lengths[p] = (full_len || $urandom_range(2, 0) == 0) ? top : $urandom_range(top, 1);
     set_config(chan_sel, warm, $urandom_range(6, 1), enable, lengths);
     set_compare();
     egress_before = egress_beats;
@@ -1848,7 +1919,7 @@ module wjr_stream_port_tb;
   // A source slower than two channel cycles of 8 bits per shift cycle,
   // so advances wait on a pair of expected and stimulus cycles mid-load
   task automatic compare_starved_session();
-    int     lengths     [MAX_PARTS];
+    int     lengths      [MAX_PARTS];
     longint pairs_before;
     foreach (lengths[p]) lengths[p] = MAX_CHAIN_LEN;
     set_config(2, 5, 3, PARTS'(3), lengths);
@@ -1902,6 +1973,7 @@ module wjr_stream_port_tb;
     abort_session(1'b1, 1'b0, 1'b1);
     credit_session(1'b0);
     credit_session(1'b1);
+    header_wait_session();
     reset_session();
 
     // A clean session after the special cases
@@ -1926,7 +1998,8 @@ module wjr_stream_port_tb;
     random_config();
     normal_session(60, 70, 1);
 
-    if (errors == 0 && window_stalls == 0 && idle_violations == 0 && burst_stalls == 0) begin
+    if (errors == 0 && window_stalls == 0 && idle_violations == 0 && burst_stalls == 0 &&
+        payload_stalls == 0 && head0_stalls == 0) begin
       $display("PASS wjr_stream_port_tb div=%0d seed=%0d: %0d sessions, %0d error cases,",
                shift_div, seed, sessions_run, error_cases);
       $display("  %0d abort, %0d reset, %0d channel cycles, %0d masks, %0d packets, %0d words,",
@@ -1938,11 +2011,14 @@ module wjr_stream_port_tb;
                credit_cases, idle_checks);
       $display("  %0d compare cases, %0d ingress FIFO words", compare_cases, fifo_words_checked);
       $display("  %0d expected cycles, %0d stalls on a pair of cycles", exp_checked, pair_stalls);
+      $display("  %0d ingress stalls on header beat 1", head1_stalls);
       $finish;
     end else begin
       $display("FAIL wjr_stream_port_tb div=%0d seed=%0d: %0d errors", shift_div, seed, errors);
       $display("  window stalls %0d, egress idle violations %0d, ingress burst stalls %0d",
                window_stalls, idle_violations, burst_stalls);
+      $display("  ingress stalls on header beat 0 %0d, on payload beats %0d", head0_stalls,
+               payload_stalls);
       $fatal(1);
     end
   end
