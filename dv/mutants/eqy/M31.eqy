@@ -1,6 +1,6 @@
-# M57: the credit loop of wjr_stream_ingress runs one partition past the
-# end. Every register keeps its name, so the default match cuts the design
-# at them and each bit of unload_next and room_next is proved on its own.
+# M31: the header partition decode of wjr_stream_ingress runs one partition
+# past the end. Every register keeps its name, so the default match cuts
+# the design at them and each bit of part_onehot is proved on its own.
 
 [gold]
 read_slang \
