@@ -19,6 +19,7 @@
 `include "wjr_test_cam_capture_phases.svh"
 `include "wjr_test_cam_weight.svh"
 `include "wjr_test_cam_compare.svh"
+`include "wjr_test_cam_access_reset.svh"
 
 // ============================================================================
 // Dispatch
@@ -45,3 +46,4 @@
 `WJR_TEST("cam_capture_clock", test_cam_capture_clock())
 `WJR_TEST("cam_weight", test_cam_weight())
 `WJR_TEST("cam_compare_regs", test_cam_compare_regs())
+`WJR_TEST("cam_access_reset", test_cam_access_reset())
