@@ -101,17 +101,17 @@ task automatic access_reset_calibrate(int unsigned kind, int unsigned bucket);
     end
     access_reset_busy_low[kind][bucket] = j + 3;
     check(result[2:1] == 2'b00 && result[35:4] == ((kind == 0) ? 32'h0 : ID_VALUE), $sformatf(
-          "calibration of the %s, phase %0d: captured ERROR %0b OVERRUN %0b RDATA 0x%08h",
-          (kind == 0) ? "write" : "read", bucket, result[1], result[2], result[35:4]));
+          "calibration of %s, phase %0d: captured ERROR %0b OVERRUN %0b RDATA 0x%08h",
+          op.name(), bucket, result[1], result[2], result[35:4]));
     break;
   end
   check(access_reset_busy_low[kind][bucket] >= 0, $sformatf(
-        "calibration of the %s, phase %0d: BUSY still high at TCK edge %0d after the Update-DR edge",
-        (kind == 0) ? "write" : "read", bucket, ACCESS_RESET_LAST_CAPTURE));
+        "calibration of %s, phase %0d: BUSY still high at TCK edge %0d after the Update-DR edge",
+        op.name(), bucket, ACCESS_RESET_LAST_CAPTURE));
   if (access_reset_busy_low[kind][bucket] < 0)
     access_reset_busy_low[kind][bucket] = ACCESS_RESET_LAST_CAPTURE + 1;
   $display("INFO %s: %s in phase %0d: BUSY captured high up to TCK edge %0d, low from edge %0d",
-           test_name, (kind == 0) ? "write" : "read", bucket, access_reset_busy_high[kind][bucket],
+           test_name, op.name(), bucket, access_reset_busy_high[kind][bucket],
            access_reset_busy_low[kind][bucket]);
 endtask
 
@@ -306,11 +306,12 @@ task automatic test_cam_access_reset();
     end
     for (int start = 0; start <= ACCESS_RESET_LAST_START; start++)
       if (access_reset_fail_start[op][start]) starts = {starts, $sformatf(" %0d", start)};
-    $display("INFO %s: %s: %0d points (%0d in flight, %0d after BUSY fell, %0d undecided), %0d failed (%0d, %0d, %0d)%s%s",
+    if (starts != "") starts = {", failing reset starts", starts};
+    $display("INFO %s: %s: %0d points (%0d in flight, %0d after BUSY fell, %0d undecided), %0d failed (%0d, %0d, %0d)%s",
              test_name, kind.name(), points, access_reset_points[op][0],
              access_reset_points[op][1], access_reset_points[op][2], failed,
              access_reset_failed[op][0], access_reset_failed[op][1], access_reset_failed[op][2],
-             (starts == "") ? "" : ", failing reset starts", starts);
+             starts);
     check(failed == 0, $sformatf("%s: %0d of %0d points failed",
                                  kind.name(), failed, points));
     total += points;
