@@ -30,13 +30,13 @@ always @(posedge core_clk) access_reset_core_rise = $time;
 
 // TCK edges after the Update-DR edge at which the calibration captured BUSY
 // last high and first low, per kind (write or read) and phase bucket
-int          access_reset_busy_high[2][ACCESS_RESET_PHASES];
-int          access_reset_busy_low [2][ACCESS_RESET_PHASES];
+int          access_reset_busy_high    [2][      ACCESS_RESET_PHASES];
+int          access_reset_busy_low     [2][      ACCESS_RESET_PHASES];
 
 // Points run, and failed points per operation and class
-int unsigned access_reset_points   [3][3];
-int unsigned access_reset_failed   [3][3];
-bit          access_reset_fail_start[3][ACCESS_RESET_LAST_START+1];
+int unsigned access_reset_points       [3][                        3];
+int unsigned access_reset_failed       [3][                        3];
+bit          access_reset_fail_start   [3][ACCESS_RESET_LAST_START+1];
 int unsigned access_reset_reported = 0;
 
 function automatic access_t access_reset_word(access_reset_op_e op, logic [31:0] wdata);
@@ -102,12 +102,20 @@ task automatic access_reset_calibrate(int unsigned kind, int unsigned bucket);
     access_reset_busy_low[kind][bucket] = j + 3;
     check(result[2:1] == 2'b00 && result[35:4] == ((kind == 0) ? 32'h0 : ID_VALUE), $sformatf(
           "calibration of %s, phase %0d: captured ERROR %0b OVERRUN %0b RDATA 0x%08h",
-          op.name(), bucket, result[1], result[2], result[35:4]));
+          op.name(),
+          bucket,
+          result[1],
+          result[2],
+          result[35:4]
+          ));
     break;
   end
   check(access_reset_busy_low[kind][bucket] >= 0, $sformatf(
         "calibration of %s, phase %0d: BUSY still high at TCK edge %0d after the Update-DR edge",
-        op.name(), bucket, ACCESS_RESET_LAST_CAPTURE));
+        op.name(),
+        bucket,
+        ACCESS_RESET_LAST_CAPTURE
+        ));
   if (access_reset_busy_low[kind][bucket] < 0)
     access_reset_busy_low[kind][bucket] = ACCESS_RESET_LAST_CAPTURE + 1;
   $display("INFO %s: %s in phase %0d: BUSY captured high up to TCK edge %0d, low from edge %0d",
@@ -127,22 +135,22 @@ endtask
 // edge that samples i_core_rst_n low.
 task automatic access_reset_point(access_reset_op_e op, int unsigned bucket, int unsigned start,
                                   int unsigned length, bit tap_readback);
-  longint                       period = u_clk.core_high + u_clk.core_low;
-  longint                       tck_period = 2 * u_tap.tck_half;
-  int unsigned                  kind = (op == ACCESS_RESET_READ) ? 1 : 0;
-  logic                  [31:0] wdata = generator.next() | 32'h1;
-  logic                  [31:0] data;
-  logic                  [31:0] status_reg;
-  logic       [STATUS_BITS-1:0] status;
-  access_t                      result;
-  longint                       updates;
-  longint                       update_time = 0;
-  longint                       fall_time = 0;
-  longint                       phase;
-  longint                       in_reset;
-  access_reset_class_e          point_class;
-  logic                  [11:0] address;
-  string                        problems = "";
+  longint                                period = u_clk.core_high + u_clk.core_low;
+  longint                                tck_period = 2 * u_tap.tck_half;
+  int unsigned                           kind = (op == ACCESS_RESET_READ) ? 1 : 0;
+  logic                [           31:0] wdata = generator.next() | 32'h1;
+  logic                [           31:0] data;
+  logic                [           31:0] status_reg;
+  logic                [STATUS_BITS-1:0] status;
+  access_t                               result;
+  longint                                updates;
+  longint                                update_time = 0;
+  longint                                fall_time = 0;
+  longint                                phase;
+  longint                                in_reset;
+  access_reset_class_e                   point_class;
+  logic                [           11:0] address;
+  string                                 problems = "";
 
   // Request and core reset
   access_reset_align(bucket);
@@ -160,7 +168,7 @@ task automatic access_reset_point(access_reset_op_e op, int unsigned bucket, int
       core_rst_n = 1'b1;
     end
   join
-  phase    = (update_time - access_reset_core_rise) % period;
+  phase = (update_time - access_reset_core_rise) % period;
   if (phase < 0) phase += period;
   in_reset = fall_time + u_clk.core_low + 3 * period - update_time;
   if (in_reset < access_reset_busy_high[kind][bucket] * tck_period - tck_period)
@@ -192,7 +200,7 @@ task automatic access_reset_point(access_reset_op_e op, int unsigned bucket, int
           || (point_class == ACCESS_RESET_AFTER && written))
         problems = {problems, $sformatf(" PATTERN_COUNT 0x%08h (APB)", data)};
       if (tap_readback) begin
-        access_t request = '0;
+        access_t        request = '0;
         logic    [31:0] apb_value = data;
         request[0]     = 1'b1;
         request[47:36] = REG_PATTERN_COUNT;
@@ -200,9 +208,12 @@ task automatic access_reset_point(access_reset_op_e op, int unsigned bucket, int
         tap_steps(ACCESS_WAIT, 1'b0);
         network_scan(1'b0, 1'b1, '0, status, result);
         if (result[2:0] != 0 || result[35:4] != apb_value)
-          problems = {problems, $sformatf(
-                      " PATTERN_COUNT 0x%08h (TAP) with BUSY ERROR OVERRUN %03b", result[35:4],
-                      {result[0], result[1], result[2]})};
+          problems = {
+            problems,
+            $sformatf(
+                " PATTERN_COUNT 0x%08h (TAP), segment bits 2:0 %03b", result[35:4], result[2:0]
+            )
+          };
       end
     end
     ACCESS_RESET_START: begin
@@ -228,12 +239,20 @@ task automatic access_reset_point(access_reset_op_e op, int unsigned bucket, int
     access_reset_fail_start[op][start] = 1'b1;
     if (access_reset_reported < ACCESS_RESET_REPORTED) begin
       access_reset_reported++;
-      $display("ERROR %s: %s, reset %0d core cycles after the Update-DR edge for %0d, phase %0d ps, %s:%s",
-               test_name, op.name(), start, length, phase, point_class.name(), problems);
+      $display(
+          "ERROR %s: %s, reset %0d core cycles after the Update-DR edge for %0d, phase %0d ps, %s:%s",
+          test_name, op.name(), start, length, phase, point_class.name(), problems);
     end
   end
-  note($sformatf("%s start %0d length %0d phase %0d %s:%s", op.name(), start, length, phase,
-                 point_class.name(), problems));
+  note($sformatf(
+       "%s start %0d length %0d phase %0d %s:%s",
+       op.name(),
+       start,
+       length,
+       phase,
+       point_class.name(),
+       problems
+       ));
 endtask
 
 // ============================================================================
@@ -249,11 +268,11 @@ endtask
 // Run-Test/Idle, which is more than the 8 of an access plus the 16 core
 // cycles of the internal reset, and scans the segment.
 task automatic test_cam_access_reset();
-  logic    [STATUS_BITS-1:0] status;
-  access_t                   result;
-  int unsigned               rotation = seed;
-  int unsigned               total = 0;
-  int unsigned               total_failed = 0;
+  logic        [STATUS_BITS-1:0] status;
+  access_t                       result;
+  int unsigned                   rotation = seed;
+  int unsigned                   total = 0;
+  int unsigned                   total_failed = 0;
 
   if (!$test$plusargs("WATCHDOG")) watchdog_limit = 400000;
   set_func_clocks(2083);
@@ -291,32 +310,31 @@ task automatic test_cam_access_reset();
   // Start command, whose repetition would be visible
   for (int start = 0; start <= ACCESS_RESET_LAST_START; start += 2) begin
     access_reset_point(ACCESS_RESET_START, start % ACCESS_RESET_PHASES, start,
-                       ACCESS_RESET_LENGTHS[(start + rotation) % ACCESS_RESET_NUM_LENGTHS], 1'b0);
+                       ACCESS_RESET_LENGTHS[(start+rotation)%ACCESS_RESET_NUM_LENGTHS], 1'b0);
   end
 
   // Summary
   for (int op = 0; op < 3; op++) begin
     access_reset_op_e kind = access_reset_op_e'(op);
-    string starts = "";
-    int unsigned points = 0;
-    int unsigned failed = 0;
+    string            starts = "";
+    int unsigned      points = 0;
+    int unsigned      failed = 0;
     for (int c = 0; c < 3; c++) begin
       points += access_reset_points[op][c];
       failed += access_reset_failed[op][c];
     end
     for (int start = 0; start <= ACCESS_RESET_LAST_START; start++)
-      if (access_reset_fail_start[op][start]) starts = {starts, $sformatf(" %0d", start)};
+    if (access_reset_fail_start[op][start]) starts = {starts, $sformatf(" %0d", start)};
     if (starts != "") starts = {", failing reset starts", starts};
-    $display("INFO %s: %s: %0d points (%0d in flight, %0d after BUSY fell, %0d undecided), %0d failed (%0d, %0d, %0d)%s",
-             test_name, kind.name(), points, access_reset_points[op][0],
-             access_reset_points[op][1], access_reset_points[op][2], failed,
-             access_reset_failed[op][0], access_reset_failed[op][1], access_reset_failed[op][2],
-             starts);
-    check(failed == 0, $sformatf("%s: %0d of %0d points failed",
-                                 kind.name(), failed, points));
+    $display(
+        "INFO %s: %s: %0d points (%0d in flight, %0d after BUSY fell, %0d undecided), %0d failed (%0d, %0d, %0d)%s",
+        test_name, kind.name(), points, access_reset_points[op][0], access_reset_points[op][1],
+        access_reset_points[op][2], failed, access_reset_failed[op][0], access_reset_failed[op][1],
+        access_reset_failed[op][2], starts);
+    check(failed == 0, $sformatf("%s: %0d of %0d points failed", kind.name(), failed, points));
     total += points;
     total_failed += failed;
   end
-  finish_test($sformatf(", %0d points of core reset after a TAP access, %0d failed", total,
-                        total_failed));
+  finish_test($sformatf(
+              ", %0d points of core reset after a TAP access, %0d failed", total, total_failed));
 endtask

@@ -41,7 +41,7 @@ localparam int unsigned CHECK_ABORT_ERROR_SW = 4;
 longint                check_abort_edge = 0;
 bit                    check_abort_recording = 1'b0;
 bit                    check_abort_in_access = 1'b0;
-check_abort_transfer_t check_abort_transfers[$];
+check_abort_transfer_t check_abort_transfers        [$];
 longint                check_abort_scan_rise = -1;
 
 always @(posedge core_clk) begin
@@ -49,10 +49,10 @@ always @(posedge core_clk) begin
   if (apb_psel && apb_penable) begin
     if (!check_abort_in_access && check_abort_recording) begin
       check_abort_transfer_t transfer;
-      transfer.address = apb_paddr;
-      transfer.data    = apb_pwdata;
-      transfer.first   = check_abort_edge;
-      transfer.last    = check_abort_edge;
+      transfer.address   = apb_paddr;
+      transfer.data      = apb_pwdata;
+      transfer.first     = check_abort_edge;
+      transfer.last      = check_abort_edge;
       transfer.last_time = $time;
       check_abort_transfers.push_back(transfer);
     end else if (check_abort_recording && check_abort_transfers.size() != 0) begin
@@ -175,21 +175,21 @@ endtask
 //   TMS           Test-Logic-Reset entered in the core cycle after A
 //   TESTER_CLOCK  the tester clock stopped 10 core cycles before A
 // After a TAP reset the host returns to Run-Test/Idle at once, because a
-// start while the TAP is in reset is itself aborted. A trial that is in the
-// check returns in_check. It must end before the
-// clocks are taken: no functional edge missing on a partition clock of an
-// active partition, test mode and scan enable never high. The search trials
-// of the TAP kind that land elsewhere are only ended.
+// start while the TAP is in reset is itself aborted. A trial whose cause
+// lands in the check returns in_check, and it must end before the clocks
+// are taken: no functional edge missing on a partition clock of an active
+// partition, test mode and scan enable never high. Search trials of the TAP
+// kind that land elsewhere are only ended.
 task automatic check_abort_trial(string label, check_abort_kind_e kind, int unsigned offset,
                                  int unsigned cause, int unsigned error_bit, output bit in_check);
-  longint                 start_edge;
-  longint                 abort_edge = -1;
-  longint                 tms_entry;
-  logic   [         31:0] status;
-  logic   [         31:0] data;
-  logic [STATUS_BITS-1:0] segment;
-  bit                     idle;
-  string                  placed;
+  longint                   start_edge;
+  longint                   abort_edge = -1;
+  longint                   tms_entry;
+  logic   [           31:0] status;
+  logic   [           31:0] data;
+  logic   [STATUS_BITS-1:0] segment;
+  bit                       idle;
+  string                    placed;
 
   // Trackers armed
   clear_records();
@@ -207,11 +207,11 @@ task automatic check_abort_trial(string label, check_abort_kind_e kind, int unsi
       u_apb.write_burst(addresses, values, offset - 2);
     end
     CHECK_ABORT_TAP: begin
-      access_t                request = '0;
-      access_t                result;
-      longint                 updates = u_tap.updates_dr;
-      logic   [         11:0] addresses[$] = '{REG_CMD, REG_IRQ_ENABLE};
-      logic   [         31:0] values   [$] = '{CMD_START, 32'h0};
+      access_t        request = '0;
+      access_t        result;
+      longint         updates = u_tap.updates_dr;
+      logic    [11:0] addresses                  [$] = '{REG_CMD, REG_IRQ_ENABLE};
+      logic    [31:0] values                     [$] = '{CMD_START, 32'h0};
       request[0]     = 1'b1;
       request[1]     = 1'b1;
       request[35:4]  = CMD_ABORT;
@@ -245,8 +245,8 @@ task automatic check_abort_trial(string label, check_abort_kind_e kind, int unsi
       // The third rising TCK edge after the post enters Test-Logic-Reset.
       // The start is placed so that its access edge is the last core edge
       // before that one.
-      logic   [11:0] addresses[$] = '{REG_CMD};
-      logic   [31:0] values   [$] = '{CMD_START};
+      logic   [11:0] addresses                                 [$] = '{REG_CMD};
+      logic   [31:0] values                                    [$] = '{CMD_START};
       longint        period = u_clk.core_high + u_clk.core_low;
       longint        entry;
       @(posedge tck);
@@ -255,7 +255,9 @@ task automatic check_abort_trial(string label, check_abort_kind_e kind, int unsi
       fork
         tap_reset_by_tms();
         begin
-          do @(posedge core_clk); while (!($time + 2 * period < entry && $time + 3 * period >= entry));
+          do
+          @(posedge core_clk);
+          while (!($time + 2 * period < entry && $time + 3 * period >= entry));
           u_apb.write_burst(addresses, values);
         end
       join
@@ -264,8 +266,8 @@ task automatic check_abort_trial(string label, check_abort_kind_e kind, int unsi
       tap_go_idle();
     end
     default: begin
-      logic   [11:0] addresses[$] = '{REG_CMD};
-      logic   [31:0] values   [$] = '{CMD_START};
+      logic [11:0] addresses[$] = '{REG_CMD};
+      logic [31:0] values   [$] = '{CMD_START};
       @(posedge tester_clk);
       #1;
       u_clk.tester_run = 1'b0;
@@ -282,8 +284,12 @@ task automatic check_abort_trial(string label, check_abort_kind_e kind, int unsi
       abort_edge = check_abort_command(CMD_ABORT).last;
       placed     = $sformatf("CMD.ABORT at A + %0d", abort_edge - start_edge);
       if (abort_edge - start_edge != offset) begin
-        check(1'b0, $sformatf("%s: CMD.ABORT landed at A + %0d, A + %0d intended", label,
-                              abort_edge - start_edge, offset));
+        check(1'b0, $sformatf(
+              "%s: CMD.ABORT landed at A + %0d, A + %0d intended",
+              label,
+              abort_edge - start_edge,
+              offset
+              ));
         in_check = 1'b0;
       end
     end
@@ -291,8 +297,12 @@ task automatic check_abort_trial(string label, check_abort_kind_e kind, int unsi
       longint start_waits = check_abort_waits(REG_CMD);
       longint probe_waits = check_abort_waits(REG_IRQ_ENABLE);
       in_check = start_waits == 0 && probe_waits == 1;
-      placed   = $sformatf("APB setup %0d core edges after the Update-DR edge, wait states %0d and %0d",
-                           offset, start_waits, probe_waits);
+      placed = $sformatf(
+          "APB setup %0d core edges after the Update-DR edge, wait states %0d and %0d",
+          offset,
+          start_waits,
+          probe_waits
+      );
     end
     CHECK_ABORT_TRST: placed = $sformatf("i_trst_n low 100 ps after A - 1 + %0d", offset);
     CHECK_ABORT_TMS: begin
@@ -304,13 +314,14 @@ task automatic check_abort_trial(string label, check_abort_kind_e kind, int unsi
         in_check = 1'b0;
       end
     end
-    default: placed = "tester clock stopped before the start";
+    default:          placed = "tester clock stopped before the start";
   endcase
   note($sformatf("%s: start at core edge %0d, %s", label, start_edge, placed));
 
   // End of the session
-  check_abort_wait_idle((in_check || kind != CHECK_ABORT_TAP) ? CHECK_ABORT_IDLE_LIMIT
-                        : CHECK_ABORT_SEARCH_LIMIT, status, idle);
+  check_abort_wait_idle(
+      (in_check || kind != CHECK_ABORT_TAP) ? CHECK_ABORT_IDLE_LIMIT : CHECK_ABORT_SEARCH_LIMIT,
+      status, idle);
   check_abort_recording = 1'b0;
   cam_clock_armed       = 1'b0;
   if (kind == CHECK_ABORT_TAP && !in_check) begin
@@ -323,8 +334,14 @@ task automatic check_abort_trial(string label, check_abort_kind_e kind, int unsi
   if (!idle) begin
     tap_status(segment);
     check(1'b0, $sformatf(
-          "%s: %s: STATUS 0x%08h and status segment 0x%02h %0d core cycles after the start",
-          label, placed, status, segment, check_abort_edge - start_edge));
+          "%s: %s: STATUS 0x%08h and status segment 0x%02h %0d core cycles after the start, first functional edge missing at %0d ps",
+          label,
+          placed,
+          status,
+          segment,
+          check_abort_edge - start_edge,
+          cam_clock_take_seen
+          ));
     write_reg(REG_CMD, CMD_ABORT);
     check_abort_wait_idle(CHECK_ABORT_IDLE_LIMIT, status, idle);
     check(idle, $sformatf("%s: session not ended by a later CMD.ABORT", label));
@@ -336,17 +353,30 @@ task automatic check_abort_trial(string label, check_abort_kind_e kind, int unsi
   check(status == ((32'(cause) << 8) | (32'(RESULT_INCOMPL) << 4) | 32'h4), $sformatf(
         "%s: %s: STATUS 0x%08h, expected done, INCOMPL, cause %0d", label, placed, status, cause));
   read_reg(REG_ERROR, data);
-  check(data == 32'(1) << error_bit, $sformatf("%s: %s: ERROR 0x%08h, expected bit %0d alone",
-                                               label, placed, data, error_bit));
+  check(data == 32'(1) << error_bit, $sformatf(
+        "%s: %s: ERROR 0x%08h, expected bit %0d alone", label, placed, data, error_bit));
   if (in_check) begin
     check(cam_clock_take_seen < 0 && cam_clock_mode_rise < 0 && check_abort_scan_rise < 0,
-          $sformatf("%s: %s: clocks taken (functional edge missing at %0d, test mode at %0d, scan enable at %0d ps)",
-                    label, placed, cam_clock_take_seen, cam_clock_mode_rise, check_abort_scan_rise));
+          $sformatf(
+          "%s: %s: clocks taken (functional edge missing at %0d, test mode at %0d, scan enable at %0d ps)",
+          label,
+          placed,
+          cam_clock_take_seen,
+          cam_clock_mode_rise,
+          check_abort_scan_rise
+          ));
   end
   check(test_mode == 0 && scan_en == 0, $sformatf(
         "%s: o_test_mode 0x%02h, o_scan_en 0x%02h after the session", label, test_mode, scan_en));
   write_reg(REG_ERROR, 32'hFFFF_FFFF);
-  note($sformatf("%s: %s: STATUS 0x%08h, ERROR 0x%08h", label, placed, status, data));
+  note($sformatf(
+       "%s: %s: STATUS 0x%08h, ERROR 0x%08h, first functional edge missing at %0d ps",
+       label,
+       placed,
+       status,
+       data,
+       cam_clock_take_seen
+       ));
 endtask
 
 // ============================================================================
@@ -362,8 +392,8 @@ endtask
 // with the abort at A + 1, A + 2 and A + 3.
 task automatic test_cam_check_abort();
   logic              [STATUS_BITS-1:0] segment;
-  int unsigned                         slots        [$];
-  check_abort_spec_t                   plan         [$];
+  int unsigned                         slots             [$];
+  check_abort_spec_t                   plan              [$];
   int unsigned                         search_offset = 1;
   int unsigned                         tap_offset = 0;
   int unsigned                         tap_points = 0;
@@ -408,7 +438,8 @@ task automatic test_cam_check_abort();
     end
     case (spec.kind)
       CHECK_ABORT_APB: label = $sformatf("CMD.ABORT over APB at A + %0d", spec.offset);
-      CHECK_ABORT_TAP: label = $sformatf("CMD.ABORT through the TAP, start offset %0d", spec.offset);
+      CHECK_ABORT_TAP:
+      label = $sformatf("CMD.ABORT through the TAP, start offset %0d", spec.offset);
       CHECK_ABORT_TRST: label = $sformatf("TRST after core edge A - 1 + %0d", spec.offset);
       CHECK_ABORT_TMS: label = "Test-Logic-Reset after A";
       default: label = "tester clock stopped before the start";
@@ -447,8 +478,10 @@ task automatic test_cam_check_abort();
     if (tap_points < CHECK_ABORT_TAP_POINTS && search_offset <= CHECK_ABORT_LAST_OFFSET) continue;
     searching = 1'b0;
     check(tap_points == CHECK_ABORT_TAP_POINTS, $sformatf(
-          "CMD.ABORT through the TAP landed at A + 1 in %0d trials, %0d wanted", tap_points,
-          CHECK_ABORT_TAP_POINTS));
+          "CMD.ABORT through the TAP landed at A + 1 in %0d trials, %0d wanted",
+          tap_points,
+          CHECK_ABORT_TAP_POINTS
+          ));
     for (int offset = 2; offset <= 4; offset++) begin
       plan.push_back('{CHECK_ABORT_APB, offset, 1'b0});
       plan.push_back('{CHECK_ABORT_APB, offset, 1'b0});
@@ -462,6 +495,9 @@ task automatic test_cam_check_abort();
     plan.push_back('{CHECK_ABORT_APB, 3, 1'b1});
   end
 
-  finish_test($sformatf(", %0d trials, TAP abort at A + 1 with the start %0d core edges after the Update-DR edge",
-                        trials, tap_offset));
+  finish_test($sformatf(
+              ", %0d trials, TAP abort at A + 1 with the start %0d core edges after the Update-DR edge",
+              trials,
+              tap_offset
+              ));
 endtask
