@@ -131,11 +131,9 @@ $(eval $(call cam_test,test-cam-weight,cam_weight))
 $(eval $(call cam_test,test-cam-compare-regs,cam_compare_regs))
 
 # TAP register access in flight at a core reset, and abort causes in the
-# three core cycles of the pin-map check after an incomplete session. Both
-# fail on the present RTL and are known issues until it is mended.
+# three core cycles of the pin-map check after an incomplete session
 $(eval $(call cam_test,test-cam-access-reset,cam_access_reset))
 $(eval $(call cam_test,test-cam-check-abort,cam_check_abort))
-TEST_KNOWN_ISSUES += test-cam-access-reset test-cam-check-abort
 
 test-cam: $(CAM_TARGETS)
 
