@@ -820,6 +820,32 @@ Test                    Make target                  Stimulus and checks
                                                      against the model end the test. No design
                                                      assertion may fire in the cycles between each
                                                      core reset and the shift reset that follows it.
+``cam_access_reset``    ``test-cam-access-reset``    Camera build, NETWORK with SIB 1 open. A write of
+                                                     PATTERN_COUNT, a read of ID and a write of
+                                                     CMD.START are requested through the access
+                                                     segment, and the core reset falls 0 to 24 core
+                                                     cycles after the Update-DR edge for 2 to 30
+                                                     cycles, at three phases of that edge in the core
+                                                     period. Each point is classed as in flight or not
+                                                     from BUSY captured in a run without a reset. After
+                                                     12 TCK cycles BUSY, ERROR and OVERRUN must read
+                                                     clear with the requested ADDR. PATTERN_COUNT must
+                                                     read WDATA over APB and the TAP for an access in
+                                                     flight and zero for one made before the reset, the
+                                                     read must return ID, and a start must set
+                                                     START_REFUSED alone.
+``cam_check_abort``     ``test-cam-check-abort``     Camera build, two partitions at two channels, run
+                                                     watchdog off. After a tester session ended by
+                                                     CMD.ABORT, CMD.START is written with access edge A
+                                                     and CMD.ABORT follows at A + 1 (through the TAP),
+                                                     A + 2, A + 3 and A + 4, and TRST or
+                                                     Test-Logic-Reset is placed around A. Each must end
+                                                     INCOMPL with its cause and only its ERROR bit,
+                                                     with STATUS.BUSY low within 4,000 core cycles, and
+                                                     inside the check no functional edge may be missing
+                                                     and test mode and scan enable stay low. A start
+                                                     with the tester clock stopped and the first start
+                                                     after a core reset are controls.
 ``cam_capture_phases``  ``test-cam-capture-phases``  Camera build, tester sessions of two partitions at
                                                      8 channels with every functional clock at 50 MHz,
                                                      four pulses of one domain and one pulse of
