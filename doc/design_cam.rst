@@ -182,11 +182,29 @@ RELEASE, but the flag then returns the unit to REQUEST before ``BUSY`` falls,
 and the result that it took, which may have been sampled while the core reset
 cleared it, is never shown.
 
-An access in flight at a core reset ends at most 12 TCK edges after the
-reset is released, as measured by ``make test-cam-tap`` over its sweep of
-reset starts and lengths. A request whose Update-DR edge comes within about
-four TCK cycles of a core reset waits for the flag handshake as well, and
-its ``BUSY`` can stay high for more than 8 TCK cycles.
+The steps after the release of a short core reset are given below, each
+with its worst case. A crossing into TCK takes up to three TCK edges (one
+possibly metastable sample, the second stage and the state update).
+
+================================================ ==========================
+Step                                             Worst case after release
+================================================ ==========================
+Flag seen by TCK, echo high                      3 TCK edges
+Echo seen in the core, flag cleared              3 core cycles
+Flag low seen by TCK, echo low                   3 TCK edges
+Echo low seen in the core, core ready            3 core cycles
+Request served, acknowledge high                 7 core cycles
+Acknowledge seen by TCK, request low             3 TCK edges
+Acknowledge low seen by TCK, then HOLD           3 core cycles and 3 TCK edges
+``BUSY`` low                                     1 TCK edge
+================================================ ==========================
+
+The sum is about 14.7 TCK cycles, inside the 16 of the specification, and
+``make test-cam-tap`` measured at most 12 over its sweep of reset starts and
+lengths. The core side is ready again at most about 6.6 TCK cycles after the
+release, so the specification bounds ``BUSY`` of an ordinary access by 8 TCK
+cycles only for an Update-DR edge at least 8 TCK cycles after the end of a
+core reset. An access requested earlier waits for the flag handshake.
 
 Crossings
 =========

@@ -1238,8 +1238,9 @@ the partition's FIFO has room for the whole packet and the partition has a
 free mask entry. Each partition has four mask entries, counting the one in
 use for the response being unloaded, and an entry is freed after the last
 observation step of its response. While a header waits for room,
-``o_s_axis_tready`` is low. The payload beats of an accepted packet are never
-stalled by the FIFO.
+``o_s_axis_tready`` is low on beat 1 of that header, so no payload beat is
+stalled. The payload beats of an accepted packet are never stalled by the
+FIFO.
 
 The DMA must send the packets of each partition in pattern order, and must
 send the packets of pattern ``k`` for every active partition before any
@@ -1613,16 +1614,18 @@ same core cycle, the APB access is served first.
 BUSY is high from the Update-DR edge that requests an access until the
 handshake with the core domain has returned to idle. While BUSY is high, the
 captured ERROR and RDATA still belong to the previous access. With the core
-clock at 480 MHz and the core domain out of reset, BUSY falls within 8 TCK
-cycles of that edge, so a host that spends 8 TCK cycles in Run-Test/Idle
-after the update captures the result in its next scan. A request while BUSY
+clock at 480 MHz and the core domain out of reset for at least 8 TCK cycles
+before that edge, BUSY falls within 8 TCK cycles of it, so a host that
+spends 8 TCK cycles in Run-Test/Idle after the update captures the result in
+its next scan. A request while BUSY
 is high is ignored and sets OVERRUN. OVERRUN is cleared by the Capture-DR
 that shows it.
 
 A request that is in flight when the core domain is reset waits for the
 reset to end and is then performed, also if it had already been performed
 before the reset, and the host sees the result of the access after the
-reset. A request that is in flight when the TAP is reset is performed
+reset. With TCK running, BUSY then falls within 16 TCK cycles of the end of
+the reset. A request that is in flight when the TAP is reset is performed
 either once or not at all, within 8 TCK cycles of its Update-DR edge, and its
 result is never captured. After a TAP reset, ERROR, OVERRUN, RDATA and ADDR
 read zero and BUSY can read one for up to 8 TCK cycles.
