@@ -182,12 +182,11 @@ RELEASE, but the flag then returns the unit to REQUEST before ``BUSY`` falls,
 and the result that it took, which may have been sampled while the core reset
 cleared it, is never shown.
 
-The steps after the release of a short core reset are given below, each
-with its worst case. A crossing into TCK takes up to three TCK edges (one
+The steps that follow the release of a short core reset are given below. A crossing into TCK takes up to three TCK edges (one
 possibly metastable sample, the second stage and the state update).
 
 ================================================ ==========================
-Step                                             Worst case after release
+Step                                             Worst case of the step
 ================================================ ==========================
 Flag seen by TCK, echo high                      3 TCK edges
 Echo seen in the core, flag cleared              3 core cycles
