@@ -6,14 +6,14 @@ module wjr_misr
   import wjr_lbist_pkg::*;
   import wjr_lbist_tables_pkg::*;
 (
-    input  logic                     i_clk,
-    input  logic                     i_rst_n,
-    input  logic                     i_clear,
-    input  logic                     i_load,
-    input  logic [   MISR_WIDTH-1:0] i_load_value,
-    input  logic                     i_absorb,
-    input  logic [COMPACT_WIDTH-1:0] i_data,
-    output logic [   MISR_WIDTH-1:0] o_signature
+  input  logic                     i_clk,
+  input  logic                     i_rst_n,
+  input  logic                     i_clear,
+  input  logic                     i_load,
+  input  logic [   MISR_WIDTH-1:0] i_load_value,
+  input  logic                     i_absorb,
+  input  logic [COMPACT_WIDTH-1:0] i_data,
+  output logic [   MISR_WIDTH-1:0] o_signature
 );
 
   logic [MISR_WIDTH-1:0] misr_r;

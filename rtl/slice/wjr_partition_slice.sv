@@ -9,59 +9,59 @@ module wjr_partition_slice
   import wjr_lbist_pkg::weight_code_e, wjr_lbist_pkg::CHAN_8, wjr_lbist_pkg::CHAN_4;
   import wjr_lbist_tables_pkg::*;
 #(
-    parameter  int unsigned NUM_CHAINS      = 512,
-    parameter  int unsigned PARTITION_INDEX = 0,
-    localparam int unsigned NUM_GROUPS      = NUM_CHAINS / CHAINS_PER_GROUP
+  parameter  int unsigned NUM_CHAINS      = 512,
+  parameter  int unsigned PARTITION_INDEX = 0,
+  localparam int unsigned NUM_GROUPS      = NUM_CHAINS / CHAINS_PER_GROUP
 ) (
-    input logic i_clk,
-    input logic i_rst_n,
+  input logic i_clk,
+  input logic i_rst_n,
 
-    // Decompressor
-    input  logic                               i_ring_clear,
-    input  logic                               i_state_load,
-    input  logic         [     RING_WIDTH-1:0] i_ring_state_in,
-    input  logic         [   TOGGLE_WIDTH-1:0] i_toggle_state_in,
-    input  logic                               i_seed_load,
-    input  logic         [     RING_WIDTH-1:0] i_seed_entry,
-    input  logic                               i_ring_advance,
-    input  logic                               i_inject,
-    input  chan_mode_e                         i_chan_mode,
-    input  logic         [   MAX_CHANNELS-1:0] i_channel,
-    input  logic         [LP_WEIGHT_WIDTH-1:0] i_lp_weight,
-    input  logic                               i_weight_on,
-    input  weight_code_e [     NUM_GROUPS-1:0] i_weight_code,
-    output logic         [     NUM_CHAINS-1:0] o_scan_in,
-    output logic         [     RING_WIDTH-1:0] o_ring_state,
-    output logic         [   TOGGLE_WIDTH-1:0] o_toggle_state,
+  // Decompressor
+  input  logic                               i_ring_clear,
+  input  logic                               i_state_load,
+  input  logic         [     RING_WIDTH-1:0] i_ring_state_in,
+  input  logic         [   TOGGLE_WIDTH-1:0] i_toggle_state_in,
+  input  logic                               i_seed_load,
+  input  logic         [     RING_WIDTH-1:0] i_seed_entry,
+  input  logic                               i_ring_advance,
+  input  logic                               i_inject,
+  input  chan_mode_e                         i_chan_mode,
+  input  logic         [   MAX_CHANNELS-1:0] i_channel,
+  input  logic         [LP_WEIGHT_WIDTH-1:0] i_lp_weight,
+  input  logic                               i_weight_on,
+  input  weight_code_e [     NUM_GROUPS-1:0] i_weight_code,
+  output logic         [     NUM_CHAINS-1:0] o_scan_in,
+  output logic         [     RING_WIDTH-1:0] o_ring_state,
+  output logic         [   TOGGLE_WIDTH-1:0] o_toggle_state,
 
-    // Compactor
-    input  logic                     i_obs_capture,
-    input  logic [   NUM_CHAINS-1:0] i_scan_out,
-    input  logic [   NUM_GROUPS-1:0] i_static_mask,
-    input  logic [   NUM_GROUPS-1:0] i_pattern_mask,
-    input  logic                     i_mask_all,
-    output logic [COMPACT_WIDTH-1:0] o_compact,
-    output logic [COMPACT_WIDTH-1:0] o_fold,
+  // Compactor
+  input  logic                     i_obs_capture,
+  input  logic [   NUM_CHAINS-1:0] i_scan_out,
+  input  logic [   NUM_GROUPS-1:0] i_static_mask,
+  input  logic [   NUM_GROUPS-1:0] i_pattern_mask,
+  input  logic                     i_mask_all,
+  output logic [COMPACT_WIDTH-1:0] o_compact,
+  output logic [COMPACT_WIDTH-1:0] o_fold,
 
-    // MISR
-    input  logic                  i_misr_clear,
-    input  logic                  i_misr_load,
-    input  logic [MISR_WIDTH-1:0] i_misr_value,
-    input  logic                  i_misr_absorb,
-    output logic [MISR_WIDTH-1:0] o_misr,
+  // MISR
+  input  logic                  i_misr_clear,
+  input  logic                  i_misr_load,
+  input  logic [MISR_WIDTH-1:0] i_misr_value,
+  input  logic                  i_misr_absorb,
+  output logic [MISR_WIDTH-1:0] o_misr,
 
-    // Compare
-    input  logic                  i_compare_strobe,
-    input  logic [MISR_WIDTH-1:0] i_expected,
-    output logic                  o_compare_valid,
-    output logic                  o_compare_match,
-    output logic [MISR_WIDTH-1:0] o_compare_signature,
+  // Compare
+  input  logic                  i_compare_strobe,
+  input  logic [MISR_WIDTH-1:0] i_expected,
+  output logic                  o_compare_valid,
+  output logic                  o_compare_match,
+  output logic [MISR_WIDTH-1:0] o_compare_signature,
 
-    // Expected-response compare
-    input  logic                     i_cmp_en,
-    input  logic [COMPACT_WIDTH-1:0] i_cmp_expected,
-    output logic                     o_cmp_valid,
-    output logic [COMPACT_WIDTH-1:0] o_cmp_diff
+  // Expected-response compare
+  input  logic                     i_cmp_en,
+  input  logic [COMPACT_WIDTH-1:0] i_cmp_expected,
+  output logic                     o_cmp_valid,
+  output logic [COMPACT_WIDTH-1:0] o_cmp_diff
 );
 
   if (PARTITION_INDEX >= NUM_PARTITIONS) begin : g_index_check
@@ -86,74 +86,74 @@ module wjr_partition_slice
   // Units
   // ==========================================================================
   wjr_decompressor #(
-      .NUM_CHAINS(NUM_CHAINS)
+    .NUM_CHAINS(NUM_CHAINS)
   ) u_decompressor (
-      .i_clk            (i_clk),
-      .i_rst_n          (i_rst_n),
-      .i_ring_clear     (i_ring_clear),
-      .i_state_load     (i_state_load),
-      .i_ring_state_in  (i_ring_state_in),
-      .i_toggle_state_in(i_toggle_state_in),
-      .i_seed_load      (i_seed_load),
-      .i_seed           (ring_seed),
-      .i_toggle_seed    (toggle_seed),
-      .i_ring_advance   (i_ring_advance),
-      .i_inject         (i_inject),
-      .i_chan_mode      (i_chan_mode),
-      .i_channel        (i_channel),
-      .i_lp_weight      (i_lp_weight),
-      .o_scan_in        (plain_scan_in),
-      .o_ring_state     (o_ring_state),
-      .o_toggle_state   (o_toggle_state)
+    .i_clk            (i_clk),
+    .i_rst_n          (i_rst_n),
+    .i_ring_clear     (i_ring_clear),
+    .i_state_load     (i_state_load),
+    .i_ring_state_in  (i_ring_state_in),
+    .i_toggle_state_in(i_toggle_state_in),
+    .i_seed_load      (i_seed_load),
+    .i_seed           (ring_seed),
+    .i_toggle_seed    (toggle_seed),
+    .i_ring_advance   (i_ring_advance),
+    .i_inject         (i_inject),
+    .i_chan_mode      (i_chan_mode),
+    .i_channel        (i_channel),
+    .i_lp_weight      (i_lp_weight),
+    .o_scan_in        (plain_scan_in),
+    .o_ring_state     (o_ring_state),
+    .o_toggle_state   (o_toggle_state)
   );
 
   wjr_weight_fill #(
-      .NUM_CHAINS(NUM_CHAINS)
+    .NUM_CHAINS(NUM_CHAINS)
   ) u_weight_fill (
-      .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
-      .i_ring_state   (o_ring_state),
-      .i_plain_scan_in(plain_scan_in),
-      .i_weight_on    (i_weight_on),
-      .i_weight_code  (i_weight_code),
-      .o_scan_in      (o_scan_in)
+    .i_clk          (i_clk),
+    .i_rst_n        (i_rst_n),
+    .i_ring_state   (o_ring_state),
+    .i_plain_scan_in(plain_scan_in),
+    .i_weight_on    (i_weight_on),
+    .i_weight_code  (i_weight_code),
+    .o_scan_in      (o_scan_in)
   );
 
   wjr_compactor #(
-      .NUM_CHAINS(NUM_CHAINS)
+    .NUM_CHAINS(NUM_CHAINS)
   ) u_compactor (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_obs_capture (i_obs_capture),
-      .i_scan_out    (i_scan_out),
-      .i_static_mask (i_static_mask),
-      .i_pattern_mask(i_pattern_mask),
-      .i_mask_all    (i_mask_all),
-      .i_chan_mode   (i_chan_mode),
-      .o_compact     (o_compact),
-      .o_fold        (o_fold)
+    .i_clk         (i_clk),
+    .i_rst_n       (i_rst_n),
+    .i_obs_capture (i_obs_capture),
+    .i_scan_out    (i_scan_out),
+    .i_static_mask (i_static_mask),
+    .i_pattern_mask(i_pattern_mask),
+    .i_mask_all    (i_mask_all),
+    .i_chan_mode   (i_chan_mode),
+    .o_compact     (o_compact),
+    .o_fold        (o_fold)
   );
 
   wjr_misr u_misr (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_clear     (i_misr_clear),
-      .i_load      (i_misr_load),
-      .i_load_value(i_misr_value),
-      .i_absorb    (i_misr_absorb),
-      .i_data      (o_compact),
-      .o_signature (o_misr)
+    .i_clk       (i_clk),
+    .i_rst_n     (i_rst_n),
+    .i_clear     (i_misr_clear),
+    .i_load      (i_misr_load),
+    .i_load_value(i_misr_value),
+    .i_absorb    (i_misr_absorb),
+    .i_data      (o_compact),
+    .o_signature (o_misr)
   );
 
   wjr_sig_compare u_sig_compare (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_strobe   (i_compare_strobe),
-      .i_signature(o_misr),
-      .i_expected (i_expected),
-      .o_valid    (o_compare_valid),
-      .o_match    (o_compare_match),
-      .o_signature(o_compare_signature)
+    .i_clk      (i_clk),
+    .i_rst_n    (i_rst_n),
+    .i_strobe   (i_compare_strobe),
+    .i_signature(o_misr),
+    .i_expected (i_expected),
+    .o_valid    (o_compare_valid),
+    .o_match    (o_compare_match),
+    .o_signature(o_compare_signature)
   );
 
   // ==========================================================================
@@ -201,9 +201,9 @@ module wjr_partition_slice
   logic check_off;
 
   wjr_assert_off u_assert_off (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .o_off  (check_off)
+    .i_clk  (i_clk),
+    .i_rst_n(i_rst_n),
+    .o_off  (check_off)
   );
 
   a_seed_never_zero :
@@ -229,8 +229,7 @@ module wjr_partition_slice
 
   // No difference above the C folded outputs
   a_cmp_diff_in_used :
-  assert property (@(posedge i_clk) disable iff (check_off)
-    (o_cmp_diff & ~$past(cmp_used)) == '0);
+  assert property (@(posedge i_clk) disable iff (check_off) (o_cmp_diff & ~$past(cmp_used)) == '0);
 
   a_no_weight_with_channels :
   assert property (@(posedge i_clk) disable iff (check_off) i_ring_advance && i_inject |-> !i_weight_on);

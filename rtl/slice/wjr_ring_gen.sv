@@ -6,19 +6,19 @@ module wjr_ring_gen
   import wjr_lbist_pkg::*;
   import wjr_lbist_tables_pkg::*;
 (
-    input  logic                          i_clk,
-    input  logic                          i_rst_n,
-    input  logic                          i_ring_clear,
-    input  logic                          i_state_load,
-    input  logic       [  RING_WIDTH-1:0] i_state,
-    input  logic                          i_seed_load,
-    input  logic       [  RING_WIDTH-1:0] i_seed,
-    input  logic                          i_advance,
-    input  logic                          i_hold,
-    input  logic                          i_inject,
-    input  chan_mode_e                    i_chan_mode,
-    input  logic       [MAX_CHANNELS-1:0] i_channel,
-    output logic       [  RING_WIDTH-1:0] o_ring_state
+  input  logic                          i_clk,
+  input  logic                          i_rst_n,
+  input  logic                          i_ring_clear,
+  input  logic                          i_state_load,
+  input  logic       [  RING_WIDTH-1:0] i_state,
+  input  logic                          i_seed_load,
+  input  logic       [  RING_WIDTH-1:0] i_seed,
+  input  logic                          i_advance,
+  input  logic                          i_hold,
+  input  logic                          i_inject,
+  input  chan_mode_e                    i_chan_mode,
+  input  logic       [MAX_CHANNELS-1:0] i_channel,
+  output logic       [  RING_WIDTH-1:0] o_ring_state
 );
 
   logic [RING_WIDTH-1:0] ring_r;

@@ -5,14 +5,14 @@
 module wjr_sig_compare
   import wjr_lbist_pkg::*;
 (
-    input  logic                  i_clk,
-    input  logic                  i_rst_n,
-    input  logic                  i_strobe,
-    input  logic [MISR_WIDTH-1:0] i_signature,
-    input  logic [MISR_WIDTH-1:0] i_expected,
-    output logic                  o_valid,
-    output logic                  o_match,
-    output logic [MISR_WIDTH-1:0] o_signature
+  input  logic                  i_clk,
+  input  logic                  i_rst_n,
+  input  logic                  i_strobe,
+  input  logic [MISR_WIDTH-1:0] i_signature,
+  input  logic [MISR_WIDTH-1:0] i_expected,
+  output logic                  o_valid,
+  output logic                  o_match,
+  output logic [MISR_WIDTH-1:0] o_signature
 );
 
   logic                  valid_r;

@@ -6,17 +6,17 @@ module wjr_toggle_ctl
   import wjr_lbist_pkg::*;
   import wjr_lbist_tables_pkg::*;
 (
-    input  logic                       i_clk,
-    input  logic                       i_rst_n,
-    input  logic                       i_state_load,
-    input  logic [   TOGGLE_WIDTH-1:0] i_state,
-    input  logic                       i_seed_load,
-    input  logic [   TOGGLE_WIDTH-1:0] i_seed,
-    input  logic                       i_advance,
-    input  logic                       i_inject,
-    input  logic [LP_WEIGHT_WIDTH-1:0] i_lp_weight,
-    output logic                       o_hold,
-    output logic [   TOGGLE_WIDTH-1:0] o_toggle_state
+  input  logic                       i_clk,
+  input  logic                       i_rst_n,
+  input  logic                       i_state_load,
+  input  logic [   TOGGLE_WIDTH-1:0] i_state,
+  input  logic                       i_seed_load,
+  input  logic [   TOGGLE_WIDTH-1:0] i_seed,
+  input  logic                       i_advance,
+  input  logic                       i_inject,
+  input  logic [LP_WEIGHT_WIDTH-1:0] i_lp_weight,
+  output logic                       o_hold,
+  output logic [   TOGGLE_WIDTH-1:0] o_toggle_state
 );
 
   logic [TOGGLE_WIDTH-1:0] toggle_r;

@@ -7,16 +7,16 @@ module wjr_weight_fill
   import wjr_lbist_pkg::weight_code_e;
   import wjr_lbist_tables_pkg::*;
 #(
-    parameter  int unsigned NUM_CHAINS = 512,
-    localparam int unsigned NUM_GROUPS = NUM_CHAINS / CHAINS_PER_GROUP
+  parameter  int unsigned NUM_CHAINS = 512,
+  localparam int unsigned NUM_GROUPS = NUM_CHAINS / CHAINS_PER_GROUP
 ) (
-    input  logic                          i_clk,
-    input  logic                          i_rst_n,
-    input  logic         [RING_WIDTH-1:0] i_ring_state,
-    input  logic         [NUM_CHAINS-1:0] i_plain_scan_in,
-    input  logic                          i_weight_on,
-    input  weight_code_e [NUM_GROUPS-1:0] i_weight_code,
-    output logic         [NUM_CHAINS-1:0] o_scan_in
+  input  logic                          i_clk,
+  input  logic                          i_rst_n,
+  input  logic         [RING_WIDTH-1:0] i_ring_state,
+  input  logic         [NUM_CHAINS-1:0] i_plain_scan_in,
+  input  logic                          i_weight_on,
+  input  weight_code_e [NUM_GROUPS-1:0] i_weight_code,
+  output logic         [NUM_CHAINS-1:0] o_scan_in
 );
 
   if (NUM_CHAINS > PS_ROWS) begin : g_size_check
@@ -111,11 +111,11 @@ module wjr_weight_fill
   logic check_off;
 
   wjr_assert_off #(
-      .LOOK_BACK(1'b1)
+    .LOOK_BACK(1'b1)
   ) u_assert_off (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .o_off  (check_off)
+    .i_clk  (i_clk),
+    .i_rst_n(i_rst_n),
+    .o_off  (check_off)
   );
 
   for (genvar group = 0; group < NUM_GROUPS; group++) begin : g_group_check
