@@ -13,16 +13,17 @@ SLICE_RUN := +verilator+rand+reset+2 +verilator+seed+$(SLICE_SEED) +SEED=$(SLICE
 
 SLICE_RTL  := rtl/common/wjr_assert_off.sv $(shell grep -hv '^\s*//' rtl/slice.f | grep '\.sv')
 SLICE_TB   := dv/model/wjr_ref_pkg.sv dv/unit/slice/wjr_slice_tb.sv
+SLICE_RACE_TB := dv/unit/slice/wjr_slice_race_tb.sv
 
 # Each build runs a different partition, so its salt is checked too
 SLICE_PARAMS_512 := -GPARTITION_INDEX=3
 SLICE_PARAMS_128 := -GPARTITION_INDEX=7
 SLICE_VLT  := dv/unit/slice/wjr_slice_lint.vlt
 
-.PHONY: test-slice test-slice-tables test-slice-lint test-slice-512 test-slice-128
+.PHONY: test-slice test-slice-tables test-slice-lint test-slice-512 test-slice-128 test-slice-race
 TEST_TARGETS += test-slice
 
-test-slice: test-slice-tables test-slice-lint test-slice-512 test-slice-128
+test-slice: test-slice-tables test-slice-lint test-slice-512 test-slice-128 test-slice-race
 
 # Regenerates the tables, repeats every check of the generator and fails if
 # a committed output differs
@@ -47,3 +48,23 @@ test-slice-512 test-slice-128: test-slice-%: $(SLICE_BUILD)/%/Vwjr_slice_tb
 	$< $(SLICE_RUN) > $(SLICE_BUILD)/$*/test.log 2>&1; status=$$?; \
 	  grep -E '^(PASS|FAIL|ERROR)|%Error|%Warning' $(SLICE_BUILD)/$*/test.log | head -40; \
 	  grep -q '^PASS wjr_slice_tb:' $(SLICE_BUILD)/$*/test.log || { echo "FAIL wjr_slice_tb ($* chains): no PASS line (exit $$status)"; exit 1; }
+
+# Core registers that change at a core edge raising clk_shift, and a core
+# reset in a load, at every ratio of the divider
+SLICE_RACE_BIN := $(SLICE_BUILD)/race/Vwjr_slice_race_tb
+
+$(SLICE_RACE_BIN): $(SLICE_RTL) $(SLICE_RACE_TB) rtl/slice.f
+	@mkdir -p $(SLICE_BUILD)/race
+	verilator $(SLICE_VFLAGS) --top-module wjr_slice_race_tb -Mdir $(SLICE_BUILD)/race/obj \
+	  -o ../Vwjr_slice_race_tb $(SLICE_RTL) $(SLICE_RACE_TB) > $(SLICE_BUILD)/race/build.log 2>&1 \
+	  || { tail -40 $(SLICE_BUILD)/race/build.log; exit 1; }
+	+@$(call tb_make,$(SLICE_BUILD)/race/obj,Vwjr_slice_race_tb,)
+
+test-slice-race: $(SLICE_RACE_BIN)
+	@for ratio in 2 4 8; do \
+	  log=$(SLICE_BUILD)/race/test_$$ratio.log; \
+	  $< $(SLICE_RUN) +RATIO=$$ratio > $$log 2>&1; status=$$?; \
+	  grep -E '^(PASS|FAIL|ERROR)|%Error|%Warning' $$log | head -20; \
+	  grep -q '^PASS wjr_slice_race_tb:' $$log \
+	    || { echo "FAIL wjr_slice_race_tb (ratio $$ratio): no PASS line (exit $$status)"; exit 1; }; \
+	done

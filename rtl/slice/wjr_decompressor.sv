@@ -78,13 +78,22 @@ module wjr_decompressor
     .o_off  (check_off)
   );
 
-  // A held advance repeats the scan-in bits of the cycle before
+  // A held advance repeats the scan-in bits of the cycle before. The hold
+  // decision reads LP_WEIGHT from a core register, which a core edge that
+  // raises i_clk can update before or after the ring takes it, so the
+  // antecedent is taken by this clock as the ring takes it.
+  logic sva_held_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sva_held_r <= 1'b0;
+    end else begin
+      sva_held_r <= i_ring_advance && hold && !(i_ring_clear || i_state_load || i_seed_load);
+    end
+  end
+
   a_hold_repeats :
-  assert property (@(posedge i_clk) disable iff (check_off)
-    i_ring_advance && hold && !(i_ring_clear || i_state_load || i_seed_load)
-    |=> $stable(
-      o_scan_in
-  ));
+  assert property (@(posedge i_clk) disable iff (check_off) sva_held_r |-> $stable(o_scan_in));
 
   a_fill_keeps_ring_alive :
   assert property (@(posedge i_clk) disable iff (check_off)

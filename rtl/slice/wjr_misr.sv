@@ -85,10 +85,22 @@ module wjr_misr
       misr_r
   ));
 
-  // A zero word into a zero MISR keeps it zero, so nothing else moves it
+  // A zero word into a zero MISR keeps it zero, so nothing else moves it.
+  // The word passes the static masks of core registers, which a core edge
+  // that raises i_clk can update before or after the MISR takes the word, so
+  // the antecedent is taken by this clock as the MISR takes the word.
+  logic sva_zero_in_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sva_zero_in_r <= 1'b0;
+    end else begin
+      sva_zero_in_r <= (misr_r == '0) && !i_load && (i_data == '0);
+    end
+  end
+
   a_zero_stays_zero :
-  assert property (@(posedge i_clk) disable iff (check_off)
-    (misr_r == '0) && !i_load && (i_data == '0) |=> (misr_r == '0));
+  assert property (@(posedge i_clk) disable iff (check_off) sva_zero_in_r |-> (misr_r == '0));
 `endif
 
 endmodule

@@ -211,10 +211,27 @@ module wjr_partition_slice
     i_seed_load && !i_ring_clear && !i_state_load |=> (o_ring_state != '0) && (o_toggle_state != '0));
 
   // The weight select is registered, so the core must hold i_weight_on and
-  // i_weight_code for one cycle before every advance.
+  // i_weight_code for one cycle before every advance. A core reset clears
+  // both at once while advances go on until this domain's own reset, which
+  // follows within SETTLE_GRACE edges. A difference is therefore reported
+  // SETTLE_GRACE edges late, and only if no reset has come in between.
+  localparam int unsigned SETTLE_GRACE = 4;
+
+  logic [SETTLE_GRACE-1:0] sva_unsettled_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sva_unsettled_r <= '0;
+    end else begin
+      sva_unsettled_r <= {
+        sva_unsettled_r[SETTLE_GRACE-2:0],
+        i_ring_advance && (u_weight_fill.select_r != u_weight_fill.select_nxt)
+      };
+    end
+  end
+
   a_weight_select_settled :
-  assert property (@(posedge i_clk) disable iff (check_off)
-    i_ring_advance |-> (u_weight_fill.select_r == u_weight_fill.select_nxt));
+  assert property (@(posedge i_clk) disable iff (check_off) !sva_unsettled_r[SETTLE_GRACE-1]);
 
   // The compare runs only on observation steps that the MISR absorbs
   a_cmp_on_absorb :
@@ -227,9 +244,20 @@ module wjr_partition_slice
   assert property (@(posedge i_clk) disable iff (check_off)
     !i_cmp_en |=> !o_cmp_valid && (o_cmp_diff == '0));
 
-  // No difference above the C folded outputs
+  // No difference above the C folded outputs. The channel mode comes from a
+  // core register, so its mask is taken by this clock as cmp_diff_r takes it.
+  logic [COMPACT_WIDTH-1:0] sva_used_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sva_used_r <= '0;
+    end else begin
+      sva_used_r <= cmp_used;
+    end
+  end
+
   a_cmp_diff_in_used :
-  assert property (@(posedge i_clk) disable iff (check_off) (o_cmp_diff & ~$past(cmp_used)) == '0);
+  assert property (@(posedge i_clk) disable iff (check_off) (o_cmp_diff & ~sva_used_r) == '0);
 
   a_no_weight_with_channels :
   assert property (@(posedge i_clk) disable iff (check_off) i_ring_advance && i_inject |-> !i_weight_on);

@@ -110,17 +110,31 @@ module wjr_ring_gen
       i_state
   )));
 
+  // The seed and the hold decision come from core registers, and a core edge
+  // that raises i_clk can update them before or after the ring takes them.
+  // These copies are taken by this clock as the ring is, so the checks below
+  // hold under either order.
+  logic                  sva_seed_load_r;
+  logic [RING_WIDTH-1:0] sva_seed_r;
+  logic                  sva_still_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sva_seed_load_r <= 1'b0;
+      sva_seed_r      <= '0;
+      sva_still_r     <= 1'b0;
+    end else begin
+      sva_seed_load_r <= !i_ring_clear && !i_state_load && i_seed_load;
+      sva_seed_r      <= i_seed;
+      sva_still_r     <= !(i_ring_clear || i_state_load || i_seed_load || (i_advance && !i_hold));
+    end
+  end
+
   a_seed_load :
-  assert property (@(posedge i_clk) disable iff (check_off)
-    !i_ring_clear && !i_state_load && i_seed_load |=> (ring_r == $past(
-      i_seed
-  )));
+  assert property (@(posedge i_clk) disable iff (check_off) sva_seed_load_r |-> (ring_r == sva_seed_r));
 
   a_still_without_event :
-  assert property (@(posedge i_clk) disable iff (check_off)
-    !(i_ring_clear || i_state_load || i_seed_load || (i_advance && !i_hold)) |=> $stable(
-      ring_r
-  ));
+  assert property (@(posedge i_clk) disable iff (check_off) sva_still_r |-> $stable(ring_r));
 
   // A nonzero ring never steps into zero without channel data, because the
   // transition matrix is invertible.

@@ -51,13 +51,25 @@ module wjr_sig_compare
     .o_off  (check_off)
   );
 
+  // The golden signature comes from a core register, and a core edge that
+  // raises i_clk can update it before or after match_r takes it. This copy
+  // is taken by this clock as match_r is, so the check holds under either
+  // order.
+  logic [MISR_WIDTH-1:0] sva_expected_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sva_expected_r <= '0;
+    end else begin
+      sva_expected_r <= i_expected;
+    end
+  end
+
   a_valid_follows_strobe :
   assert property (@(posedge i_clk) disable iff (check_off)
     i_strobe |=> o_valid && (o_match == ($past(
       i_signature
-  ) == $past(
-      i_expected
-  ))));
+  ) == sva_expected_r)));
 
   a_result_held :
   assert property (@(posedge i_clk) disable iff (check_off) !i_strobe |=> !o_valid && $stable(

@@ -76,17 +76,31 @@ module wjr_toggle_ctl
       i_state
   )));
 
+  // The seed and LP_WEIGHT come from core registers, and a core edge that
+  // raises i_clk can update them before or after the LFSR takes them. These
+  // copies are taken by this clock as the LFSR is, so the checks below hold
+  // under either order.
+  logic                    sva_seed_load_r;
+  logic [TOGGLE_WIDTH-1:0] sva_seed_r;
+  logic                    sva_still_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sva_seed_load_r <= 1'b0;
+      sva_seed_r      <= '0;
+      sva_still_r     <= 1'b0;
+    end else begin
+      sva_seed_load_r <= !i_state_load && i_seed_load;
+      sva_seed_r      <= i_seed;
+      sva_still_r     <= !i_state_load && !i_seed_load && !(i_advance && fill_enable);
+    end
+  end
+
   a_seed_load :
-  assert property (@(posedge i_clk) disable iff (check_off)
-    !i_state_load && i_seed_load |=> (toggle_r == $past(
-      i_seed
-  )));
+  assert property (@(posedge i_clk) disable iff (check_off) sva_seed_load_r |-> (toggle_r == sva_seed_r));
 
   a_no_fill_no_step :
-  assert property (@(posedge i_clk) disable iff (check_off)
-    !i_state_load && !i_seed_load && !(i_advance && fill_enable) |=> $stable(
-      toggle_r
-  ));
+  assert property (@(posedge i_clk) disable iff (check_off) sva_still_r |-> $stable(toggle_r));
 
   // An all-zero LFSR would hold the ring for the rest of the run
   a_fill_seeded :

@@ -123,10 +123,22 @@ module wjr_weight_fill
     assert property (@(posedge i_clk) disable iff (check_off) $onehot0(select_r[group]));
   end
 
+  // i_weight_on comes from core registers, and a core edge that raises i_clk
+  // can update it before or after the select flops take it. The copy below is
+  // taken by this clock as the select flops are, so it holds either order.
+  logic sva_weight_on_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sva_weight_on_r <= 1'b0;
+    end else begin
+      sva_weight_on_r <= i_weight_on;
+    end
+  end
+
   a_plain_when_off :
-  assert property (@(posedge i_clk) disable iff (check_off) $past(
-      !i_weight_on
-  ) |-> (o_scan_in == i_plain_scan_in));
+  assert property (@(posedge i_clk) disable iff (check_off)
+    !sva_weight_on_r |-> (o_scan_in == i_plain_scan_in));
 `endif
 
 endmodule
