@@ -502,3 +502,17 @@ advance that injects) and ``a_cmp_on_absorb`` (``i_cmp_en`` only with
 cycle without it, and that the difference is zero above ``C``. ``wjr_weight_fill`` asserts that each group select is
 one-hot or zero and that ``o_scan_in`` equals the phase-shifter output in
 every cycle after one with ``i_weight_on`` low.
+
+Several inputs of the slice come from core registers (``i_weight_on``,
+``i_weight_code``, ``i_lp_weight``, ``i_seed_entry``, ``i_expected``,
+``i_chan_mode`` and ``i_static_mask``), and ``clk_shift`` is itself a flop
+of the core clock. A register that changes at a core edge raising
+``clk_shift`` can therefore reach the slice flops at that edge or one edge
+later. Every assertion that compares a slice register with such an input one
+edge back takes the input through its own flop on ``clk_shift``, so it sees
+the value that the design took under either order. A core reset clears these
+registers while the slice still advances until its own reset arrives, within
+three shift edges. ``a_weight_select_settled`` therefore reports a difference
+four shift edges after the advance, and drops it when the shift reset comes
+first. ``make test-slice-race`` drives the slice from a divided clock with
+such register changes and core resets at every phase, at ratios 2, 4 and 8.
