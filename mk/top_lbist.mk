@@ -53,6 +53,11 @@ $(eval $(call lbist_test,test-lbist-weighted,lbist_weighted,weighted weighted_lp
 $(eval $(call lbist_test,test-lbist-weighted-restart,lbist_weighted_restart,weight_full weight_restart_0 weight_restart_1))
 $(eval $(call top_test,test-stream-weighted,stream_weighted,$(LBIST_SEEDS)))
 
+# Weight enable written while idle on both phases of the shift clock, and
+# a core reset after advances 1 to 6 of load 0, each with a following run
+$(eval $(call lbist_test,test-lbist-weight-idle,lbist_weight_idle,idle_plain idle_weighted))
+$(eval $(call lbist_test,test-lbist-reset-load,lbist_reset_load,$(foreach run,0 1 2 3 4 5,reset_load$(run))))
+
 # ============================================================================
 # Fixture core
 # ============================================================================

@@ -511,6 +511,8 @@ endtask
 `include "wjr_test_lbist_weight.svh"
 `include "wjr_test_lbist_weight_restart.svh"
 `include "wjr_test_stream_weight.svh"
+`include "wjr_test_lbist_weight_idle.svh"
+`include "wjr_test_lbist_reset_load.svh"
 
 // ============================================================================
 // Dispatch
@@ -537,3 +539,5 @@ endtask
 `WJR_TEST("lbist_weighted", test_lbist_weighted())
 `WJR_TEST("lbist_weighted_restart", test_lbist_weighted_restart())
 `WJR_TEST("stream_weighted", test_stream_weighted())
+`WJR_TEST("lbist_weight_idle", test_lbist_weight_idle())
+`WJR_TEST("lbist_reset_load", test_lbist_reset_load())

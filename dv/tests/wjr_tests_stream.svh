@@ -16,6 +16,8 @@
 `include "wjr_test_stream_egress_last.svh"
 `include "wjr_test_stream_abort_phases.svh"
 `include "wjr_test_stream_egress_step.svh"
+`include "wjr_test_stream_abort_egress.svh"
+`include "wjr_test_stream_ingress_stall.svh"
 
 // ============================================================================
 // Dispatch
@@ -41,3 +43,5 @@
 `WJR_TEST("stream_proto_phases", test_stream_proto_phases())
 `WJR_TEST("stream_timeout_phases", test_stream_timeout_phases())
 `WJR_TEST("stream_egress_step", test_stream_egress_step())
+`WJR_TEST("stream_abort_egress", test_stream_abort_egress())
+`WJR_TEST("stream_ingress_stall", test_stream_ingress_stall())
