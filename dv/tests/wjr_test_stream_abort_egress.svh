@@ -2,7 +2,7 @@
 // wjr_test_stream_abort_egress.svh : Abort while a response packet is offered
 // ============================================================================
 
-localparam int unsigned EGRESS_ABORT_RUNS = 12;
+localparam int unsigned EGRESS_ABORT_RUNS = 15;
 localparam int unsigned EGRESS_ABORT_PATTERNS = 6;
 localparam int unsigned EGRESS_ABORT_LEN = 20;
 localparam int unsigned EGRESS_ABORT_CHANNELS = 8;
@@ -93,13 +93,17 @@ always @(posedge core_clk) begin
   end
 end
 
-// Last advances of every load of every partition, and the time of each
+// Last advances of every load of every partition, and advances that come
+// later than the edge after the abort edge
 longint      egress_last_advance[NUM_PARTITIONS] [$];
 int unsigned egress_advances    [NUM_PARTITIONS];
+int unsigned egress_late_advances = 0;
 
 for (genvar egress_part = 0; egress_part < NUM_PARTITIONS; egress_part++) begin : g_egress_loads
   always @(posedge part_clk[egress_part][0]) begin
     if (egress_watch && test_mode[egress_part] && scan_en[egress_part]) begin
+      if (egress_abort_edge >= 0 && $time > egress_abort_edge + u_clk.core_high + u_clk.core_low)
+        egress_late_advances++;
       egress_advances[egress_part]++;
       if (egress_advances[egress_part] == EGRESS_ABORT_LEN)
         egress_last_advance[egress_part].push_back($time);
@@ -125,6 +129,7 @@ function automatic void egress_watch_start(bit stop_sink);
   egress_late_packets    = 0;
   egress_late_cycles     = 0;
   egress_first_late      = -1;
+  egress_late_advances   = 0;
   for (int p = 0; p < NUM_PARTITIONS; p++) begin
     egress_last_advance[p].delete();
     egress_advances[p] = 0;
@@ -175,6 +180,8 @@ task automatic egress_abort_run(wjr_tb_random generator, int unsigned beat, bit 
   int unsigned      upper = 0;
   int unsigned      discarded;
   longint           start;
+  string            ended = "";
+  string            offered;
 
   // Set
   if (count > NUM_PARTITIONS) count = NUM_PARTITIONS;
@@ -261,7 +268,11 @@ task automatic egress_abort_run(wjr_tb_random generator, int unsigned beat, bit 
     egress_complete_bounds(p, low, high);
     lower += low;
     upper += high;
+    ended = {ended, $sformatf(" %0d:%0d", p, high)};
   end
+  check(egress_late_advances == 0, $sformatf(
+        "%s: %0d advances later than the core edge after the abort edge", what,
+        egress_late_advances));
   check(egress_headers_before <= upper, $sformatf(
         "%s: %0d packets offered before the abort, but only %0d responses were unloaded", what,
         egress_headers_before, upper));
@@ -272,11 +283,11 @@ task automatic egress_abort_run(wjr_tb_random generator, int unsigned beat, bit 
   if (egress_abort_open) open_runs++;
   if (lower > egress_headers_before) later_complete_runs++;
   if (lower == upper) exact_runs++;
+  offered = egress_abort_open ? "offered" : "none offered";
   $display(
-      "INFO %s: %s: partitions 0x%02h, abort after %0d packets at beat %0d of %0d (%s), %0d offered before it, %0d to %0d complete, EGRESS_DISCARDED +%0d",
-      test_name, what, active, left_first, egress_abort_taken, EGRESS_ABORT_BEATS,
-      egress_abort_open ? "offered" : "none offered", egress_headers_before, lower, upper,
-      discarded);
+      "INFO %s: %s: partitions 0x%02h, abort after %0d packets at beat %0d of %0d (%s), %0d offered before it, %0d to %0d complete (responses unloaded per partition%s), EGRESS_DISCARDED +%0d",
+      test_name, what, active, left_first, egress_abort_taken, EGRESS_ABORT_BEATS, offered,
+      egress_headers_before, lower, upper, ended, discarded);
 
   read_reg(REG_ERROR, status);
   write_reg(REG_ERROR, status);
@@ -286,7 +297,7 @@ endtask
 // Test
 // ============================================================================
 // Sessions with the sink ready in about 10% of cycles, so that responses
-// queue in the egress FIFOs, aborted on beats 0 to 3 of an offered packet.
+// queue in the egress FIFOs, aborted on beats 0 to 4 of an offered packet.
 // Every third run stops the sink after the offered packet's tlast.
 task automatic test_stream_abort_egress();
   wjr_tb_random generator = new(seed_of(32'hE6A8_0001));
@@ -305,7 +316,7 @@ task automatic test_stream_abort_egress();
   read_reg(REG_ID, data);
 
   for (int run = 0; run < EGRESS_ABORT_RUNS; run++) begin
-    egress_abort_run(generator, run % 4, run % 3 == 2, $sformatf("run %0d", run), open_runs,
+    egress_abort_run(generator, run % EGRESS_ABORT_BEATS, run % 3 == 2, $sformatf("run %0d", run), open_runs,
                      later_complete_runs, exact_runs);
   end
   check(open_runs != 0, "no abort came while a packet was offered");
