@@ -678,11 +678,25 @@ module wjr_lbist_core
     .o_off  (shift_check_off)
   );
 
+  // A core reset clears the configuration while the shift domain still
+  // advances until its own reset, so the check pauses from the core reset
+  // until the shift reset has been seen
+  logic config_reset_r;
+
+  always_ff @(posedge i_core_clk) begin
+    if (!core_rst_n) begin
+      config_reset_r <= 1'b1;
+    end else if (!shift_rst_n) begin
+      config_reset_r <= 1'b0;
+    end
+  end
+
   // The slice registers its weight select, so the seed pointer and the
   // weight enable must have held for a shift cycle before every advance,
   // at a reload, at the session start and after a restart load
   a_weight_select_settled :
-  assert property (@(posedge clk_shift) disable iff (shift_check_off) |ring_advance |-> $stable(
+  assert property (@(posedge clk_shift) disable iff (shift_check_off || config_reset_r)
+    |ring_advance |-> $stable(
       {seed_ptr, weight_on}
   ));
 `endif
