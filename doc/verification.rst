@@ -3667,20 +3667,19 @@ mutated copy as the gate design and runs eqy on it with two jobs, in a slot
 of its own beside the test runs. The row passes only when eqy reports the
 two designs equivalent. Its reason stands in the waiver column of the table.
 
-Row M21 (the functional-branch line of ``wjr_occ``) left the table because
-its line is gone: the take filter of the OCC rewrote that line, and a row
-whose old text is no longer in its file is reported as ``line gone`` and
-fails the target.
+Rows M21 (the functional-branch line of ``wjr_occ``), M56 (a default of the
+ingress parser's beat-1 step) and M57 (the per-partition credit loop of the
+ingress) left the table because their lines are gone: the take filter of the
+OCC rewrote the first, and the header credit taken at beat 0 replaced the
+other two. A row whose old text is no longer in its file is reported as
+``line gone`` and fails the target.
 
 Four-state run of the ingress parser
 ------------------------------------
 
-M31 lets the partition loop of the ingress parser run to index 8. The extra
-iteration compares the 3-bit partition field with 8, which truncates to zero,
-and then reads ``credit_ok_r[8]`` outside the vector. Verilator reads that
-bit as bit 0, so no two-state run tells M31 from the original, while Yosys
-leaves the value undefined and a synthesized netlist may take either value.
-
+Verilator reads a bit outside a vector as a defined value, so no two-state
+run shows a fault that reads past the end of an array, while Yosys leaves
+the value undefined and a synthesized netlist may take either value.
 ``test-stream-x``, which ``test-stream`` runs before its Verilator runs,
 elaborates ``wjr_stream_ingress`` at the shipped size with ``read_slang`` and
 ``proc`` only, writes it as a Verilog netlist and runs it in Icarus. The
@@ -3702,9 +3701,6 @@ FIFO words                  Each partition's FIFO receives, per packet, its
 Protocol                    No protocol error, and the end of set once
 Progress                    Every word written within 4,000 cycles
 =========================== ===================================================
-
-With M31 ``tready`` and every FIFO valid become unknown at the first header
-of partition 0, and the run fails its first check and then its watchdog.
 
 Equivalence proofs
 ------------------
@@ -3745,10 +3741,11 @@ M50    Reset and clear of the packet    ``wjr_stream_unpack``, with the three
        only when both are active        The registers are read only while their
                                         valid flag is set, and each flag rises
                                         only in a cycle that also loads them.
-M57    The credit loop of               ``wjr_stream_ingress``, default name
+M31    The header partition decode of   ``wjr_stream_ingress``, default name
        ``wjr_stream_ingress`` runs one  matching and partitions. The extra
-       partition past the end           iteration writes outside
-                                        ``unload_next`` and ``room_next``, which
+       partition past the end           iteration compares the 3-bit partition
+                                        with 8, which truncates to zero, and
+                                        writes outside ``part_onehot``, which
                                         changes nothing.
 ====== ================================ =========================================
 
@@ -3757,7 +3754,8 @@ eqy reported each not equivalent: slot ``s`` in place of ``s-1`` on the next
 line of M17, ``stored_r`` loaded with one on every read for M33, and
 ``overrun_r`` set instead of cleared in Test-Logic-Reset for M38, the
 fault of M58 and the reset condition of the packet-tracking block changed
-to ``&&`` for M50, and ``i_compare & done_r[p]`` changed to ``|`` for M57.
+to ``&&`` for M50, and the partition compare of the same loop inverted for
+M31.
 These controls are not rows of the table. eqy's ``sat`` strategy reported the
 partition of ``overrun_r`` equivalent although its two reset values differ,
 so no setup uses that strategy.
@@ -3785,13 +3783,16 @@ M19    ``test-stream``  Killed by ``test-stream-x`` (end of set seen six
 M24    ``test-stream``  Killed by assertion ``a_payload_present``
 M25    ``test-stream``  Killed by ``test-stream-x`` (no FIFO word for
                         partition 0)
-M31    ``test-stream``  Killed by ``test-stream-x`` (unknown outputs)
+M31    eqy              Equivalent
 M33    eqy              Equivalent
 M38    eqy              Equivalent
 ====== ================ =================================================
 
 The proofs took 4 s (M17), 106 s (M33) and 111 s (M38), and the eight
-stream rows 11 minutes with two rows at a time.
+stream rows 11 minutes with two rows at a time. After the ingress took its
+header credit at beat 0, M31 no longer reads any register past the end and
+survived ``test-stream``, and ``scripts/mutants.py run --ids M31`` proved it
+equivalent in 120 s.
 
 Run time
 --------
