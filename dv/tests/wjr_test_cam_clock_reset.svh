@@ -26,7 +26,8 @@ endtask
 // started through the TAP from its reset state, is aborted by CMD.ABORT zero or one core cycle
 // after a functional gate was seen closed, i_core_rst_n is pulsed low
 // offset core cycles after the abort edge, and an LBIST run is programmed
-// and started from APB as soon as the register port answers, which must be
+// and started from APB as soon as the register port answers (after a tester
+// session, once the TAP access of its start has ended), which must be
 // accepted at the first write. With stop, an
 // LBIST run is started and the clock of domain instead stops low offset core
 // cycles after the grant, the abort follows within a cycle and the reset one
@@ -92,6 +93,20 @@ task automatic cam_reset_point(bit tap_start, bit stop, int unsigned domain, int
   core_rst_n = 1'b0;
   repeat (generator.range(4, 6)) @(negedge core_clk);
   core_rst_n = 1'b1;
+
+  // The CMD.START of a tester session can still be in flight on the TAP at
+  // the reset, and the specification has it performed again after the
+  // reset, where functional mode refuses it. The following run therefore
+  // waits until the access segment reads idle and clears that error first.
+  // The host's own check of that access is dropped, because its bound of
+  // 8 TCK cycles does not hold across a core reset.
+  if (tap_start) begin
+    logic [STATUS_BITS-1:0] status;
+    wait (ops_done == ops_posted);
+    pending_valid = 1'b0;
+    tap_wait_status(ST_ACCESS_BUSY, 1'b0, 8, status);
+    write_reg(REG_ERROR, 32'hFFFF_FFFF);
+  end
 
   // Following run at once
   clear_records();

@@ -257,8 +257,8 @@ fails and every known weakness. No feature of the release is missing.
 - The abort phase of the coverage model is taken at the ports. For a protocol error or the run watchdog it is the phase where activity stopped, and an abort just before a first pulse can count as the phase before.
 - A module whose assertions look one edge back (`LOOK_BACK` of `wjr_assert_off`) starts checking one edge late when its first reset lasts a single edge of its clock, because that edge's `$past` value is still the power-up state.
 - `cam_trst_powerup` fails on seed 3, which is not a seed of `make test`: `o_tdo` and `o_tdo_en` are high in every core cycle without TCK when TRST is released before the core reset. The cause is the two-state start of Verilator, not the TAP, and runs confirm it. On that seed the random initial value of the TAP's internal reset is already low, so TRST gives it no falling edge and the flops that it resets asynchronously keep their random values. With only that value set high (a probe on a copy), seed 3 passes, and `make test-cam-tap-x` runs the same sequence four-state in Icarus and sees every control output of the TAP known and inactive without TCK. The test stays listed until it passes on seed 3.
-- On seeds where the TAP's internal reset starts low in Verilator (1 and 3 of seeds 1 to 4), the camera testbench also keeps a random pending register access, which the core performs about 44 core cycles after its reset. It was a refused access on both seeds, so no register changed. `cam_trst_powerup` checks registers and session outputs, not `o_tap_req`, so on such seeds its check that no access is made holds by chance. `make test-cam-tap-x` checks the request directly.
-- Mutants M17, M33, M38, M50 and M57 are equivalent to the design, proved by eqy in `make mutants`; the table counts them apart from the waivers, of which there are none. M31 is killed by the four-state ingress run of `make test-stream`. No camera test sets `OVERRUN` (an access started while the previous one is busy), so those two lines of the TAP network are not covered.
+- On seeds where the TAP's internal reset starts low in Verilator (1 and 3 of seeds 1 to 4), the camera testbench can also keep a random pending register access. The core serves no TAP request after its reset until the reset flag of the access unit has crossed to TCK and back, and the TAP reset clears the request before TCK runs, so no such access is expected. That is reasoned from the access unit and was not measured after the flag was added (before it, a refused access was performed about 44 core cycles after the core reset). `cam_trst_powerup` checks registers and session outputs, not `o_tap_req`, and `make test-cam-tap-x` checks the request directly.
+- Mutants M17, M31, M33, M38 and M50 are equivalent to the design, proved by eqy in `make mutants`; the table counts them apart from the waivers, of which there are none. M56 and M57 left the table because the header credit taken at beat 0 removed their lines, and no rows were drawn on the lines of the repairs to the egress, ingress, TAP access and session control. No camera test sets `OVERRUN` (an access started while the previous one is busy), so those two lines of the TAP network are not covered.
 - The four-cycle guard on the tester-clock shift-gate status rests on analysis only, since `test-clk` also passes with a guard of two. A tester clock stopped low holds that status until the loss is detected, which brings the return after an abort at the moment of the stop to an estimated 60 core cycles at 50 MHz (51 measured at worst by `make test-clk`).
 - The ASAP7 branches of the clock gate, clock mux and RAM wrappers are checked by `make synth`, `make gls-reset`, `make gls-top` and `make pnr` only, not by `make lint`, and the `fakeregfile_128x64` enable polarities are assumed. The simulation models of the macro and of the three sequential cells (`dv/gls`) are the project's own, so `make gls-top` checks how the clock-gate cell is wired but not the platform's model of it.
 - After an abort, a sink that never takes the egress packet already offered keeps the clear step, and `STATUS.BUSY`, waiting. Only a core reset recovers, because AXI4-Stream does not allow the offered beat to be withdrawn.
