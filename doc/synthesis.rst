@@ -609,7 +609,13 @@ figures had not finished its layout when the table was last updated.
 The layout of sig did not finish, and its parts are laid out instead (see
 `Signature Unit`_).
 
-The collect figures are from the files in which both group queues of the
+The stream, ctrl and tap figures are from the present files, in which the
+ingress takes header credit at beat 0, the egress starts a packet only into
+the port-facing buffer entry, the session control clears the outcome of the
+last session when a tester start enters its pin check, and the TAP access
+unit carries the core reset flag. The worst core-clock path of the stream
+port runs from ``i_s_axis_tdata`` through the beat-0 checks into the owed-word
+counts. The collect figures are from the files in which both group queues of the
 fail collector are instances of ``wjr_fail_group_queue``. The synthesis step
 of ``make pnr-collect`` maps them to 8,204 cells, 210 more than the same
 step gives for the files before that change (7,994), with 0.4% more cell
@@ -620,16 +626,16 @@ Unit       Cells    Macros Area (um2) Nets    Unrouted  DRC   Result
 ========== ======== ====== ========== ======= ========= ===== =================
 regfile    26,419   0      3,794.9    26,348  0         0     pass
 sig        24,604   2      -          -       -         -     not routed
-stream     15,735   4      3,389.1    15,754  0         0     pass
+stream     15,544   4      3,361.8    15,384  0         0     pass
 collect    8,223    0      1,315.5    8,948   0         0     pass
 seq        5,683    0      802.1      7,605   0         0     pass
 slice      4,135    0      595.3      4,923   0         0     pass
-ctrl       2,575    0      505.2      3,668   0         0     pass
+ctrl       2,576    0      503.5      3,706   0         0     pass
 log        1,155    1      446.2      1,542   0         0     pass
 clk        1,119    0      206.6      1,327   0         0     pass
 clkcam     1,227    0      240.5      1,547   0         0     pass
 pin        1,272    0      205.5      1,425   0         0     pass
-tap        1,377    0      214.0      1,380   0         0     pass
+tap        1,497    0      240.4      1,502   0         0     pass
 ========== ======== ====== ========== ======= ========= ===== =================
 
 The worst setup and hold slack of every clock of a unit at each corner
@@ -648,8 +654,8 @@ Clock           Setup WC   Hold WC    Setup BC   Hold BC
 =============== ========== ========== ========== ==========
 Clock           Setup WC   Hold WC    Setup BC   Hold BC
 =============== ========== ========== ========== ==========
-``clk_shift``   +747.9     +60.5      +1,222.1   +26.1
-``core_clk``    +735.3     +58.8      +1,079.4   +14.0
+``clk_shift``   +740.7     +55.5      +1,238.1   +17.9
+``core_clk``    +308.7     +46.0      +1,031.0   +19.5
 =============== ========== ========== ========== ==========
 
 ``collect`` (``wjr_fail_collect``), measured by ``make pnr-collect``:
@@ -683,7 +689,7 @@ Clock           Setup WC   Hold WC    Setup BC   Hold BC
 =============== ========== ========== ========== ==========
 Clock           Setup WC   Hold WC    Setup BC   Hold BC
 =============== ========== ========== ========== ==========
-``core_clk``    +534.8     +54.2      +927.4     +26.4
+``core_clk``    +496.3     +53.9      +904.8     +26.2
 =============== ========== ========== ========== ==========
 
 ``log`` (``wjr_fail_log``), measured by ``make pnr-log``:
@@ -735,8 +741,8 @@ Clock           Setup WC   Hold WC    Setup BC   Hold BC
 =============== ========== ========== ========== ==========
 Clock           Setup WC   Hold WC    Setup BC   Hold BC
 =============== ========== ========== ========== ==========
-``core_clk``    +1,304.6   +51.9      +1,503.7   +37.1
-``tck``         +5,839.0   +28.9      +5,931.9   +23.5
+``core_clk``    +1,303.8   +57.9      +1,502.5   +37.0
+``tck``         +5,832.6   +27.2      +5,929.8   +22.4
 =============== ========== ========== ========== ==========
 
 Signature Unit

@@ -792,6 +792,25 @@ Test                    Make target                  Stimulus and checks
                                                      from APB whose start must be accepted at its
                                                      first write and which must pass against the
                                                      model.
+``lbist_weight_idle``   ``test-lbist-weight-idle``   An unweighted LBIST run of all partitions. Then,
+                                                     idle with CTRL.MODE at LBIST, nonzero WEIGHT codes
+                                                     are written and WEIGHT_ENABLE is set to 0xFFFF and
+                                                     cleared nine times on both core-edge parities, 300
+                                                     cycles apart, and a fully weighted run follows.
+                                                     Both runs must match the model and the polynomial
+                                                     division, and any design assertion fails the run.
+``lbist_reset_load``    ``test-lbist-reset-load``    Six LBIST runs, some with a fill weight or
+                                                     weighted phases, each cut by a 20-cycle core reset
+                                                     after advance 1 to 6 of load 0. PREADY, tready,
+                                                     egress tvalid and the safety-manager outputs must
+                                                     be low from reset edge 3 or 4 and scan enable from
+                                                     edge 5, a write in the first cycle after the reset
+                                                     must complete, the functional clocks must be back
+                                                     within 64 core cycles with test mode low, STATUS
+                                                     must read idle with result NONE and the
+                                                     configuration registers zero, and a following run
+                                                     must match the model and the division. Any design
+                                                     assertion fails the run.
 ``lbist_reset_width``   ``test-lbist-reset-width``   Two partitions, a first capture slot of four
                                                      pulses of a 50 MHz domain and a second slot of a
                                                      480 MHz domain. A functional reset of exactly
@@ -1433,6 +1452,28 @@ Test                       Stimulus and checks
                            its advance 1, so only ``L`` = 60 stopped at the last
                            advance. ``stream_egress_last`` fills the FIFO once
                            from empty and never stops there.
+``stream_abort_egress``    Fifteen sessions of three to five partitions (L_p =
+                           20, N = 6, source valid 80%, sink ready about 10%),
+                           each aborted while beat 0 to 4 of a response packet is
+                           offered, and every third run stops the sink after that
+                           packet's tlast. The offered packet must complete
+                           through tlast with tvalid never rising after it, no
+                           advance may come after the edge that follows the abort
+                           edge, the result must be INCOMPL with cause SW_ABORT
+                           and BUSY must fall, also with the sink stopped. Every
+                           packet that left carries its exact header and each
+                           payload word is the expected one or zero, and
+                           EGRESS_DISCARDED must lie within the bounds taken from
+                           the partition models. At least one run must have a
+                           later packet complete when the abort comes.
+``stream_ingress_stall``   Partition 0 alone at 4 channels (W = 0, L_0 = 23,
+                           valid every cycle, sink always ready), then 2 and 8
+                           channels, a warm-up, and three to four partitions with
+                           random valid and ready. Cycles with tvalid high and
+                           tready low are counted by beat position. No payload
+                           beat may stall, header stalls must occur in the
+                           directed session, and every response must match the
+                           model.
 ========================== ======================================================
 
 Targets
