@@ -206,16 +206,16 @@ Each figure was measured by the make target beside it.
 | Gate-level top-level test, reduced build (87,426 ASAP7 cells, 7 macros), `lbist_single` | passes on the netlist against the reference model and the polynomial division | pass, 163 checks, 11,553 core cycles and 213 shift cycles per 200-cell pattern, the same as the RTL (`make gls-top-rtl`) | `make synth-gls-top`, `make gls-top` |
 | Mutants | every row killed or proved equivalent, at most two waived | 56 rows: 51 killed, 5 proved equivalent by eqy (M17, M33, M38, M50, M57), none waived, no survivor (12 rows drawn on the compare lines) | `make mutants` |
 | Layout of the reduced build, unit `wjr_regfile` with `CMP_STATUS` (26,419 cells, no macro, 3,794.9 um2, 26% utilization for its pins) | every net routed, no router DRC, no negative setup or hold slack at WC and BC | pass: 0 unrouted, 0 DRC; core setup +283.9 / +822.2 ps, hold +53.2 / +33.3 ps (WC / BC) | `make pnr-regfile` |
-| Layout, unit `wjr_stream_port` with compare packets (15,735 cells, 4 macros, 3,389.1 um2) | as above, and every driven net annotated | pass: 0 unrouted, 0 DRC; shift setup +747.9 / +1222.1 ps, hold +60.5 / +26.1 ps; core setup +735.3 / +1079.4 ps, hold +58.8 / +14.0 ps | `make pnr-stream` |
+| Layout, unit `wjr_stream_port` with compare packets and header credit at beat 0 (15,544 cells, 4 macros, 3,361.8 um2) | as above, and every driven net annotated | pass: 0 unrouted, 0 DRC; shift setup +740.7 / +1238.1 ps, hold +55.5 / +17.9 ps; core setup +308.7 / +1031.0 ps, hold +46.0 / +19.5 ps | `make pnr-stream` |
 | Layout, unit `wjr_fail_collect` with compare records and its two group queues (8,223 cells, 1,315.5 um2) | as above | pass: 0 unrouted, 0 DRC; shift setup +725.2 / +1235.2 ps, hold +18.8 / +21.2 ps; core setup +1052.2 / +1201.2 ps, hold +89.1 / +31.7 ps | `make pnr-collect` |
 | Layout, unit `wjr_seq` with the expected stages (5,683 cells, 802.1 um2) | as above | pass: 0 unrouted, 0 DRC; shift setup +450.4 / +777.3 ps, hold +27.4 / +24.3 ps; core setup +1413.4 / +1542.7 ps, hold +90.1 / +37.1 ps | `make pnr-seq` |
 | Layout, unit `wjr_partition_slice` with weighted fill and compare (4,135 cells, 595.3 um2) | as above | pass: 0 unrouted, 0 DRC; shift setup +1853.5 / +2204.5 ps, hold +41.6 / +32.7 ps | `make pnr-slice` |
-| Layout, unit `wjr_lbist_ctrl` with the compare result (2,575 cells, 505.2 um2) | as above | pass: 0 unrouted, 0 DRC; core setup +534.8 / +927.4 ps, hold +54.2 / +26.4 ps | `make pnr-ctrl` |
+| Layout, unit `wjr_lbist_ctrl` with the compare result (2,576 cells, 503.5 um2) | as above | pass: 0 unrouted, 0 DRC; core setup +496.3 / +904.8 ps, hold +53.9 / +26.2 ps | `make pnr-ctrl` |
 | Layout, unit `wjr_fail_log` (1,155 cells, 1 macro, 446.2 um2) | as above | pass: 0 unrouted, 0 DRC; core setup +865.8 / +1142.1 ps, hold +57.5 / +18.0 ps | `make pnr-log` |
 | Layout, unit `wjr_clk_ctrl` (1,119 cells, 206.6 um2) | as above | pass: 0 unrouted, 0 DRC; shift setup +640.4 / +1029.1 ps, hold +36.0 / +15.7 ps; core setup +968.9 / +981.8 ps, hold +43.4 / +33.4 ps; functional setup +741.3 / +912.7 ps, hold +23.3 / +23.3 ps (worst of four) | `make pnr-clk` |
 | Layout, unit `wjr_clk_ctrl` with the tester clock, camera build (1,227 cells, 240.5 um2) | as above | pass: 0 unrouted, 0 DRC; shift setup +693.4 / +1046.5 ps, hold +33.8 / +17.4 ps; core setup +760.2 / +907.2 ps, hold +65.5 / +33.8 ps; functional setup +748.3 / +914.9 ps, hold +25.7 / +23.9 ps (worst of four); tester setup +7389.0 / +7708.0 ps, hold +33.6 / +31.1 ps | `make pnr-clkcam` |
 | Layout, unit `wjr_pin_router`, camera build (1,272 cells, 205.5 um2) | as above | pass: 0 unrouted, 0 DRC; shift setup +1250.0 / +1472.6 ps, hold +46.2 / +33.5 ps; tester setup +7863.6 / +7938.7 ps, hold +18.6 / +21.3 ps | `make pnr-pin` |
-| Layout, unit `wjr_tap`, camera build (1,377 cells, 214.0 um2) | as above | pass: 0 unrouted, 0 DRC; core setup +1304.6 / +1503.7 ps, hold +51.9 / +37.1 ps; TCK setup +5839.0 / +5931.9 ps, hold +28.9 / +23.5 ps | `make pnr-tap` |
+| Layout, unit `wjr_tap` with the core reset flag, camera build (1,497 cells, 240.4 um2) | as above | pass: 0 unrouted, 0 DRC; core setup +1303.8 / +1502.5 ps, hold +57.9 / +37.0 ps; TCK setup +5832.6 / +5929.8 ps, hold +27.2 / +22.4 ps | `make pnr-tap` |
 | Layout, unit `wjr_sig` (24,604 cells, 2 macros), 28% utilization | as above | not routed: first detailed pass 6,697 violations, second pass at 3,659 when stopped by the memory limit (6,993 and 5,178 at 40% in the earlier runs) | `make pnr-sig` |
 | Layout, part `wjr_snap_read` of `wjr_sig` (1,901 cells, 345.2 um2) | as above | pass: 0 unrouted, 0 DRC; core setup +785.4 / +1031.2 ps, hold +28.0 / +25.0 ps | `make pnr-sigread` |
 | Layout, part `wjr_snap_write` of `wjr_sig` (626 cells, 145.5 um2) | as above | pass: 0 unrouted, 0 DRC; shift setup +2013.5 / +2277.2 ps, hold +62.3 / +37.0 ps | `make pnr-sigwrite` |
@@ -262,6 +262,15 @@ fails and every known weakness. No feature of the release is missing.
 - The four-cycle guard on the tester-clock shift-gate status rests on analysis only, since `test-clk` also passes with a guard of two. A tester clock stopped low holds that status until the loss is detected, which brings the return after an abort at the moment of the stop to an estimated 60 core cycles at 50 MHz (51 measured at worst by `make test-clk`).
 - The ASAP7 branches of the clock gate, clock mux and RAM wrappers are checked by `make synth`, `make gls-reset`, `make gls-top` and `make pnr` only, not by `make lint`, and the `fakeregfile_128x64` enable polarities are assumed. The simulation models of the macro and of the three sequential cells (`dv/gls`) are the project's own, so `make gls-top` checks how the clock-gate cell is wired but not the platform's model of it.
 - After an abort, a sink that never takes the egress packet already offered keeps the clear step, and `STATUS.BUSY`, waiting. Only a core reset recovers, because AXI4-Stream does not allow the offered beat to be withdrawn.
+- `test-top-stream-abort-egress` fails on one run of each seed and is listed in `TEST_KNOWN_ISSUES`: `EGRESS_DISCARDED` counts one packet more per active partition than the complete responses. After an abort the sequencer sees its run withdrawn only once `clk_shift` restarts for the clear step, so it finishes up to two advances that it had already issued, without shift pulses, and takes their observation steps. The packer can then write the last word of a response whose last bits never left the chains, and that packet is counted as discarded, against the specification's rule that a packet whose last word was never produced is not counted. The words never reach the sink, and the same steps reach the MISR, whose value after an abort is not specified. The cause is in the sequencer and is not mended; a probe on a copy traced it on both failing runs.
+- The lower bound of `EGRESS_DISCARDED` in `test-top-stream-abort-egress` assumes that a response's last word enters the egress FIFO within 32 core cycles of the window opening, which the specification does not fix, and a packet whose beat 0 is first seen at the edge after the abort edge is counted as offered. The bounds were exact in 5 and 12 of the 15 runs of seeds 1 and 2.
+- The ingress now takes header credit from beat 0 at the port, so the beat-0 checks sit on the input path from `i_s_axis_tdata` to the owed-word counts, the worst core-clock path of the stream layout (+308.7 ps at WC, `make pnr-stream`). The second entry of the input skid buffer can no longer fill; it is kept, and the assertion `a_skid_drains` checks that it stays empty. The stream unit testbench does not check that a header failing a beat-0 check never stalls the port; the top-level compare tests do.
+- A TAP register access ends at TCK edge `u + 8` after its Update-DR edge, the specification's bound of 8 TCK cycles with no whole cycle of margin (`make test-cam-tap`, where the sweep of core-clock phases measured 8 at worst). An access in flight at a core reset ends at most 12 TCK cycles after the reset in that sweep, inside the specification's 16, which rests on the step analysis of the Camera Design and not on a proof. With TCK stopped, the core serves no TAP access after a core reset.
+- `cam_access_reset` classes each sweep point as in flight from `BUSY` captured in a run without a reset, and a write performed twice is not visible at the ports for `PATTERN_COUNT` or a refused `CMD.START`. Its reset lengths rotate through seven values, one per start and phase, and the TAP read-back of `PATTERN_COUNT` is made at five of the starts.
+- In `cam_check_abort` the TAP-reset cases also pass on a design without the repair, because the TAP stays in reset past the three check cycles, and the stopped tester clock is a control only: the tester-clock watch starts at the clock hand-over, so that cause cannot occur in the check at the top level and is tested by `make test-ctrl` alone, which drives the TAP reset and the tester-clock loss as one-cycle pulses. The abort one cycle after the start is placed through the TAP by the wait state of the APB write behind the start; a change of that rule makes the test fail, not pass.
+- `cam_clock_reset` programs the run after a tester-session point only once the access segment reads idle, because the `CMD.START` of the aborted session can still be in flight on the TAP at the core reset and is then performed again, where functional mode refuses it.
+- Shift-domain assertions that compare a register with a value from a core register now copy that value into a checker flop on the shift clock, so they hold whichever of the two updates a simulator makes first at a shared edge. `a_valid_follows_strobe`, `a_zero_stays_zero` and `a_cmp_diff_in_used` were changed in the same way but never failed in a run before. The slice's `a_weight_select_settled` reports a mismatch four shift edges late and drops it if the shift reset comes first, so a fault in the last four shift edges before a shift reset or the end of a run is missed, and the same check of the session core pauses from a core reset until the shift reset. `a_ptr_on_own` of `wjr_ckpt_walk` reads the checkpoint table directly and was left as it is: by reasoning a table cleared by a core reset sends the pointer to its used state, so it cannot fire, and no run fired it.
+- `lbist_weight_idle` cannot see the shift clock at the ports, so it writes `WEIGHT_ENABLE` on both parities of the core edge, 300 cycles apart, relative to the last advance of the session before.
 - The specification has one low-power fill weight for every partition, so low-power fill on some partitions only cannot be programmed or tested.
 - `test-lbist-keyon` runs chains of 40 to 72 cells to stay within the test budget; the full-length run (`test-lbist-keyon-full`, 256 cells) runs 8 to 20 patterns.
 - The stream tests draw random channel data rather than the cube set of the tester tests. The camera cube tests compare their pin responses with the stream prediction of the same stimulus, not with a run of the central-compute build. A tester session always runs on the tester clock, as the specification gives it, so no camera test runs a tester session on the divided clock.
@@ -293,4 +302,4 @@ fails and every known weakness. No feature of the release is missing.
 - The expected-bit proof (`make formal-compare`) holds the unpacker and one partition's sequencer slice with a model of the step rule instead of `wjr_seq_ctrl`, and leaves out the lockstep of several partitions, clear, abort, reset, the ingress parser and the slice compare. Its invariants name registers inside the unpacker and the sequencer slice, so a change of those internals needs the invariants updated.
 - The compare efficiency targets run on seed 1 only, and the 53.5% to 59.5% band of the 8-channel figure at 240 MHz is the testbench's own bound of three points around the specification's prediction, checked on that seed only.
 - `CMP_STATUS` of partitions that the reduced build lacks is checked by `make test-ctrl` only, not by a top-level test.
-- The layouts of the register file, sequencer, slice and session control ran on the files before the last ingress change (a beat-0 error drops beat 1 at once, so `tready` stays high), which touches only `wjr_stream_ingress` and so none of those units. `make synth`, `make pnr-stream` and `make pnr-collect` ran on the present files.
+- `make pnr-stream`, `make pnr-ctrl`, `make pnr-tap` and `make synth` ran on the present RTL. The layouts of the other units were not repeated after the repairs to the egress, ingress, TAP access and session control, which change none of their RTL except assertions of the slice and of the session core, which synthesis does not read. `make gls-top` was not repeated either.
