@@ -188,10 +188,10 @@ Each figure was measured by the make target beside it.
 | Compare abort in shift and capture, core reset with an access in the first cycle after, compare and stream sessions in turn, stall on the last expected bits, log overflow, registers | as specified | pass on seeds 1 and 2 | `make test-top-compare-errors` |
 | `CTRL.COMPARE` and `CMP_STATUS`, camera build | bit reserved, `CMP_STATUS` refused with `PSLVERR` over APB and the TAP | pass on seeds 1 and 2 | `make test-cam-compare-regs` |
 | Expected bits of a compare session, unpacker and per-partition sequencer with a step model | the n-th expected group written is the one compared at the n-th compare, none skipped or repeated | proved, unbounded (k-induction, depth 4), and fails on copies with a dropped or doubled pop | `make formal-compare` |
-| Cells and `fakeregfile_128x64` macros, `wjr_lbist_cc` | reported (the design review budgets 25 macros) | 253,675 cells, 25 macros (233,616 before the compare, 193,580 before weighted fill) | `make synth` |
-| Cells and macros, `wjr_lbist_cam` | reported (9 macros budgeted) | 198,839 cells, 9 macros (198,423 before the compare) | `make synth` |
-| Worst setup slack before placement, ASAP7 slow corner, `wjr_lbist_cc` | no negative slack | core +419.4 ps, shift +785.2 ps, functional +742.1 ps, no failing endpoint | `make synth` |
-| Worst setup slack before placement, ASAP7 slow corner, `wjr_lbist_cam` | no negative slack | core +434.1 ps, shift from the divider +823.1 ps, shift from the tester clock +7475.1 ps, tester +7896.9 ps, TCK +9674.0 ps, functional +739.4 ps, no failing endpoint | `make synth` |
+| Cells and `fakeregfile_128x64` macros, `wjr_lbist_cc` | reported (the design review budgets 25 macros) | 255,497 cells, 25 macros (233,616 before the compare, 193,580 before weighted fill) | `make synth` |
+| Cells and macros, `wjr_lbist_cam` | reported (9 macros budgeted) | 199,289 cells, 9 macros (198,423 before the compare) | `make synth` |
+| Worst setup slack before placement, ASAP7 slow corner, `wjr_lbist_cc` | no negative slack | core +486.2 ps (the ingress beat-0 checks into the owed-word counts), shift +823.2 ps, functional +763.6 ps, no failing endpoint | `make synth` |
+| Worst setup slack before placement, ASAP7 slow corner, `wjr_lbist_cam` | no negative slack | core +433.0 ps, shift from the divider +833.7 ps, shift from the tester clock +7455.9 ps, tester +7896.9 ps, TCK +9684.5 ps, functional +739.0 ps, no failing endpoint | `make synth` |
 | Line and branch coverage of the shipped RTL over every top-level test | at least 90% | 98.6% of lines, 97.9% of branches | `make coverage` |
 | Cover points of the corner cases and the checkpoint walk | every point hit | 5 of 5 | `make coverage` |
 | Covergroup bins | every bin hit or excluded with a reason | 234 of 247 hit (the 40 compare bins among them), 13 excluded with a reason, none left | `make coverage` |
@@ -239,7 +239,7 @@ fails and every known weakness. No feature of the release is missing.
 - Both clock controller layouts build their clock trees without insertion delay (`-no_insertion_delay`), and `clkcam` repairs hold after clock tree synthesis with a buffer cap of 50% of its cells instead of the flow's 20%, because its partition gate enables need about 350 ps of hold buffers each. With the flow's cap that repair stopped at 70 ps of hold left.
 - `make synth` times the full netlists before placement with ideal clocks and no wire parasitics. Its port delays (20% of the period as maximum, 5% as minimum) are assumed, since no document states them; `make pnr` uses a hold budget of 25 ps instead, stated in the Synthesis document.
 - The two bits of each OCC take count must reach its synchronizer within one 480 MHz period of each other. OpenSTA has no skew check and the asynchronous clock groups cut these paths, so neither `make synth` nor `make pnr` checks the rule; both SDC files state it.
-- `wjr_lbist_cc` synthesizes to 253,675 ASAP7 cells (`make synth`) against the architecture's estimate of about 50,000. The largest parts are the stream port, the signature unit (snapshot RAMs built from flops), the partition slices and the register file. Each unit over twice its estimate has its reason in the Synthesis document, and the fixes listed there are not made.
+- `wjr_lbist_cc` synthesizes to 255,497 ASAP7 cells (`make synth`) against the architecture's estimate of about 50,000. The largest parts are the stream port, the signature unit (snapshot RAMs built from flops), the partition slices and the register file. Each unit over twice its estimate has its reason in the Synthesis document, and the fixes listed there are not made.
 - `make gls-top` runs the netlist's flops and clock gate on the project's own models (`dv/gls/cells`), because Verilator runs the platform's UDP tables in blocking order, so a flop wired straight to another flop's output can take that flop's new value on the same edge. With the platform's models the netlist ran each LBIST pattern 4 core cycles shorter than the RTL (211 against 213 shift cycles). No target compares the project's models with the platform's tables, and which flops took the early value was not traced cell by cell.
 - `make lint` does not lint the Icarus, gate-level, fault-coverage and formal testbenches, and it runs no slang on any testbench. The testbench lint relies on waivers for class members, reads through instance paths and `ref` arguments, which Verilator does not see, so an undriven net of that kind still passes.
 - The interrupt monitor of the central-compute testbench accepts `o_irq` in the same core cycle as the `ERROR`, `EVENT` or `IRQ_ENABLE` bit that causes it or one cycle later, and `irq_regs` and `cam_regs` sample `o_irq` only from a few cycles after the change, so no test pins down the one-cycle latency that the specification gives. The camera testbench has no interrupt monitor, so its tests check `o_irq` only in `cam_regs`.
