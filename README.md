@@ -198,6 +198,11 @@ Each figure was measured by the make target beside it.
 | TAP line and branch coverage over the camera tests | at least 90% | 226 of 229 lines (98.7%), 80 of 80 branches | `make coverage COVERAGE_TESTS='$(CAM_TARGETS)'` |
 | Functional reset of exactly two periods of its clock, 50 MHz domain in each of its four capture pulses, 480 MHz domain in shift and during another train | aborts with `FUNC_RESET` (specification) | 6 of 6 aborted on each of seeds 1 to 6 | `make test-lbist-reset-width` |
 | `CMD.ABORT` swept around the rise of `o_sm_done` at the end of an LBIST run | `INCOMPL` while `o_sm_done` is low at the write, no effect after (specification) | as specified on both seeds, 9 write points each | `make test-lbist-abort-phases` |
+| TAP register access in flight at a core reset (a write of `PATTERN_COUNT`, a read of `ID` and a `CMD.START`; reset 0 to 24 core cycles after the Update-DR edge, 2 to 30 cycles long, three phases) | performed after the reset, with the result of that access captured (specification) | 0 of 175 points failed on each of seeds 1 and 2 | `make test-cam-access-reset` |
+| Abort cause in the three core cycles of the tester pin check after a session that ended incomplete | `INCOMPL` before the clocks are taken (specification) | pass on seeds 1 and 2, 16 trials each | `make test-cam-check-abort` |
+| Header waiting for room, partition 0 alone (L = 23, W = 0, 4 channels, source always valid), then random sessions of three to four partitions | no payload beat stalled (specification) | pass on seeds 1 and 2, no payload stall, 205 stalled cycles on header beat 1 in the directed session | `make test-top-stream-ingress-stall` |
+| Abort with a response packet on the egress port, sink ready about 10% | that packet ends with `tlast` and no packet follows (specification) | pass in all 15 runs of seeds 1 and 2; the `EGRESS_DISCARDED` check fails once per seed (known issue) | `make test-top-stream-abort-egress` |
+| Weight enable written between sessions, core reset after advance 1 to 6 of load 0 | no design assertion fires, later runs match the model | pass on seeds 1 and 2 | `make test-lbist-weight-idle`, `make test-lbist-reset-load` |
 | Shortest tester capture window, four 50 MHz pulses and one more slot, `SE_SETTLE_FALL` 7 | the specification's done deadline, judged per window | 30 cycles on seeds 1 to 4, every session of the sweep as the deadline predicts | `make test-cam-capture-phases` |
 | Run watchdog against the clock hand-over after a core reset with a clock stopped | reported (reachability of the last covergroup bin) | hand-over ends at core edge 1,026, earliest expiry at edge 1,049 | `make test-top-clock-watchdog` |
 | Stream mode at 2 and 4 channels and 240, 120 and 60 MHz shift, 60% source valid, random sink stalls | scoreboard clean, order and exactly-once | pass | `make test-top-stream-modes-c2`, `-c4` |
