@@ -201,7 +201,7 @@ Each figure was measured by the make target beside it.
 | TAP register access in flight at a core reset (a write of `PATTERN_COUNT`, a read of `ID` and a `CMD.START`; reset 0 to 24 core cycles after the Update-DR edge, 2 to 30 cycles long, three phases) | performed after the reset, with the result of that access captured (specification) | 0 of 175 points failed on each of seeds 1 and 2 | `make test-cam-access-reset` |
 | Abort cause in the three core cycles of the tester pin check after a session that ended incomplete | `INCOMPL` before the clocks are taken (specification) | pass on seeds 1 and 2, 16 trials each | `make test-cam-check-abort` |
 | Header waiting for room, partition 0 alone (L = 23, W = 0, 4 channels, source always valid), then random sessions of three to four partitions | no payload beat stalled (specification) | pass on seeds 1 and 2, no payload stall, 205 stalled cycles on header beat 1 in the directed session | `make test-top-stream-ingress-stall` |
-| Abort with a response packet on the egress port, sink ready about 10% | that packet ends with `tlast` and no packet follows (specification) | pass in all 15 runs of seeds 1 and 2; the `EGRESS_DISCARDED` check fails once per seed (known issue) | `make test-top-stream-abort-egress` |
+| Abort with a response packet on the egress port, sink ready about 10% | that packet ends with `tlast` and no packet follows (specification) | held in all 15 runs of each of seeds 1 and 2; the `EGRESS_DISCARDED` check fails in one run per seed (known issue) | `make test-top-stream-abort-egress` |
 | Weight enable written between sessions, core reset after advance 1 to 6 of load 0 | no design assertion fires, later runs match the model | pass on seeds 1 and 2 | `make test-lbist-weight-idle`, `make test-lbist-reset-load` |
 | Shortest tester capture window, four 50 MHz pulses and one more slot, `SE_SETTLE_FALL` 7 | the specification's done deadline, judged per window | 30 cycles on seeds 1 to 4, every session of the sweep as the deadline predicts | `make test-cam-capture-phases` |
 | Run watchdog against the clock hand-over after a core reset with a clock stopped | reported (reachability of the last covergroup bin) | hand-over ends at core edge 1,026, earliest expiry at edge 1,049 | `make test-top-clock-watchdog` |
