@@ -126,11 +126,18 @@ register file and session control. The camera build gains only the start
 check and the tied-off ports. Every clock keeps positive setup slack before
 placement.
 
-The latest run of ``make synth`` is on the present files, in which the fail
-collector's two group queues are instances of ``wjr_fail_group_queue``. The
-flat ASAP7 netlists have 253,675 cells (``wjr_lbist_cc``) and 198,839 cells
-(``wjr_lbist_cam``) with the same macros, and every clock keeps positive
-setup slack before placement (the README gives the figures). The
+The latest run of ``make synth`` is on the present files, in which the
+ingress takes header credit at beat 0 and the TAP access unit carries the
+core reset flag. The flat ASAP7 netlists have 255,497 cells
+(``wjr_lbist_cc``) and 199,289 cells (``wjr_lbist_cam``) with the same
+macros, and every clock keeps positive setup slack before placement (the
+README gives the figures). The worst core-clock path of ``wjr_lbist_cc``
+runs from ``i_s_axis_tdata`` through the beat-0 checks into the owed-word
+counts of the ingress. The hierarchical run on the present files counts
+6,442 generic cells with 908 flops in the ingress parser of the
+central-compute build (2,403 with 428 in the reduced build), and 6,098 with
+1,004 in its egress (1,794 with 422), where the table below gives the
+figures of an earlier run. The
 hierarchical run counts 9,029 (cc), 9,012 (cam) and 4,202 (p2c128) generic
 cells in the fail collector.
 

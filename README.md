@@ -159,7 +159,7 @@ Each figure was measured by the make target beside it.
 | Low-power fill, scan-in toggle rate at weight 5 and 2 | reported | 15.1% and 31.8% | `make test-lbist-keyon` |
 | Functional clocks back after an abort (stream, software abort mid-shift, and cutting a four-pulse capture train of a 50 MHz domain) | within 64 core cycles | 7.0 and 36.1 core cycles | `make test-top-stream-abort-shift`, `-abort-pulse` |
 | Functional clocks back after a TAP reset | within 64 core cycles | 7.7 core cycles | `make test-cam-tap-reset` |
-| Gate-level reset from an all-X start, both builds (233,616 and 198,423 ASAP7 cells), reset pin low from time zero and high first | every control output known after reset | pass | `make gls-reset` |
+| Gate-level reset from an all-X start, both builds (255,497 and 199,289 ASAP7 cells), reset pin low from time zero and high first | every control output known after reset | pass | `make gls-reset` |
 | Restart from a snapshot while `SNAP_DATA` is read in every cycle | the specification's nine core cycles for the snapshot read | first advance 25 to 26 core cycles after the command with and without reads (the divider phase moves it by a cycle) | `make test-lbist-restart-reads` |
 | Functional clocks back after an abort, clock controller alone | within 64 core cycles | at most 39 core cycles, and 49 with the tester clock stopped | `make test-clk` |
 | First take after a core reset (pin release to the clocks taken) | at most 147 core cycles with functional clocks of 48 MHz and faster (specification) | at most 141 core cycles at 50 MHz, 20 at 480 MHz | `make test-clk` |
