@@ -3650,7 +3650,10 @@ Mutants
 deliberate test bug, a one-line fault of the RTL given by its file, line, old
 text and new text, and names the test that must catch it. The script
 ``scripts/mutants.py`` copies the tracked tree for each row, applies the row
-to the copy and runs the row's full test there with ``make``. The draw can
+to the copy and runs the row's full test there with ``make``. The line is
+the present line of the old text. When an edit above it moves that text, the
+script still finds it through the diff from the file as it stood when the
+row last changed, and the row is then given its new line. The draw can
 be limited to the lines changed since a git revision (``--since``), which is
 how the rows of weighted fill were drawn. The options ``--ids`` and
 ``--units`` of ``scripts/mutants.py run`` select rows.
