@@ -3928,20 +3928,21 @@ each top and the formal proofs run side by side in sub-makes.
 ============ ========= ==================================================
 Step         Time      Note
 ============ ========= ==================================================
-``test``     573 s     130 targets, ``TEST_JOBS=8``
-``mutants``  495 s     56 rows, ccache with 2,520 hits and 746 misses
-``formal``   120 s
-``lint``     80 s      RTL and testbench lint side by side
-``elab``     25 s
+``test``     543 s     135 targets and one known issue, ``TEST_JOBS=8``
+``mutants``  439 s     60 rows, ccache with 2,702 hits and 749 misses
+``formal``   101 s
+``lint``     73 s      RTL and testbench lint side by side
+``elab``     23 s
 ``coverage`` 9 s       Merge of the runs of ``make test``
-Total        1,302 s   Against the aim of about 1,800 s
+Total        1,188 s   Against the aim of about 1,800 s
 ============ ========= ==================================================
 
-The run used 9,268 CPU seconds (user and system), so on a two-core host it
-would take about 80 minutes, mostly in ``test`` and ``mutants``. The
-longest simulation runs were ``test-lbist-weighted`` (31 s on each of its
-two seeds), ``test-top-clock-reset`` (29 and 27 s) and
-``test-cam-tap-groups`` (26 s).
+The CPU time of this run was not measured. The run before the repairs of
+the egress, ingress, TAP access and session control used 9,268 CPU seconds
+(user and system), so on a two-core host it would take about 80 minutes,
+mostly in ``test`` and ``mutants``. The longest simulation runs were
+``test-cam-access-reset`` (39 and 38 s on its two seeds),
+``test-lbist-weighted`` (29 and 28 s) and ``test-top-clock-reset`` (24 s).
 
 Test time
 ---------

@@ -209,7 +209,7 @@ Each figure was measured by the make target beside it.
 | Key-on LBIST at 120 and 60 MHz shift | signatures match the model and the polynomial division | pass | `make test-lbist-keyon-s120`, `-s60` |
 | TAP reset by TRST and by five TMS-high clocks from six state groups during a tester session | outcome as the specification gives it | pass, access in flight performed in 11 of 12 resets | `make test-cam-tap-groups` |
 | Gate-level top-level test, reduced build (87,426 ASAP7 cells, 7 macros), `lbist_single` | passes on the netlist against the reference model and the polynomial division | pass, 163 checks, 11,553 core cycles and 213 shift cycles per 200-cell pattern, the same as the RTL (`make gls-top-rtl`) | `make synth-gls-top`, `make gls-top` |
-| Mutants | every row killed or proved equivalent, at most two waived | 56 rows: 51 killed, 5 proved equivalent by eqy (M17, M33, M38, M50, M57), none waived, no survivor (12 rows drawn on the compare lines) | `make mutants` |
+| Mutants | every row killed or proved equivalent, at most two waived | 60 rows: 55 killed, 5 proved equivalent by eqy (M17, M31, M33, M38, M50), none waived, no survivor (12 rows drawn on the compare lines, 6 on the lines of the ingress credit and the TAP access flag) | `make mutants` |
 | Layout of the reduced build, unit `wjr_regfile` with `CMP_STATUS` (26,419 cells, no macro, 3,794.9 um2, 26% utilization for its pins) | every net routed, no router DRC, no negative setup or hold slack at WC and BC | pass: 0 unrouted, 0 DRC; core setup +283.9 / +822.2 ps, hold +53.2 / +33.3 ps (WC / BC) | `make pnr-regfile` |
 | Layout, unit `wjr_stream_port` with compare packets and header credit at beat 0 (15,544 cells, 4 macros, 3,361.8 um2) | as above, and every driven net annotated | pass: 0 unrouted, 0 DRC; shift setup +740.7 / +1238.1 ps, hold +55.5 / +17.9 ps; core setup +308.7 / +1031.0 ps, hold +46.0 / +19.5 ps | `make pnr-stream` |
 | Layout, unit `wjr_fail_collect` with compare records and its two group queues (8,223 cells, 1,315.5 um2) | as above | pass: 0 unrouted, 0 DRC; shift setup +725.2 / +1235.2 ps, hold +18.8 / +21.2 ps; core setup +1052.2 / +1201.2 ps, hold +89.1 / +31.7 ps | `make pnr-collect` |
@@ -232,7 +232,7 @@ Each figure was measured by the make target beside it.
 The list below names every missed or unmeasured target, every test that
 fails and every known weakness. No feature of the release is missing.
 
-- `.ci/run` took 1,302 s (22 minutes) on eight cores, on a clean clone with an empty HOME and no other job on the host, and used 9,268 CPU seconds (user and system): test 573 s (130 targets), mutants 495 s (56 rows), formal 120 s, lint 80 s, elab 25 s and coverage 9 s. `make test` builds the top-level testbenches once, with coverage, and the runs of every seed write the coverage data that `make coverage` merges (`make coverage` alone runs what is missing or stale); elab and the formal proofs run side by side. The longest simulation runs were `test-lbist-weighted` (31 s per seed), `test-top-clock-reset` (29 and 27 s) and `test-cam-tap-groups` (26 s). On a two-core host the run would take about 80 minutes, mostly in test and mutants.
+- `.ci/run` took 1,188 s (20 minutes) on eight cores, on a clean clone with an empty HOME and no other job on the host: test 543 s (135 targets and one known issue), mutants 439 s (60 rows), formal 101 s, lint 73 s, elab 23 s and coverage 9 s. Its CPU time was not measured; the run before the repairs used 9,268 CPU seconds. `make test` builds the top-level testbenches once, with coverage, and the runs of every seed write the coverage data that `make coverage` merges (`make coverage` alone runs what is missing or stale); elab and the formal proofs run side by side. The longest simulation runs were `test-cam-access-reset` (39 and 38 s), `test-lbist-weighted` (29 and 28 s) and `test-top-clock-reset` (24 s). On a two-core host the run would take about 80 minutes, mostly in test and mutants, by the CPU time of the run before the repairs.
 - The fixture transition figure (89.81%, `make faultcov`) counts 8,742 faults that only the shift detects, at the 240 MHz shift clock, as the coverage rule of the fixture requires. From launch-on-capture pairs alone it is 79.29%, under the 80% target. The 6,174 transition faults of the scan-enable network stay undetected in the denominator, because scan enable never changes between two at-speed edges.
 - The fixture fault list is not collapsed, has no clock-network transition faults, and MISR aliasing is neglected. The shift simulation runs the windows of patterns 1 to 1,024 of 16,384 (no new detection after pattern 256 with four pulses, one stuck-at fault between 257 and 512 with two), each window starts from the good response of the pattern before, and a transition fault acts where the good machine makes the transition.
 - `scripts/faultcov*.py` (1,512 lines) keeps its own three-valued observability pass for the fault classes and limits each kyupy `c_prop` to the gates that the fault or a differing cell reaches, because a whole-netlist `c_prop` takes about 9 ms per cycle at 256 patterns and the list has 171,922 faults.
