@@ -3675,6 +3675,9 @@ Verdict                   Meaning
                           which covers the three builds of ``test-ctrl``
                           beside seven other rows on a loaded host. This is
                           no kill
+``host error``            The log shows a failure of the host, such as a
+                          full disk, a file over the size limit or a
+                          compiler out of memory. This is no kill
 ``unmutated test failed`` The test failed on the unmutated copy, so the row
                           was not run
 ``line gone``             The old text is no longer in its file
@@ -3682,7 +3685,16 @@ Verdict                   Meaning
 
 Every verdict but ``killed``, ``equivalent`` and a waived ``survived`` fails
 the target unless the row is listed as a known issue. A run past the limit
-is stopped with all of its processes.
+is stopped with all of its processes. A failed unmutated run and a host
+error print the last 30 lines of their log.
+
+Every process of a run may write files of at most 2 GiB, so a fault that
+makes a testbench report without end cannot fill the disk under the other
+runs. Every testbench also prints only its first 100 errors and counts the
+rest. The build folder of a copy is removed once its unmutated run has
+passed or its row is killed, which keeps the disk in use to the rows that
+are running. The free space of the work folder is printed at the start and
+the end.
 
 Rows and unmutated runs share the ``--jobs`` slots (all cores for ``make
 mutants``). The longest test starts first, by a table of the CPU time of

@@ -16,6 +16,7 @@ import difflib
 import hashlib
 import os
 import re
+import resource
 import shutil
 import signal
 import subprocess
@@ -97,6 +98,19 @@ TEST_SECONDS = {
 DEFAULT_SECONDS = 100
 EQY_SECONDS     = 110
 EQY_JOBS        = 2
+
+# Largest file that a row may write. A fault that makes a testbench report
+# without end must not fill the disk under the other rows.
+FILE_LIMIT      = 2 << 30
+LOG_TAIL_LINES  = 30
+
+# Messages of a failure of the host rather than of the test
+HOST_ERRORS = re.compile(
+    r"No space left on device|File size limit exceeded|Cannot allocate memory|"
+    r"virtual memory exhausted|out of memory|fatal error: Killed signal|"
+    r"internal compiler error|^Killed$",
+    re.MULTILINE,
+)
 
 
 def apply_operator(text):
@@ -338,13 +352,37 @@ def cache_summary(env):
     return f"ccache: {hits} hits, {stats.get('cache_miss', '?')} misses"
 
 
+def limit_files():
+    resource.setrlimit(resource.RLIMIT_FSIZE, (FILE_LIMIT, FILE_LIMIT))
+
+
+def log_tail(log_path):
+    lines = log_path.read_text(errors="replace").splitlines()
+    return "\n".join("    " + line for line in lines[-LOG_TAIL_LINES:])
+
+
+def host_error(log_path):
+    match = HOST_ERRORS.search(log_path.read_text(errors="replace"))
+    return match.group(0) if match else None
+
+
+def remove_build(copy):
+    """The build folder of a copy holds nearly all of its disk space."""
+    shutil.rmtree(copy / "build", ignore_errors=True)
+
+
 def run_command(command, log_path, env, timeout):
     """Exit code (None after a time-out), wall seconds and CPU seconds of the
     command and every process it waited for."""
     start = time.monotonic()
     with log_path.open("w") as log:
         process = subprocess.Popen(
-            command, stdout=log, stderr=subprocess.STDOUT, env=env, start_new_session=True
+            command,
+            stdout=log,
+            stderr=subprocess.STDOUT,
+            env=env,
+            start_new_session=True,
+            preexec_fn=limit_files,
         )
     expired = threading.Event()
 
@@ -379,8 +417,14 @@ def make_test(copy, test, log_path, jobs, env, timeout):
 def run_base(test, work, jobs, env, timeout):
     """The test on the unmutated tree, which also fills the compiler cache."""
     copy = copy_tree(f"base_{test}", work)
-    code, wall, cpu = make_test(copy, test, work / f"base_{test}.log", jobs, env, timeout)
-    verdict = "passed" if code == 0 else ("timeout" if code is None else "failed")
+    log_path = work / f"base_{test}.log"
+    code, wall, cpu = make_test(copy, test, log_path, jobs, env, timeout)
+    if code == 0:
+        remove_build(copy)
+        return "passed", wall, cpu
+    error = host_error(log_path)
+    verdict = "timeout" if code is None else (f"host error ({error})" if error else "failed")
+    print(f"base {test} {verdict}, end of {log_path.name}:\n{log_tail(log_path)}", flush=True)
     return verdict, wall, cpu
 
 
@@ -420,8 +464,13 @@ def run_one(row, work, jobs, env, timeout):
     log = log_path.read_text(errors="replace")
     if code == 0:
         return "survived", wall, cpu
+    error = host_error(log_path)
+    if error:
+        print(f"{row['id']} host error, end of {log_path.name}:\n{log_tail(log_path)}", flush=True)
+        return f"host error ({error})", wall, cpu
     if "Exiting due to" in log or ": error:" in log:
         return "build error", wall, cpu
+    remove_build(copy)
     return "killed", wall, cpu
 
 
@@ -474,6 +523,7 @@ def run(ids, units, jobs, timeout, work):
         print("no mutant rows selected")
         return 1
     work.mkdir(parents=True, exist_ok=True)
+    print(f"mutants: {shutil.disk_usage(work).free / 2**30:.1f} GiB free at the start", flush=True)
     env, cached = build_environment(work)
     if cached:
         subprocess.run(["ccache", "--zero-stats"], env=env, capture_output=True)
@@ -558,6 +608,7 @@ def run(ids, units, jobs, timeout, work):
         print(f"{wall:8.0f} {cpu:8.0f}  {name}")
     if cached:
         print(cache_summary(env))
+    print(f"mutants: {shutil.disk_usage(work).free / 2**30:.1f} GiB free at the end")
     print("mutants: " + ", ".join(f"{counts[key]} {key}" for key in sorted(counts)))
     print(f"{failures} of {len(rows)} mutants neither killed, proved equivalent, waived nor"
           " listed as known issues")
