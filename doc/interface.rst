@@ -142,8 +142,9 @@ The APB and safety-manager ports are synchronous to ``i_core_clk``.
 ``o_part_clk[p][d]`` clocks the cells of domain ``d`` in partition ``p``.
 ``o_scan_in`` holds its value between the advances of a load and may change
 outside loads without a partition clock edge. ``i_scan_out`` is sampled on
-the rising edge of each advance. The partition model must therefore present the bit leaving each
-chain on ``i_scan_out`` as a registered output of its last cell.
+the rising edge of each advance. The partition model must therefore present
+the bit leaving each chain on ``i_scan_out`` as a registered output of its
+last cell.
 
 Central-compute ports
 ---------------------
@@ -737,8 +738,8 @@ completes and the take proceeds. A functional reset and a TAP reset leave
 the take counts as they are, so the heartbeat count restarts only with a
 core reset.
 
-The time from the core edge that sees an abort to the first core edge at
-which a new take can be raised is at most 80 core cycles when every
+The time from the edge that samples the abort event to the first core edge
+at which a new take can be raised is at most 80 core cycles when every
 functional clock runs at 50 MHz or faster, and at most ``FUNC_CLOCK_LIMIT``
 + 2 = 514 core cycles when a clock has stopped. A start written before that
 is handled as any start during the clear step (``ERROR.START_REFUSED``).
@@ -1065,12 +1066,9 @@ On an abort, in this order and without waiting for the shift domain:
 For functional clocks of 50 MHz and faster the functional clocks are back on
 every ``o_part_clk`` within 64 core cycles of the edge that samples the
 abort event. The status then reads incomplete with the cause, and never pass.
-In stream mode an egress packet whose first header beat has been offered
-(``o_m_axis_tvalid`` high) is completed through ``tlast``, with zero beats in
-place of the response that was not produced, before the egress FIFOs are
-cleared, and no new egress packet starts. ``STATUS.BUSY`` stays high until
-that packet has left, which depends on the sink. The number of response
-packets discarded is added to ``EGRESS_DISCARDED``.
+In stream mode the egress port acts as given under `Response packet`_, and
+``STATUS.BUSY`` stays high until the packet on the port has left, which
+depends on the sink.
 
 Stopped functional clock
 ------------------------
@@ -1115,7 +1113,7 @@ functional cycles per slot, about 270 core cycles in all, so a running clock
 of 50 MHz or faster never reaches the limit.
 
 The abort then proceeds as for every other cause. The functional clocks of
-the other domains are back within 64 core cycles of the abort edge. The OCC
+the other domains are back within the abort bound (see `Abort`_). The OCC
 of the stopped domain keeps its shift gate closed and its functional branch
 requested, and its return is bounded by ``FUNC_CLOCK_LIMIT`` as a missed
 return (see `Stopped functional clock`_), which sets ``ERROR.FUNC_CLOCK``
@@ -1143,13 +1141,11 @@ stops low.
 
 A stopped tester clock aborts the session with cause ``TESTER_CLOCK``. The
 loss is reported at most 17 core cycles after the last rising edge, and the
-functional clocks are then back within 64 core cycles of the abort edge as
-for every abort. The tester branch of the clock mux is forced off without a
+functional clocks are then back within the abort bound (see `Abort`_). The
+tester branch of the clock mux is forced off without a
 tester-clock edge, every shift gate sees ``clk_shift`` low, and ``clk_shift``
 returns to the divider, so the return and the clear step complete. The same
-holds when the tester clock stops together with a TAP reset. The functional
-clocks are then back within 64 core cycles of the abort edge of the TAP
-reset.
+holds when the tester clock stops together with a TAP reset.
 
 Errors
 ------
@@ -1220,13 +1216,15 @@ partitions are interleaved only between packets, round robin among the
 partitions with a complete packet waiting.
 
 A response packet is complete once its last payload word has entered its
-partition's egress FIFO. After an abort no new response packet starts. A
-packet whose header has already left is completed through ``tlast``. Its
-payload beats carry its response while the egress FIFO still holds it, and
-zeros from the start of the clear step, also when the sink takes them only
-after the clear step has ended. When the clear step ends,
-``EGRESS_DISCARDED`` is increased by the number of complete packets whose
-header never left, including packets completed between the abort and the
+partition's egress FIFO. A packet whose header beat 0 appears on the port
+(``o_m_axis_tvalid`` rising with it) at or before the first core edge after
+the edge that samples the abort event is completed through ``tlast``, and no
+other header beat 0 appears after that edge. The payload beats of that
+packet carry its response while the egress FIFO still holds it, and zeros
+from the start of the clear step, also when the sink takes them only after
+the clear step has ended. When the clear step ends, ``EGRESS_DISCARDED`` is
+increased by the number of complete packets whose header beat 0 never
+appeared on the port, including packets completed between the abort and the
 clear step. A packet whose last word was never produced is not counted.
 
 Ordering and flow control
@@ -1237,10 +1235,9 @@ one word for its mask plus its payload beats. A header is accepted only when
 the partition's FIFO has room for the whole packet and the partition has a
 free mask entry. Each partition has four mask entries, counting the one in
 use for the response being unloaded, and an entry is freed after the last
-observation step of its response. While a header waits for room,
-``o_s_axis_tready`` is low on beat 1 of that header, so no payload beat is
-stalled. The payload beats of an accepted packet are never stalled by the
-FIFO.
+observation step of its response. While a header waits for room or a mask
+entry, ``o_s_axis_tready`` is low on beat 1 of that header, so no payload
+beat is stalled.
 
 The DMA must send the packets of each partition in pattern order, and must
 send the packets of pattern ``k`` for every active partition before any
@@ -1614,7 +1611,7 @@ same core cycle, the APB access is served first.
 BUSY is high from the Update-DR edge that requests an access until the
 handshake with the core domain has returned to idle. While BUSY is high, the
 captured ERROR and RDATA still belong to the previous access. With the core
-clock at 480 MHz and the core domain out of reset for at least 8 TCK cycles
+clock at 480 MHz and ``i_core_rst_n`` released at least 8 TCK cycles
 before that edge, BUSY falls within 8 TCK cycles of it, so a host that
 spends 8 TCK cycles in Run-Test/Idle after the update captures the result in
 its next scan. A request while BUSY
@@ -1624,8 +1621,11 @@ that shows it.
 A request that is in flight when the core domain is reset waits for the
 reset to end and is then performed, also if it had already been performed
 before the reset, and the host sees the result of the access after the
-reset. With TCK running, BUSY then falls within 16 TCK cycles of the end of
-the reset. A request that is in flight when the TAP is reset is performed
+reset. With TCK running, BUSY then falls within 16 TCK cycles of the
+release of ``i_core_rst_n``. A request whose Update-DR edge falls in a core
+reset, or less than 8 TCK cycles after its release, ends within 16 TCK
+cycles of the release or 8 TCK cycles after its Update-DR edge, whichever is
+later. A request that is in flight when the TAP is reset is performed
 either once or not at all, within 8 TCK cycles of its Update-DR edge, and its
 result is never captured. After a TAP reset, ERROR, OVERRUN, RDATA and ADDR
 read zero and BUSY can read one for up to 8 TCK cycles.
@@ -2009,8 +2009,10 @@ the ``CMD`` write. In tester mode the pin mapping is checked in the three
 core cycles that follow it, with ``STATUS.BUSY`` high. A start refused by
 that check sets ``ERROR.CONFIG`` before any clock is taken and leaves
 ``STATUS``, ``RESULT``, the fail log and the snapshot store as they were. An
-abort cause in those three cycles ends the session before the clocks are
-taken, with result ``INCOMPL``. Abort while idle has no effect. A session
+abort cause seen at any of the three core edges that follow the access edge
+of the start ends the session before the clocks are taken, with result
+``INCOMPL``. The abort also wins over a refusal of the pin mapping, and
+``ERROR.CONFIG`` is not set. Abort while idle has no effect. A session
 can be aborted by software until its result is fixed: ``CMD.ABORT`` seen at
 a core edge at which ``o_sm_done`` is still low (LBIST) or ``STATUS.BUSY``
 is still high (stream and tester mode) ends it with result ``INCOMPL``, also
