@@ -606,7 +606,10 @@ abort in check (camera) Each start follows a session that ended incomplete.
                         each of the three check edges and the edge after:
                         ``INCOMPL`` with the cause, the ``ERROR`` bit, and no
                         clock take before the check ends. A refused pin map
-                        then keeps the ``INCOMPL`` status
+                        then keeps the ``INCOMPL`` status, and
+                        ``CMD.ABORT`` at each check edge with a refused pin
+                        map ends the session with ``SW_ABORT`` alone, without
+                        ``CONFIG``
 functional clock        Late hand-over aborts, late return after a run and
                         after a software abort, interrupt of bit 15
 restart                 Refusal by the snapshot count, run held for the

@@ -2974,6 +2974,19 @@ module wjr_ctrl_tb;
     tester_refused("overlap after an incomplete session");
     check_count(take_count, takes, "no clocks taken by the refused start");
     check_status(R_INCOMPLETE, 4'(codes[2]));
+
+    // An abort in the check wins over a refused pin map
+    for (int unsigned offset = 1; offset <= 3; offset++) begin
+      test_name = $sformatf("CMD.ABORT at start + %0d with a refused pin map", offset);
+      takes     = take_count;
+      start_with_cause(0, offset);
+      check_eq(64'(t_cause - t_cmd_start), 64'(offset), "cause edge after the start edge");
+      wait_idle(5000);
+      check_count(take_count, takes, "no clocks taken");
+      check_status(R_INCOMPLETE, 4'(codes[0]));
+      check_errors(16'(1 << bits[0]));
+    end
+
     wr(ADDR_PIN_MAP, 32'h0000_0080);
     wr(ADDR_EVENT, 32'h3);
 `endif
