@@ -847,7 +847,7 @@ Test                    Make target                  Stimulus and checks
                                                      cycles, at three phases of that edge in the core
                                                      period. Each point is classed as in flight or not
                                                      from BUSY captured in a run without a reset. After
-                                                     12 TCK cycles BUSY, ERROR and OVERRUN must read
+                                                     16 TCK cycles BUSY, ERROR and OVERRUN must read
                                                      clear with the requested ADDR. PATTERN_COUNT must
                                                      read WDATA over APB and the TAP for an access in
                                                      flight and zero for one made before the reset, the
@@ -2964,10 +2964,9 @@ average) on eight cores from other jobs. Verilator took 572 s of wall time
 and 217 s of CPU time for the central-compute testbench, against 129 s and
 131 s before, so this run measures the load of the machine rather than the
 target. Its report equals that of the run before the changes in every
-figure. The table below gives both. In the ``.ci/run`` of the Continuous
-Integration section, alone on eight cores, ``make coverage`` took 390 s
-against 714 s before, with the stuck cell of ``lbist_fixture`` also written
-instead of forced.
+figure. The table below gives both. The time of ``make coverage`` in
+``.ci/run``, which merges the runs of ``make test``, is given in the
+Continuous Integration section.
 
 ==================== ========================= =========================
 Figure               Before                    After
@@ -3725,9 +3724,7 @@ two designs equivalent. Its reason stands in the waiver column of the table.
 
 Rows M21 (the functional-branch line of ``wjr_occ``), M56 (a default of the
 ingress parser's beat-1 step) and M57 (the per-partition credit loop of the
-ingress) left the table because their lines are gone: the take filter of the
-OCC rewrote the first, and the header credit taken at beat 0 replaced the
-other two. A row whose old text is no longer in its file is reported as
+ingress) left the table because their lines are gone. A row whose old text is no longer in its file is reported as
 ``line gone`` and fails the target.
 
 Four-state run of the ingress parser
@@ -3845,10 +3842,9 @@ M38    eqy              Equivalent
 ====== ================ =================================================
 
 The proofs took 4 s (M17), 106 s (M33) and 111 s (M38), and the eight
-stream rows 11 minutes with two rows at a time. After the ingress took its
-header credit at beat 0, M31 no longer reads any register past the end and
-survived ``test-stream``, and ``scripts/mutants.py run --ids M31`` proved it
-equivalent in 120 s.
+stream rows 11 minutes with two rows at a time. M31 reads no register past
+the end, survives ``test-stream``, and ``scripts/mutants.py run --ids M31``
+proves it equivalent in 120 s.
 
 Run time
 --------
@@ -3859,9 +3855,8 @@ host while a layout run used six of its eight cores (load average 12 to
 4,183 s of CPU time, of which 1,158 s went to the ten unmutated runs. ccache
 reported 1,141 hits and 348 misses. With two slots on that host each
 ``make`` mostly ran one job at a time, so a row's wall time is close to its
-CPU time. In the ``.ci/run`` of the Continuous Integration section, alone
-on eight cores and after the unit testbenches had moved into the job slots
-of make, ``make mutants`` took 440 s with 1,965 cache hits and 608 misses.
+CPU time. The time of ``make mutants`` in ``.ci/run`` is given in the
+Continuous Integration section.
 
 The table below compares ten rows, one of each test, with the previous
 runner, which ran each row serially with no cache. Those rows were run one

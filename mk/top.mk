@@ -113,7 +113,7 @@ $(eval $(call top_test,test-top-stream-egress-last,stream_egress_last,1))
 # Egress full stepped one beat at a time onto the last advance, one seed
 $(eval $(call top_test,test-top-stream-egress-step,stream_egress_step,1))
 
-# Abort on beats 0 to 3 of an offered response packet with the sink ready
+# Abort on beats 0 to 4 of an offered response packet with the sink ready
 # in about 10% of cycles, and the ingress stall counted by beat position
 $(eval $(call top_test,test-top-stream-abort-egress,stream_abort_egress,$(TOP_STREAM_SEEDS)))
 $(eval $(call top_test,test-top-stream-ingress-stall,stream_ingress_stall,$(TOP_STREAM_SEEDS)))

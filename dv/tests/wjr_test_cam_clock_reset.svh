@@ -98,8 +98,8 @@ task automatic cam_reset_point(bit tap_start, bit stop, int unsigned domain, int
   // the reset, and the specification has it performed again after the
   // reset, where functional mode refuses it. The following run therefore
   // waits until the access segment reads idle and clears that error first.
-  // The host's own check of that access is dropped, because its bound of
-  // 8 TCK cycles does not hold across a core reset.
+  // The host does not check that access, because its bound of 8 TCK cycles
+  // does not hold across a core reset.
   if (tap_start) begin
     logic [STATUS_BITS-1:0] status;
     wait (ops_done == ops_posted);

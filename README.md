@@ -201,7 +201,7 @@ Each figure was measured by the make target beside it.
 | TAP register access in flight at a core reset (a write of `PATTERN_COUNT`, a read of `ID` and a `CMD.START`; reset 0 to 24 core cycles after the Update-DR edge, 2 to 30 cycles long, three phases) | performed after the reset, with the result of that access captured (specification) | 0 of 175 points failed on each of seeds 1 and 2 | `make test-cam-access-reset` |
 | Abort cause in the three core cycles of the tester pin check after a session that ended incomplete | `INCOMPL` before the clocks are taken (specification) | pass on seeds 1 and 2, 16 trials each | `make test-cam-check-abort` |
 | Header waiting for room, partition 0 alone (L = 23, W = 0, 4 channels, source always valid), then random sessions of three to four partitions | no payload beat stalled (specification) | pass on seeds 1 and 2, no payload stall, 205 stalled cycles on header beat 1 in the directed session | `make test-top-stream-ingress-stall` |
-| Abort with a response packet on the egress port, sink ready about 10% | that packet ends with `tlast` and no packet follows (specification) | held in all 15 runs of each of seeds 1 and 2; the `EGRESS_DISCARDED` check fails in one run per seed (known issue) | `make test-top-stream-abort-egress` |
+| Abort with a response packet on the egress port, sink ready about 10% | that packet ends with `tlast` and no packet follows (specification) | held in all 15 runs of each of seeds 1 and 2, and the `EGRESS_DISCARDED` check fails in one run per seed (known issue) | `make test-top-stream-abort-egress` |
 | Weight enable written between sessions, core reset after advance 1 to 6 of load 0 | no design assertion fires, later runs match the model | pass on seeds 1 and 2 | `make test-lbist-weight-idle`, `make test-lbist-reset-load` |
 | Shortest tester capture window, four 50 MHz pulses and one more slot, `SE_SETTLE_FALL` 7 | the specification's done deadline, judged per window | 30 cycles on seeds 1 to 4, every session of the sweep as the deadline predicts | `make test-cam-capture-phases` |
 | Run watchdog against the clock hand-over after a core reset with a clock stopped | reported (reachability of the last covergroup bin) | hand-over ends at core edge 1,026, earliest expiry at edge 1,049 | `make test-top-clock-watchdog` |
@@ -238,7 +238,7 @@ fails and every known weakness. No feature of the release is missing.
 - `scripts/faultcov*.py` (1,512 lines) keeps its own three-valued observability pass for the fault classes and limits each kyupy `c_prop` to the gates that the fault or a differing cell reaches, because a whole-netlist `c_prop` takes about 9 ms per cycle at 256 patterns and the list has 171,922 faults.
 - The fixture core has 2,801 cells (the requirements give about 3,000) and no synthesis or timing target of its own. Its 512 chains do not fit the 128-chain ports of the reduced build, so `make gls-top` does not use it.
 - In `test-lbist-fixture` the signature of the stuck-cell run is not predicted, only its FAIL result and fail record, and the design assertions are off during that run because the fixture's shift assertion reports the stuck cell.
-- `make pnr` has not passed as a whole. The signature unit `wjr_sig` (24,604 cells, two macros) is not routed after three attempts. In the third, at 28% utilization instead of 40%, global routing again ended with no overflow and the first detailed pass with 6,697 violations (6,993 at 40%), 5,950 of them on M2 and M3, so the density was not their cause; the second pass was at 3,659 when the router, at 11 GB, was stopped by the machine's memory limit beside other runs, and a restart from the saved global route was stopped the same way (the Signature Unit section of the Synthesis document). Its parts were then laid out as units of their own from the same configuration and SDC (`make pnr-sig-parts`): `sigread` (snapshot read), `sigwrite` (snapshot write), `sigwalk` (one checkpoint walker) and `sigram` (the global snapshot RAM in flops, 14,671 cells) pass every criterion, and the two partition snapshot RAMs are macros. The logic of `wjr_sig` outside its parts (checkpoint table views, the expected-signature fetch port, the clear synchronizer and the snapshot count toggles) is not laid out, and the paths between the parts are timed only by their port budgets. Of the other units, the six that the compare changed (`wjr_stream_port`, `wjr_seq`, `wjr_partition_slice`, `wjr_fail_collect`, `wjr_regfile` and `wjr_lbist_ctrl`) pass on the present files, and `wjr_fail_log`, `wjr_clk_ctrl` in both variants, `wjr_pin_router` and `wjr_tap` pass on files that neither weighted fill nor the compare changed. The logic of `wjr_lbist_core` outside its units is not laid out, because it has no module of its own (the Layout section of the Synthesis document).
+- `make pnr` has not passed as a whole. The signature unit `wjr_sig` (24,604 cells, two macros) is not routed after three attempts. In the third, at 28% utilization instead of 40%, global routing again ended with no overflow and the first detailed pass with 6,697 violations (6,993 at 40%), 5,950 of them on M2 and M3, so the density was not their cause; the second pass was at 3,659 when the router, at 11 GB, was stopped by the machine's memory limit beside other runs, and a restart from the saved global route was stopped the same way (the Signature Unit section of the Synthesis document). Its parts were then laid out as units of their own from the same configuration and SDC (`make pnr-sig-parts`): `sigread` (snapshot read), `sigwrite` (snapshot write), `sigwalk` (one checkpoint walker) and `sigram` (the global snapshot RAM in flops, 14,671 cells) pass every criterion, and the two partition snapshot RAMs are macros. The logic of `wjr_sig` outside its parts (checkpoint table views, the expected-signature fetch port, the clear synchronizer and the snapshot count toggles) is not laid out, and the paths between the parts are timed only by their port budgets. Of the other units, `wjr_stream_port`, `wjr_seq`, `wjr_fail_collect`, `wjr_regfile`, `wjr_lbist_ctrl` and `wjr_tap` pass on the present files, `wjr_partition_slice` on files that differ from the present ones only in assertions, and `wjr_fail_log`, `wjr_clk_ctrl` in both variants and `wjr_pin_router` on files that neither weighted fill nor the compare changed. The logic of `wjr_lbist_core` outside its units is not laid out, because it has no module of its own (the Layout section of the Synthesis document).
 - The unit layouts give each port 20% of the period outside the unit, so a path between two units may take up to 80% of the period in each of them. No run adds the two parts, so `make pnr` does not show that the paths between units meet timing.
 - Units with both a core and a shift clock port (`wjr_seq`, `wjr_sig`, `wjr_fail_collect`, `wjr_stream_port`) time the shift clock as rising with the core clock. In the build it starts at the divider flop, and in the `clkcam` layout its latency at the registers is 223 to 646 ps against 47 to 115 ps for the core clock, so the core-to-shift and shift-to-core paths inside those units are timed without that offset.
 - Both clock controller layouts build their clock trees without insertion delay (`-no_insertion_delay`), and `clkcam` repairs hold after clock tree synthesis with a buffer cap of 50% of its cells instead of the flow's 20%, because its partition gate enables need about 350 ps of hold buffers each. With the flow's cap that repair stopped at 70 ps of hold left.
@@ -262,19 +262,19 @@ fails and every known weakness. No feature of the release is missing.
 - The abort phase of the coverage model is taken at the ports. For a protocol error or the run watchdog it is the phase where activity stopped, and an abort just before a first pulse can count as the phase before.
 - A module whose assertions look one edge back (`LOOK_BACK` of `wjr_assert_off`) starts checking one edge late when its first reset lasts a single edge of its clock, because that edge's `$past` value is still the power-up state.
 - `cam_trst_powerup` fails on seed 3, which is not a seed of `make test`: `o_tdo` and `o_tdo_en` are high in every core cycle without TCK when TRST is released before the core reset. The cause is the two-state start of Verilator, not the TAP, and runs confirm it. On that seed the random initial value of the TAP's internal reset is already low, so TRST gives it no falling edge and the flops that it resets asynchronously keep their random values. With only that value set high (a probe on a copy), seed 3 passes, and `make test-cam-tap-x` runs the same sequence four-state in Icarus and sees every control output of the TAP known and inactive without TCK. The test stays listed until it passes on seed 3.
-- On seeds where the TAP's internal reset starts low in Verilator (1 and 3 of seeds 1 to 4), the camera testbench can also keep a random pending register access. The core serves no TAP request after its reset until the reset flag of the access unit has crossed to TCK and back, and the TAP reset clears the request before TCK runs, so no such access is expected. That is reasoned from the access unit and was not measured after the flag was added (before it, a refused access was performed about 44 core cycles after the core reset). `cam_trst_powerup` checks registers and session outputs, not `o_tap_req`, and `make test-cam-tap-x` checks the request directly.
-- Mutants M17, M31, M33, M38 and M50 are equivalent to the design, proved by eqy in `make mutants`; the table counts them apart from the waivers, of which there are none. M56 and M57 left the table because the header credit taken at beat 0 removed their lines, and no rows were drawn on the lines of the repairs to the egress, ingress, TAP access and session control. No camera test sets `OVERRUN` (an access started while the previous one is busy), so those two lines of the TAP network are not covered.
+- On seeds where the TAP's internal reset starts low in Verilator (1 and 3 of seeds 1 to 4), the camera testbench can also keep a random pending register access. The core serves no TAP request after its reset until the reset flag of the access unit has crossed to TCK and back, and the TAP reset clears the request before TCK runs, so no such access is expected. That is reasoned from the access unit and was not measured. `cam_trst_powerup` checks registers and session outputs, not `o_tap_req`, and `make test-cam-tap-x` checks the request directly.
+- Mutants M17, M31, M33, M38 and M50 are equivalent to the design, proved by eqy in `make mutants`; the table counts them apart from the waivers, of which there are none. M56 and M57 left the table because their lines are gone. Rows M61 to M66 lie on the ingress credit and the TAP access flag, and no row lies on the changed lines of the egress or the session control. No camera test sets `OVERRUN` (an access started while the previous one is busy), so those two lines of the TAP network are not covered.
 - The four-cycle guard on the tester-clock shift-gate status rests on analysis only, since `test-clk` also passes with a guard of two. A tester clock stopped low holds that status until the loss is detected, which brings the return after an abort at the moment of the stop to an estimated 60 core cycles at 50 MHz (51 measured at worst by `make test-clk`).
 - The ASAP7 branches of the clock gate, clock mux and RAM wrappers are checked by `make synth`, `make gls-reset`, `make gls-top` and `make pnr` only, not by `make lint`, and the `fakeregfile_128x64` enable polarities are assumed. The simulation models of the macro and of the three sequential cells (`dv/gls`) are the project's own, so `make gls-top` checks how the clock-gate cell is wired but not the platform's model of it.
 - After an abort, a sink that never takes the egress packet already offered keeps the clear step, and `STATUS.BUSY`, waiting. Only a core reset recovers, because AXI4-Stream does not allow the offered beat to be withdrawn.
-- `test-top-stream-abort-egress` fails on one run of each seed and is listed in `TEST_KNOWN_ISSUES`: `EGRESS_DISCARDED` counts one packet more per active partition than the complete responses. After an abort the sequencer sees its run withdrawn only once `clk_shift` restarts for the clear step, so it finishes up to two advances that it had already issued, without shift pulses, and takes their observation steps. The packer can then write the last word of a response whose last bits never left the chains, and that packet is counted as discarded, against the specification's rule that a packet whose last word was never produced is not counted. The words never reach the sink, and the same steps reach the MISR, whose value after an abort is not specified. The cause is in the sequencer and is not mended; a probe on a copy traced it on both failing runs.
+- `test-top-stream-abort-egress` fails on one run of each seed and is listed in `TEST_KNOWN_ISSUES`: `EGRESS_DISCARDED` counts one packet more per active partition than the complete responses. After an abort the sequencer sees its run withdrawn only once `clk_shift` restarts for the clear step, so it finishes up to two advances that it had already issued, without shift pulses, and takes their observation steps. The packer can then write the last word of a response whose last bits never left the chains, and that packet is counted as discarded, against the specification's rule that a packet whose last word was never produced is not counted. The words never reach the sink, and the same steps reach the MISR, whose value after an abort is not specified. The cause is in the sequencer and is not mended. A probe on a copy traced it on both failing runs. A mend would have to tie the observation steps to the shift pulses that the clock controller actually gives, which changes the sequencer, the slices and the clock controller and their layouts.
 - The lower bound of `EGRESS_DISCARDED` in `test-top-stream-abort-egress` assumes that a response's last word enters the egress FIFO within 32 core cycles of the window opening, which the specification does not fix, and a packet whose beat 0 is first seen at the edge after the abort edge is counted as offered. The bounds were exact in 5 and 12 of the 15 runs of seeds 1 and 2.
-- The ingress now takes header credit from beat 0 at the port, so the beat-0 checks sit on the input path from `i_s_axis_tdata` to the owed-word counts, the worst core-clock path of the stream layout (+308.7 ps at WC, `make pnr-stream`). The second entry of the input skid buffer can no longer fill; it is kept, and the assertion `a_skid_drains` checks that it stays empty. The stream unit testbench does not check that a header failing a beat-0 check never stalls the port; the top-level compare tests do.
+- The ingress takes header credit from beat 0 at the port, so the beat-0 checks sit on the input path from `i_s_axis_tdata` to the owed-word counts, the worst core-clock path of the stream layout (+308.7 ps at WC, `make pnr-stream`). The second entry of the input skid buffer never fills. It is kept, and the assertion `a_skid_drains` checks that it stays empty. The stream unit testbench does not check that a header failing a beat-0 check never stalls the port. The top-level compare tests do.
 - A TAP register access ends at TCK edge `u + 8` after its Update-DR edge, the specification's bound of 8 TCK cycles with no whole cycle of margin (`make test-cam-tap`, where the sweep of core-clock phases measured 8 at worst). An access in flight at a core reset ends at most 12 TCK cycles after the reset in that sweep, inside the specification's 16, which rests on the step analysis of the Camera Design and not on a proof. With TCK stopped, the core serves no TAP access after a core reset.
 - `cam_access_reset` classes each sweep point as in flight from `BUSY` captured in a run without a reset, and a write performed twice is not visible at the ports for `PATTERN_COUNT` or a refused `CMD.START`. Its reset lengths rotate through seven values, one per start and phase, and the TAP read-back of `PATTERN_COUNT` is made at five of the starts.
-- In `cam_check_abort` the TAP-reset cases also pass on a design without the repair, because the TAP stays in reset past the three check cycles, and the stopped tester clock is a control only: the tester-clock watch starts at the clock hand-over, so that cause cannot occur in the check at the top level and is tested by `make test-ctrl` alone, which drives the TAP reset and the tester-clock loss as one-cycle pulses. The abort one cycle after the start is placed through the TAP by the wait state of the APB write behind the start; a change of that rule makes the test fail, not pass.
+- In `cam_check_abort` the TAP-reset cases cannot fail on a design that masks abort causes in the check, because the TAP stays in reset past the three check cycles. The stopped tester clock is a control only, because the tester-clock watch starts at the clock hand-over, so that cause cannot occur in the check at the top level. It is tested by `make test-ctrl` alone, which drives the TAP reset and the tester-clock loss as one-cycle pulses. The abort one cycle after the start is placed through the TAP by the wait state of the APB write behind the start, and a change of that rule makes the test fail, not pass.
 - `cam_clock_reset` programs the run after a tester-session point only once the access segment reads idle, because the `CMD.START` of the aborted session can still be in flight on the TAP at the core reset and is then performed again, where functional mode refuses it.
-- Shift-domain assertions that compare a register with a value from a core register now copy that value into a checker flop on the shift clock, so they hold whichever of the two updates a simulator makes first at a shared edge. `a_valid_follows_strobe`, `a_zero_stays_zero` and `a_cmp_diff_in_used` were changed in the same way but never failed in a run before. The slice's `a_weight_select_settled` reports a mismatch four shift edges late and drops it if the shift reset comes first, so a fault in the last four shift edges before a shift reset or the end of a run is missed, and the same check of the session core pauses from a core reset until the shift reset. `a_ptr_on_own` of `wjr_ckpt_walk` reads the checkpoint table directly and was left as it is: by reasoning a table cleared by a core reset sends the pointer to its used state, so it cannot fire, and no run fired it.
+- Shift-domain assertions that compare a register with a value from a core register copy that value into a checker flop on the shift clock, so they hold whichever of the two updates a simulator makes first at a shared edge. No run has fired `a_valid_follows_strobe`, `a_zero_stays_zero` or `a_cmp_diff_in_used`, which take their core values in the same way. The slice's `a_weight_select_settled` reports a mismatch four shift edges late and drops it if the shift reset comes first, so a fault in the last four shift edges before a shift reset or the end of a run is missed, and the same check of the session core pauses from a core reset until the shift reset. `a_ptr_on_own` of `wjr_ckpt_walk` reads the checkpoint table directly. By reasoning, a table cleared by a core reset sends the pointer to its used state, so it cannot fire, and no run fired it.
 - `lbist_weight_idle` cannot see the shift clock at the ports, so it writes `WEIGHT_ENABLE` on both parities of the core edge, 300 cycles apart, relative to the last advance of the session before.
 - The specification has one low-power fill weight for every partition, so low-power fill on some partitions only cannot be programmed or tested.
 - `test-lbist-keyon` runs chains of 40 to 72 cells to stay within the test budget; the full-length run (`test-lbist-keyon-full`, 256 cells) runs 8 to 20 patterns.
@@ -307,4 +307,4 @@ fails and every known weakness. No feature of the release is missing.
 - The expected-bit proof (`make formal-compare`) holds the unpacker and one partition's sequencer slice with a model of the step rule instead of `wjr_seq_ctrl`, and leaves out the lockstep of several partitions, clear, abort, reset, the ingress parser and the slice compare. Its invariants name registers inside the unpacker and the sequencer slice, so a change of those internals needs the invariants updated.
 - The compare efficiency targets run on seed 1 only, and the 53.5% to 59.5% band of the 8-channel figure at 240 MHz is the testbench's own bound of three points around the specification's prediction, checked on that seed only.
 - `CMP_STATUS` of partitions that the reduced build lacks is checked by `make test-ctrl` only, not by a top-level test.
-- `make pnr-stream`, `make pnr-ctrl`, `make pnr-tap` and `make synth` ran on the present RTL. The layouts of the other units were not repeated after the repairs to the egress, ingress, TAP access and session control, which change none of their RTL except assertions of the slice and of the session core, which synthesis does not read. `make gls-top` was not repeated either.
+- `make pnr-stream`, `make pnr-ctrl`, `make pnr-tap` and `make synth` ran on the present RTL. The layouts of the other units ran on files that differ from the present ones only in assertions of the slice and of the session core, which synthesis does not read, and `make gls-top` ran on those files too.
