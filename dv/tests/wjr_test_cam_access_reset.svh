@@ -16,7 +16,7 @@ typedef enum int {
 
 localparam int unsigned ACCESS_RESET_LAST_START = 24;
 localparam int unsigned ACCESS_RESET_PHASES = 3;
-localparam int unsigned ACCESS_RESET_RESULT_WAIT = 12;
+localparam int unsigned ACCESS_RESET_RESULT_WAIT = 16;
 localparam int unsigned ACCESS_RESET_NUM_LENGTHS = 7;
 localparam int unsigned ACCESS_RESET_LENGTHS[ACCESS_RESET_NUM_LENGTHS] = '{2, 3, 5, 8, 13, 21, 30};
 localparam int unsigned ACCESS_RESET_LAST_CAPTURE = ACCESS_WAIT + 3;
@@ -264,9 +264,9 @@ endtask
 // falls 0 to 24 core cycles after the Update-DR edge and stays low for a
 // length drawn from the list in rotation. Two points per kind and phase
 // reset the core well after BUSY fell. A write of CMD.START is swept the
-// same way at one phase. After the reset the host waits 12 TCK cycles in
-// Run-Test/Idle, which is more than the 8 of an access plus the 16 core
-// cycles of the internal reset, and scans the segment.
+// same way at one phase. After the reset the host waits 16 TCK cycles in
+// Run-Test/Idle, the bound of an access in flight at a core reset, and scans
+// the segment.
 task automatic test_cam_access_reset();
   logic        [STATUS_BITS-1:0] status;
   access_t                       result;
