@@ -11,8 +11,10 @@ tester pins.
 
 This is release 1.0 with weighted-random fill per chain group and on-chip
 expected-response compare for the stream build added. Both builds carry
-every feature listed below, and no data corruption or hang is known. What is
-still unmet is in the known issues at the end. The later features of the
+every feature listed below, and no corruption of stimulus, responses or
+signatures and no hang is known. After some aborts the `EGRESS_DISCARDED`
+count is one packet per partition too high. That and everything else still
+unmet is in the known issues at the end. The later features of the
 requirements that are not built yet are staggered per-partition capture,
 deterministic in-field patterns streamed from flash and ordered inter-domain
 transition capture.
