@@ -11,10 +11,10 @@ Design
 builds with the slang frontend and the ASAP7 platform, and times each netlist
 at the slow corner with OpenSTA before placement. RAMs of more than 4,096
 bits are mapped by the RAM wrapper to ``fakeregfile_128x64`` macros. The same
-target prints a cell table per unit from a second, hierarchical Yosys run,
-for both builds and for the reduced layout build. ``make gls-reset``
-simulates the two synthesized netlists in Icarus from unknown register
-values through a core reset.
+target then runs ``make synth-units``, which prints a cell table per unit
+from a second, hierarchical Yosys run, for both builds and for the reduced
+layout build. ``make gls-reset`` simulates the two synthesized netlists in
+Icarus from unknown register values through a core reset.
 
 The files involved are listed below.
 
@@ -30,6 +30,29 @@ File                           Contents
 ``dv/gls/``                    Gate-level reset testbench, the macro model and
                                the sequential cell models
 ============================== ===============================================
+
+Flat Netlists
+=============
+
+The table below gives the cells and macros of the flat ASAP7 netlists and
+their worst setup slack in picoseconds at the slow corner before placement,
+measured by ``make synth``. No endpoint fails in either build.
+
+============================= ============== ==============
+Item                          wjr_lbist_cc   wjr_lbist_cam
+============================= ============== ==============
+Cells                         255,497        199,289
+``fakeregfile_128x64`` macros 25             9
+Core clock                    +486.2         +433.0
+Shift clock, divided          +823.2         +833.7
+Shift clock, tester           -              +7,455.9
+Tester clock                  -              +7,896.9
+TCK                           -              +9,684.5
+Functional clocks             +763.6         +739.0
+============================= ============== ==============
+
+The worst core-clock path of ``wjr_lbist_cc`` runs from ``i_s_axis_tdata``
+through the beat-0 checks of the ingress into its owed-word counts.
 
 Cell Table per Unit
 ===================
@@ -51,10 +74,10 @@ Build                    Top            Defines
                                         ``WJR_NUM_CHAINS=128``
 ======================== ============== =======================================
 
-Generic gates are not ASAP7 cells. The flat ASAP7 netlists of the same
-source have 215,295 cells (``wjr_lbist_cc``) and 183,462 cells
-(``wjr_lbist_cam``), which is 1.42 and 1.51 times the generic totals below.
-The reduced build is counted only by the hierarchical run.
+Generic gates are not ASAP7 cells. The flat netlists of `Flat Netlists`_
+have 1.31 (``wjr_lbist_cc``) and 1.28 (``wjr_lbist_cam``) times as many
+cells as the generic totals below. ``make synth`` does not synthesize the
+reduced build flat.
 
 Estimates
 ---------
@@ -68,103 +91,92 @@ cells for ``wjr_lbist_cc``, above the architecture's total, mainly because of
 the 4,096 scan-out flops of the compactors and the configuration tables held
 in flops.
 
+These estimates leave out weighted fill and the expected-response compare.
+The section Weighted-random fill of the Wajir-LBIST Architecture estimates
+the weighted fill at about 3,600 cells and 160 select flops per partition,
+or about 29,000 cells in the full build. The architecture gives no cell
+estimate for the compare.
+
 Results
 -------
 
 The table below gives the estimate (Est.) and the generic cell count of each
-unit, measured by ``make synth``. A unit marked "over" is more than twice its
-estimate in that build, and its reason is given in the next section.
+unit, measured by ``make synth-units``. The Over column names the builds in
+which a unit is more than twice its estimate, and the reason is given in
+`Units over Their Estimate`_.
 
 ===================== ======= ======= ======= ======= ======= ======= =========
 Unit                  Est. cc cc      Est.    cam     Est.    p2c128  Over
                                       cam             p2c128
 ===================== ======= ======= ======= ======= ======= ======= =========
-Partition slices       27,600  24,683  27,600  24,683   2,900   2,625
-Stream port            13,000  32,362       -       -   4,700   9,171 cc
-Pattern sequencer       3,000   8,189   3,000   8,148   2,200   4,537 all
-Clock controller        1,500     700   1,700     785     900     643
-Register file          10,000  19,422  10,000  19,434   7,500  14,725
-Session control         2,500   2,723   2,500   2,717   2,300   1,406
-Signature unit          4,000  55,606   4,000  55,427   1,600  19,931 all
-Fail collector          2,000   5,585   2,000   5,598     700   3,116 all
-Fail log                  400     252     400     252     400     252
-TAP and network             -       -   1,500     558       -       -
-Pin router                  -       -   2,500   2,566       -       -
-Core glue                 500   1,696     500   1,696     300   1,696 all
-Total                  64,500 151,218  55,700 121,864  23,500  58,102
-Flops                         28,849          22,744          13,203
+Partition slices       27,600  72,923  27,600  72,923   2,900   5,797 cc, cam
+Stream port            13,000  42,594       -       -   4,700  11,723 cc,
+                                                                      p2c128
+Pattern sequencer       3,000   8,739   3,000   8,733   2,200   4,756 all
+Clock controller        1,500   1,025   1,700   1,077     900     933
+Register file          10,000  24,351  10,000  24,222   7,500  14,245 cc, cam
+Session control         2,500   3,896   2,500   2,695   2,300   1,686
+Signature unit          4,000  30,797   4,000  31,112   1,600  17,389 all
+Fail collector          2,000   9,052   2,000   9,012     700   4,204 all
+Fail log                  400     448     400     448     400     448
+TAP and network             -       -   1,500     616       -       -
+Pin router                  -       -   2,500   2,565       -       -
+Core glue                 500   1,733     500   1,733     300   1,733 all
+Total                  64,500 195,558  55,700 155,136  23,500  62,914
+Flops                         34,565          27,055          14,459
 Macros                     25      25       9       9       7       7
 ===================== ======= ======= ======= ======= ======= ======= =========
 
-The table was measured before the checkpoint walkers were reworked to share
-one fetch port. A later run of ``make synth`` on the reworked design gives
-totals of 126,874 (cc), 97,672 (cam) and 55,824 (p2c128) generic cells. In
-the cc build the signature unit falls to 30,630 cells, of which the eight
-walkers take 5,504, and the flat ASAP7 netlist has 193,346 to 194,161 cells in the runs made on the last versions of the design. The
-signature unit is still over twice its estimate, mostly because of the
-snapshot RAMs built from flops.
-
-Weighted fill was measured by a later run of ``make synth``. The flat ASAP7
-netlists grow to 233,616 cells (``wjr_lbist_cc``) and 198,423 cells
-(``wjr_lbist_cam``), 40,036 and 40,496 more than before. The hierarchical
-run counts 48,032 generic cells and 1,024 flops in the eight
-``wjr_weight_fill`` instances, 6,004 cells and 128 select flops per
-partition, against the architecture's estimate of about 3,600 cells and 160
-flops. The two networks take 2,048 two-input XORs per partition, and the
-selection of each chain is a five-term AND-OR of about seven generic gates.
-The register file grows to 22,962 generic cells with 5,976 flops.
-
-The expected-response compare was measured by a later run of ``make synth``
-on the files before the last change of the ingress parser, which affects one
-line of its control. The flat ASAP7 netlists grow to 253,447 cells
-(``wjr_lbist_cc``) and 200,034 cells (``wjr_lbist_cam``), 19,831 and 1,611
-more than with weighted fill. In the central-compute build the growth is in
-the fail collector (a compare slot, a first mismatch and a 32-bit count per
-partition), the unpackers (paired pops), the sequencer's expected stages,
-the slices' compare registers and the ``CMP_STATUS`` read path of the
-register file and session control. The camera build gains only the start
-check and the tied-off ports. Every clock keeps positive setup slack before
-placement.
-
-The latest run of ``make synth`` is on the present files, in which the
-ingress takes header credit at beat 0 and the TAP access unit carries the
-core reset flag. The flat ASAP7 netlists have 255,497 cells
-(``wjr_lbist_cc``) and 199,289 cells (``wjr_lbist_cam``) with the same
-macros, and every clock keeps positive setup slack before placement (the
-README gives the figures). The worst core-clock path of ``wjr_lbist_cc``
-runs from ``i_s_axis_tdata`` through the beat-0 checks into the owed-word
-counts of the ingress. The hierarchical run on the present files counts
-6,442 generic cells with 908 flops in the ingress parser of the
-central-compute build (2,403 with 428 in the reduced build), and 6,098 with
-1,004 in its egress (1,794 with 422), where the table below gives the
-figures of an earlier run. The
-hierarchical run counts 9,029 (cc), 9,012 (cam) and 4,202 (p2c128) generic
-cells in the fail collector.
-
-The parts of the larger units are measured as below, in generic cells, with
-flops in parentheses.
+The parts of the larger units are given below in generic cells, with flops
+in parentheses, measured by ``make synth-units``.
 
 ==================== ==================== =============== =============== ===============
 Part                 Module               cc              cam             p2c128
 ==================== ==================== =============== =============== ===============
 Decompressors        wjr_decompressor     10,784 (640)    10,784 (640)    1,160 (160)
+Weighted fill        wjr_weight_fill      48,032 (1,024)  48,032 (1,024)  3,120 (64)
 Compactors           wjr_compactor        10,920 (4,096)  10,920 (4,096)  714 (256)
 MISRs                wjr_misr             1,128 (512)     1,128 (512)     282 (128)
 Signature compares   wjr_sig_compare      1,608 (528)     1,608 (528)     402 (132)
-Ingress parser       wjr_stream_ingress   4,511 (704)     -               1,877 (398)
-Unpackers            wjr_stream_unpack    10,256 (1,648)  -               2,568 (412)
+Ingress parser       wjr_stream_ingress   6,442 (908)     -               2,403 (428)
+Unpackers            wjr_stream_unpack    18,431 (2,304)  -               4,598 (576)
 Mask queues          wjr_stream_maskq     2,848 (1,048)   -               712 (262)
-Packers              wjr_stream_pack      3,241 (872)     -               814 (218)
-Egress               wjr_stream_egress    6,020 (1,004)   -               1,799 (422)
-Stream FIFOs         wjr_fifo_dc          5,232 (1,680)   -               1,308 (420)
-Sequencer control    wjr_seq_ctrl         2,702 (373)     2,668 (373)     2,303 (373)
-Mask table stepping  wjr_seq_masks        4,030 (262)     4,015 (262)     1,651 (22)
-Checkpoint walkers   wjr_ckpt_walk        38,193 (776)    37,983 (776)    9,685 (194)
+Packers              wjr_stream_pack      3,256 (872)     -               816 (218)
+Egress               wjr_stream_egress    6,098 (1,004)   -               1,794 (422)
+Stream FIFOs         wjr_fifo_dc          5,265 (1,680)   -               1,307 (420)
+Sequencer control    wjr_seq_ctrl         2,831 (374)     2,821 (374)     2,415 (374)
+Mask table stepping  wjr_seq_masks        4,011 (262)     4,015 (262)     1,650 (22)
+Checkpoint walkers   wjr_ckpt_walk        5,632 (1,776)   5,672 (1,776)   1,422 (444)
 Snapshot write       wjr_snap_write       2,098 (224)     2,098 (224)     616 (122)
-Snapshot read        wjr_snap_read        2,841 (1,300)   2,872 (1,300)   1,006 (398)
+Snapshot read        wjr_snap_read        3,085 (1,345)   2,990 (1,345)   1,173 (443)
 Snapshot RAMs        wjr_ram_1r1w         12,463 (3,993)  12,463 (3,993)  8,613 (2,805)
 Fail record FIFO     wjr_fifo_dc          2,216 (1,205)   2,216 (1,205)   2,216 (1,205)
 ==================== ==================== =============== =============== ===============
+
+The partition slices are the largest unit of both full builds, and weighted
+fill takes about two thirds of them. Each ``wjr_weight_fill`` counts 6,004
+generic cells and 128 select flops, against the architecture's estimate of
+about 3,600 cells and 160 flops per partition. Its two networks take 2,048
+two-input XORs, and the selection of each chain is a five-term AND-OR of
+about seven generic gates.
+
+The stream port is the second largest unit of ``wjr_lbist_cc``, with 7,863
+flops and the 16 FIFO macros. The unpackers take 18,431 of its 42,594
+cells, the ingress parser 6,442 and the egress 6,098.
+
+The expected-response compare has no unit of its own. In the
+central-compute build it places a compare slot, the first mismatch and a
+32-bit mismatch count per partition in the fail collector, paired pops in
+the unpackers, the expected stages in the sequencer, compare registers in
+the slices and the ``CMP_STATUS`` read path in the register file and the
+session control.
+
+Of the 30,797 cells of the signature unit in ``wjr_lbist_cc``, the snapshot
+RAMs take 12,463, the eight checkpoint walkers 5,632, the snapshot read
+3,085 and the snapshot write 2,098. The other 7,519 cells and 27 flops are
+the logic of ``wjr_sig`` itself, which includes the checkpoint table views,
+the shared fetch port of the expected signatures, the clear synchronizer and
+the snapshot count toggles.
 
 Units over Their Estimate
 -------------------------
@@ -174,16 +186,11 @@ The reasons below come from the statistics and the RTL of each unit.
 ===================== =========================================================
 Unit                  Reason
 ===================== =========================================================
-Signature unit        Each of the eight checkpoint walkers reads the whole
-                      16-entry checkpoint table (108 bits an entry) through
-                      three pointer multiplexers: the walk entry's pattern and
-                      step, the hit entry's expected signature, and the
-                      output entry's pattern and step. The global snapshot RAM
-                      (32 slots) is under 4,096 bits, so the RAM wrapper
-                      builds it from flops with a 32-way read multiplexer.
-                      The snapshot read holds a restart copy of the ring,
-                      toggle and MISR state of every partition (1,152 flops
-                      at full size).
+Partition slices      The slice estimate leaves out weighted fill, which takes
+                      48,032 of the 72,923 cells of the full builds. That is
+                      under twice the architecture's estimate of about 29,000,
+                      and the rest of the slices (24,891 cells) is under the
+                      slice estimate.
 Stream port           Each unpacker double-buffers a 64-bit word, shifts it
                       by the channel count on every pop and works out its own
                       packet sizes from the configuration. Each of the 16
@@ -192,22 +199,33 @@ Stream port           Each unpacker double-buffers a 64-bit word, shifts it
                       both domains.
 Pattern sequencer     ``wjr_seq_masks`` reads the 16-entry mask table (68 bits
                       an entry) by pointer and merges the entry into every
-                      partition's mask register, which is most of the unit in
-                      the reduced build.
+                      partition's mask register. The control barely scales
+                      with the partitions, so it is the largest part of the
+                      reduced build (2,415 of 4,756 cells).
+Register file         It holds the seed, golden, mask, checkpoint and weight
+                      tables among its 5,977 flops, with a read multiplexer
+                      over all of them and one address compare per entry
+                      word.
+Signature unit        The global snapshot RAM (32 slots) is under 4,096 bits,
+                      so the RAM wrapper builds it from flops with a 32-way
+                      read multiplexer. The snapshot read holds a restart copy
+                      of the ring, toggle and MISR state of every partition
+                      (1,152 flops at full size). Every entry of the
+                      checkpoint table has its own observability, pattern and
+                      step compares, shared by the walkers, which see the
+                      table through one bit per entry and the shared fetch
+                      port.
 Fail collector        The record FIFO is a 128-bit dual-clock FIFO built from
                       flops, carrying the reserved fields of the log record.
                       The per-partition checkpoint slots hold pattern, step and
                       signature (104 bits each), though pattern and step are
-                      fields of the checkpoint table.
+                      fields of the checkpoint table, and every partition
+                      also has its compare slot and mismatch count.
 Core glue             ``wjr_lbist_core`` reads the 16-entry seed table (64
                       bits an entry) through one pointer multiplexer. It does
                       not scale with the partitions, so it is a larger share
                       of the reduced build.
 ===================== =========================================================
-
-The register file is just under twice its estimate in every build. It holds
-the seed, golden, mask and checkpoint tables in about 4,500 flops, with a read
-multiplexer over all of them and one address compare per entry word.
 
 Gate-Level Reset
 ================
@@ -261,9 +279,8 @@ internal core reset then holds for 12 more core cycles, so it samples a known
 acknowledge. The partition clocks are unknown in that start until about 7
 core cycles after the release, while the internal reset still holds.
 
-The results below are from ``make gls-reset``, on netlists written by
-``make synth`` from the design with the heartbeat count of the clock
-hand-over.
+The results below are from ``make gls-reset`` on the netlists of
+`Flat Netlists`_, written by ``make synth`` from the present files.
 
 ================= ============= ============================================
 Build             Start         Result
@@ -276,10 +293,6 @@ Build             Start         Result
 ``wjr_lbist_cam`` Pin low       Pass, as ``wjr_lbist_cc``
 ``wjr_lbist_cam`` Pin high      Pass, as ``wjr_lbist_cc``
 ================= ============= ============================================
-
-The netlists of the present files have 233,616 cells with 25 macros
-(``wjr_lbist_cc``) and 198,423 cells with 9 macros (``wjr_lbist_cam``), and
-all four starts passed on them.
 
 Gate-Level Top-Level Test
 =========================
@@ -375,11 +388,11 @@ Results
 -------
 
 The results below are from ``make synth-gls-top``, ``make gls-top`` and
-``make gls-top-rtl`` on the present files, with weighted fill, run with
-``SYNTH_CORES=2`` and ``make -j3`` beside other jobs on a shared eight-core
-host. The run with the platform's models was made before weighted fill, from
-the netlist of that time, with ``make gls-top`` as it stood before the
-project's cell models were added.
+``make gls-top-rtl`` on files with weighted fill and without the
+expected-response compare, run with ``SYNTH_CORES=2`` and ``make -j3`` beside
+other jobs on a shared eight-core host. The run with the platform's
+sequential models used files without weighted fill, and a ``make gls-top``
+that compiled the netlist with the platform's models of every cell.
 
 ================================ ============================================
 Item                             Result
@@ -392,11 +405,11 @@ Gate-level run                   Pass, 163 checks and no failure, both
                                  signatures equal to the polynomial division,
                                  11,553 core cycles, 213 shift cycles per
                                  200-cell pattern
-Gate-level run with the          Before weighted fill: pass, 163 checks and
-platform's sequential models     no failure, both signatures equal to the
-                                 polynomial division, 11,450 core cycles,
-                                 211 shift cycles per 200-cell pattern, 91
-                                 minutes of which 30 to simulate
+Gate-level run with the          Without weighted fill: pass, 163 checks
+platform's sequential models     and no failure, both signatures equal to
+                                 the polynomial division, 11,450 core
+                                 cycles, 211 shift cycles per 200-cell
+                                 pattern, 91 minutes of which 30 to simulate
 RTL run                          Pass, 163 checks and no failure, both
                                  signatures equal to the polynomial division,
                                  11,553 core cycles, 213 shift cycles per
@@ -406,15 +419,15 @@ time                             builds included
 ================================ ============================================
 
 With the project's models the netlist runs the test in exactly as many core
-cycles as the RTL. With the platform's models the same netlist took 103 core
-cycles fewer and 4 core cycles fewer per pattern, as it did before the take
-filter, while every load, capture, pulse count and signature stayed the
-same. The shorter capture windows therefore come from the order in which
-Verilator runs the tables, not from the netlist or from the ASAP7 branches
-of the wrappers, which both runs contain. Which flops took an early value
-was not traced cell by cell. Every pulse generator has a start synchronizer
-without a reset, wired Q to D, and the capture program of the test passes
-through three of them in every window.
+cycles as the RTL. With the platform's models the netlist without weighted
+fill took 103 core cycles fewer than the RTL (11,553 core cycles, as with
+weighted fill) and 4 core cycles fewer per pattern, while every load,
+capture, pulse count and signature stayed the same. The shorter capture
+windows therefore come from the order in which Verilator runs the tables, not
+from the netlist or from the ASAP7 branches of the wrappers, which both runs
+contain. Which flops took an early value was not traced cell by cell. Every
+pulse generator has a start synchronizer without a reset, wired Q to D, and
+the capture program of the test passes through three of them in every window.
 
 Layout
 ======
@@ -423,13 +436,13 @@ Method
 ------
 
 ``make pnr`` runs the whole OpenROAD flow on ASAP7, from synthesis to the
-final database, on the reduced build: ``wjr_lbist_cc`` with two partitions
-of 128 chains (``WJR_NUM_PARTITIONS=2``, ``WJR_NUM_CHAINS=128``). The flat
-ASAP7 netlist of that build has 84,607 cells and 7 macros (flow synthesis
-step of the whole build, run once). That is over the 40,000 cells above
-which the build is laid out unit by unit, and over the size that a layout
-on a 24 GB machine can hold, so every unit module is laid out as its own
-top. The TAP, the pin router and the tester-clock variant of the clock
+final database, on the reduced build: ``wjr_lbist_cc`` with two partitions of
+128 chains (``WJR_NUM_PARTITIONS=2``, ``WJR_NUM_CHAINS=128``). The flat ASAP7
+netlist of that build has 87,426 cells and 7 macros (``make synth-gls-top``,
+on the files of `Gate-Level Top-Level Test`_). That is over the 40,000 cells
+above which the build is laid out unit by unit, and over the size that a
+layout on a 24 GB machine can hold, so every unit module is laid out as its
+own top. The TAP, the pin router and the tester-clock variant of the clock
 controller (``clkcam``, with ``TESTER_CLOCK`` set as the camera top sets it)
 come from the camera build and are laid out the same way, with the sizes of
 the reduced build.
@@ -481,13 +494,13 @@ tap        ``wjr_tap``              1,377     0       92           40%
 
 The register file drives the whole configuration out of its ports and the
 session control takes all of it in, so the pins set the size of their dies.
-The compare status inputs took the register file to 4,767 port bits, more
+With the compare status inputs the register file has 4,767 port bits, more
 than the pin positions of the die at 28%, so it is laid out at 26%. The
-other counts of this table are those of the units before the compare, and
-the results below give the present ones.
-The die of the fail log is sized for its macro, which is 33.6 um tall and
-does not fit the die that 40% would give. The reduced build has two
-partition slices, and one is laid out.
+counts of stream, seq, slice, ctrl and tap in this table are of files without
+the expected-response compare, and the results below give the counts of the
+files that were laid out. The die of the fail log is sized for its macro,
+which is 33.6 um tall and does not fit the die that 40% would give. The
+reduced build has two partition slices, and one is laid out.
 
 The logic of ``wjr_lbist_core`` outside its units is not laid out. It is the
 seed-table read (one 16-to-1 selection of 64 bits from register-file flops
@@ -611,22 +624,17 @@ Results
 
 The table below gives the figures that ``make pnr-<unit>`` prints for each
 unit: the synthesized cells, the macros, the final area (cells and macros),
-the signal nets, the unrouted nets and the router DRC count. A unit without
-figures had not finished its layout when the table was last updated.
-The layout of sig did not finish, and its parts are laid out instead (see
-`Signature Unit`_).
+the signal nets, the unrouted nets and the router DRC count. The layout of
+sig is not routed, and its parts are laid out instead (see `Signature
+Unit`_).
 
-The stream, ctrl and tap figures are from the present files, in which the
-ingress takes header credit at beat 0, the egress starts a packet only into
-the port-facing buffer entry, the session control clears the outcome of the
-last session when a tester start enters its pin check, and the TAP access
-unit carries the core reset flag. The worst core-clock path of the stream
-port runs from ``i_s_axis_tdata`` through the beat-0 checks into the owed-word
-counts. The collect figures are from the files in which both group queues of the
-fail collector are instances of ``wjr_fail_group_queue``. The synthesis step
-of ``make pnr-collect`` maps them to 8,204 cells, 210 more than the same
-step gives for the files before that change (7,994), with 0.4% more cell
-area.
+The stream, ctrl and tap layouts ran on the present files. The seq, collect,
+regfile and slice layouts ran on files that differ from the present ones only
+in assertions of the slice and of the session core, which synthesis does not
+read. The log, clk, clkcam and pin layouts ran on files without weighted fill
+and the compare, which change none of their RTL. The worst core-clock path of
+the stream port runs from ``i_s_axis_tdata`` through the beat-0 checks into
+the owed-word counts.
 
 ========== ======== ====== ========== ======= ========= ===== =================
 Unit       Cells    Macros Area (um2) Nets    Unrouted  DRC   Result
