@@ -190,8 +190,8 @@ Each figure was measured by the make target beside it.
 | Compare abort in shift and capture, core reset with an access in the first cycle after, compare and stream sessions in turn, stall on the last expected bits, log overflow, registers | as specified | pass on seeds 1 and 2 | `make test-top-compare-errors` |
 | `CTRL.COMPARE` and `CMP_STATUS`, camera build | bit reserved, `CMP_STATUS` refused with `PSLVERR` over APB and the TAP | pass on seeds 1 and 2 | `make test-cam-compare-regs` |
 | Expected bits of a compare session, unpacker and per-partition sequencer with a step model | the n-th expected group written is the one compared at the n-th compare, none skipped or repeated | proved, unbounded (k-induction, depth 4), and fails on copies with a dropped or doubled pop | `make formal-compare` |
-| Cells and `fakeregfile_128x64` macros, `wjr_lbist_cc` | reported (the design review budgets 25 macros) | 255,497 cells, 25 macros (233,616 before the compare, 193,580 before weighted fill) | `make synth` |
-| Cells and macros, `wjr_lbist_cam` | reported (9 macros budgeted) | 199,289 cells, 9 macros (198,423 before the compare) | `make synth` |
+| Cells and `fakeregfile_128x64` macros, `wjr_lbist_cc` | reported (the design review budgets 25 macros) | 255,497 cells, 25 macros | `make synth` |
+| Cells and macros, `wjr_lbist_cam` | reported (9 macros budgeted) | 199,289 cells, 9 macros | `make synth` |
 | Worst setup slack before placement, ASAP7 slow corner, `wjr_lbist_cc` | no negative slack | core +486.2 ps (the ingress beat-0 checks into the owed-word counts), shift +823.2 ps, functional +763.6 ps, no failing endpoint | `make synth` |
 | Worst setup slack before placement, ASAP7 slow corner, `wjr_lbist_cam` | no negative slack | core +433.0 ps, shift from the divider +833.7 ps, shift from the tester clock +7455.9 ps, tester +7896.9 ps, TCK +9684.5 ps, functional +739.0 ps, no failing endpoint | `make synth` |
 | Line and branch coverage of the shipped RTL over every top-level test | at least 90% | 98.6% of lines, 97.9% of branches | `make coverage` |
@@ -246,7 +246,7 @@ fails and every known weakness. No feature of the release is missing.
 - Both clock controller layouts build their clock trees without insertion delay (`-no_insertion_delay`), and `clkcam` repairs hold after clock tree synthesis with a buffer cap of 50% of its cells instead of the flow's 20%, because its partition gate enables need about 350 ps of hold buffers each. With the flow's cap that repair stopped at 70 ps of hold left.
 - `make synth` times the full netlists before placement with ideal clocks and no wire parasitics. Its port delays (20% of the period as maximum, 5% as minimum) are assumed, since no document states them; `make pnr` uses a hold budget of 25 ps instead, stated in the Synthesis document.
 - The two bits of each OCC take count must reach its synchronizer within one 480 MHz period of each other. OpenSTA has no skew check and the asynchronous clock groups cut these paths, so neither `make synth` nor `make pnr` checks the rule; both SDC files state it.
-- `wjr_lbist_cc` synthesizes to 255,497 ASAP7 cells (`make synth`) against the architecture's estimate of about 50,000. The largest parts are the stream port, the signature unit (snapshot RAMs built from flops), the partition slices and the register file. Each unit over twice its estimate has its reason in the Synthesis document, and the fixes listed there are not made.
+- `wjr_lbist_cc` synthesizes to 255,497 ASAP7 cells (`make synth`) against the architecture's estimate of about 50,000. The largest parts are the stream port, the signature unit (snapshot RAMs built from flops), the partition slices and the register file. Each unit over twice its estimate has its reason in the Synthesis document.
 - `make gls-top` runs the netlist's flops and clock gate on the project's own models (`dv/gls/cells`), because Verilator runs the platform's UDP tables in blocking order, so a flop wired straight to another flop's output can take that flop's new value on the same edge. With the platform's models the netlist ran each LBIST pattern 4 core cycles shorter than the RTL (211 against 213 shift cycles). No target compares the project's models with the platform's tables, and which flops took the early value was not traced cell by cell.
 - `make lint` does not lint the Icarus, gate-level, fault-coverage and formal testbenches, and it runs no slang on any testbench. The testbench lint relies on waivers for class members, reads through instance paths and `ref` arguments, which Verilator does not see, so an undriven net of that kind still passes.
 - The interrupt monitor of the central-compute testbench accepts `o_irq` in the same core cycle as the `ERROR`, `EVENT` or `IRQ_ENABLE` bit that causes it or one cycle later, and `irq_regs` and `cam_regs` sample `o_irq` only from a few cycles after the change, so no test pins down the one-cycle latency that the specification gives. The camera testbench has no interrupt monitor, so its tests check `o_irq` only in `cam_regs`.
@@ -303,10 +303,10 @@ fails and every known weakness. No feature of the release is missing.
 - No test compares the weighted loads of the slice RTL with the model on the fixture core. `test-faultcov-rtl` checks the fixture RTL's captures of the model's weighted loads against kyupy, and `test-lbist-fixture` runs the unweighted case only. The slice's weighted loads are checked against the model by `test-slice`, `test-lbist-weighted`, `test-lbist-weighted-restart` and `test-cam-weight`.
 - The weighted-phase covergroup bins sample starts and restarts written over APB only, so sessions started through the TAP are not counted, and the bins of codes in use count a start that the configuration check later refuses, as the existing LBIST-start bins do.
 - The weight registers of groups and partitions that the reduced build lacks are checked by `make test-ctrl` (reduced register configuration) only, not by a top-level test.
-- The weighted fill adds 40,036 cells to `wjr_lbist_cc` (`make synth`, 233,616 against 193,580), against the architecture's estimate of about 29,000 for the networks and the selection and 786 register-file flops.
+- The weighted fill takes 48,032 generic cells and 1,024 flops in its eight instances (`make synth-units`), against the architecture's estimate of about 29,000 cells for the networks and the selection, and its weight table takes 768 bits of the register file.
 - Each compare target fails on a copy of the RTL with its part of the compare broken (the Verification document, Expected-response compare, Tests against broken copies), but some checks rest on the tests alone: no design assertion checks the size of an accepted packet against its mode, so three of the four copies without a code-4 check fired none, the assertion `a_strict_order` reads the count that it guards, and four copies of the protocol checks ended their sessions with `PASS`, caught only by the checks of the error path. `test-top-compare-last` passed on seed 1 on a copy that drops bit 7 of the difference, because its stuck cells show on other compactor outputs; seed 2 and `test-top-compare-defect` catch that copy.
 - With dense mismatches the specification leaves open which compare records the collector loses, so `test-top-compare-defect` checks that every stored record is a mismatch of the model in log order, that record 0 is the first mismatch and that `FAIL_COUNT + FAIL_LOST` equals the model's count, not an exact list. The saturation of the collector's 32-bit lost count is never simulated, and the saturating mismatch count is reached only from a forced preset in the collector testbench.
 - The expected-bit proof (`make formal-compare`) holds the unpacker and one partition's sequencer slice with a model of the step rule instead of `wjr_seq_ctrl`, and leaves out the lockstep of several partitions, clear, abort, reset, the ingress parser and the slice compare. Its invariants name registers inside the unpacker and the sequencer slice, so a change of those internals needs the invariants updated.
 - The compare efficiency targets run on seed 1 only, and the 53.5% to 59.5% band of the 8-channel figure at 240 MHz is the testbench's own bound of three points around the specification's prediction, checked on that seed only.
 - `CMP_STATUS` of partitions that the reduced build lacks is checked by `make test-ctrl` only, not by a top-level test.
-- `make pnr-stream`, `make pnr-ctrl`, `make pnr-tap` and `make synth` ran on the present RTL. The layouts of the other units ran on files that differ from the present ones only in assertions of the slice and of the session core, which synthesis does not read. `make synth-gls-top` and `make gls-top` ran on files without the expected-response compare, so no netlist of the present files has passed the gate-level top-level test.
+- `make pnr-stream`, `make pnr-ctrl`, `make pnr-tap` and `make synth` ran on the present RTL. The Layout section of the Synthesis document gives the files of every other layout run. `make synth-gls-top` and `make gls-top` ran on files without the expected-response compare, so no netlist of the present files has passed the gate-level top-level test.
