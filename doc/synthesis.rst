@@ -388,40 +388,40 @@ Results
 -------
 
 The results below are from ``make synth-gls-top``, ``make gls-top`` and
-``make gls-top-rtl`` on files with weighted fill and without the
-expected-response compare, run with ``SYNTH_CORES=2`` and ``make -j3`` beside
-other jobs on a shared eight-core host. The run with the platform's
-sequential models used files without weighted fill, and a ``make gls-top``
-that compiled the netlist with the platform's models of every cell.
+``make gls-top-rtl`` on the present files, run with ``SYNTH_CORES=2`` and
+``make -j3`` beside other jobs on a shared eight-core host. The run with the
+platform's sequential models used files without weighted fill and without
+the expected-response compare, and a ``make gls-top`` that compiled the
+netlist with the platform's models of every cell.
 
 ================================ ============================================
 Item                             Result
 ================================ ============================================
-Netlist                          87,426 ASAP7 cells, of which 13,214 flops
+Netlist                          93,358 ASAP7 cells, of which 13,977 flops
                                  (4 on the falling edge), 16 clock gates and
                                  7 ``fakeregfile_128x64`` macros
-Synthesis                        160 s with ``SYNTH_CORES=2``
-Gate-level run                   Pass, 163 checks and no failure, both
+Synthesis                        149 s with ``SYNTH_CORES=2``
+Gate-level run                   Pass, 164 checks and no failure, both
                                  signatures equal to the polynomial division,
-                                 11,553 core cycles, 213 shift cycles per
+                                 11,577 core cycles, 213 shift cycles per
                                  200-cell pattern
-Gate-level run with the          Without weighted fill: pass, 163 checks
-platform's sequential models     and no failure, both signatures equal to
-                                 the polynomial division, 11,450 core
-                                 cycles, 211 shift cycles per 200-cell
-                                 pattern, 91 minutes of which 30 to simulate
-RTL run                          Pass, 163 checks and no failure, both
+Gate-level run with the          Pass, 163 checks and no failure, both
+platform's sequential models     signatures equal to the polynomial division,
+                                 11,450 core cycles, 211 shift cycles per
+                                 200-cell pattern, 91 minutes of which 30 to
+                                 simulate
+RTL run                          Pass, 164 checks and no failure, both
                                  signatures equal to the polynomial division,
-                                 11,553 core cycles, 213 shift cycles per
+                                 11,577 core cycles, 213 shift cycles per
                                  200-cell pattern
-``make gls-top-rtl gls-top``     475 s with ``make -j3``, both testbench
+``make gls-top-rtl gls-top``     338 s with ``make -j3``, both testbench
 time                             builds included
 ================================ ============================================
 
 With the project's models the netlist runs the test in exactly as many core
-cycles as the RTL. With the platform's models the netlist without weighted
-fill took 103 core cycles fewer than the RTL (11,553 core cycles, as with
-weighted fill) and 4 core cycles fewer per pattern, while every load,
+cycles as the RTL. With the platform's models the netlist of the older files
+took 103 core cycles fewer than the RTL of the same files (11,553 core
+cycles) and 4 core cycles fewer per pattern, while every load,
 capture, pulse count and signature stayed the same. The shorter capture
 windows therefore come from the order in which Verilator runs the tables, not
 from the netlist or from the ASAP7 branches of the wrappers, which both runs
@@ -438,8 +438,7 @@ Method
 ``make pnr`` runs the whole OpenROAD flow on ASAP7, from synthesis to the
 final database, on the reduced build: ``wjr_lbist_cc`` with two partitions of
 128 chains (``WJR_NUM_PARTITIONS=2``, ``WJR_NUM_CHAINS=128``). The flat ASAP7
-netlist of that build has 87,426 cells and 7 macros (``make synth-gls-top``,
-on the files of `Gate-Level Top-Level Test`_). That is over the 40,000 cells
+netlist of that build has 93,358 cells and 7 macros (``make synth-gls-top``). That is over the 40,000 cells
 above which the build is laid out unit by unit, and over the size that a
 layout on a 24 GB machine can hold, so every unit module is laid out as its
 own top. The TAP, the pin router and the tester-clock variant of the clock

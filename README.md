@@ -137,7 +137,7 @@ cores by default). The sizes are set in `rtl/pkg/wjr_lbist_pkg.sv`. A reduced
 build of two partitions of 128 chains is made with
 `+define+WJR_NUM_PARTITIONS=2` and `+define+WJR_NUM_CHAINS=128`.
 
-The reduced build synthesizes to 87,426 ASAP7 cells and 7 macros (`make synth-gls-top`, on files without the expected-response compare),
+The reduced build synthesizes to 93,358 ASAP7 cells and 7 macros (`make synth-gls-top`),
 more than the 40,000 at which layout is done at reduced size or unit by
 unit and more than a 24 GB machine can lay out whole, so `make pnr` lays out
 each unit of the reduced build as its own top (the Layout section of the
@@ -210,7 +210,7 @@ Each figure was measured by the make target beside it.
 | Stream mode at 2 and 4 channels and 240, 120 and 60 MHz shift, 60% source valid, random sink stalls | scoreboard clean, order and exactly-once | pass | `make test-top-stream-modes-c2`, `-c4` |
 | Key-on LBIST at 120 and 60 MHz shift | signatures match the model and the polynomial division | pass | `make test-lbist-keyon-s120`, `-s60` |
 | TAP reset by TRST and by five TMS-high clocks from six state groups during a tester session | outcome as the specification gives it | pass, access in flight performed in 11 of 12 resets | `make test-cam-tap-groups` |
-| Gate-level top-level test, reduced build on files without the expected-response compare (87,426 ASAP7 cells, 7 macros), `lbist_single` | passes on the netlist against the reference model and the polynomial division | pass, 163 checks, 11,553 core cycles and 213 shift cycles per 200-cell pattern, the same as the RTL (`make gls-top-rtl`) | `make synth-gls-top`, `make gls-top` |
+| Gate-level top-level test, reduced build (93,358 ASAP7 cells, 7 macros), `lbist_single` | passes on the netlist against the reference model and the polynomial division | pass, 164 checks, 11,577 core cycles and 213 shift cycles per 200-cell pattern, the same as the RTL (`make gls-top-rtl`) | `make synth-gls-top`, `make gls-top` |
 | Mutants | every row killed or proved equivalent, at most two waived | 60 rows: 55 killed, 5 proved equivalent by eqy (M17, M31, M33, M38, M50), none waived, no survivor (12 rows drawn on the compare lines, 6 on the lines of the ingress credit and the TAP access flag) | `make mutants` |
 | Layout of the reduced build, unit `wjr_regfile` with `CMP_STATUS` (26,419 cells, no macro, 3,794.9 um2, 26% utilization for its pins) | every net routed, no router DRC, no negative setup or hold slack at WC and BC | pass: 0 unrouted, 0 DRC; core setup +283.9 / +822.2 ps, hold +53.2 / +33.3 ps (WC / BC) | `make pnr-regfile` |
 | Layout, unit `wjr_stream_port` with compare packets and header credit at beat 0 (15,544 cells, 4 macros, 3,361.8 um2) | as above, and every driven net annotated | pass: 0 unrouted, 0 DRC; shift setup +740.7 / +1238.1 ps, hold +55.5 / +17.9 ps; core setup +308.7 / +1031.0 ps, hold +46.0 / +19.5 ps | `make pnr-stream` |
@@ -250,7 +250,7 @@ fails and every known weakness. No feature of the release is missing.
 - `make gls-top` runs the netlist's flops and clock gate on the project's own models (`dv/gls/cells`), because Verilator runs the platform's UDP tables in blocking order, so a flop wired straight to another flop's output can take that flop's new value on the same edge. With the platform's models the netlist ran each LBIST pattern 4 core cycles shorter than the RTL (211 against 213 shift cycles). No target compares the project's models with the platform's tables, and which flops took the early value was not traced cell by cell.
 - `make lint` does not lint the Icarus, gate-level, fault-coverage and formal testbenches, and it runs no slang on any testbench. The testbench lint relies on waivers for class members, reads through instance paths and `ref` arguments, which Verilator does not see, so an undriven net of that kind still passes.
 - The interrupt monitor of the central-compute testbench accepts `o_irq` in the same core cycle as the `ERROR`, `EVENT` or `IRQ_ENABLE` bit that causes it or one cycle later, and `irq_regs` and `cam_regs` sample `o_irq` only from a few cycles after the change, so no test pins down the one-cycle latency that the specification gives. The camera testbench has no interrupt monitor, so its tests check `o_irq` only in `cam_regs`.
-- `make gls-top` is a two-state run without the design assertions, which the netlist does not contain; unknown values are checked by `make gls-reset` only. `make gls-top-rtl gls-top` took 475 s on a shared host after the 160 s synthesis, on files with weighted fill and without the expected-response compare.
+- `make gls-top` is a two-state run without the design assertions, which the netlist does not contain; unknown values are checked by `make gls-reset` only. `make gls-top-rtl gls-top` took 338 s on a shared host after the 149 s synthesis.
 - In `make gls-reset` with the core reset pin low from time zero, `o_part_clk` is unknown for about 7 core cycles after the pin release, while the internal reset still holds, because in a four-state simulation the divider phase becomes known only at its restart after the release. The check therefore counts outputs other than those the reset holds low only from 17 core cycles after the release. Silicon is not affected.
 - `make test-clk` does not show that the heartbeat count of seven is needed: a copy with a count of 3 passes and only a count of 2 fails. A two-state simulation has no metastable sample or path delay, so the count rests on its derivation in the Clock Controller Design and on the gate-exclusion proof.
 - `test-top-clock-reset` and `test-cam-clock-reset` pass, but they do not recreate the sequence that the heartbeat count guards against: with a running clock the new take comes only after the internal reset hold and the register writes, and the stopped-clock sweeps stop the clock before the OCC samples the zero of the reset. The camera test also passed on the clock controller without the heartbeat count. `make test-clk` and the `retake` proof cover the case.
@@ -309,4 +309,4 @@ fails and every known weakness. No feature of the release is missing.
 - The expected-bit proof (`make formal-compare`) holds the unpacker and one partition's sequencer slice with a model of the step rule instead of `wjr_seq_ctrl`, and leaves out the lockstep of several partitions, clear, abort, reset, the ingress parser and the slice compare. Its invariants name registers inside the unpacker and the sequencer slice, so a change of those internals needs the invariants updated.
 - The compare efficiency targets run on seed 1 only, and the 53.5% to 59.5% band of the 8-channel figure at 240 MHz is the testbench's own bound of three points around the specification's prediction, checked on that seed only.
 - `CMP_STATUS` of partitions that the reduced build lacks is checked by `make test-ctrl` only, not by a top-level test.
-- `make pnr-stream`, `make pnr-ctrl`, `make pnr-tap` and `make synth` ran on the present RTL. The Layout section of the Synthesis document gives the files of every other layout run. `make synth-gls-top` and `make gls-top` ran on files without the expected-response compare, so no netlist of the present files has passed the gate-level top-level test.
+- `make pnr-stream`, `make pnr-ctrl`, `make pnr-tap` and `make synth` ran on the present RTL. The Layout section of the Synthesis document gives the files of every other layout run. `make synth-gls-top`, `make gls-top` and `make gls-reset` ran on the present files.
