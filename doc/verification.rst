@@ -3674,9 +3674,10 @@ Verdict                   Meaning
                           which covers the three builds of ``test-ctrl``
                           beside seven other rows on a loaded host. This is
                           no kill
-``host error``            The log shows a failure of the host, such as a
-                          full disk, a file over the size limit or a
-                          compiler out of memory. This is no kill
+``host error``            The ``make`` was stopped by a signal, or its log
+                          shows a failure of the host, such as a full disk,
+                          a file over the size limit or a compiler out of
+                          memory. This is no kill
 ``unmutated test failed`` The test failed on the unmutated copy, so the row
                           was not run
 ``line gone``             The old text is no longer in its file
@@ -3698,9 +3699,11 @@ the end.
 Rows and unmutated runs share the ``--jobs`` slots (all cores for ``make
 mutants``). The longest test starts first, by a table of the CPU time of
 each test in the script, and a row starts once its unmutated run has ended.
-Each ``make`` gets ``-j`` and a load limit ``-l`` of the number of slots, so
-that the testbench builds of the last rows spread over the cores that the
-slots leave free without loading a full host further. The five longest runs
+Each ``make`` gets ``-j`` of half the number of slots and a load limit
+``-l`` of the number of slots, so that the testbench builds of the last rows
+spread over the cores that the slots leave free without loading a full host
+further, and the compilers started before the load average rises stay
+bounded. The five longest runs
 are printed, and the wall and CPU time of every run is written to
 ``build/mutants/times.txt``.
 

@@ -33,13 +33,13 @@ $(CLK_BUILD)/%/Vwjr_clk_ctrl_tb: $(CLK_RTL) $(CLK_TB) rtl/clk.f rtl/common.f mk/
 	  || { tail -40 $(@D)/build.log; exit 1; }
 	+@$(call tb_make,$(@D)/obj,Vwjr_clk_ctrl_tb,)
 
-# Every variant must print its PASS line
+# Every variant must exit cleanly and print its PASS line
 test-clk: $(foreach variant,$(CLK_VARIANTS),$(CLK_BUILD)/$(variant)/Vwjr_clk_ctrl_tb)
 	@for variant in $(CLK_VARIANTS); do \
 	  log=$(CLK_BUILD)/$$variant/test.log; \
 	  $(CLK_BUILD)/$$variant/Vwjr_clk_ctrl_tb $(CLK_RUN) > $$log 2>&1; status=$$?; \
 	  echo "$$variant:"; \
 	  grep -E '^(PASS|FAIL|ERROR|Capture|Functional|Internal|Stopped|Tester|Scan|Abort|Core|First|  )|%Error|%Warning' $$log | head -60; \
-	  grep -q '^PASS wjr_clk_ctrl_tb:' $$log \
+	  [ $$status -eq 0 ] && grep -q '^PASS wjr_clk_ctrl_tb:' $$log \
 	    || { echo "FAIL wjr_clk_ctrl_tb ($$variant): no PASS line (exit $$status)"; exit 1; }; \
 	done

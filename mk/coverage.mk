@@ -59,9 +59,9 @@ COVERAGE_ORDER  = $(filter $(COVERAGE_TESTS),$(COVERAGE_TIMED)) \
 # Coverage
 # ============================================================================
 # The runs that make test left are kept where they are newer than their
-# binary and inputs, and only the missing or stale ones run. A failed run
-# fails the target, unless the target is a listed known issue, and its data
-# is left out of the merge either way.
+# binary and inputs, and only the missing or stale ones run. Every goal that
+# make reports as failed fails the target, unless it is a run of a listed
+# known issue, and the data of a failed run is left out of the merge.
 coverage:
 	@start=$$(date +%s); mkdir -p $(COVERAGE_DIR); \
 	$(MAKE) --no-print-directory --output-sync=target -k -j$(COVERAGE_JOBS) SIM_REUSE=1 \
@@ -70,7 +70,8 @@ coverage:
 	$(MAKE) --no-print-directory coverage-report; report_status=$$?; \
 	echo "coverage wall time: $$(( $$(date +%s) - start )) s"; \
 	failed=""; known=""; \
-	for target in $$(sed -n 's/^FAIL \(test-[^ :]*\):.*/\1/p' $(COVERAGE_DIR)/runs.log); do \
+	for target in $$(sed -n 's/.*\*\*\* \[[^]]*: \([^] ]*\)\] Error.*/\1/p' $(COVERAGE_DIR)/runs.log \
+	                 | sed 's@/seed[0-9]*$$@@; s@-runs$$@@' | sort -u); do \
 	  case " $(TEST_KNOWN_ISSUES) " in \
 	    *" $$target "*) known="$$known $$target";; \
 	    *) failed="$$failed $$target";; \

@@ -21,14 +21,14 @@ CTRL_RUNFLAGS := +verilator+rand+reset+2 +verilator+seed+$(CTRL_SEED)
 
 $(CTRL_BUILD)/cc/Vwjr_ctrl_tb: $(CTRL_DEPS)
 	@mkdir -p $(@D)
-	verilator $(CTRL_VFLAGS) --Mdir $(@D) -o Vwjr_ctrl_tb \
+	$(VERILATOR) $(CTRL_VFLAGS) --Mdir $(@D) -o Vwjr_ctrl_tb \
 	  $(CTRL_PKG) -f rtl/common.f -f rtl/ctrl.f $(CTRL_TB) > $(@D)/build.log 2>&1 \
 	  || (tail -40 $(@D)/build.log; exit 1)
 	+@$(call tb_make,$(@D),Vwjr_ctrl_tb,)
 
 $(CTRL_BUILD)/camera/Vwjr_ctrl_tb: $(CTRL_DEPS)
 	@mkdir -p $(@D)
-	verilator $(CTRL_VFLAGS) -DWJR_CAMERA --Mdir $(@D) -o Vwjr_ctrl_tb \
+	$(VERILATOR) $(CTRL_VFLAGS) -DWJR_CAMERA --Mdir $(@D) -o Vwjr_ctrl_tb \
 	  $(CTRL_PKG) -f rtl/common.f -f rtl/ctrl.f $(CTRL_TB) > $(@D)/build.log 2>&1 \
 	  || (tail -40 $(@D)/build.log; exit 1)
 	+@$(call tb_make,$(@D),Vwjr_ctrl_tb,)
@@ -37,7 +37,7 @@ $(CTRL_BUILD)/camera/Vwjr_ctrl_tb: $(CTRL_DEPS)
 # must read as zero
 $(CTRL_BUILD)/reduced/Vwjr_ctrl_tb: $(CTRL_DEPS)
 	@mkdir -p $(@D)
-	verilator $(CTRL_VFLAGS) -DWJR_NUM_PARTITIONS=2 -DWJR_NUM_CHAINS=128 --Mdir $(@D) \
+	$(VERILATOR) $(CTRL_VFLAGS) -DWJR_NUM_PARTITIONS=2 -DWJR_NUM_CHAINS=128 --Mdir $(@D) \
 	  -o Vwjr_ctrl_tb $(CTRL_PKG) -f rtl/common.f -f rtl/ctrl.f $(CTRL_TB) > $(@D)/build.log 2>&1 \
 	  || (tail -40 $(@D)/build.log; exit 1)
 	+@$(call tb_make,$(@D),Vwjr_ctrl_tb,)

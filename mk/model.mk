@@ -43,7 +43,7 @@ test-polys:
 # ============================================================================
 $(MODEL_BUILD)/selftest/Vwjr_ref_selftest: $(MODEL_PKGS) dv/model/wjr_ref_selftest.sv
 	@mkdir -p $(MODEL_BUILD)/selftest
-	verilator $(MODEL_VFLAGS) --top-module wjr_ref_selftest -Mdir $(MODEL_BUILD)/selftest/obj \
+	$(VERILATOR) $(MODEL_VFLAGS) --top-module wjr_ref_selftest -Mdir $(MODEL_BUILD)/selftest/obj \
 	  -o ../Vwjr_ref_selftest $^ > $(MODEL_BUILD)/selftest/build.log 2>&1 \
 	  || { tail -40 $(MODEL_BUILD)/selftest/build.log; exit 1; }
 	+@$(call tb_make,$(MODEL_BUILD)/selftest/obj,Vwjr_ref_selftest,)
@@ -63,7 +63,7 @@ test-model: $(MODEL_BUILD)/selftest/Vwjr_ref_selftest
 # ============================================================================
 $(DECOMP_BUILD)/Vwjr_decomp_tb: $(MODEL_PKGS) $(MODEL_SLICE) rtl/slice.f dv/unit/decomp/wjr_decomp_tb.sv
 	@mkdir -p $(DECOMP_BUILD)
-	verilator $(MODEL_VFLAGS) --top-module wjr_decomp_tb -Mdir $(DECOMP_BUILD)/obj \
+	$(VERILATOR) $(MODEL_VFLAGS) --top-module wjr_decomp_tb -Mdir $(DECOMP_BUILD)/obj \
 	  -o ../Vwjr_decomp_tb $(MODEL_SLICE) dv/model/wjr_ref_pkg.sv dv/unit/decomp/wjr_decomp_tb.sv \
 	  > $(DECOMP_BUILD)/build.log 2>&1 || { tail -40 $(DECOMP_BUILD)/build.log; exit 1; }
 	+@$(call tb_make,$(DECOMP_BUILD)/obj,Vwjr_decomp_tb,)
@@ -79,7 +79,7 @@ test-decomp: $(DECOMP_BUILD)/Vwjr_decomp_tb
 # ============================================================================
 $(MISR_BUILD)/Vwjr_misr_tb: $(MODEL_PKGS) $(MODEL_SLICE) rtl/slice.f dv/unit/misr/wjr_misr_tb.sv
 	@mkdir -p $(MISR_BUILD)
-	verilator $(MODEL_VFLAGS) --top-module wjr_misr_tb -Mdir $(MISR_BUILD)/obj \
+	$(VERILATOR) $(MODEL_VFLAGS) --top-module wjr_misr_tb -Mdir $(MISR_BUILD)/obj \
 	  -o ../Vwjr_misr_tb $(MODEL_SLICE) dv/model/wjr_ref_pkg.sv dv/unit/misr/wjr_misr_tb.sv \
 	  > $(MISR_BUILD)/build.log 2>&1 || { tail -40 $(MISR_BUILD)/build.log; exit 1; }
 	+@$(call tb_make,$(MISR_BUILD)/obj,Vwjr_misr_tb,)

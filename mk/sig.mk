@@ -28,30 +28,30 @@ test-sig: test-sig-lint $(foreach seed,$(SIG_SEEDS),test-sig-seed$(seed)) \
           $(foreach seed,$(SIG_SEEDS),test-collect-seed$(seed))
 
 test-sig-lint: $(SIG_RTL)
-	verilator --lint-only -Wall -Wno-UNUSEDPARAM --top-module wjr_sig $(SIG_RTL)
-	verilator --lint-only -Wall -Wno-UNUSEDPARAM --top-module wjr_sig -DWJR_NUM_PARTITIONS=2 $(SIG_RTL)
+	$(VERILATOR) --lint-only -Wall -Wno-UNUSEDPARAM --top-module wjr_sig $(SIG_RTL)
+	$(VERILATOR) --lint-only -Wall -Wno-UNUSEDPARAM --top-module wjr_sig -DWJR_NUM_PARTITIONS=2 $(SIG_RTL)
 	slang --top wjr_sig $(SIG_RTL)
-	verilator --lint-only -Wall -Wno-UNUSEDPARAM --top-module wjr_fail_collect $(COLLECT_RTL)
-	verilator --lint-only -Wall -Wno-UNUSEDPARAM --top-module wjr_fail_collect -DWJR_NUM_PARTITIONS=2 \
+	$(VERILATOR) --lint-only -Wall -Wno-UNUSEDPARAM --top-module wjr_fail_collect $(COLLECT_RTL)
+	$(VERILATOR) --lint-only -Wall -Wno-UNUSEDPARAM --top-module wjr_fail_collect -DWJR_NUM_PARTITIONS=2 \
 	  $(COLLECT_RTL)
 	slang --top wjr_fail_collect $(COLLECT_RTL)
 
 $(SIG_BUILD)/Vwjr_sig_tb: $(SIG_RTL) $(SIG_TB)
 	@mkdir -p $(SIG_BUILD)
-	verilator $(SIG_VFLAGS) --top-module wjr_sig_tb -Mdir $(SIG_BUILD)/obj -o ../Vwjr_sig_tb \
+	$(VERILATOR) $(SIG_VFLAGS) --top-module wjr_sig_tb -Mdir $(SIG_BUILD)/obj -o ../Vwjr_sig_tb \
 	  $(SIG_RTL) $(SIG_TB) > $(SIG_BUILD)/build.log 2>&1 || { tail -40 $(SIG_BUILD)/build.log; exit 1; }
 	+@$(call tb_make,$(SIG_BUILD)/obj,Vwjr_sig_tb,$(SIG_MAKE_ARGS))
 
-# Each seed fails unless its PASS line appears and no assertion fired
+# Each seed fails unless it exits cleanly, its PASS line appears and no assertion fired
 $(foreach seed,$(SIG_SEEDS),test-sig-seed$(seed)): test-sig-seed%: $(SIG_BUILD)/Vwjr_sig_tb
 	$< +SEED=$* +verilator+seed+$* +verilator+rand+reset+2 > $(SIG_BUILD)/seed$*.log 2>&1; status=$$?; \
 	  grep -E '^(PASS|FAIL|ERROR)|%Error|%Warning' $(SIG_BUILD)/seed$*.log | head -40; \
-	  grep -q '^PASS wjr_sig_tb:' $(SIG_BUILD)/seed$*.log && ! grep -q '%Error' $(SIG_BUILD)/seed$*.log \
+	  [ $$status -eq 0 ] && grep -q '^PASS wjr_sig_tb:' $(SIG_BUILD)/seed$*.log && ! grep -q '%Error' $(SIG_BUILD)/seed$*.log \
 	  || { echo "FAIL wjr_sig_tb seed $*: no PASS line or an assertion fired (exit $$status)"; exit 1; }
 
 $(SIG_BUILD)/Vwjr_fail_collect_tb: $(COLLECT_RTL) $(COLLECT_TB)
 	@mkdir -p $(SIG_BUILD)
-	verilator $(SIG_VFLAGS) --top-module wjr_fail_collect_tb -Mdir $(SIG_BUILD)/collect_obj \
+	$(VERILATOR) $(SIG_VFLAGS) --top-module wjr_fail_collect_tb -Mdir $(SIG_BUILD)/collect_obj \
 	  -o ../Vwjr_fail_collect_tb $(COLLECT_RTL) $(COLLECT_TB) > $(SIG_BUILD)/collect_build.log 2>&1 \
 	  || { tail -40 $(SIG_BUILD)/collect_build.log; exit 1; }
 	+@$(call tb_make,$(SIG_BUILD)/collect_obj,Vwjr_fail_collect_tb,$(SIG_MAKE_ARGS))
@@ -59,5 +59,5 @@ $(SIG_BUILD)/Vwjr_fail_collect_tb: $(COLLECT_RTL) $(COLLECT_TB)
 $(foreach seed,$(SIG_SEEDS),test-collect-seed$(seed)): test-collect-seed%: $(SIG_BUILD)/Vwjr_fail_collect_tb
 	$< +SEED=$* +verilator+seed+$* +verilator+rand+reset+2 > $(SIG_BUILD)/collect_seed$*.log 2>&1; status=$$?; \
 	  grep -E '^(PASS|FAIL|ERROR)|%Error|%Warning' $(SIG_BUILD)/collect_seed$*.log | head -40; \
-	  grep -q '^PASS wjr_fail_collect_tb:' $(SIG_BUILD)/collect_seed$*.log && ! grep -q '%Error' $(SIG_BUILD)/collect_seed$*.log \
+	  [ $$status -eq 0 ] && grep -q '^PASS wjr_fail_collect_tb:' $(SIG_BUILD)/collect_seed$*.log && ! grep -q '%Error' $(SIG_BUILD)/collect_seed$*.log \
 	  || { echo "FAIL wjr_fail_collect_tb seed $*: no PASS line or an assertion fired (exit $$status)"; exit 1; }

@@ -31,23 +31,23 @@ test-slice-tables:
 	python3 scripts/gen_tables.py --check
 
 test-slice-lint: $(SLICE_RTL) rtl/slice.f $(SLICE_VLT)
-	verilator --lint-only -Wall $(SLICE_VLT) $(SLICE_RTL) --top-module wjr_partition_slice
-	verilator --lint-only -Wall $(SLICE_VLT) $(SLICE_RTL) --top-module wjr_partition_slice \
+	$(VERILATOR) --lint-only -Wall $(SLICE_VLT) $(SLICE_RTL) --top-module wjr_partition_slice
+	$(VERILATOR) --lint-only -Wall $(SLICE_VLT) $(SLICE_RTL) --top-module wjr_partition_slice \
 	  -GNUM_CHAINS=128 -GPARTITION_INDEX=7
 	slang --top wjr_partition_slice $(SLICE_RTL)
 
 $(SLICE_BUILD)/%/Vwjr_slice_tb: $(SLICE_RTL) $(SLICE_TB) rtl/slice.f
 	@mkdir -p $(SLICE_BUILD)/$*
-	verilator $(SLICE_VFLAGS) --top-module wjr_slice_tb -GNUM_CHAINS=$* -Mdir $(SLICE_BUILD)/$*/obj \
+	$(VERILATOR) $(SLICE_VFLAGS) --top-module wjr_slice_tb -GNUM_CHAINS=$* -Mdir $(SLICE_BUILD)/$*/obj \
 	  $(SLICE_PARAMS_$*) -o ../Vwjr_slice_tb $(SLICE_RTL) $(SLICE_TB) > $(SLICE_BUILD)/$*/build.log 2>&1 \
 	  || { tail -40 $(SLICE_BUILD)/$*/build.log; exit 1; }
 	+@$(call tb_make,$(SLICE_BUILD)/$*/obj,Vwjr_slice_tb,)
 
-# Each run fails unless its PASS line appears
+# Each run fails unless it exits cleanly and its PASS line appears
 test-slice-512 test-slice-128: test-slice-%: $(SLICE_BUILD)/%/Vwjr_slice_tb
 	$< $(SLICE_RUN) > $(SLICE_BUILD)/$*/test.log 2>&1; status=$$?; \
 	  grep -E '^(PASS|FAIL|ERROR)|%Error|%Warning' $(SLICE_BUILD)/$*/test.log | head -40; \
-	  grep -q '^PASS wjr_slice_tb:' $(SLICE_BUILD)/$*/test.log || { echo "FAIL wjr_slice_tb ($* chains): no PASS line (exit $$status)"; exit 1; }
+	  [ $$status -eq 0 ] && grep -q '^PASS wjr_slice_tb:' $(SLICE_BUILD)/$*/test.log || { echo "FAIL wjr_slice_tb ($* chains): no PASS line (exit $$status)"; exit 1; }
 
 # Core registers that change at a core edge raising clk_shift, and a core
 # reset in a load, at every ratio of the divider
@@ -55,7 +55,7 @@ SLICE_RACE_BIN := $(SLICE_BUILD)/race/Vwjr_slice_race_tb
 
 $(SLICE_RACE_BIN): $(SLICE_RTL) $(SLICE_RACE_TB) rtl/slice.f
 	@mkdir -p $(SLICE_BUILD)/race
-	verilator $(SLICE_VFLAGS) --top-module wjr_slice_race_tb -Mdir $(SLICE_BUILD)/race/obj \
+	$(VERILATOR) $(SLICE_VFLAGS) --top-module wjr_slice_race_tb -Mdir $(SLICE_BUILD)/race/obj \
 	  -o ../Vwjr_slice_race_tb $(SLICE_RTL) $(SLICE_RACE_TB) > $(SLICE_BUILD)/race/build.log 2>&1 \
 	  || { tail -40 $(SLICE_BUILD)/race/build.log; exit 1; }
 	+@$(call tb_make,$(SLICE_BUILD)/race/obj,Vwjr_slice_race_tb,)
@@ -65,6 +65,6 @@ test-slice-race: $(SLICE_RACE_BIN)
 	  log=$(SLICE_BUILD)/race/test_$$ratio.log; \
 	  $< $(SLICE_RUN) +RATIO=$$ratio > $$log 2>&1; status=$$?; \
 	  grep -E '^(PASS|FAIL|ERROR)|%Error|%Warning' $$log | head -20; \
-	  grep -q '^PASS wjr_slice_race_tb:' $$log \
+	  [ $$status -eq 0 ] && grep -q '^PASS wjr_slice_race_tb:' $$log \
 	    || { echo "FAIL wjr_slice_race_tb (ratio $$ratio): no PASS line (exit $$status)"; exit 1; }; \
 	done

@@ -409,8 +409,10 @@ def run_command(command, log_path, env, timeout):
 def make_test(copy, test, log_path, jobs, env, timeout):
     # The job count lets the last rows spread over the cores that the pool
     # leaves free, and the load limit holds each make to one job while the
-    # host is full.
-    command = ["make", f"-j{jobs}", f"-l{jobs}", "--output-sync=target", "-C", str(copy), test]
+    # host is full. The load average lags, so the job count is also halved
+    # to bound the compilers that the pool can start at once.
+    command = ["make", f"-j{max(1, jobs // 2)}", f"-l{jobs}", "--output-sync=target", "-C",
+               str(copy), test]
     return run_command(command, log_path, env, timeout)
 
 
@@ -422,7 +424,7 @@ def run_base(test, work, jobs, env, timeout):
     if code == 0:
         remove_build(copy)
         return "passed", wall, cpu
-    error = host_error(log_path)
+    error = f"signal {-code}" if code is not None and code < 0 else host_error(log_path)
     verdict = "timeout" if code is None else (f"host error ({error})" if error else "failed")
     print(f"base {test} {verdict}, end of {log_path.name}:\n{log_tail(log_path)}", flush=True)
     return verdict, wall, cpu
@@ -464,7 +466,7 @@ def run_one(row, work, jobs, env, timeout):
     log = log_path.read_text(errors="replace")
     if code == 0:
         return "survived", wall, cpu
-    error = host_error(log_path)
+    error = f"signal {-code}" if code < 0 else host_error(log_path)
     if error:
         print(f"{row['id']} host error, end of {log_path.name}:\n{log_tail(log_path)}", flush=True)
         return f"host error ({error})", wall, cpu

@@ -127,7 +127,7 @@ make lint test elab coverage formal mutants
 | `make gls-reset` | The synthesized netlists in Icarus from an all-X start through reset, with the reset pin low from time zero and with it high first (outside CI) |
 | `make synth-gls-top`, `make gls-top` | The reduced build synthesized onto ASAP7, then the top-level test `lbist_single` on its netlist in Verilator with the ASAP7 combinational cell models and the project's models of its flops and clock gate; `make gls-top-rtl` runs the same test on the reduced RTL (outside CI) |
 | `make pnr`, `make pnr-<unit>` | Layout of the reduced build unit by unit (eleven units and the camera clock controller `clkcam`) with the OpenROAD flow on ASAP7 from one configuration and one SDC (`syn/pnr/`), and the check of the pass criteria (outside CI) |
-| `make formal-retake-deep`, `make formal-abort-deep` | The deep cover traces of the two clock proofs (outside CI, 8 and 12 minutes) |
+| `make formal-abort-deep` | The cover of an abort while a capture pulse is enabled, a deep trace of the abort proof (outside CI) |
 | `make faultcov` | Stuck-at and launch-on-capture transition coverage of the fixture core with kyupy after 16,384 LBIST patterns (outside CI) |
 | `make coverage` | Line and branch coverage, cover points and covergroup bins over every top-level test of both builds |
 | `make encoding` | Encoding-rate table of the cube encoder, 2,000 cubes per figure (outside CI) |
