@@ -235,6 +235,10 @@ The list below names every missed or unmeasured target, every test that
 fails and every known weakness. No feature of the release is missing.
 
 - `.ci/run` took 1,188 s (20 minutes) on eight cores, on a clean clone with an empty HOME and no other job on the host: test 543 s (135 targets and one known issue), mutants 439 s (60 rows), formal 101 s, lint 73 s, elab 23 s and coverage 9 s. Its CPU time was not measured; the run before the repairs used 9,268 CPU seconds. `make test` builds the top-level testbenches once, with coverage, and the runs of every seed write the coverage data that `make coverage` merges (`make coverage` alone runs what is missing or stale); elab and the formal proofs run side by side. The longest simulation runs were `test-cam-access-reset` (39 and 38 s), `test-lbist-weighted` (29 and 28 s) and `test-top-clock-reset` (24 s). On a two-core host the run would take about 80 minutes, mostly in test and mutants, by the CPU time of the run before the repairs.
+- `.ci/run` installs Verilator, Yosys, make, python3 and ccache from the distribution only when they are missing, and the distribution's versions do not run the project (Verilator 5.032 refuses a cycle delay range of the pin testbench, and its Yosys has no `read_slang`, which the run then reports). The tools are checked for presence, not for version. The Python packages go into the `python3` on PATH, which must accept `pip install`.
+- `make elab` runs the Yosys reads of both builds side by side, about 3.7 GB each, and `make mutants` can start up to half a slot count of compilers per slot before the load limit acts. The job counts all come from `nproc`, which in a container limited by a CPU quota may report the host's cores. The unit runs of the Python model checks (`make test-polys` and the other `model_pass` targets) are judged by their PASS line only, not also by their exit status.
+- The Verilator `--binary` builds of the formal assertion runs and the fault-coverage harness run Verilator's own `make -j2` outside the job slots of make, and a mutant row has a fixed wall-clock limit of 1,800 s rather than one scaled from its unmutated run.
+- The TAP access bound for an Update-DR edge inside a core reset or less than 8 TCK cycles after its release rests on the step analysis of the Camera Design. `make test-cam-access-reset` places the Update-DR edge before the reset only.
 - The fixture transition figure (89.81%, `make faultcov`) counts 8,742 faults that only the shift detects, at the 240 MHz shift clock, as the coverage rule of the fixture requires. From launch-on-capture pairs alone it is 79.29%, under the 80% target. The 6,174 transition faults of the scan-enable network stay undetected in the denominator, because scan enable never changes between two at-speed edges.
 - The fixture fault list is not collapsed, has no clock-network transition faults, and MISR aliasing is neglected. The shift simulation runs the windows of patterns 1 to 1,024 of 16,384 (no new detection after pattern 256 with four pulses, one stuck-at fault between 257 and 512 with two), each window starts from the good response of the pattern before, and a transition fault acts where the good machine makes the transition.
 - `scripts/faultcov*.py` (1,512 lines) keeps its own three-valued observability pass for the fault classes and limits each kyupy `c_prop` to the gates that the fault or a differing cell reaches, because a whole-netlist `c_prop` takes about 9 ms per cycle at 256 patterns and the list has 171,922 faults.
