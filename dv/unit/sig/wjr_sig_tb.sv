@@ -14,6 +14,7 @@ module wjr_sig_tb;
   localparam int MAX_LEN = 40;
   localparam int CYCLE_LIMIT = 4_000_000;
   localparam int READY_WAIT = 200;
+  localparam int ERROR_PRINT_LIMIT = 100;
   // Cycles with i_restart high and the snapshot not yet loaded
   localparam int RESTART_WAIT_MAX = 8;
 
@@ -262,7 +263,12 @@ module wjr_sig_tb;
 
   function automatic void fail(input string message);
     errors++;
-    $display("ERROR wjr_sig_tb: %s (time %0t)", message, $time);
+    if (errors <= ERROR_PRINT_LIMIT) begin
+      $display("ERROR wjr_sig_tb: %s (time %0t)", message, $time);
+    end else if (errors == ERROR_PRINT_LIMIT + 1) begin
+      $display("ERROR wjr_sig_tb: more than %0d errors, later ones are counted but not printed",
+               ERROR_PRINT_LIMIT);
+    end
   endfunction
 
   // The first invalid entry ends the table
