@@ -19,6 +19,7 @@ module wjr_ctrl_tb;
   localparam longint MAX_CYCLES = 600000;
   localparam int unsigned NP = NUM_PARTITIONS;
   localparam int unsigned RANDOM_RUNS = 40;
+  localparam int unsigned ERROR_PRINT_LIMIT = 100;
   localparam int unsigned SEED = 32'h5EED_C7A1;
   localparam int unsigned NG = NUM_CHAINS / 16;
   localparam logic [31:0] GROUP_BITS = 32'((64'd1 << NG) - 1);
@@ -390,7 +391,9 @@ module wjr_ctrl_tb;
     end
   end
 
-  wjr_ctrl_tb_clk u_clk (
+  wjr_ctrl_tb_clk #(
+    .ERROR_PRINT_LIMIT(ERROR_PRINT_LIMIT)
+  ) u_clk (
     .i_clk         (core_clk),
     .i_rst_n       (core_rst_n),
     .i_clk_take    (clk_take),
@@ -418,7 +421,9 @@ module wjr_ctrl_tb;
     .o_misr         (misr_shift)
   );
 
-  wjr_ctrl_tb_stream u_stream (
+  wjr_ctrl_tb_stream #(
+    .ERROR_PRINT_LIMIT(ERROR_PRINT_LIMIT)
+  ) u_stream (
     .i_clk          (core_clk),
     .i_rst_n        (core_rst_n),
     .i_session_open (session_open),
@@ -461,20 +466,27 @@ module wjr_ctrl_tb;
     end
   end
 
+  function automatic void report(input string where, input string msg);
+    fails++;
+    if (fails <= ERROR_PRINT_LIMIT) begin
+      $display("[%0t] FAIL (%s): %s", $time, where, msg);
+    end else if (fails == ERROR_PRINT_LIMIT + 1) begin
+      $display(
+          "[%0t] FAIL (%s): more than %0d failed checks, later ones are counted but not printed",
+          $time, where, ERROR_PRINT_LIMIT);
+    end
+  endfunction
+
   function automatic void check(input bit ok, input string msg);
     checks++;
-    if (!ok) begin
-      fails++;
-      $display("[%0t] FAIL (%s): %s", $time, test_name, msg);
-    end
+    if (!ok) report(test_name, msg);
   endfunction
 
   function automatic void check_eq(input logic [63:0] got, input logic [63:0] exp,
                                    input string msg);
     checks++;
     if (got !== exp) begin
-      fails++;
-      $display("[%0t] FAIL (%s): %s: got 0x%0h, expected 0x%0h", $time, test_name, msg, got, exp);
+      report(test_name, $sformatf("%s: got 0x%0h, expected 0x%0h", msg, got, exp));
     end
   endfunction
 
@@ -485,24 +497,17 @@ module wjr_ctrl_tb;
 
   function automatic void check_bit(input logic got, input logic exp, input string msg);
     checks++;
-    if (got !== exp) begin
-      fails++;
-      $display("[%0t] FAIL (%s): %s: got %b, expected %b", $time, test_name, msg, got, exp);
-    end
+    if (got !== exp) report(test_name, $sformatf("%s: got %b, expected %b", msg, got, exp));
   endfunction
 
   function automatic void check_count(input int unsigned got, input int unsigned exp,
                                       input string msg);
     checks++;
-    if (got != exp) begin
-      fails++;
-      $display("[%0t] FAIL (%s): %s: got %0d, expected %0d", $time, test_name, msg, got, exp);
-    end
+    if (got != exp) report(test_name, $sformatf("%s: got %0d, expected %0d", msg, got, exp));
   endfunction
 
   function automatic void monitor_fail(input string msg);
-    fails++;
-    $display("[%0t] FAIL (%s, monitor): %s", $time, test_name, msg);
+    report({test_name, ", monitor"}, msg);
   endfunction
 
   // A functional reset placed in the cycle in which the abort command arrives

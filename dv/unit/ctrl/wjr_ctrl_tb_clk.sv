@@ -4,7 +4,9 @@
 
 `timescale 1ns / 1ps
 
-module wjr_ctrl_tb_clk (
+module wjr_ctrl_tb_clk #(
+  parameter int unsigned ERROR_PRINT_LIMIT = 100
+) (
   input  logic i_clk,
   input  logic i_rst_n,
   input  logic i_clk_take,
@@ -118,7 +120,12 @@ module wjr_ctrl_tb_clk (
       // A take must never arrive while the clocks are still on their way back
       if (i_clk_take && (state == C_RELEASING || state == C_ABORTING)) begin
         errors++;
-        $display("[%0t] clk model: take while releasing", $time);
+        if (errors <= ERROR_PRINT_LIMIT) begin
+          $display("[%0t] clk model: take while releasing", $time);
+        end else if (errors == ERROR_PRINT_LIMIT + 1) begin
+          $display("[%0t] clk model: more than %0d errors, later ones are counted but not printed",
+                   $time, ERROR_PRINT_LIMIT);
+        end
       end
     end
   end

@@ -4,7 +4,9 @@
 
 `timescale 1ns / 1ps
 
-module wjr_ctrl_tb_stream (
+module wjr_ctrl_tb_stream #(
+  parameter int unsigned ERROR_PRINT_LIMIT = 100
+) (
   input  logic        i_clk,
   input  logic        i_rst_n,
   input  logic        i_session_open,
@@ -73,7 +75,13 @@ module wjr_ctrl_tb_stream (
       end
       if (i_egress_clear && i_session_open) begin
         errors++;
-        $display("[%0t] stream model: clear while the session is open", $time);
+        if (errors <= ERROR_PRINT_LIMIT) begin
+          $display("[%0t] stream model: clear while the session is open", $time);
+        end else if (errors == ERROR_PRINT_LIMIT + 1) begin
+          $display(
+              "[%0t] stream model: more than %0d errors, later ones are counted but not printed",
+              $time, ERROR_PRINT_LIMIT);
+        end
       end
     end
   end

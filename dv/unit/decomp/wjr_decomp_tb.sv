@@ -15,6 +15,7 @@ module wjr_decomp_tb;
   localparam int LINEAR_CYCLES = 96;
   localparam int LINEAR_ROUNDS = 4;
   localparam int CYCLE_LIMIT = 100000;
+  localparam int ERROR_PRINT_LIMIT = 10;
 
   // ==========================================================================
   // Clock, reset and stimulus
@@ -115,6 +116,16 @@ module wjr_decomp_tb;
   int                       trace_fd;
   string                    trace_path;
 
+  function automatic void fail(input string message);
+    errors++;
+    if (errors <= ERROR_PRINT_LIMIT) begin
+      $display("ERROR %s", message);
+    end else if (errors == ERROR_PRINT_LIMIT + 1) begin
+      $display("ERROR more than %0d errors, later ones are counted but not printed",
+               ERROR_PRINT_LIMIT);
+    end
+  endfunction
+
   function automatic int partition_of(input int p);
     return p;
   endfunction
@@ -166,27 +177,23 @@ module wjr_decomp_tb;
       chain_bits_t expected = phase_shift(model_ring[p], chains_of(p));
       checks++;
       if (scan_in[p] !== expected || ring_state[p] !== model_ring[p]) begin
-        errors++;
-        if (errors <= 10)
-          $display(
-              "ERROR cycle %0d slice %0d: ring %016h expected %016h, scan-in %s",
-              cycles,
-              p,
-              ring_state[p],
-              model_ring[p],
-              (scan_in[p] === expected) ? "matches" : "differs"
-          );
+        fail($sformatf(
+             "cycle %0d slice %0d: ring %016h expected %016h, scan-in %s",
+             cycles,
+             p,
+             ring_state[p],
+             model_ring[p],
+             (scan_in[p] === expected) ? "matches" : "differs"
+             ));
       end
       if (toggle_known && toggle_state[p] !== model_toggle[p]) begin
-        errors++;
-        if (errors <= 10)
-          $display(
-              "ERROR cycle %0d slice %0d: toggle %04h expected %04h",
-              cycles,
-              p,
-              toggle_state[p],
-              model_toggle[p]
-          );
+        fail($sformatf(
+             "cycle %0d slice %0d: toggle %04h expected %04h",
+             cycles,
+             p,
+             toggle_state[p],
+             model_toggle[p]
+             ));
       end
     end
   endfunction
@@ -346,9 +353,7 @@ module wjr_decomp_tb;
             int i = t * NUM_DUTS + p;
             linear_checks++;
             if (out_ab[i] !== (out_a[i] ^ out_b[i] ^ out_zero[i])) begin
-              errors++;
-              if (errors <= 10)
-                $display("ERROR linearity, %0d channels, slice %0d, advance %0d", width, p, t);
+              fail($sformatf("linearity, %0d channels, slice %0d, advance %0d", width, p, t));
             end
           end
         end

@@ -12,6 +12,7 @@ module wjr_misr_tb;
   localparam int RANDOM_CYCLES = 12000;
   localparam int COMPARE_WAIT = 4;
   localparam int CYCLE_LIMIT = 100000;
+  localparam int ERROR_PRINT_LIMIT = 10;
 
   // ==========================================================================
   // Clock, reset and stimulus
@@ -119,7 +120,12 @@ module wjr_misr_tb;
 
   function automatic void report(input string text);
     errors++;
-    if (errors <= 10) $display("ERROR cycle %0d: %s", cycles, text);
+    if (errors <= ERROR_PRINT_LIMIT) begin
+      $display("ERROR cycle %0d: %s", cycles, text);
+    end else if (errors == ERROR_PRINT_LIMIT + 1) begin
+      $display("ERROR cycle %0d: more than %0d errors, later ones are counted but not printed",
+               cycles, ERROR_PRINT_LIMIT);
+    end
   endfunction
 
   function automatic void check_outputs();

@@ -10,6 +10,7 @@ module wjr_fail_collect_tb;
   localparam int P = NUM_PARTITIONS;
   localparam int CYCLE_LIMIT = 3_000_000;
   localparam int SETTLE_WAIT = 20_000;
+  localparam int ERROR_PRINT_LIMIT = 30;
   // A mismatch sampled at a shift edge shows in o_settled within two core
   // synchronizer edges, and the monitor reads it one core edge later
   localparam realtime SETTLE_LAG = 15.0;
@@ -161,7 +162,12 @@ module wjr_fail_collect_tb;
 
   function automatic void fail(input string message);
     errors++;
-    if (errors <= 30) $display("ERROR %0t: %s", $time, message);
+    if (errors <= ERROR_PRINT_LIMIT) begin
+      $display("ERROR %0t: %s", $time, message);
+    end else if (errors == ERROR_PRINT_LIMIT + 1) begin
+      $display("ERROR %0t: more than %0d errors, later ones are counted but not printed", $time,
+               ERROR_PRINT_LIMIT);
+    end
   endfunction
 
   // Mismatches sampled SETTLE_LAG or more ago

@@ -15,6 +15,7 @@ module wjr_slice_race_tb;
 
   localparam int unsigned NUM_GROUPS = NUM_CHAINS / CHAINS_PER_GROUP;
   localparam int unsigned WATCHDOG_CYCLES = 200000;
+  localparam int unsigned ERROR_PRINT_LIMIT = 20;
   localparam int unsigned RESET_DELAY_MAX = 2;
 
   // ==========================================================================
@@ -197,7 +198,12 @@ module wjr_slice_race_tb;
   task automatic check(input bit condition, input string what);
     if (!condition) begin
       errors++;
-      if (errors <= 20) $display("ERROR %0t: %s", $time, what);
+      if (errors <= ERROR_PRINT_LIMIT) begin
+        $display("ERROR %0t: %s", $time, what);
+      end else if (errors == ERROR_PRINT_LIMIT + 1) begin
+        $display("ERROR %0t: more than %0d errors, later ones are counted but not printed", $time,
+                 ERROR_PRINT_LIMIT);
+      end
     end
   endtask
 

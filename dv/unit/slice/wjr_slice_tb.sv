@@ -18,6 +18,7 @@ module wjr_slice_tb;
 
   localparam int unsigned NUM_GROUPS = NUM_CHAINS / CHAINS_PER_GROUP;
   localparam int unsigned WATCHDOG_CYCLES = 200000;
+  localparam int unsigned ERROR_PRINT_LIMIT = 20;
 
   // ==========================================================================
   // DUT signals
@@ -128,7 +129,12 @@ module wjr_slice_tb;
     checks++;
     if (!condition) begin
       errors++;
-      if (errors <= 20) $display("ERROR %0t: %s", $time, what);
+      if (errors <= ERROR_PRINT_LIMIT) begin
+        $display("ERROR %0t: %s", $time, what);
+      end else if (errors == ERROR_PRINT_LIMIT + 1) begin
+        $display("ERROR %0t: more than %0d errors, later ones are counted but not printed", $time,
+                 ERROR_PRINT_LIMIT);
+      end
     end
   endtask
 

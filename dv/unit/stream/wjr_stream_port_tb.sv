@@ -170,6 +170,9 @@ module wjr_stream_port_tb;
     errors++;
     if (errors <= MAX_REPORTS) begin
       $display("%0t ERROR: %s", $time, message);
+    end else if (errors == MAX_REPORTS + 1) begin
+      $display("%0t ERROR: more than %0d errors, later ones are counted but not printed", $time,
+               MAX_REPORTS);
     end
   endfunction
 

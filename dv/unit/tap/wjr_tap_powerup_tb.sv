@@ -10,6 +10,7 @@ module wjr_tap_powerup_tb;
   localparam int TCK_HALF_PS = 10000;
   localparam int CORE_RESET_CYCLES = 20;
   localparam int QUIET_CYCLES = 3000;
+  localparam int ERROR_PRINT_LIMIT = 100;
 
   // Value of the specification, typed here and not taken from the RTL
   localparam logic [31:0] SPEC_IDCODE = 32'h1574_A001;
@@ -69,6 +70,16 @@ module wjr_tap_powerup_tb;
   bit   watch_static = 1'b0;
   logic core_rst_seen = 1'b0;
 
+  function automatic void fail(input string message);
+    errors++;
+    if (errors <= ERROR_PRINT_LIMIT) begin
+      $display("[%0t] FAIL: %s", $realtime, message);
+    end else if (errors == ERROR_PRINT_LIMIT + 1) begin
+      $display("[%0t] FAIL: more than %0d errors, later ones are counted but not printed",
+               $realtime, ERROR_PRINT_LIMIT);
+    end
+  endfunction
+
   always @(posedge core_clk) begin
     if (!core_rst_n) core_rst_seen <= 1'b1;
   end
@@ -78,9 +89,8 @@ module wjr_tap_powerup_tb;
   always @(posedge core_clk) begin
     if (watch_request && core_rst_seen &&
         (tap_req !== 1'b0 || u_dut.u_access.req_core !== 1'b0)) begin
-      errors++;
-      $display("[%0t] FAIL: o_tap_req is %b, request in the core domain %b", $realtime, tap_req,
-               u_dut.u_access.req_core);
+      fail($sformatf(
+           "o_tap_req is %b, request in the core domain %b", tap_req, u_dut.u_access.req_core));
     end
   end
 
@@ -88,8 +98,7 @@ module wjr_tap_powerup_tb;
   // not only the values seen at the core edges.
   always @(tdo or tdo_en) begin
     if (watch_static) begin
-      errors++;
-      $display("[%0t] FAIL: o_tdo %b o_tdo_en %b changed with TCK static", $realtime, tdo, tdo_en);
+      fail($sformatf("o_tdo %b o_tdo_en %b changed with TCK static", tdo, tdo_en));
     end
   end
 
@@ -98,9 +107,7 @@ module wjr_tap_powerup_tb;
       @(posedge core_clk);
       #1;
       if (tap_reset !== 1'b1 || tdo !== 1'b0 || tdo_en !== 1'b0) begin
-        errors++;
-        $display("[%0t] FAIL: %s: o_tap_reset %b o_tdo %b o_tdo_en %b", $realtime, phase,
-                 tap_reset, tdo, tdo_en);
+        fail($sformatf("%s: o_tap_reset %b o_tdo %b o_tdo_en %b", phase, tap_reset, tdo, tdo_en));
         break;
       end
     end
@@ -156,13 +163,11 @@ module wjr_tap_powerup_tb;
     tick(1'b1, 1'b0, out_bit);
     tick(1'b0, 1'b0, out_bit);
     if (idcode !== SPEC_IDCODE) begin
-      errors++;
-      $display("[%0t] FAIL: first IDCODE scan %h", $realtime, idcode);
+      fail($sformatf("first IDCODE scan %h", idcode));
     end
     repeat (10) @(posedge core_clk);
     if (tap_reset !== 1'b0) begin
-      errors++;
-      $display("[%0t] FAIL: o_tap_reset %b after leaving Test-Logic-Reset", $realtime, tap_reset);
+      fail($sformatf("o_tap_reset %b after leaving Test-Logic-Reset", tap_reset));
     end
   endtask
 
@@ -186,8 +191,7 @@ module wjr_tap_powerup_tb;
     watch_request = 1'b1;
     #1;
     if (tdo !== 1'b0 || tdo_en !== 1'b0) begin
-      errors++;
-      $display("[%0t] FAIL: TRST low: o_tdo %b o_tdo_en %b", $realtime, tdo, tdo_en);
+      fail($sformatf("TRST low: o_tdo %b o_tdo_en %b", tdo, tdo_en));
     end
     watch_static = 1'b1;
 
