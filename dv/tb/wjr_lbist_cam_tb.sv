@@ -249,7 +249,12 @@ module wjr_lbist_cam_tb;
     checks++;
     if (!condition) begin
       failures++;
-      $display("ERROR %s: %s", test_name, what);
+      if (failures <= ERROR_PRINT_LIMIT) begin
+        $display("ERROR %s: %s", test_name, what);
+      end else if (failures == ERROR_PRINT_LIMIT + 1) begin
+        $display("ERROR %s: more than %0d failed checks, later ones are counted but not printed",
+                 test_name, ERROR_PRINT_LIMIT);
+      end
     end
   endfunction
 
@@ -417,14 +422,13 @@ module wjr_lbist_cam_tb;
   task automatic finish_test(string measured);
     string verdict;
     repeat (20) @(posedge core_clk);
-    check(monitor_errors() == 0, $sformatf(
-          "models reported errors: clock %0d, APB %0d, SM %0d, TAP %0d, X %0d",
-          u_mon.errors,
-          u_apb.errors,
-          u_sm.errors,
-          u_tap.errors,
-          u_xmon.errors
-          ));
+    // Printed past the limit of check, so that a failing run shows the counts
+    checks++;
+    if (monitor_errors() != 0) begin
+      failures++;
+      $display("ERROR %s: models reported errors: clock %0d, APB %0d, SM %0d, TAP %0d, X %0d",
+               test_name, u_mon.errors, u_apb.errors, u_sm.errors, u_tap.errors, u_xmon.errors);
+    end
     note(u_xmon.summary());
     verdict = (failures == 0) ? "PASS" : "FAIL";
     $display("%s %s: %0d checks, %0d failed, %0d core cycles%s", verdict, test_name, checks,

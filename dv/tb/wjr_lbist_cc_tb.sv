@@ -455,7 +455,12 @@ module wjr_lbist_cc_tb;
     checks++;
     if (!condition) begin
       failures++;
-      $display("ERROR %s: %s", test_name, what);
+      if (failures <= ERROR_PRINT_LIMIT) begin
+        $display("ERROR %s: %s", test_name, what);
+      end else if (failures == ERROR_PRINT_LIMIT + 1) begin
+        $display("ERROR %s: more than %0d failed checks, later ones are counted but not printed",
+                 test_name, ERROR_PRINT_LIMIT);
+      end
     end
   endfunction
 
@@ -568,15 +573,15 @@ module wjr_lbist_cc_tb;
     string verdict;
     repeat (20) @(posedge core_clk);
     irq_probe();
-    check(monitor_errors() == 0, $sformatf(
-          "models reported errors: clock %0d, APB %0d, SM %0d, AXIS %0d, X %0d, IRQ %0d",
-          u_mon.errors,
-          u_apb.errors,
-          u_sm.errors,
-          u_sink.protocol_errors,
-          u_xmon.errors,
-          u_irqmon.errors
-          ));
+    // Printed past the limit of check, so that a failing run shows the counts
+    checks++;
+    if (monitor_errors() != 0) begin
+      failures++;
+      $display(
+          "ERROR %s: models reported errors: clock %0d, APB %0d, SM %0d, AXIS %0d, X %0d, IRQ %0d",
+          test_name, u_mon.errors, u_apb.errors, u_sm.errors, u_sink.protocol_errors,
+          u_xmon.errors, u_irqmon.errors);
+    end
     $display("INFO %s: X monitor: %s", test_name, u_xmon.summary());
     $display("INFO %s: interrupt monitor: %s", test_name, u_irqmon.summary());
     $display("INFO %s: clock monitor: %0d windows checked against the capture program", test_name,

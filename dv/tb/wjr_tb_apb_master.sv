@@ -2,7 +2,9 @@
 // wjr_tb_apb_master.sv : APB4 master tasks with error check
 // ============================================================================
 
-module wjr_tb_apb_master (
+module wjr_tb_apb_master
+  import wjr_tb_pkg::ERROR_PRINT_LIMIT;
+(
   input  logic        i_clk,
   output logic        o_psel,
   output logic        o_penable,
@@ -20,6 +22,16 @@ module wjr_tb_apb_master (
   int unsigned accesses = 0;
   int unsigned wait_limit = 64;
   bit          hung = 1'b0;
+
+  function automatic void report(input string message);
+    errors++;
+    if (errors <= ERROR_PRINT_LIMIT) begin
+      $display("ERROR APB: %s", message);
+    end else if (errors == ERROR_PRINT_LIMIT + 1) begin
+      $display("ERROR APB: more than %0d errors, later ones are counted but not printed",
+               ERROR_PRINT_LIMIT);
+    end
+  endfunction
 
   initial begin
     o_psel    = 1'b0;
@@ -68,8 +80,7 @@ module wjr_tb_apb_master (
       if (completions != completed_before) break;
       waits++;
       if (waits > wait_limit) begin
-        $display("ERROR APB: no PREADY within %0d cycles at 0x%03h", wait_limit, address);
-        errors++;
+        report($sformatf("no PREADY within %0d cycles at 0x%03h", wait_limit, address));
         hung = 1'b1;
         break;
       end
@@ -90,9 +101,13 @@ module wjr_tb_apb_master (
     logic        slave_error;
     transfer(1'b1, address, data, 4'hF, unused, slave_error);
     if (slave_error !== expect_error) begin
-      $display("ERROR APB: write 0x%08h to 0x%03h gave PSLVERR %0b, expected %0b", data, address,
-               slave_error, expect_error);
-      errors++;
+      report($sformatf(
+             "write 0x%08h to 0x%03h gave PSLVERR %0b, expected %0b",
+             data,
+             address,
+             slave_error,
+             expect_error
+             ));
     end
   endtask
 
@@ -101,9 +116,8 @@ module wjr_tb_apb_master (
     logic slave_error;
     transfer(1'b0, address, 32'h0, 4'h0, data, slave_error);
     if (slave_error !== expect_error) begin
-      $display("ERROR APB: read of 0x%03h gave PSLVERR %0b, expected %0b", address, slave_error,
-               expect_error);
-      errors++;
+      report($sformatf(
+             "read of 0x%03h gave PSLVERR %0b, expected %0b", address, slave_error, expect_error));
     end
   endtask
 
@@ -135,16 +149,14 @@ module wjr_tb_apb_master (
         if (completions != completed_before) break;
         waits++;
         if (waits > wait_limit) begin
-          $display("ERROR APB: no PREADY within %0d cycles at 0x%03h", wait_limit, address[n]);
-          errors++;
+          report($sformatf("no PREADY within %0d cycles at 0x%03h", wait_limit, address[n]));
           hung = 1'b1;
         end
       end
       accesses++;
       if (hung) break;
       if (sampled_error) begin
-        $display("ERROR APB: write 0x%08h to 0x%03h gave PSLVERR", data[n], address[n]);
-        errors++;
+        report($sformatf("write 0x%08h to 0x%03h gave PSLVERR", data[n], address[n]));
       end
     end
     o_psel    = 1'b0;

@@ -6,6 +6,7 @@
 
 module wjr_tb_clk_mon
   import wjr_lbist_pkg::NUM_DOMAINS;
+  import wjr_tb_pkg::ERROR_PRINT_LIMIT;
 #(
   parameter int unsigned NUM_PARTITIONS = wjr_lbist_pkg::NUM_PARTITIONS
 ) (
@@ -139,6 +140,16 @@ module wjr_tb_clk_mon
     return measured + 64'(tolerance) >= 64'(expected) && measured <= 64'(expected) + 64'(tolerance);
   endfunction
 
+  function automatic void report(input string message);
+    errors++;
+    if (errors <= ERROR_PRINT_LIMIT) begin
+      $display("ERROR Clock %s", message);
+    end else if (errors == ERROR_PRINT_LIMIT + 1) begin
+      $display("ERROR Clock: more than %0d errors, later ones are counted but not printed",
+               ERROR_PRINT_LIMIT);
+    end
+  endfunction
+
   // ==========================================================================
   // Windows
   // ==========================================================================
@@ -162,10 +173,14 @@ module wjr_tb_clk_mon
           windows_checked++;
           for (int d = 0; d < NUM_DOMAINS; d++) begin
             if (counts[d] != program_pulses[d]) begin
-              $display(
-                  "ERROR Clock p%0d d%0d: %0d capture pulses in the window ending at %0t, programmed %0d",
-                  p, d, counts[d], $time, program_pulses[d]);
-              errors++;
+              report($sformatf(
+                     "p%0d d%0d: %0d capture pulses in the window ending at %0t, programmed %0d",
+                     p,
+                     d,
+                     counts[d],
+                     $time,
+                     program_pulses[d]
+                     ));
             end
           end
         end
@@ -182,10 +197,14 @@ module wjr_tb_clk_mon
       last_scan_enable[p] = $time;
       if (enable) scan_enable_changes++;
       if (enable && last_rise[p] >= 0 && $time - last_rise[p] < 64'(core_period)) begin
-        $display(
-            "ERROR Clock p%0d: scan enable changed to %0b at %0t, %0d ps after a rising edge of domain %0d",
-            p, i_scan_en[p], $time, $time - last_rise[p], last_rise_domain[p]);
-        errors++;
+        report($sformatf(
+               "p%0d: scan enable changed to %0b at %0t, %0d ps after a rising edge of domain %0d",
+               p,
+               i_scan_en[p],
+               $time,
+               $time - last_rise[p],
+               last_rise_domain[p]
+               ));
       end
     end
 
@@ -209,20 +228,27 @@ module wjr_tb_clk_mon
         if (!enable) seen_fall = 1'b0;
         rise_time = $time;
         if (enable && last_scan_enable[p] >= 0 && $time - last_scan_enable[p] < 64'(core_period)) begin
-          $display(
-              "ERROR Clock p%0d d%0d: rising edge at %0t, %0d ps after scan enable changed to %0b",
-              p, d, $time, $time - last_scan_enable[p], i_scan_en[p]);
-          errors++;
+          report($sformatf(
+                 "p%0d d%0d: rising edge at %0t, %0d ps after scan enable changed to %0b",
+                 p,
+                 d,
+                 $time,
+                 $time - last_scan_enable[p],
+                 i_scan_en[p]
+                 ));
         end
         last_rise[p]        = $time;
         last_rise_domain[p] = d;
         total_pulses[p][d]++;
         if (enable && seen_fall && rise_time - fall_time + 64'(tolerance) < 64'(func_low[d])
             && rise_time - fall_time + 64'(tolerance) < 64'(shift_low)) begin
-          $display(
-              "ERROR Clock p%0d d%0d: low phase of %0d ps at %0t is shorter than any source clock",
-              p, d, rise_time - fall_time, $time);
-          errors++;
+          report($sformatf(
+                 "p%0d d%0d: low phase of %0d ps at %0t is shorter than any source clock",
+                 p,
+                 d,
+                 rise_time - fall_time,
+                 $time
+                 ));
         end
         if (i_test_mode[p] && i_scan_en[p] && shifting[p]) begin
           kind = 1;
@@ -253,17 +279,26 @@ module wjr_tb_clk_mon
         end else if (stretch_rise[d] >= 0 && rise_time + 64'(tolerance) >= stretch_rise[d]
                      && rise_time <= stretch_rise[d] + 64'(tolerance)) begin
         end else if (kind == 1 && !near(width, shift_high)) begin
-          $display("ERROR Clock p%0d d%0d: shift pulse of %0d ps at %0t, expected %0d ps", p, d,
-                   width, $time, shift_high);
-          errors++;
+          report($sformatf(
+                 "p%0d d%0d: shift pulse of %0d ps at %0t, expected %0d ps",
+                 p,
+                 d,
+                 width,
+                 $time,
+                 shift_high
+                 ));
         end else if (kind == 2 && !near(width, func_high[d])) begin
-          $display("ERROR Clock p%0d d%0d: capture pulse of %0d ps at %0t, expected %0d ps", p, d,
-                   width, $time, func_high[d]);
-          errors++;
+          report($sformatf(
+                 "p%0d d%0d: capture pulse of %0d ps at %0t, expected %0d ps",
+                 p,
+                 d,
+                 width,
+                 $time,
+                 func_high[d]
+                 ));
         end else if (kind == 0 && !near(width, func_high[d]) && !near(width, shift_high)) begin
-          $display("ERROR Clock p%0d d%0d: pulse of %0d ps at %0t matches no source clock", p, d,
-                   width, $time);
-          errors++;
+          report($sformatf(
+                 "p%0d d%0d: pulse of %0d ps at %0t matches no source clock", p, d, width, $time));
         end
       end
     end

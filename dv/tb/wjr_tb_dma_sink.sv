@@ -76,8 +76,14 @@ module wjr_tb_dma_sink
       stalled_r <= 1'b0;
     end else begin
       if (stalled_r && (!i_tvalid || i_tdata !== stalled_data_r || i_tlast !== stalled_last_r)) begin
-        $display("ERROR AXIS egress: offered beat changed or withdrawn before it was taken");
         protocol_errors++;
+        if (protocol_errors <= ERROR_PRINT_LIMIT) begin
+          $display("ERROR AXIS egress: offered beat changed or withdrawn before it was taken");
+        end else if (protocol_errors == ERROR_PRINT_LIMIT + 1) begin
+          $display(
+              "ERROR AXIS egress: more than %0d errors, later ones are counted but not printed",
+              ERROR_PRINT_LIMIT);
+        end
       end
       stalled_r      <= i_tvalid && !o_tready;
       stalled_data_r <= i_tdata;

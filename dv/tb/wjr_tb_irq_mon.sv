@@ -58,6 +58,16 @@ module wjr_tb_irq_mon
     end
   end
 
+  function automatic void report(input string message);
+    errors++;
+    if (errors <= ERROR_PRINT_LIMIT) begin
+      $display("ERROR IRQ: %s", message);
+    end else if (errors == ERROR_PRINT_LIMIT + 1) begin
+      $display("ERROR IRQ: more than %0d errors, later ones are counted but not printed",
+               ERROR_PRINT_LIMIT);
+    end
+  endfunction
+
   function automatic int word_of(logic [11:0] address);
     case (address)
       REG_ERROR:      return WORD_ERROR;
@@ -113,16 +123,21 @@ module wjr_tb_irq_mon
       high_checks++;
       hold_high = 1'b1;
       if (!irq_now) begin
-        errors++;
-        $display("ERROR IRQ: o_irq low at cycle %0d with enabled bits 0x%05h set in %s", cycle,
-                 pending(), copies_text());
+        report($sformatf(
+               "o_irq low at cycle %0d with enabled bits 0x%05h set in %s",
+               cycle,
+               pending(),
+               copies_text()
+               ));
       end
     end else begin
       low_checks++;
       if (copy_irq[oldest]) begin
-        errors++;
-        $display("ERROR IRQ: o_irq high at cycle %0d with no enabled bit set in %s",
-                 copy_cycle[oldest], copies_text());
+        report($sformatf(
+               "o_irq high at cycle %0d with no enabled bit set in %s",
+               copy_cycle[oldest],
+               copies_text()
+               ));
       end
     end
   endfunction
@@ -135,9 +150,12 @@ module wjr_tb_irq_mon
     if (hold_high) begin
       high_cycles++;
       if (!i_irq) begin
-        errors++;
-        $display("ERROR IRQ: o_irq fell at cycle %0d with enabled bits 0x%05h set in %s", cycle,
-                 pending(), copies_text());
+        report($sformatf(
+               "o_irq fell at cycle %0d with enabled bits 0x%05h set in %s",
+               cycle,
+               pending(),
+               copies_text()
+               ));
         hold_high = 1'b0;
       end
     end

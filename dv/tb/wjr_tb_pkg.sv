@@ -11,6 +11,9 @@ package wjr_tb_pkg;
   typedef logic [MAX_CHAIN_LEN-1:0] cells_t;
   typedef logic [NUM_CHAINS-1:0] chain_bits_t;
 
+  // Error lines printed by each checker and model
+  localparam int unsigned ERROR_PRINT_LIMIT = 100;
+
   // ==========================================================================
   // Register map and codes
   // ==========================================================================

@@ -30,6 +30,7 @@ package wjr_tb_predict_pkg;
     logic             [ 7:0] run_steps   [2 ] [$];
     logic             [63:0] run_start   [2 ];
     int unsigned             run_index             = 0;
+    int unsigned             x_unloads             = 0;
 
     function new(int unsigned partition, int unsigned num_chains);
       this.partition  = partition;
@@ -163,8 +164,15 @@ package wjr_tb_predict_pkg;
       end
       slice.unload_observe(value, unknown, next_scan_in, pattern_mask, 1'b0, o8, folded);
       if (slice.x_count != x_before) begin
-        $display("INFO predictor: partition %0d, first unknown observed at step %0d, chain %0d",
-                 partition, slice.x_first_step, slice.x_first_chain);
+        x_unloads++;
+        if (x_unloads <= ERROR_PRINT_LIMIT) begin
+          $display("INFO predictor: partition %0d, first unknown observed at step %0d, chain %0d",
+                   partition, slice.x_first_step, slice.x_first_chain);
+        end else if (x_unloads == ERROR_PRINT_LIMIT + 1) begin
+          $display(
+              "INFO predictor: partition %0d, more than %0d unloads with unknown bits, later ones are counted but not printed",
+              partition, ERROR_PRINT_LIMIT);
+        end
       end
       return slice.x_count - x_before;
     endfunction

@@ -2,7 +2,9 @@
 // wjr_tb_safety_mgr.sv : Safety manager with grant, revoke and delay
 // ============================================================================
 
-module wjr_tb_safety_mgr (
+module wjr_tb_safety_mgr
+  import wjr_tb_pkg::ERROR_PRINT_LIMIT;
+(
   input  logic i_clk,
   input  logic i_rst_n,
   input  logic i_req,
@@ -119,41 +121,43 @@ module wjr_tb_safety_mgr (
   logic done_r = 1'b0;
   logic pass_r = 1'b0;
 
+  function automatic void report(input string message);
+    errors++;
+    if (errors <= ERROR_PRINT_LIMIT) begin
+      $display("ERROR SM: %s", message);
+    end else if (errors == ERROR_PRINT_LIMIT + 1) begin
+      $display("ERROR SM: more than %0d errors, later ones are counted but not printed",
+               ERROR_PRINT_LIMIT);
+    end
+  endfunction
+
   always @(posedge i_clk) begin
     if (i_rst_n) begin
       if (i_req && !req_r && gnt_r) begin
-        $display("ERROR SM: request rose while the grant was high");
-        errors++;
+        report("request rose while the grant was high");
       end
       // A grant that rises after a grant timeout is answered with done
       // while the request is already low, until one edge after it falls
       if (i_done && !i_req && !((o_gnt || gnt_r) && state != SM_GRANTED)) begin
-        $display("ERROR SM: done without a request");
-        errors++;
+        report("done without a request");
       end
       if (i_pass && !i_done) begin
-        $display("ERROR SM: pass without done");
-        errors++;
+        report("pass without done");
       end
       if (done_r && i_done && (i_pass != pass_r)) begin
-        $display("ERROR SM: pass changed while done was held");
-        errors++;
+        report("pass changed while done was held");
       end
       if (done_r && !i_done && gnt_r) begin
-        $display("ERROR SM: done fell while the grant was high");
-        errors++;
+        report("done fell while the grant was high");
       end
       if ((done_r && !i_done && i_req) || (req_r && !i_req && i_done)) begin
-        $display("ERROR SM: request and done did not fall together");
-        errors++;
+        report("request and done did not fall together");
       end
       if (state == SM_REVOKED && i_done && !revoke_fresh) begin
-        $display("ERROR SM: done after a revocation");
-        errors++;
+        report("done after a revocation");
       end
       if (req_r && !i_req && gnt_r && state != SM_REVOKED) begin
-        $display("ERROR SM: request fell while the grant was high");
-        errors++;
+        report("request fell while the grant was high");
       end
     end
     req_r  <= i_req;

@@ -201,7 +201,13 @@ module wjr_tb_selftest;
     checks++;
     if (!condition) begin
       failures++;
-      $display("ERROR selftest: %s", what);
+      if (failures <= ERROR_PRINT_LIMIT) begin
+        $display("ERROR selftest: %s", what);
+      end else if (failures == ERROR_PRINT_LIMIT + 1) begin
+        $display(
+            "ERROR selftest: more than %0d failed checks, later ones are counted but not printed",
+            ERROR_PRINT_LIMIT);
+      end
     end
   endtask
 

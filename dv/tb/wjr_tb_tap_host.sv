@@ -4,7 +4,9 @@
 
 `timescale 1ps / 1ps
 
-module wjr_tb_tap_host #(
+module wjr_tb_tap_host
+  import wjr_tb_pkg::ERROR_PRINT_LIMIT;
+#(
   parameter int unsigned MAX_SCAN = 512
 ) (
   output logic o_tck,
@@ -112,6 +114,16 @@ module wjr_tb_tap_host #(
   // rising edges after TRST rises, while the release is synchronized.
   int unsigned ignore_edges = 0;
 
+  function automatic void report(input string message);
+    errors++;
+    if (errors <= ERROR_PRINT_LIMIT) begin
+      $display("ERROR %s", message);
+    end else if (errors == ERROR_PRINT_LIMIT + 1) begin
+      $display("ERROR TAP: more than %0d errors, later ones are counted but not printed",
+               ERROR_PRINT_LIMIT);
+    end
+  endfunction
+
   always @(posedge o_tck or negedge o_trst_n) begin
     if (!o_trst_n) begin
       if (state != TEST_LOGIC_RESET || !state_known) reset_entry_time = $time;
@@ -125,9 +137,7 @@ module wjr_tb_tap_host #(
       tck_edges++;
       if (state_known && check_tdo_en) begin
         if (i_tdo_en !== (state == SHIFT_DR || state == SHIFT_IR)) begin
-          if (errors < 10)
-            $display("ERROR TAP: TDO enable %b in state %s at %0t", i_tdo_en, state.name(), $time);
-          errors++;
+          report($sformatf("TAP: TDO enable %b in state %s at %0t", i_tdo_en, state.name(), $time));
         end
       end
       if (state == UPDATE_DR) updates_dr++;
@@ -140,8 +150,7 @@ module wjr_tb_tap_host #(
   // TDO changes only on the falling edge
   always @(i_tdo) begin
     if (o_trst_n && tck_run && o_tck === 1'b1 && state_known) begin
-      if (errors < 10) $display("ERROR TAP: TDO changed while TCK was high at %0t", $time);
-      errors++;
+      report($sformatf("TAP: TDO changed while TCK was high at %0t", $time));
     end
   end
 
@@ -173,8 +182,7 @@ module wjr_tb_tap_host #(
   task automatic reset_by_tms();
     steps(5, 1'b1);
     if (state != TEST_LOGIC_RESET) begin
-      $display("ERROR TAP host: not in Test-Logic-Reset after five TMS cycles");
-      errors++;
+      report("TAP host: not in Test-Logic-Reset after five TMS cycles");
     end
   endtask
 
@@ -189,8 +197,7 @@ module wjr_tb_tap_host #(
   task automatic go_idle();
     for (int n = 0; n < 4 && state == TEST_LOGIC_RESET; n++) steps(1, 1'b0);
     if (state != RUN_TEST_IDLE) begin
-      $display("ERROR TAP host: expected Run-Test/Idle, in %s", state.name());
-      errors++;
+      report($sformatf("TAP host: expected Run-Test/Idle, in %s", state.name()));
     end
   endtask
 
@@ -229,8 +236,7 @@ module wjr_tb_tap_host #(
     int unsigned cycles = 1 + pause_draw(pause_longest);
     logic        tdo;
     if (state != (ir ? EXIT1_IR : EXIT1_DR)) begin
-      $display("ERROR TAP host: pause from %s", state.name());
-      errors++;
+      report($sformatf("TAP host: pause from %s", state.name()));
     end
     step(1'b0, 1'b0, tdo);
     check_idle_tdo(tdo);
@@ -248,8 +254,7 @@ module wjr_tb_tap_host #(
 
   function automatic void check_idle_tdo(logic tdo);
     if (tdo !== 1'b0) begin
-      if (errors < 10) $display("ERROR TAP: TDO %b outside Shift at %0t", tdo, $time);
-      errors++;
+      report($sformatf("TAP: TDO %b outside Shift at %0t", tdo, $time));
     end
   endfunction
 
@@ -293,8 +298,7 @@ module wjr_tb_tap_host #(
     if (state == (ir ? EXIT1_IR : EXIT1_DR)) steps(1, 1'b1);
     steps(1, 1'b0);
     if (state != RUN_TEST_IDLE) begin
-      $display("ERROR TAP host: scan ended in %s", state.name());
-      errors++;
+      report($sformatf("TAP host: scan ended in %s", state.name()));
     end
   endtask
 
@@ -319,8 +323,7 @@ module wjr_tb_tap_host #(
     go_idle();
     steps(2, 1'b1);
     if (state != SELECT_IR) begin
-      $display("ERROR TAP host: expected Select-IR-Scan, in %s", state.name());
-      errors++;
+      report($sformatf("TAP host: expected Select-IR-Scan, in %s", state.name()));
     end
     reset_by_tms();
   endtask

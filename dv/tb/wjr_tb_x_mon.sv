@@ -193,7 +193,7 @@ module wjr_tb_x_mon
 
     if (kept != '0) begin
       input_hits++;
-      if (errors < 10) begin
+      if (errors < ERROR_PRINT_LIMIT) begin
         for (int c = 0; c < NUM_CHAINS; c++) begin
           if (kept[c]) begin
             $display(
@@ -202,6 +202,9 @@ module wjr_tb_x_mon
             break;
           end
         end
+      end else if (errors == ERROR_PRINT_LIMIT) begin
+        $display("ERROR X monitor: more than %0d errors, later ones are counted but not printed",
+                 ERROR_PRINT_LIMIT);
       end
       errors++;
     end
