@@ -11,6 +11,7 @@ module wjr_faultcov_rtl_check;
       wjr_fixture_pkg::DOMAIN_CELLS[1] + wjr_fixture_pkg::DOMAIN_CELLS[2] +
       wjr_fixture_pkg::DOMAIN_CELLS[3];
   localparam int unsigned MAX_SLOTS = 4;
+  localparam int unsigned ERROR_PRINT_LIMIT = 5;
 
   typedef logic [TOTAL_CELLS-1:0] cells_t;
 
@@ -183,7 +184,7 @@ module wjr_faultcov_rtl_check;
       capture();
       unload(observed);
       if (observed != expected) begin
-        if (failures < 5) begin
+        if (failures < ERROR_PRINT_LIMIT) begin
           for (int unsigned d = 0; d < NUM_DOMAINS; d++) begin
             for (int unsigned b = 0; b < wjr_fixture_pkg::DOMAIN_CELLS[d]; b++) begin
               if (observed[offset_of(d)+b] != expected[offset_of(d)+b]) begin
@@ -193,6 +194,9 @@ module wjr_faultcov_rtl_check;
               end
             end
           end
+        end else if (failures == ERROR_PRINT_LIMIT) begin
+          $display("ERROR more than %0d patterns differ, later ones are counted but not printed",
+                   ERROR_PRINT_LIMIT);
         end
         failures++;
       end

@@ -50,6 +50,7 @@ module wjr_ref_selftest;
   import wjr_ref_pkg::*;
 
   localparam int CHAINS = 128;
+  localparam int ERROR_PRINT_LIMIT = 100;
 
   int    fd;
   int    records;
@@ -58,10 +59,22 @@ module wjr_ref_selftest;
   int    session_errors;
   string dump_path;
   string pattern_dir;
+  int    error_lines = 0;
 
   // ==========================================================================
   // Helpers
   // ==========================================================================
+  // The callers keep their own error counts, so this counts lines only
+  function automatic void report(input string message);
+    error_lines++;
+    if (error_lines <= ERROR_PRINT_LIMIT) begin
+      $display("ERROR %s", message);
+    end else if (error_lines == ERROR_PRINT_LIMIT + 1) begin
+      $display("ERROR more than %0d errors, later ones are counted but not printed",
+               ERROR_PRINT_LIMIT);
+    end
+  endfunction
+
   function automatic void random_lens(ref int lens[], input int chain_len, input int ragged);
     lens = new[CHAINS];
     foreach (lens[c]) lens[c] = (ragged > 1) ? chain_len - (c % ragged) : chain_len;
@@ -166,7 +179,7 @@ module wjr_ref_selftest;
       weight_codes_t                  codes = random_codes();
       if (weight_shift(state, codes, 1'b0, CHAINS) != phase_shift(state, CHAINS)) errors++;
     end
-    if (errors != 0) $display("ERROR weight_shift without enable differs in %0d states", errors);
+    if (errors != 0) report($sformatf("weight_shift without enable differs in %0d states", errors));
     return errors;
   endfunction
 
@@ -264,17 +277,16 @@ module wjr_ref_selftest;
         care_checks++;
         if (cells[chain][position] !== 1'(value)) begin
           care_errors++;
-          if (care_errors <= 10)
-            $display(
-                "ERROR %s pattern %0d partition %0d: chain %0d cell %0d is %0d, cube has %0d",
-                path,
-                k,
-                p,
-                chain,
-                position,
-                cells[chain][position],
-                value
-            );
+          report($sformatf(
+                 "%s pattern %0d partition %0d: chain %0d cell %0d is %0d, cube has %0d",
+                 path,
+                 k,
+                 p,
+                 chain,
+                 position,
+                 cells[chain][position],
+                 value
+                 ));
         end
       end
     end
@@ -417,21 +429,21 @@ module wjr_ref_selftest;
         string text = again.snapshots[m].differs(full.snapshots[n+m], again.active, 1'b1);
         if (text != "") begin
           errors++;
-          $display("ERROR restart from snapshot %0d: snapshot %0d differs: %s", n, n + m, text);
+          report($sformatf("restart from snapshot %0d: snapshot %0d differs: %s", n, n + m, text));
         end
       end
       if (again.snapshots.size() != full.snapshots.size() - n) errors++;
       for (int p = 0; p < NUM_PARTITIONS; p++) begin
         if (again.active[p] && again.signature[p] != full.signature[p]) begin
           errors++;
-          $display("ERROR restart from snapshot %0d: partition %0d signature differs", n, p);
+          report($sformatf("restart from snapshot %0d: partition %0d signature differs", n, p));
         end
       end
       foreach (again.fails[f]) begin
         int position = f + full.fails.size() - again.fails.size();
         if (position < 0 || again.fails[f] != full.fails[position]) begin
           errors++;
-          $display("ERROR restart from snapshot %0d: fail record %0d differs", n, f);
+          report($sformatf("restart from snapshot %0d: fail record %0d differs", n, f));
         end
       end
       if (n == 2) write_session(again, "restart", full.snapshots[n].pattern, cap);
@@ -485,8 +497,12 @@ module wjr_ref_selftest;
     good.run(cap);
     if (good.fails.size() != 0 || good.passed != good.active || good.x_count != 0) begin
       errors++;
-      $display("ERROR good session: %0d fail records, passed %02h, %0d unknown bits",
-               good.fails.size(), good.passed, good.x_count);
+      report($sformatf(
+             "good session: %0d fail records, passed %02h, %0d unknown bits",
+             good.fails.size(),
+             good.passed,
+             good.x_count
+             ));
     end
     write_session(good, "good", -1, cap);
     errors += restart_mismatches(good, cap);
@@ -504,8 +520,8 @@ module wjr_ref_selftest;
     bad.run(cap);
     if (bad.passed != (good.active & ~(8'h1 << 4)) || bad.fails.size() < 2) begin
       errors++;
-      $display("ERROR defect session: passed %02h with %0d fail records", bad.passed,
-               bad.fails.size());
+      report($sformatf(
+             "defect session: passed %02h with %0d fail records", bad.passed, bad.fails.size()));
     end
     write_session(bad, "defect", -1, cap);
     errors += restart_mismatches(bad, cap);
