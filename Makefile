@@ -45,10 +45,10 @@ lint:
 	@if [ -z "$(BUILD_JOBS)" ]; then echo "FAIL lint: no file list with a top line"; exit 1; fi; \
 	start=$$(date +%s); \
 	$(MAKE) --no-print-directory --output-sync=target -k -j$(LINT_JOBS) \
-	  $(LINT_TB_TARGETS) $(LINT_RTL_TARGETS); status=$$?; \
+	  $(LINT_TB_TARGETS) $(LINT_RTL_TARGETS) format-check; status=$$?; \
 	echo "lint wall time: $$(( $$(date +%s) - start )) s"; \
 	if [ $$status -ne 0 ]; then echo "FAIL lint: see the FAIL lines above"; exit 1; fi; \
-	echo "PASS lint: $(words $(LINT_RTL_TARGETS)) tops and $(words $(LINT_TB_TARGETS)) testbenches"
+	echo "PASS lint: $(words $(LINT_RTL_TARGETS)) tops and $(words $(LINT_TB_TARGETS)) testbenches, RTL format"
 
 # ============================================================================
 # Tests

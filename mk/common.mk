@@ -30,7 +30,9 @@ FORMAL_TARGETS :=
 # ============================================================================
 # Formatting
 # ============================================================================
-FORMAT_SOURCES := $(shell find rtl dv formal -name '*.sv' 2>/dev/null | sort)
+# The RTL is kept in Verible's format. The testbenches follow it loosely,
+# because Verible joins covergroup bins onto one line.
+FORMAT_SOURCES := $(shell find rtl -name '*.sv' 2>/dev/null | sort)
 
 # ============================================================================
 # Testbench builds

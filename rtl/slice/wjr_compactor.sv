@@ -6,32 +6,32 @@ module wjr_compactor
   import wjr_lbist_pkg::CHAINS_PER_GROUP, wjr_lbist_pkg::COMPACT_WIDTH, wjr_lbist_pkg::chan_mode_e;
   import wjr_lbist_pkg::CHAN_8, wjr_lbist_pkg::CHAN_4;
 #(
-    parameter  int unsigned NUM_CHAINS = 512,
-    localparam int unsigned NUM_GROUPS = NUM_CHAINS / CHAINS_PER_GROUP
+  parameter  int unsigned NUM_CHAINS = 512,
+  localparam int unsigned NUM_GROUPS = NUM_CHAINS / CHAINS_PER_GROUP
 ) (
-    input  logic                           i_clk,
-    input  logic                           i_rst_n,
-    input  logic                           i_obs_capture,
-    input  logic       [   NUM_CHAINS-1:0] i_scan_out,
-    input  logic       [   NUM_GROUPS-1:0] i_static_mask,
-    input  logic       [   NUM_GROUPS-1:0] i_pattern_mask,
-    input  logic                           i_mask_all,
-    input  chan_mode_e                     i_chan_mode,
-    output logic       [COMPACT_WIDTH-1:0] o_compact,
-    output logic       [COMPACT_WIDTH-1:0] o_fold
+  input  logic                           i_clk,
+  input  logic                           i_rst_n,
+  input  logic                           i_obs_capture,
+  input  logic       [   NUM_CHAINS-1:0] i_scan_out,
+  input  logic       [   NUM_GROUPS-1:0] i_static_mask,
+  input  logic       [   NUM_GROUPS-1:0] i_pattern_mask,
+  input  logic                           i_mask_all,
+  input  chan_mode_e                     i_chan_mode,
+  output logic       [COMPACT_WIDTH-1:0] o_compact,
+  output logic       [COMPACT_WIDTH-1:0] o_fold
 );
 
   localparam int unsigned LANE_DEPTH = NUM_CHAINS / COMPACT_WIDTH;
   localparam int unsigned FOLD4_WIDTH = COMPACT_WIDTH / 2;
   localparam int unsigned FOLD2_WIDTH = COMPACT_WIDTH / 4;
 
-  logic [NUM_CHAINS-1:0] scan_out_r;
-  logic [NUM_GROUPS-1:0] group_masked;
-  logic [NUM_CHAINS-1:0] observed;
+  logic [   NUM_CHAINS-1:0]                 scan_out_r;
+  logic [   NUM_GROUPS-1:0]                 group_masked;
+  logic [   NUM_CHAINS-1:0]                 observed;
   logic [COMPACT_WIDTH-1:0][LANE_DEPTH-1:0] lane;
-  logic [COMPACT_WIDTH-1:0] compact;
-  logic [FOLD4_WIDTH-1:0] fold4;
-  logic [FOLD2_WIDTH-1:0] fold2;
+  logic [COMPACT_WIDTH-1:0]                 compact;
+  logic [  FOLD4_WIDTH-1:0]                 fold4;
+  logic [  FOLD2_WIDTH-1:0]                 fold2;
 
   // ==========================================================================
   // Scan-out register

@@ -6,10 +6,10 @@ module wjr_phase_shifter
   import wjr_lbist_pkg::RING_WIDTH;
   import wjr_lbist_tables_pkg::*;
 #(
-    parameter int unsigned NUM_CHAINS = 512
+  parameter int unsigned NUM_CHAINS = 512
 ) (
-    input  logic [RING_WIDTH-1:0] i_ring_state,
-    output logic [NUM_CHAINS-1:0] o_scan_in
+  input  logic [RING_WIDTH-1:0] i_ring_state,
+  output logic [NUM_CHAINS-1:0] o_scan_in
 );
 
   if (NUM_CHAINS > PS_ROWS) begin : g_size_check

@@ -58,13 +58,13 @@ package wjr_stream_pkg;
   // Protocol error codes
   // ==========================================================================
   typedef enum logic [PROTO_CODE_WIDTH-1:0] {
-    PROTO_NONE  = 4'd0,
-    PROTO_TYPE  = 4'd1,
-    PROTO_PART  = 4'd2,
+    PROTO_NONE = 4'd0,
+    PROTO_TYPE = 4'd1,
+    PROTO_PART = 4'd2,
     PROTO_INDEX = 4'd3,
     PROTO_BEATS = 4'd4,
     PROTO_TLAST = 4'd5,
-    PROTO_LAST  = 4'd6,
+    PROTO_LAST = 4'd6,
     PROTO_COUNT = 4'd7,
     PROTO_UNLOAD_MODE = 4'd8,
     PROTO_UNLOAD_ORDER = 4'd9,
