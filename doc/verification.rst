@@ -371,6 +371,31 @@ partition raises the event bits, with the model's signature as golden
 The interrupt monitor must have checked at least one read with a pending bit
 and one without.
 
+irq_latency
+-----------
+
+The latency test runs on both top-level testbenches (``make
+test-top-irq-latency`` and ``make test-cam-irq-latency``, seeds 1 and 2) and
+samples ``o_irq`` in every core cycle around each APB write. A write changes
+its register at its access edge, and a refused start sets
+``ERROR.START_REFUSED`` or ``ERROR.CONFIG`` at that edge. ``o_irq`` must
+keep its old level up to the cycle after the access edge and take the level
+that the test's register contents give from the second cycle after it, for
+8 cycles. The writes that move ``o_irq`` are listed below.
+
+* ``IRQ_ENABLE`` written to set and to clear the enable of a set
+  ``ERROR.START_REFUSED``, and to set the enable of a set ``EVENT.DONE``.
+* A start refused in functional mode, while busy (an LBIST session whose
+  grant never comes) and with no active partition.
+* ``START_REFUSED``, ``CONFIG``, ``SW_ABORT`` and ``DONE`` cleared by a
+  write of one.
+
+``EVENT.DONE`` is raised by an abort of that session. ``STATUS`` is polled
+with back-to-back reads, and ``o_irq`` must be low up to one cycle after the
+setup cycle of the last read with ``STATUS.BUSY`` high and high from one
+cycle after that of the first read with it low. Writes that leave the level
+alone must leave ``o_irq`` steady.
+
 Measured results
 ================
 

@@ -147,6 +147,9 @@ $(eval $(call top_test,test-top-weight-regs,weight_regs,$(TOP_REG_SEEDS)))
 # Error and event bits raised and cleared with their enables set and clear
 $(eval $(call top_test,test-top-irq-regs,irq_regs,$(TOP_REG_SEEDS)))
 
+# o_irq one core cycle after the access edge of every write that moves it
+$(eval $(call top_test,test-top-irq-latency,irq_latency,$(TOP_REG_SEEDS)))
+
 # ============================================================================
 # Compare errors, resets, sequences and registers
 # ============================================================================

@@ -30,7 +30,8 @@ CAM_TB_MODELS := dv/tb/wjr_tb_pkg.sv \
 
 CAM_MODEL   := dv/model/wjr_ref_pkg.sv dv/tb/wjr_tb_predict_pkg.sv
 CAM_TESTS   := $(wildcard dv/tests/wjr_test_cam_*.svh) dv/tests/wjr_tests_cam.svh \
-               dv/tests/wjr_test_dispatch.svh dv/tests/wjr_test_weight_regs_lib.svh
+               dv/tests/wjr_test_dispatch.svh dv/tests/wjr_test_weight_regs_lib.svh \
+               dv/tests/wjr_test_irq_latency.svh
 CAM_RTL_SRC := $(shell grep -hv '^\s*//' $(CAM_RTL_F) 2>/dev/null | grep '\.sv')
 CAM_BINARY  := $(CAM_BUILD)/tb/Vwjr_lbist_cam_tb
 
@@ -134,6 +135,9 @@ $(eval $(call cam_test,test-cam-compare-regs,cam_compare_regs))
 # three core cycles of the pin-map check after an incomplete session
 $(eval $(call cam_test,test-cam-access-reset,cam_access_reset))
 $(eval $(call cam_test,test-cam-check-abort,cam_check_abort))
+
+# o_irq one core cycle after the access edge of every write that moves it
+$(eval $(call cam_test,test-cam-irq-latency,cam_irq_latency))
 
 test-cam: $(CAM_TARGETS)
 
