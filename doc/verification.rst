@@ -141,49 +141,64 @@ Safety-manager handshake    The request rises only with the grant low, done and
 Interrupt                   ``o_irq`` agrees with the values read from
                             ``ERROR``, ``EVENT`` and ``IRQ_ENABLE`` (see
                             `Interrupt monitor`_). This check is made by every
-                            test of the central-compute testbench.
+                            test of both top-level testbenches.
 =========================== ====================================================
 
 Interrupt monitor
 -----------------
 
 ``wjr_tb_irq_mon`` checks ``o_irq`` against the register reads seen on the
-APB port. It keeps a copy of the latest read of ``ERROR``, ``EVENT`` and
-``IRQ_ENABLE``, each with the setup cycle whose value the read returned and
-with ``o_irq`` in that cycle. Between two writes to these three registers,
-and outside a core reset, an ``ERROR`` or ``EVENT`` bit can only be set and
-``IRQ_ENABLE`` does not change. A bit seen set therefore stays set, and a bit
-seen clear was clear in every earlier cycle back to the write. Every write to
-one of the three registers and every core reset drops all three copies. A
-read with wait states, or one whose setup cycle directly follows the access
-cycle of such a write, gives no copy.
+APB port, in both top-level testbenches. It keeps a copy of the latest read
+of ``ERROR``, ``EVENT`` and ``IRQ_ENABLE``, each with the setup cycle whose
+value the read returned. An interval starts at the access cycle of every
+write to one of these registers and at every core reset cycle. Within an
+interval an ``ERROR`` or ``EVENT`` bit can only be set and ``IRQ_ENABLE``
+does not change, so a bit seen set stays set to the end of the interval, and
+a bit seen clear was clear in every earlier cycle of it. ``o_irq`` follows
+the bits one core cycle late, so from the second cycle of an interval it
+reflects only the bits of that interval. A new interval drops all three
+copies, and a read with wait states gives no copy.
+
+In the camera testbench the TAP reaches the same registers at an edge that
+the ports do not show. A TAP write to one of the three registers opens a
+window before its request scan, which closes 16 TCK cycles after the scan,
+or 32 TCK cycles after the end of a core reset that falls inside it. These
+are twice the bounds that the specification gives for the access, and every
+cycle of the window starts a new interval.
 
 A bit is pending when it is set in the copy of ``ERROR`` (bits 15:0) or
 ``EVENT`` (bits 1:0) and its enable is set in the copy of ``IRQ_ENABLE``
 (bits 15:0 and 17:16). Once all three copies are held, every completed read
-of one of the registers is checked by the rules in the table below.
+of one of the registers is checked by the rules in the table below, where
+``s`` is a setup cycle.
 
 =================== ==========================================================
 Copies              Rule
 =================== ==========================================================
-A pending bit       ``o_irq`` is high in the access cycle of the read and in
-                    every later cycle until the next write to one of the
-                    three registers or core reset.
-No pending bit      ``o_irq`` was low in the setup cycle of the oldest copy.
+A pending bit       ``o_irq`` is high from cycle ``s + 1`` of the copy that
+                    holds the bit to the end of the interval. After a write,
+                    which changes the bits at its access edge, it stays high
+                    in the first cycle of the next interval as well.
+No pending bit      ``o_irq`` is low from the second cycle of the interval to
+                    cycle ``m + 1``, where ``m`` is the older of the setup
+                    cycles of the ``ERROR`` and ``EVENT`` copies.
 =================== ==========================================================
 
-The specification gives ``o_irq`` a latency of one core cycle from the
-register bit. Both rules hold whether ``o_irq`` follows the bits in the same
-core cycle or one cycle later, so the monitor does not pin down that latency,
-and a latency of two cycles or more can fail them.
+At a write that clears the only pending bit, the rules fail a latency of
+zero, and of two cycles or more when the three registers are read
+back-to-back after the write. A rise, and a bit set by an internal event
+whose edge the ports do not show, is bounded only by the setup cycles of the
+reads around it. ``irq_latency`` checks the latency exactly at writes (see
+`irq_latency`_).
 
 The rules need reads, so ``finish_test`` reads the three registers
 back-to-back with the enables of the test, writes ``IRQ_ENABLE`` with every
-enable set (0x3FFFF), reads the three again and restores ``IRQ_ENABLE``. A
-test in which the monitor made no check fails. The reads are left out, with
-a note in the log, when the APB has hung or the core reset is asserted at
-the end of the test. The log line of the monitor gives the number of reads
-checked with and without a pending bit and the cycles held high.
+enable set (0x3FFFF), reads the three again and restores ``IRQ_ENABLE``. The
+camera testbench first waits for an open TAP window to close. A test in
+which the monitor made no check fails. The reads are left out, with a note
+in the log, when the APB has hung or the core reset is asserted at the end
+of the test. The log line of the monitor gives the number of reads checked
+with and without a pending bit and the cycles held high.
 
 Running
 =======

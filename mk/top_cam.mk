@@ -26,7 +26,8 @@ CAM_TB_MODELS := dv/tb/wjr_tb_pkg.sv \
                  dv/tb/wjr_tb_clk_mon.sv \
                  dv/tb/wjr_tb_x_mon.sv \
                  dv/tb/wjr_tb_tap_host.sv \
-                 dv/tb/wjr_tb_tester.sv
+                 dv/tb/wjr_tb_tester.sv \
+                 dv/tb/wjr_tb_irq_mon.sv
 
 CAM_MODEL   := dv/model/wjr_ref_pkg.sv dv/tb/wjr_tb_predict_pkg.sv
 CAM_TESTS   := $(wildcard dv/tests/wjr_test_cam_*.svh) dv/tests/wjr_tests_cam.svh \

@@ -185,6 +185,18 @@ module wjr_lbist_cam_tb;
     .i_scan_out_unknown(scan_out_unknown)
   );
 
+  wjr_tb_irq_mon u_irqmon (
+    .i_clk    (core_clk),
+    .i_rst_n  (core_rst_n),
+    .i_psel   (apb_psel),
+    .i_penable(apb_penable),
+    .i_pwrite (apb_pwrite),
+    .i_paddr  (apb_paddr),
+    .i_prdata (apb_prdata),
+    .i_pready (apb_pready),
+    .i_irq    (irq)
+  );
+
   // ==========================================================================
   // Partitions and their window records
   // ==========================================================================
@@ -411,21 +423,50 @@ module wjr_lbist_cam_tb;
   endfunction
 
   function automatic int unsigned monitor_errors();
-    return u_mon.errors + u_apb.errors + u_sm.errors + u_tap.errors + u_xmon.errors;
+    return u_mon.errors + u_apb.errors + u_sm.errors + u_tap.errors + u_xmon.errors +
+        u_irqmon.errors;
   endfunction
+
+  // Interrupt registers read over APB as in the central-compute testbench,
+  // once a TAP write to them has settled
+  bit irq_probing = 1'b0;
+
+  task automatic irq_probe();
+    logic [31:0] enable;
+    logic [31:0] data;
+    if (irq_probing || u_apb.hung || !core_rst_n) begin
+      $display("INFO %s: no interrupt probe (%s)", test_name,
+               irq_probing ? "probe failed" : (u_apb.hung ? "APB hung" : "core reset asserted"));
+      return;
+    end
+    irq_probing = 1'b1;
+    wait (!u_irqmon.tap_open);
+    read_reg(REG_ERROR, data);
+    read_reg(REG_EVENT, data);
+    read_reg(REG_IRQ_ENABLE, enable);
+    write_reg(REG_IRQ_ENABLE, 32'h0003_FFFF);
+    read_reg(REG_ERROR, data);
+    read_reg(REG_EVENT, data);
+    read_reg(REG_IRQ_ENABLE, data);
+    write_reg(REG_IRQ_ENABLE, enable);
+    check(u_irqmon.high_checks + u_irqmon.low_checks != 0, "interrupt monitor made no check");
+  endtask
 
   task automatic finish_test(string measured);
     string verdict;
     repeat (20) @(posedge core_clk);
+    irq_probe();
     check(monitor_errors() == 0, $sformatf(
-          "models reported errors: clock %0d, APB %0d, SM %0d, TAP %0d, X %0d",
+          "models reported errors: clock %0d, APB %0d, SM %0d, TAP %0d, X %0d, IRQ %0d",
           u_mon.errors,
           u_apb.errors,
           u_sm.errors,
           u_tap.errors,
-          u_xmon.errors
+          u_xmon.errors,
+          u_irqmon.errors
           ));
     note(u_xmon.summary());
+    $display("INFO %s: interrupt monitor: %s", test_name, u_irqmon.summary());
     verdict = (failures == 0) ? "PASS" : "FAIL";
     $display("%s %s: %0d checks, %0d failed, %0d core cycles%s", verdict, test_name, checks,
              failures, core_cycle, measured);
@@ -571,7 +612,14 @@ module wjr_lbist_cam_tb;
     shifted[0]    = next_status;
     shifted[sib1] = next_access;
     if (sib_access) shifted[sib1+1+:ACCESS_BITS] = access_in;
+
+    // A TAP write is performed within 8 TCK cycles of its Update-DR edge, or
+    // within 16 of the end of a core reset that it meets. The interrupt
+    // monitor is given twice each.
+    if (sib_access && access_in[0] && access_in[1])
+      u_irqmon.tap_write_begin(access_in[47:36], 32 * u_tap.tck_half, 64 * u_tap.tck_half);
     u_tap.scan_dr(length, shifted, tap_out);
+    u_irqmon.tap_write_sent();
     check(tap_out[0] == sib_status && tap_out[sib1] == sib_access, $sformatf(
           "network scan of %0d bits captured SIB bits %b %b, expected %b %b",
           length,

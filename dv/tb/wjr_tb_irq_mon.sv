@@ -34,26 +34,41 @@ module wjr_tb_irq_mon
   // ==========================================================================
   // Copies of the latest reads
   // ==========================================================================
-  // A copy holds the value that a read returned, the setup cycle it belongs
-  // to and o_irq in that cycle. Between two writes to the three registers
-  // and outside reset, ERROR and EVENT bits can only be set and IRQ_ENABLE
-  // does not change. Every copy is dropped at such a write or a core reset.
-  logic        [31:0] copy_value       [NUM_WORDS];
-  longint             copy_cycle       [NUM_WORDS];
-  logic               copy_irq         [NUM_WORDS];
-  bit                 copy_valid       [NUM_WORDS];
+  // A copy holds the value that a read returned and the setup cycle it
+  // belongs to. An interval runs from one write to the three registers, core
+  // reset cycle or TAP write window to the next. Within it ERROR and EVENT
+  // bits can only be set and IRQ_ENABLE does not change, and from its second
+  // cycle on o_irq follows them one cycle late.
+  logic        [31:0] copy_value           [NUM_WORDS];
+  longint             copy_cycle           [NUM_WORDS];
+  bit                 copy_valid           [NUM_WORDS];
 
   longint             cycle = 0;
   longint             write_cycle = 0;
   longint             setup_cycle = -1;
-  logic               setup_irq = 1'b0;
-  bit                 hold_high = 1'b0;
+
+  // o_irq in the interval, from its second cycle on
+  longint             first_high = -1;
+  longint             last_low = -1;
+
+  // First cycle of the interval in which o_irq must be high, and the last
+  // cycle of the previous interval that still must be
+  longint             high_from = -1;
+  longint             hold_last = -1;
+  bit                 high_failed = 1'b0;
+  bit                 low_failed = 1'b0;
+
+  // TAP write window and its settle times in ps (camera build)
+  bit                 tap_open = 1'b0;
+  bit                 tap_sent = 1'b0;
+  longint             tap_deadline = 0;
+  longint             tap_settle = 0;
+  longint             tap_reset_settle = 0;
 
   initial begin
     for (int w = 0; w < NUM_WORDS; w++) begin
       copy_value[w] = '0;
       copy_cycle[w] = 0;
-      copy_irq[w]   = 1'b0;
       copy_valid[w] = 1'b0;
     end
   end
@@ -67,9 +82,17 @@ module wjr_tb_irq_mon
     endcase
   endfunction
 
-  function automatic void drop_copies();
+  // A write keeps o_irq high for one more cycle, because the bits it changes
+  // reach o_irq one cycle after its access edge. A reset or a TAP window
+  // ends the hold at once.
+  function automatic void close_interval(bit write);
     for (int w = 0; w < NUM_WORDS; w++) copy_valid[w] = 1'b0;
-    hold_high   = 1'b0;
+    hold_last   = (write && high_from >= 0) ? cycle + 1 : -1;
+    high_from   = -1;
+    first_high  = -1;
+    last_low    = -1;
+    high_failed = 1'b0;
+    low_failed  = 1'b0;
     write_cycle = cycle;
   endfunction
 
@@ -94,35 +117,66 @@ module wjr_tb_irq_mon
   endfunction
 
   // ==========================================================================
+  // TAP writes
+  // ==========================================================================
+  // The edge at which a TAP write is performed is not seen at the ports. The
+  // testbench opens a window before the request scan and marks the scan
+  // done, and the window closes tap_settle ps after that, or
+  // tap_reset_settle ps after a core reset that falls inside it.
+  function automatic void tap_write_begin(logic [11:0] address, longint settle,
+                                          longint reset_settle);
+    if (word_of(address) < 0) return;
+    close_interval(1'b0);
+    tap_open         = 1'b1;
+    tap_sent         = 1'b0;
+    tap_deadline     = 0;
+    tap_settle       = settle;
+    tap_reset_settle = reset_settle;
+  endfunction
+
+  function automatic void tap_write_sent();
+    if (!tap_open) return;
+    tap_sent = 1'b1;
+    if (tap_deadline < $time + tap_settle) tap_deadline = $time + tap_settle;
+  endfunction
+
+  // ==========================================================================
   // Check at every completed read
   // ==========================================================================
-  // An enabled bit seen set in a copy stays set until the next write, so
-  // o_irq must be high from the access cycle of the read that completes the
-  // set until that write. With no enabled bit in the copies, no enabled bit
-  // was set in the setup cycle of the oldest copy or in the cycle before it,
-  // so o_irq must have been low in that setup cycle. Both rules hold for
-  // o_irq following the bits in the same cycle or one cycle later.
-  function automatic void check_copies(logic irq_now);
-    int oldest = WORD_ERROR;
-    for (int w = 0; w < NUM_WORDS; w++) begin
-      if (!copy_valid[w]) return;
-      if (copy_cycle[w] < copy_cycle[oldest]) oldest = w;
-    end
+  // An enabled bit seen set in a copy was set from that copy's setup cycle s
+  // to the end of the interval, so o_irq must be high from cycle s + 1. With
+  // no enabled bit in the copies, no enabled bit was set from the start of
+  // the interval to the older of the ERROR and EVENT setup cycles m, so
+  // o_irq must be low from the second cycle of the interval to m + 1.
+  function automatic void check_copies();
+    logic   [17:0] bits;
+    longint        from = -1;
+    longint        low_until;
+    for (int w = 0; w < NUM_WORDS; w++) if (!copy_valid[w]) return;
+    bits = pending();
 
-    if (pending() != '0) begin
+    if (bits != '0) begin
       high_checks++;
-      hold_high = 1'b1;
-      if (!irq_now) begin
+      if (bits[15:0] != '0) from = copy_cycle[WORD_ERROR] + 1;
+      if (bits[17:16] != '0 && (from < 0 || copy_cycle[WORD_EVENT] + 1 < from))
+        from = copy_cycle[WORD_EVENT] + 1;
+      if (!high_failed && last_low >= from) begin
         errors++;
-        $display("ERROR IRQ: o_irq low at cycle %0d with enabled bits 0x%05h set in %s", cycle,
-                 pending(), copies_text());
+        high_failed = 1'b1;
+        $display(
+            "ERROR IRQ: o_irq low at cycle %0d with enabled bits 0x%05h set from cycle %0d in %s",
+            last_low, bits, from - 1, copies_text());
       end
+      if (!high_failed && (high_from < 0 || from < high_from)) high_from = from;
     end else begin
       low_checks++;
-      if (copy_irq[oldest]) begin
+      low_until = copy_cycle[WORD_ERROR] < copy_cycle[WORD_EVENT] ? copy_cycle[WORD_ERROR] + 1 :
+          copy_cycle[WORD_EVENT] + 1;
+      if (!low_failed && first_high >= 0 && first_high <= low_until) begin
         errors++;
-        $display("ERROR IRQ: o_irq high at cycle %0d with no enabled bit set in %s",
-                 copy_cycle[oldest], copies_text());
+        low_failed = 1'b1;
+        $display("ERROR IRQ: o_irq high at cycle %0d with no enabled bit set up to cycle %0d in %s",
+                 first_high, low_until - 1, copies_text());
       end
     end
   endfunction
@@ -132,34 +186,48 @@ module wjr_tb_irq_mon
     cycle++;
 
     // o_irq in the cycle that ends at this edge
-    if (hold_high) begin
+    if (cycle >= write_cycle + 2) begin
+      if (i_irq) begin
+        if (first_high < 0) first_high = cycle;
+      end else begin
+        last_low = cycle;
+      end
+    end
+    if (cycle <= hold_last || (high_from >= 0 && cycle >= high_from)) begin
       high_cycles++;
       if (!i_irq) begin
         errors++;
         $display("ERROR IRQ: o_irq fell at cycle %0d with enabled bits 0x%05h set in %s", cycle,
                  pending(), copies_text());
-        hold_high = 1'b0;
+        hold_last   = -1;
+        high_from   = -1;
+        high_failed = 1'b1;
       end
+    end
+
+    // TAP window
+    if (tap_open) begin
+      if (!i_rst_n && tap_deadline < $time + tap_reset_settle)
+        tap_deadline = $time + tap_reset_settle;
+      if (tap_sent && $time > tap_deadline) tap_open = 1'b0;
+      else close_interval(1'b0);
     end
 
     word = word_of(i_paddr);
     if (!i_rst_n) begin
-      drop_copies();
+      close_interval(1'b0);
     end else if (i_psel && !i_penable) begin
       setup_cycle = cycle;
-      setup_irq   = i_irq;
     end else if (i_psel && i_penable && i_pready && word >= 0) begin
-      // A read held by wait states or set up in the cycle after a write
-      // gives no copy, because the bits may have changed around its setup
-      // cycle.
+      // A read held by wait states gives no copy, because its value may
+      // belong to a later cycle than its setup cycle.
       if (i_pwrite) begin
-        drop_copies();
-      end else if (cycle == setup_cycle + 1 && setup_cycle >= write_cycle + 2) begin
+        close_interval(1'b1);
+      end else if (cycle == setup_cycle + 1 && setup_cycle > write_cycle) begin
         copy_value[word] = i_prdata;
         copy_cycle[word] = setup_cycle;
-        copy_irq[word]   = setup_irq;
         copy_valid[word] = 1'b1;
-        check_copies(i_irq);
+        check_copies();
       end
     end
   end
