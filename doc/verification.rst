@@ -164,7 +164,9 @@ the ports do not show. A TAP write to one of the three registers opens a
 window before its request scan, which closes 16 TCK cycles after the scan,
 or 32 TCK cycles after the end of a core reset that falls inside it. These
 are twice the bounds that the specification gives for the access, and every
-cycle of the window starts a new interval.
+cycle of the window starts a new interval. A TAP read gives no copy for the
+same reason. Most camera tests read these registers through the TAP, so
+their monitor checks come from the reads at the end of the test.
 
 A bit is pending when it is set in the copy of ``ERROR`` (bits 15:0) or
 ``EVENT`` (bits 1:0) and its enable is set in the copy of ``IRQ_ENABLE``
