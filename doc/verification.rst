@@ -223,7 +223,9 @@ Target                    Run
 ``test-top-selftest``     Standalone check of the source, sink, APB master,
                           safety manager, partition model, clock monitor and
                           interrupt monitor, which must report an interrupt
-                          tied low and one that ignores its enables (one run)
+                          tied low, one that ignores its enables and one that
+                          follows a cleared bit in the same cycle or two
+                          cycles late (one run)
 ``test-top-stream``       ``stream_single``, seeds 1 to 4
 ========================= ======================================================
 

@@ -160,18 +160,24 @@ module wjr_tb_selftest;
   // Interrupt monitor against the slave's words
   // ==========================================================================
   // Words 5 to 7 of the slave stand for ERROR, EVENT and IRQ_ENABLE, and the
-  // interrupt follows them one cycle later. The broken modes tie it low or
-  // ignore the enables.
+  // interrupt follows them one cycle later. The broken modes tie it low,
+  // ignore the enables, or follow the words in the same cycle or two cycles
+  // later.
   typedef enum int unsigned {
     IRQ_GOOD,
     IRQ_TIED_LOW,
-    IRQ_NO_ENABLE
+    IRQ_NO_ENABLE,
+    IRQ_EARLY,
+    IRQ_LATE
   } irq_mode_e;
 
-  logic      irq = 1'b0;
+  logic      irq;
+  logic      irq_level;
+  logic      irq_registered = 1'b0;
+  logic      irq_late = 1'b0;
   irq_mode_e irq_mode = IRQ_GOOD;
 
-  always @(posedge core_clk) begin
+  always_comb begin
     logic [31:0] error;
     logic [31:0] event_bits;
     logic [31:0] enable;
@@ -179,11 +185,19 @@ module wjr_tb_selftest;
     event_bits = slave_mem[REG_EVENT[11:2]];
     enable     = slave_mem[REG_IRQ_ENABLE[11:2]];
     case (irq_mode)
-      IRQ_TIED_LOW:  irq <= 1'b0;
-      IRQ_NO_ENABLE: irq <= |{event_bits[1:0], error[15:0]};
-      default:       irq <= |{event_bits[1:0] & enable[17:16], error[15:0] & enable[15:0]};
+      IRQ_TIED_LOW:  irq_level = 1'b0;
+      IRQ_NO_ENABLE: irq_level = |{event_bits[1:0], error[15:0]};
+      default:       irq_level = |{event_bits[1:0] & enable[17:16], error[15:0] & enable[15:0]};
     endcase
   end
+
+  always @(posedge core_clk) begin
+    irq_registered <= irq_level;
+    irq_late       <= irq_registered;
+  end
+
+  assign irq = (irq_mode == IRQ_EARLY) ? irq_level : (irq_mode == IRQ_LATE) ? irq_late :
+      irq_registered;
 
   wjr_tb_irq_mon u_irqmon (
     .i_clk    (core_clk),
@@ -387,6 +401,27 @@ module wjr_tb_selftest;
     check(u_irqmon.errors != 0, "interrupt monitor missed an interrupt tied low");
     u_irqmon.errors = 0;
     irq_mode        = IRQ_GOOD;
+
+    // A pending bit cleared by a write and the registers read back-to-back
+    // after it. The mode changes while every mode gives the same level.
+    for (int mode = IRQ_GOOD; mode <= IRQ_LATE; mode++) begin
+      if (mode == IRQ_TIED_LOW || mode == IRQ_NO_ENABLE) continue;
+      u_apb.write(REG_EVENT, 32'h0);
+      u_apb.write(REG_ERROR, 32'h0000_1000);
+      repeat (4) @(posedge core_clk);
+      irq_mode = irq_mode_e'(mode);
+      irq_read_all();
+      u_apb.write(REG_ERROR, 32'h0);
+      irq_read_all();
+      repeat (4) @(posedge core_clk);
+      check((u_irqmon.errors == 0) == (mode == IRQ_GOOD), $sformatf(
+            "interrupt monitor gave %0d errors for mode %s of a cleared bit",
+            u_irqmon.errors,
+            irq_mode.name()
+            ));
+      u_irqmon.errors = 0;
+      irq_mode        = IRQ_GOOD;
+    end
   endtask
 
   task automatic sm_check();
