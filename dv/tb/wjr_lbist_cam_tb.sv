@@ -454,19 +454,19 @@ module wjr_lbist_cam_tb;
 
   task automatic finish_test(string measured);
     string verdict;
-    repeat (20) @(posedge core_clk);
     irq_probe();
+    repeat (20) @(posedge core_clk);
     check(monitor_errors() == 0, $sformatf(
-          "models reported errors: clock %0d, APB %0d, SM %0d, TAP %0d, X %0d, IRQ %0d",
+          "models reported errors: clock %0d, APB %0d, SM %0d, TAP %0d, X %0d",
           u_mon.errors,
           u_apb.errors,
           u_sm.errors,
           u_tap.errors,
-          u_xmon.errors,
-          u_irqmon.errors
+          u_xmon.errors
           ));
     note(u_xmon.summary());
-    $display("INFO %s: interrupt monitor: %s", test_name, u_irqmon.summary());
+    $display("INFO %s: interrupt monitor: %0d errors, %s", test_name, u_irqmon.errors,
+             u_irqmon.summary());
     verdict = (failures == 0) ? "PASS" : "FAIL";
     $display("%s %s: %0d checks, %0d failed, %0d core cycles%s", verdict, test_name, checks,
              failures, core_cycle, measured);
