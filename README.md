@@ -253,7 +253,7 @@ fails and every known weakness. No feature of the release is missing.
 - `wjr_lbist_cc` synthesizes to 255,497 ASAP7 cells (`make synth`) against the architecture's estimate of about 50,000. The largest parts are the stream port, the signature unit (snapshot RAMs built from flops), the partition slices and the register file. Each unit over twice its estimate has its reason in the Synthesis document.
 - `make gls-top` runs the netlist's flops and clock gate on the project's own models (`dv/gls/cells`), because Verilator runs the platform's UDP tables in blocking order, so a flop wired straight to another flop's output can take that flop's new value on the same edge. With the platform's models the netlist ran each LBIST pattern 4 core cycles shorter than the RTL (211 against 213 shift cycles). No target compares the project's models with the platform's tables, and which flops took the early value was not traced cell by cell.
 - `make lint` does not lint the Icarus, gate-level, fault-coverage and formal testbenches, and it runs no slang on any testbench. `make format-check` covers the RTL only, and about twenty testbench and formal files are not in Verible's format, because Verible joins covergroup bins and splits long calls in them. The testbench lint relies on waivers for class members, reads through instance paths and `ref` arguments, which Verilator does not see, so an undriven net of that kind still passes.
-- The interrupt monitor of the central-compute testbench accepts `o_irq` in the same core cycle as the `ERROR`, `EVENT` or `IRQ_ENABLE` bit that causes it or one cycle later, and `irq_regs` and `cam_regs` sample `o_irq` only from a few cycles after the change, so no test pins down the one-cycle latency that the specification gives. The camera testbench has no interrupt monitor, so its tests check `o_irq` only in `cam_regs`.
+- The interrupt monitor of both top-level testbenches bounds a rise of `o_irq`, and any bit set by an internal event, only by the setup cycles of the register reads around it, and the camera testbench's monitor learns nothing from TAP reads, which most camera tests use, so there its checks come mostly from the probe at the end of each test. `irq_latency` and `cam_irq_latency` pin the one-cycle latency at APB write edges only: refused starts (`START_REFUSED`, `CONFIG`), write-one-to-clear of `ERROR` and `EVENT` bits and `IRQ_ENABLE` writes. `LOCKED_WRITE` and `SW_ABORT` are not checked at the edge that sets them, and the end of an aborted session is bounded by back-to-back `STATUS` reads.
 - `make gls-top` is a two-state run without the design assertions, which the netlist does not contain; unknown values are checked by `make gls-reset` only. `make gls-top-rtl gls-top` took 338 s on a shared host after the 149 s synthesis.
 - In `make gls-reset` with the core reset pin low from time zero, `o_part_clk` is unknown for about 7 core cycles after the pin release, while the internal reset still holds, because in a four-state simulation the divider phase becomes known only at its restart after the release. The check therefore counts outputs other than those the reset holds low only from 17 core cycles after the release. Silicon is not affected.
 - `make test-clk` does not show that the heartbeat count of seven is needed: a copy with a count of 3 passes and only a count of 2 fails. A two-state simulation has no metastable sample or path delay, so the count rests on its derivation in the Clock Controller Design and on the gate-exclusion proof.
