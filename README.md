@@ -201,6 +201,7 @@ Each figure was measured by the make target beside it.
 | Functional reset of exactly two periods of its clock, 50 MHz domain in each of its four capture pulses, 480 MHz domain in shift and during another train | aborts with `FUNC_RESET` (specification) | 6 of 6 aborted on each of seeds 1 to 6 | `make test-lbist-reset-width` |
 | `CMD.ABORT` swept around the rise of `o_sm_done` at the end of an LBIST run | `INCOMPL` while `o_sm_done` is low at the write, no effect after (specification) | as specified on both seeds, 9 write points each | `make test-lbist-abort-phases` |
 | TAP register access in flight at a core reset (a write of `PATTERN_COUNT`, a read of `ID` and a `CMD.START`; reset 0 to 24 core cycles after the Update-DR edge, 2 to 30 cycles long, three phases) | performed after the reset, with the result of that access captured (specification) | 0 of 175 points failed on each of seeds 1 and 2 | `make test-cam-access-reset` |
+| `o_irq` at APB writes to `IRQ_ENABLE`, `ERROR`, `EVENT` and refused `CMD.START`, both builds | changes exactly one core cycle after the access edge (specification) | pass on seeds 1 and 2, 13 writes that move `o_irq` per seed | `make test-top-irq-latency`, `make test-cam-irq-latency` |
 | Abort cause in the three core cycles of the tester pin check after a session that ended incomplete | `INCOMPL` before the clocks are taken (specification) | pass on seeds 1 and 2, 16 trials each | `make test-cam-check-abort` |
 | Header waiting for room, partition 0 alone (L = 23, W = 0, 4 channels, source always valid), then random sessions of three to four partitions | no payload beat stalled (specification) | pass on seeds 1 and 2, no payload stall, 205 stalled cycles on header beat 1 in the directed session | `make test-top-stream-ingress-stall` |
 | Abort with a response packet on the egress port, sink ready about 10% | that packet ends with `tlast` and no packet follows (specification) | held in all 15 runs of each of seeds 1 and 2, and the `EGRESS_DISCARDED` check fails in one run per seed (known issue) | `make test-top-stream-abort-egress` |
