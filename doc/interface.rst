@@ -1365,15 +1365,15 @@ Unload                     ``L_p * C``                          ``ceil(L_p * C /
 The examples below show the payload beat count of each packet, for the
 central case and the largest one.
 
-=============================== =============== ================ ==========
-Configuration                   Pattern ``k=0`` Pattern ``k>=1`` Unload
-=============================== =============== ================ ==========
+================================ =============== ================ ==========
+Configuration                    Pattern ``k=0`` Pattern ``k>=1`` Unload
+================================ =============== ================ ==========
 ``C`` = 8, ``L_p`` = 256, W = 16 34              66               32
 ``C`` = 8, ``L_p`` = 256, W = 63 40              72               32
 ``C`` = 4, ``L_p`` = 256, W = 16 17              33               16
 ``C`` = 2, ``L_p`` = 256, W = 16 9               17               8
 ``C`` = 2, ``L_p`` = 3, W = 1    1               1                1
-=============================== =============== ================ ==========
+================================ =============== ================ ==========
 
 As a bit-level example, take ``L`` = 4, ``L_p`` = 3, ``C`` = 2 and ``W`` = 1,
 with ``S_t`` the stimulus of channel cycle ``t`` and ``E_i`` the expected
