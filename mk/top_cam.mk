@@ -32,7 +32,7 @@ CAM_TB_MODELS := dv/tb/wjr_tb_pkg.sv \
 CAM_MODEL   := dv/model/wjr_ref_pkg.sv dv/tb/wjr_tb_predict_pkg.sv
 CAM_TESTS   := $(wildcard dv/tests/wjr_test_cam_*.svh) dv/tests/wjr_tests_cam.svh \
                dv/tests/wjr_test_dispatch.svh dv/tests/wjr_test_weight_regs_lib.svh \
-               dv/tests/wjr_test_irq_latency.svh
+               dv/tests/wjr_test_irq_latency.svh dv/tests/wjr_irq_probe.svh
 CAM_RTL_SRC := $(shell grep -hv '^\s*//' $(CAM_RTL_F) 2>/dev/null | grep '\.sv')
 CAM_BINARY  := $(CAM_BUILD)/tb/Vwjr_lbist_cam_tb
 

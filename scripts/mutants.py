@@ -361,8 +361,11 @@ def log_tail(log_path):
     return "\n".join("    " + line for line in lines[-LOG_TAIL_LINES:])
 
 
-def host_error(log_path):
-    match = HOST_ERRORS.search(log_path.read_text(errors="replace"))
+def host_error(code, log):
+    """The failure of the host behind an exit code and log, or None."""
+    if code < 0:
+        return f"signal {-code}"
+    match = HOST_ERRORS.search(log)
     return match.group(0) if match else None
 
 
@@ -424,8 +427,11 @@ def run_base(test, work, jobs, env, timeout):
     if code == 0:
         remove_build(copy)
         return "passed", wall, cpu
-    error = f"signal {-code}" if code is not None and code < 0 else host_error(log_path)
-    verdict = "timeout" if code is None else (f"host error ({error})" if error else "failed")
+    if code is None:
+        verdict = "timeout"
+    else:
+        error = host_error(code, log_path.read_text(errors="replace"))
+        verdict = f"host error ({error})" if error else "failed"
     print(f"base {test} {verdict}, end of {log_path.name}:\n{log_tail(log_path)}", flush=True)
     return verdict, wall, cpu
 
@@ -466,7 +472,7 @@ def run_one(row, work, jobs, env, timeout):
     log = log_path.read_text(errors="replace")
     if code == 0:
         return "survived", wall, cpu
-    error = f"signal {-code}" if code < 0 else host_error(log_path)
+    error = host_error(code, log)
     if error:
         print(f"{row['id']} host error, end of {log_path.name}:\n{log_tail(log_path)}", flush=True)
         return f"host error ({error})", wall, cpu
