@@ -3982,20 +3982,20 @@ each top and the formal proofs run side by side in sub-makes.
 ============ ========= ==================================================
 Step         Time      Note
 ============ ========= ==================================================
-``test``     537 s     137 targets and one known issue, ``TEST_JOBS=8``
-``mutants``  430 s     60 rows, ccache with 2,783 hits and 761 misses
-``formal``   92 s
-``lint``     85 s      RTL and testbench lint and the RTL format side by
+``test``     532 s     137 targets and one known issue, ``TEST_JOBS=8``
+``mutants``  411 s     60 rows, ccache with 2,784 hits and 760 misses
+``formal``   85 s
+``lint``     78 s      RTL and testbench lint and the RTL format side by
                        side
-``elab``     25 s
-``coverage`` 10 s      Merge of the runs of ``make test``
-Total        1,179 s   Against the aim of about 1,800 s
+``elab``     23 s
+``coverage`` 9 s       Merge of the runs of ``make test``
+Total        1,138 s   Against the aim of about 1,800 s
 ============ ========= ==================================================
 
-The run used 8,248 CPU seconds (user and system), so on a two-core host it
+The run used 8,085 CPU seconds (user and system), so on a two-core host it
 would take about 70 minutes, mostly in ``test`` and ``mutants``. Its largest
 process held 3.7 GB. The longest simulation runs were
-``test-cam-access-reset`` (39 s on each of its two seeds),
+``test-cam-access-reset`` (39 and 38 s on its two seeds),
 ``test-lbist-weighted`` (29 and 28 s) and ``test-top-clock-reset`` (25 s).
 
 Test time

@@ -235,7 +235,7 @@ Each figure was measured by the make target beside it.
 The list below names every missed or unmeasured target, every test that
 fails and every known weakness. No feature of the release is missing.
 
-- `.ci/run` took 1,179 s (20 minutes) on eight cores, on a clean clone with an empty HOME and no other job on the host: test 537 s (137 targets and one known issue), mutants 430 s (60 rows), formal 92 s, lint 85 s, elab 25 s and coverage 10 s. It used 8,248 CPU seconds (user and system), so on a two-core host it would take about 70 minutes, mostly in test and mutants. `make test` builds the top-level testbenches once, with coverage, and the runs of every seed write the coverage data that `make coverage` merges (`make coverage` alone runs what is missing or stale). Elab and the formal proofs run side by side. The longest simulation runs were `test-cam-access-reset` (39 s on each seed), `test-lbist-weighted` (29 and 28 s) and `test-top-clock-reset` (25 s).
+- `.ci/run` took 1,138 s (19 minutes) on eight cores, on a clean clone with an empty HOME and no other job on the host: test 532 s (137 targets and one known issue), mutants 411 s (60 rows), formal 85 s, lint 78 s, elab 23 s and coverage 9 s. It used 8,085 CPU seconds (user and system), so on a two-core host it would take about 70 minutes, mostly in test and mutants. `make test` builds the top-level testbenches once, with coverage, and the runs of every seed write the coverage data that `make coverage` merges (`make coverage` alone runs what is missing or stale). Elab and the formal proofs run side by side. The longest simulation runs were `test-cam-access-reset` (39 and 38 s), `test-lbist-weighted` (29 and 28 s) and `test-top-clock-reset` (25 s).
 - `.ci/run` installs Verilator, Yosys, make, python3 and ccache from the distribution only when they are missing, and the distribution's versions do not run the project (Verilator 5.032 refuses a cycle delay range of the pin testbench, and its Yosys has no `read_slang`, which the run then reports). The tools are checked for presence, not for version. The Python packages go into the `python3` on PATH, which must accept `pip install`.
 - `make elab` runs the Yosys reads of both builds side by side, about 3.7 GB each, and `make mutants` can start up to half a slot count of compilers per slot before the load limit acts. The job counts all come from `nproc`, which in a container limited by a CPU quota may report the host's cores. The unit runs of the Python model checks (`make test-polys` and the other `model_pass` targets) are judged by their PASS line only, not also by their exit status.
 - The Verilator `--binary` builds of the formal assertion runs and the fault-coverage harness run Verilator's own `make -j2` outside the job slots of make, and a mutant row has a fixed wall-clock limit of 1,800 s rather than one scaled from its unmutated run.
