@@ -1217,7 +1217,7 @@ partitions with a complete packet waiting.
 
 A response packet is complete once its last payload word has entered its
 partition's egress FIFO. A packet whose header beat 0 appears on the port
-(``o_m_axis_tvalid`` rising with it) at or before the first core edge after
+(``o_m_axis_tvalid`` high with it) at or before the first core edge after
 the edge that samples the abort event is completed through ``tlast``, and no
 other header beat 0 appears after that edge. The payload beats of that
 packet carry its response while the egress FIFO still holds it, and zeros
