@@ -115,6 +115,8 @@ module wjr_tap
   logic                                request_write;
   logic        [ACCESS_ADDR_WIDTH-1:0] request_addr;
   logic        [ACCESS_DATA_WIDTH-1:0] request_wdata;
+  logic                                access_blocked;
+  logic                                access_guard;
   logic                                access_busy;
   logic                                access_error;
   logic        [ACCESS_DATA_WIDTH-1:0] access_rdata;
@@ -134,7 +136,8 @@ module wjr_tap
     .o_write  (request_write),
     .o_addr   (request_addr),
     .o_wdata  (request_wdata),
-    .i_busy   (access_busy),
+    .i_busy   (access_blocked),
+    .i_guard  (access_guard),
     .i_error  (access_error),
     .i_rdata  (access_rdata)
   );
@@ -147,7 +150,8 @@ module wjr_tap
     .i_write     (request_write),
     .i_addr      (request_addr),
     .i_wdata     (request_wdata),
-    .o_busy      (access_busy),
+    .o_busy      (access_blocked),
+    .o_guard     (access_guard),
     .o_error     (access_error),
     .o_rdata     (access_rdata),
     .i_core_clk  (i_core_clk),
@@ -160,6 +164,9 @@ module wjr_tap
     .i_tap_rdata (i_tap_rdata),
     .i_tap_err   (i_tap_err)
   );
+
+  // BUSY reads low in the guard, which still refuses a request
+  assign access_busy = access_blocked & ~access_guard;
 
   // ==========================================================================
   // Status segment sources

@@ -14,6 +14,7 @@ module wjr_tap_access
   input  logic [ACCESS_ADDR_WIDTH-1:0] i_addr,
   input  logic [ACCESS_DATA_WIDTH-1:0] i_wdata,
   output logic                         o_busy,
+  output logic                         o_guard,
   output logic                         o_error,
   output logic [ACCESS_DATA_WIDTH-1:0] o_rdata,
   // Core side
@@ -30,11 +31,18 @@ module wjr_tap_access
 
   localparam int unsigned SYNC_STAGES = 2;
 
+  // A flag set before BUSY falls reaches the state machine at most three
+  // edges later: one possibly metastable sample, the second stage, the update.
+  localparam int unsigned GUARD_EDGES = 3;
+  localparam int unsigned GUARD_WIDTH = $clog2(GUARD_EDGES);
+  localparam logic [GUARD_WIDTH-1:0] GUARD_LAST = GUARD_WIDTH'(GUARD_EDGES - 1);
+
   // ==========================================================================
   // TCK side
   // ==========================================================================
   access_state_e                         state_r;
   access_state_e                         state_nxt;
+  logic          [      GUARD_WIDTH-1:0] guard_count_r;
   logic                                  req_r;
   logic                                  write_r;
   logic          [ACCESS_ADDR_WIDTH-1:0] addr_r;
@@ -81,7 +89,9 @@ module wjr_tap_access
   // A core reset flag seen while busy throws away any acknowledge and result
   // and requests the access again. HOLD keeps busy one edge after the
   // acknowledge falls, which is as late as the flag of a reset that cleared
-  // the acknowledge can arrive.
+  // the acknowledge can arrive. GUARD watches for the flag of a reset that
+  // began after the acknowledge fell but before BUSY fell. It takes no new
+  // request, because the held fields may still be needed.
   always_comb begin
     state_nxt = state_r;
     take      = 1'b0;
@@ -109,8 +119,15 @@ module wjr_tap_access
         if (flag_tck) begin
           state_nxt = ACC_REQUEST;
         end else begin
-          state_nxt = ACC_IDLE;
+          state_nxt = ACC_GUARD;
           publish   = 1'b1;
+        end
+      end
+      ACC_GUARD: begin
+        if (flag_tck) begin
+          state_nxt = ACC_REQUEST;
+        end else if (guard_count_r == '0) begin
+          state_nxt = ACC_IDLE;
         end
       end
       default: state_nxt = ACC_IDLE;
@@ -120,21 +137,26 @@ module wjr_tap_access
   // State, request and result, reset by TRST without TCK
   always_ff @(posedge i_tck or negedge i_tck_rst_n) begin
     if (!i_tck_rst_n) begin
-      state_r <= ACC_IDLE;
-      req_r   <= 1'b0;
-      error_r <= 1'b0;
-      rdata_r <= '0;
+      state_r       <= ACC_IDLE;
+      guard_count_r <= '0;
+      req_r         <= 1'b0;
+      error_r       <= 1'b0;
+      rdata_r       <= '0;
     end else if (i_tck_clear) begin
-      state_r <= ACC_IDLE;
-      req_r   <= 1'b0;
-      error_r <= 1'b0;
-      rdata_r <= '0;
+      state_r       <= ACC_IDLE;
+      guard_count_r <= '0;
+      req_r         <= 1'b0;
+      error_r       <= 1'b0;
+      rdata_r       <= '0;
     end else begin
       state_r <= state_nxt;
       req_r   <= (state_nxt == ACC_REQUEST);
       if (publish) begin
-        error_r <= taken_error_r;
-        rdata_r <= taken_rdata_r;
+        guard_count_r <= GUARD_LAST;
+        error_r       <= taken_error_r;
+        rdata_r       <= taken_rdata_r;
+      end else if (guard_count_r != '0) begin
+        guard_count_r <= guard_count_r - 1'b1;
       end
     end
   end
@@ -156,7 +178,9 @@ module wjr_tap_access
     end
   end
 
+  // BUSY as captured is o_busy without o_guard
   assign o_busy  = (state_r != ACC_IDLE) | ack_tck;
+  assign o_guard = (state_r == ACC_GUARD);
   assign o_error = error_r;
   assign o_rdata = rdata_r;
 
@@ -283,6 +307,22 @@ module wjr_tap_access
   a_flag_no_take :
   assert property (@(posedge i_tck) disable iff (tck_check_off)
     flag_tck && !i_tck_clear && state_r != ACC_IDLE |=> req_r);
+
+  // TCK side: the guard follows every published result and lasts
+  // GUARD_EDGES edges unless the flag sends the access back
+  a_guard_after_hold :
+  assert property (@(posedge i_tck) disable iff (tck_check_off)
+    publish && !i_tck_clear |=> state_r == ACC_GUARD && guard_count_r == GUARD_LAST);
+
+  a_guard_ends :
+  assert property (@(posedge i_tck) disable iff (tck_check_off)
+    state_r == ACC_GUARD && guard_count_r == '0 && !flag_tck && !i_tck_clear |=> state_r == ACC_IDLE);
+
+  a_guard_no_ack :
+  assert property (@(posedge i_tck) disable iff (tck_check_off) o_guard |-> !ack_tck);
+
+  a_guard_no_request :
+  assert property (@(posedge i_tck) disable iff (tck_check_off) o_guard |-> !i_request);
 
   a_result_after_hold :
   assert property (@(posedge i_tck) disable iff (tck_check_off)

@@ -23,6 +23,7 @@ module wjr_tap_network
   output logic        [ACCESS_ADDR_WIDTH-1:0] o_addr,
   output logic        [ACCESS_DATA_WIDTH-1:0] o_wdata,
   input  logic                                i_busy,
+  input  logic                                i_guard,
   input  logic                                i_error,
   input  logic        [ACCESS_DATA_WIDTH-1:0] i_rdata
 );
@@ -67,7 +68,7 @@ module wjr_tap_network
 
   always_comb begin
     access_capture         = '0;
-    access_capture.busy    = i_busy;
+    access_capture.busy    = i_busy & ~i_guard;
     access_capture.error   = i_error;
     access_capture.overrun = overrun_r;
     access_capture.rdata   = i_rdata;

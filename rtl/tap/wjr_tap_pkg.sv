@@ -88,11 +88,12 @@ package wjr_tap_pkg;
   // ==========================================================================
   // Access unit
   // ==========================================================================
-  typedef enum logic [1:0] {
-    ACC_IDLE    = 2'd0,
-    ACC_REQUEST = 2'd1,
-    ACC_RELEASE = 2'd2,
-    ACC_HOLD    = 2'd3
+  typedef enum logic [2:0] {
+    ACC_IDLE    = 3'd0,
+    ACC_REQUEST = 3'd1,
+    ACC_RELEASE = 3'd2,
+    ACC_HOLD    = 3'd3,
+    ACC_GUARD   = 3'd4
   } access_state_e;
 
 endpackage

@@ -30,6 +30,16 @@ module wjr_tap_tb;
   localparam int CORE_RESET_PHASE_PS = 521;
   localparam int CORE_RESET_WAIT_TCK = 24;
 
+  // Late core reset sweep: reset starts in core cycles after the acknowledge.
+  // A reset that reaches the core domain before BUSY falls is in flight, one
+  // that begins SPEC_REDO_TCK or more after it never repeats the access.
+  localparam int SPEC_REDO_TCK = 1;
+  localparam int SPEC_GUARD_TCK = 3;
+  localparam int LATE_RESET_FIRST = 40;
+  localparam int LATE_RESET_LAST = 100;
+  localparam int LATE_RESET_LENGTHS[2] = '{2, 9};
+  localparam int LATE_RESET_WAIT_TCK = 40;
+
   // ==========================================================================
   // Errors
   // ==========================================================================
@@ -761,6 +771,21 @@ module wjr_tap_tb;
 
   int busy_edges_max = 0;
 
+  // BUSY edges as captured, taken on every TCK edge
+  logic busy_last = 1'b0;
+  time  busy_falls[$];
+  time  busy_rises[$];
+
+  always @(posedge tck) begin
+    #1;
+    if (busy_last === 1'b1 && u_dut.access_busy === 1'b0) begin
+      busy_falls.push_back($time - 1);
+    end else if (busy_last === 1'b0 && u_dut.access_busy === 1'b1) begin
+      busy_rises.push_back($time - 1);
+    end
+    busy_last = u_dut.access_busy;
+  end
+
   task automatic test_core_reset_sweep();
     int points = 0;
     int failed_points = 0;
@@ -784,6 +809,264 @@ module wjr_tap_tb;
     $display(
         "core reset sweep: %0d of %0d points failed, BUSY low at most %0d TCK edges after the reset",
         failed_points, points, busy_edges_max);
+  endtask
+
+  // Core reset around the fall of BUSY. The reset starts offset core cycles
+  // after the acknowledge, so that the core has dropped its acknowledge in
+  // the normal way for most points.
+  int late_busy_edges_max = 0;
+
+  task automatic late_reset_point(input bit write, input int offset, input int length,
+                                  input int phase, output int verdict);
+    logic   [ 7:0] status_seen;
+    logic   [47:0] access_seen;
+    logic   [11:0] addr;
+    logic   [31:0] wdata;
+    logic   [31:0] before_value;
+    logic   [31:0] after_value;
+    time           reset_time;
+    time           release_time;
+    time           first_fall;
+    time           last_fall;
+    longint        release_cycle;
+    int            log_size;
+    int            performed;
+    time           performed_time;
+    addr             = write ? 12'h030 : 12'h000;
+    wdata            = $urandom | 32'h1;
+    after_value      = $urandom | 32'h1;
+    before_value     = write ? 32'h0 : ~after_value;
+    model_regs[addr] = write ? 32'h0 : before_value;
+    log_size         = access_log.size();
+    reset_time       = 0;
+    release_time     = 0;
+    release_cycle    = 0;
+
+    #(phase);
+    fork
+      net_scan(net_status_open, 1'b1, access_request(1'b1, write, addr, wdata), status_seen,
+               access_seen, LATE_RESET_WAIT_TCK);
+      begin
+        // Past the sample of the update edge itself
+        wait (ref_state == S_UPD_DR);
+        @(posedge tck);
+        #2;
+        busy_falls.delete();
+        busy_rises.delete();
+        wait (tap_ack);
+        repeat (offset) @(posedge core_clk);
+        #1;
+        core_rst_n       = 1'b0;
+        model_regs[addr] = write ? 32'h0 : after_value;
+        // The core edge that first samples the reset clears the core
+        @(posedge core_clk);
+        reset_time = $time;
+        repeat (length - 1) @(posedge core_clk);
+        #1;
+        core_rst_n    = 1'b1;
+        release_time  = $time;
+        release_cycle = longint'(core_cycle);
+      end
+    join
+    net_scan(net_status_open, 1'b1, '0, status_seen, access_seen);
+
+    performed      = 0;
+    performed_time = 0;
+    for (int i = log_size; i < access_log.size(); i++) begin
+      if (access_log[i].cycle >= release_cycle) begin
+        performed++;
+      end
+    end
+    if (busy_falls.size() == 0) begin
+      fail("BUSY never fell in the late reset sweep");
+      verdict = -1;
+      return;
+    end
+    first_fall = busy_falls[0];
+    last_fall  = busy_falls[$];
+
+    // 0: reset before BUSY fell, 1: may repeat, 2: after the guard
+    if (reset_time < first_fall) begin
+      verdict = 0;
+    end else if (reset_time < first_fall + time'(SPEC_REDO_TCK * 2 * TCK_HALF_PS)) begin
+      verdict = 1;
+    end else begin
+      verdict = 2;
+    end
+    if (performed > 1 || (verdict == 0 && performed != 1) || (verdict == 2 && performed != 0)) begin
+      fail($sformatf("%0d accesses after a core reset %0d ps after BUSY fell", performed,
+                     longint'(reset_time) - longint'(first_fall)));
+    end
+    if (performed == 1) begin
+      check_result(access_seen, 1'b0, 1'b0, 1'b0, write ? 32'h0 : after_value, addr,
+                   "access repeated after a late core reset");
+      if (write && model_regs[addr] !== wdata) begin
+        fail("write not repeated after a late core reset");
+      end
+      // BUSY reads high again until the repeated access, and falls within
+      // 16 TCK cycles of the release
+      if (first_fall <= reset_time && busy_rises.size() == 0) begin
+        fail("BUSY not high again for a repeated access");
+      end
+      if (int'((last_fall - release_time + time'(2 * TCK_HALF_PS) - 1) / time'(2 * TCK_HALF_PS))
+          > late_busy_edges_max) begin
+        late_busy_edges_max =
+            int'((last_fall - release_time + time'(2 * TCK_HALF_PS) - 1) / time'(2 * TCK_HALF_PS));
+      end
+      if (last_fall <= release_time
+          || last_fall - release_time > time'(2 * 2 * SPEC_BUSY_TCK * TCK_HALF_PS)) begin
+        fail($sformatf("BUSY fell %0d ps after the release of a late core reset",
+                       longint'(last_fall) - longint'(release_time)));
+      end
+    end else begin
+      check_result(access_seen, 1'b0, 1'b0, 1'b0, write ? 32'h0 : before_value, addr,
+                   "access not repeated after a late core reset");
+      if (busy_rises.size() != 0) begin
+        fail("BUSY rose again without a repeated access");
+      end
+    end
+  endtask
+
+  task automatic test_late_core_reset();
+    int points = 0;
+    int verdict;
+    int counts[3] = '{0, 0, 0};
+    serve_min = 1;
+    serve_max = 4;
+    for (int write = 0; write < 2; write++) begin
+      for (int offset = LATE_RESET_FIRST; offset <= LATE_RESET_LAST; offset++) begin
+        foreach (LATE_RESET_LENGTHS[l]) begin
+          late_reset_point(1'(write), offset, LATE_RESET_LENGTHS[l],
+                           CORE_RESET_PHASE_PS * (points % CORE_RESET_PHASES), verdict);
+          if (verdict >= 0) begin
+            counts[verdict]++;
+          end
+          points++;
+        end
+      end
+    end
+    if (counts[0] == 0 || counts[2] == 0) begin
+      fail("late reset sweep missed the fall of BUSY");
+    end
+    $display("late core reset sweep: %0d points, %0d before the fall of BUSY, %0d within %0d TCK",
+             points, counts[0], counts[1], SPEC_REDO_TCK);
+    $display("late core reset sweep: %0d later, BUSY low at most %0d TCK edges after the reset",
+             counts[2], late_busy_edges_max);
+  endtask
+
+  // Update-DR edges around the fall of BUSY of a slow access. An update in
+  // the SPEC_GUARD_TCK cycles after the fall is ignored and sets OVERRUN.
+  task automatic test_guard_request();
+    logic [ 7:0] status_seen;
+    logic [47:0] access_seen;
+    logic [31:0] first_rdata;
+    time         update_time;
+    time         fall_time;
+    int          log_size;
+    int          delay;
+    int          edges;
+    int          busy_tck;
+    int          scan_tck;
+    bit          refused;
+    bit          seen_refused_guard = 1'b0;
+    bit          seen_taken = 1'b0;
+    int          refused_edges[$];
+
+    serve_min = 1000;
+    serve_max = 1000;
+
+    // Calibration: BUSY length of the slow access and the update delay of a scan
+    fork
+      net_scan(net_status_open, 1'b1, access_request(1'b1, 1'b0, 12'h018, 32'h0), status_seen,
+               access_seen);
+      begin
+        wait (ref_state == S_UPD_DR);
+        @(posedge tck);
+        update_time = $time;
+        #2;
+        busy_falls.delete();
+      end
+    join
+    fork
+      net_scan(net_status_open, 1'b1, '0, status_seen, access_seen);
+      begin
+        wait (ref_state == S_UPD_DR);
+        @(posedge tck);
+        scan_tck = int'(($time - update_time) / (2 * TCK_HALF_PS));
+      end
+    join
+    // TCK runs only while the host moves
+    for (int n = 0; n < 400 && busy_falls.size() == 0; n++) begin
+      idle(1);
+    end
+    if (busy_falls.size() == 0) begin
+      fail("BUSY of the slow access never fell");
+      return;
+    end
+    busy_tck = int'((busy_falls[0] - update_time) / (2 * TCK_HALF_PS));
+    idle(8);
+
+    for (int shift = -2; shift <= SPEC_GUARD_TCK + 4; shift++) begin
+      log_size    = access_log.size();
+      first_rdata = model_read(12'h018);
+      delay       = busy_tck - scan_tck + shift;
+      fork
+        net_scan(net_status_open, 1'b1, access_request(1'b1, 1'b0, 12'h018, 32'h0), status_seen,
+                 access_seen, (delay > 0) ? delay : 0);
+        begin
+          wait (ref_state == S_UPD_DR);
+          @(posedge tck);
+          #2;
+          busy_falls.delete();
+        end
+      join
+      fork
+        net_scan(net_status_open, 1'b1, access_request(1'b1, 1'b0, 12'h01C, 32'h0), status_seen,
+                 access_seen);
+        begin
+          wait (ref_state == S_UPD_DR);
+          @(posedge tck);
+          update_time = $time;
+        end
+      join
+      // A taken second request is slow too
+      idle(2 * busy_tck);
+      if (busy_falls.size() == 0) begin
+        fail("BUSY never fell around a guard request");
+        continue;
+      end
+      fall_time = busy_falls[0];
+      edges     = int'((longint'(update_time) - longint'(fall_time)) / (2 * TCK_HALF_PS));
+      refused   = (update_time <= fall_time) || (edges <= SPEC_GUARD_TCK);
+      net_scan(net_status_open, 1'b1, '0, status_seen, access_seen);
+      if (refused) begin
+        check_result(access_seen, 1'b0, 1'b0, 1'b1, first_rdata, 12'h018,
+                     $sformatf("request %0d TCK edges after BUSY fell", edges));
+        if (access_log.size() != log_size + 1) begin
+          fail($sformatf("a request %0d TCK edges after BUSY fell reached the core", edges));
+        end
+        if (update_time > fall_time) begin
+          seen_refused_guard = 1'b1;
+          refused_edges.push_back(edges);
+        end
+      end else begin
+        check_result(access_seen, 1'b0, 1'b0, 1'b0, model_read(12'h01C), 12'h01C,
+                     $sformatf("request %0d TCK edges after BUSY fell", edges));
+        if (access_log.size() != log_size + 2) begin
+          fail($sformatf("a request %0d TCK edges after BUSY fell was not performed", edges));
+        end
+        seen_taken = 1'b1;
+      end
+      // Clears a shown OVERRUN
+      net_scan(net_status_open, 1'b1, '0, status_seen, access_seen);
+    end
+    if (!seen_refused_guard || !seen_taken) begin
+      fail("guard request sweep missed the guard or its end");
+    end
+    $display("guard request sweep: refused %0d updates 1 to %0d TCK edges after BUSY fell (%p)",
+             refused_edges.size(), SPEC_GUARD_TCK, refused_edges);
+    serve_min = 1;
+    serve_max = 4;
   endtask
 
   // A TAP reset while a request is in flight: at most one access, no result
@@ -909,6 +1192,8 @@ module wjr_tap_tb;
     test_overrun();
     test_core_reset();
     test_core_reset_sweep();
+    test_late_core_reset();
+    test_guard_request();
     test_tap_reset();
     test_tms_reset();
     if (errors != 0) begin
