@@ -87,7 +87,8 @@ neither captured nor shifted. The network sees Capture-DR, Shift-DR and
 Update-DR only while NETWORK is the instruction.
 
 An Update-DR with SIB 1 open and START set raises a request pulse to the
-access unit when it is idle and sets the overrun flag when it is busy. The
+access unit when it is idle and sets the overrun flag otherwise, also in the
+guard that follows every access (see `Core reset`_). The
 address of every request that is taken is kept for the capture. The overrun
 flag is cleared by the capture of the open access segment after it has been
 set, so the capture that shows it clears it.
@@ -109,7 +110,8 @@ acknowledge is high. The core side drops the acknowledge when it sees the
 request low.
 
 The TCK side runs the states below. ``BUSY`` is high in every state other
-than IDLE and while the synchronized acknowledge is high.
+than IDLE and GUARD and while the synchronized acknowledge is high. The
+access unit takes a request in IDLE only.
 
 =========== ===================================================================
 State       Action
@@ -118,8 +120,10 @@ IDLE        An update with START set moves to REQUEST
 REQUEST     Request high. The acknowledge, seen with the reset flag low, takes
             the core result into a holding register and moves to RELEASE.
 RELEASE     Request low. The acknowledge low moves to HOLD.
-HOLD        One TCK edge, then IDLE, which copies the held result to ERROR and
-            RDATA
+HOLD        One TCK edge, then GUARD, which copies the held result to ERROR
+            and RDATA
+GUARD       Three TCK edges, then IDLE. The reset flag returns to REQUEST with
+            the held fields.
 =========== ===================================================================
 
 ERROR and RDATA therefore change only at the edge at which ``BUSY`` falls.
@@ -138,7 +142,8 @@ Acknowledge level high                     10 core cycles (20.8 ns)
 Acknowledge seen by TCK, request falls     edge ``u + 4``
 Acknowledge low                            4 core cycles later (8.3 ns)
 Acknowledge low seen by TCK, HOLD          edge ``u + 7``
-``BUSY`` low, result shown                 edge ``u + 8``
+``BUSY`` low, result shown, GUARD           edge ``u + 8``
+IDLE, next request taken                   edge ``u + 11``
 ========================================== ==============================
 
 The specification states 8 TCK cycles. The bound is met at every phase of TCK
@@ -165,7 +170,7 @@ needs TCK, so with TCK stopped the core side serves no request after a core
 reset.
 
 The flag seen in REQUEST keeps the request high and ignores the acknowledge.
-The flag seen in RELEASE or HOLD drops the held result and returns to
+The flag seen in RELEASE, HOLD or GUARD drops the held result and returns to
 REQUEST. An access that is in flight at a core reset, including one that was
 already made and whose acknowledge is falling, is therefore made exactly once
 after the core side is ready again, and its result is the one captured.
@@ -182,8 +187,31 @@ RELEASE, but the flag then returns the unit to REQUEST before ``BUSY`` falls,
 and the result that it took, which may have been sampled while the core reset
 cleared it, is never shown.
 
-The steps that follow the release of a short core reset are given below. A crossing into TCK takes up to three TCK edges (one
-possibly metastable sample, the second stage and the state update).
+A core reset can also begin after the core has dropped its acknowledge in
+the normal way, while RELEASE or HOLD still waits for the fall to cross.
+The register file is then cleared with the access already made, and the flag
+can reach the TCK logic only after ``BUSY`` has fallen. A flag set just before
+the edge at which ``BUSY`` falls can miss that sample, reaches the second
+stage two edges later and acts on the third, so GUARD watches for it during
+the three edges after the fall. The access is then made again after the
+reset and its new result replaces the published one, with ``BUSY`` high again
+from the edge that sees the flag. A flag set less than one TCK cycle after
+the fall can also be caught, and one set later never is. A TAP reset in
+GUARD returns to IDLE, so the access is not made again.
+
+GUARD takes no request, because the held fields may still be needed for the
+repeated access, so an update in GUARD sets the overrun flag although
+``BUSY`` reads low. Taking the request would lose the undone access, and
+making both after the reset would not fit the 16 TCK cycles of the
+specification. A host that sees ``BUSY`` low in a capture and then shifts a
+new request through the whole segment never meets GUARD, because that takes
+more than 48 TCK edges.
+
+The steps that follow the release of a short core reset are given below. A
+crossing into TCK takes up to three TCK edges (one possibly metastable sample,
+the second stage and the state update). The flag is set at the first core edge
+of the reset, so it is seen within three TCK edges of the release also when it
+arrives in GUARD, and the same steps follow.
 
 ================================================ ==========================
 Step                                             Worst case of the step
@@ -199,8 +227,8 @@ Acknowledge low seen by TCK, then HOLD           3 core cycles and 3 TCK edges
 ================================================ ==========================
 
 The sum is about 14.7 TCK cycles, inside the 16 of the specification, and
-``make test-cam-tap`` measured at most 12 over its sweep of reset starts and
-lengths. The core side is ready again at most about 6.6 TCK cycles after the
+``make test-cam-tap`` measured at most 12 over both of its sweeps of reset
+starts and lengths. The core side is ready again at most about 6.6 TCK cycles after the
 release, so the specification bounds ``BUSY`` of an ordinary access by 8 TCK
 cycles only for an Update-DR edge at least 8 TCK cycles after the end of a
 core reset. An access requested earlier waits for the flag handshake.
@@ -318,6 +346,16 @@ Core reset sweep           A reset of 2 to 30 core cycles starting 0 to 20
                            core cycles after the update, at four TCK phases,
                            for a read and a write: exactly one access after
                            the reset, its result captured, ``BUSY`` low
+Late core reset sweep      A reset of 2 or 9 core cycles starting 40 to 100
+                           core cycles after the acknowledge, at four TCK
+                           phases, for a read and a write: exactly one access
+                           after a reset that began before ``BUSY`` fell, none
+                           after one that began 1 TCK cycle or more after it,
+                           ``BUSY`` high again for a repeated access
+Guard request              Update-DR edges 3 before to 5 after the fall of
+                           ``BUSY`` of a slow access: OVERRUN and no access
+                           up to 3 edges after the fall, the access taken
+                           later
 TAP reset                  TRST just after the update and after the core has
                            raised its request: at most one access, within 8
                            TCK cycles, no result captured, and an access in

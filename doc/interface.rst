@@ -1584,7 +1584,8 @@ Bits  Captured       Meaning
 ===== ============== ===================================================
 0     BUSY           An access is in flight
 1     ERROR          The last access completed with an error
-2     OVERRUN        A request was ignored because BUSY was high
+2     OVERRUN        A request was ignored because BUSY was high or had
+                     just fallen
 3     Reserved       Zero
 35:4  RDATA          Read data of the last access, zero after a write or error
 47:36 ADDR           Address of the last access requested
@@ -1614,21 +1615,24 @@ captured ERROR and RDATA still belong to the previous access. With the core
 clock at 480 MHz and ``i_core_rst_n`` released at least 8 TCK cycles
 before that edge, BUSY falls within 8 TCK cycles of it, so a host that
 spends 8 TCK cycles in Run-Test/Idle after the update captures the result in
-its next scan. A request while BUSY
-is high is ignored and sets OVERRUN. OVERRUN is cleared by the Capture-DR
-that shows it.
+its next scan. A request while BUSY is high, or whose Update-DR edge comes 1
+to 3 TCK cycles after the edge at which BUSY fell, is ignored and sets
+OVERRUN. OVERRUN is cleared by the Capture-DR that shows it.
 
 A request that is in flight when the core domain is reset waits for the
 reset to end and is then performed, also if it had already been performed
 before the reset, and the host sees the result of the access after the
 reset. With TCK running, BUSY then falls within 16 TCK cycles of the
-release of ``i_core_rst_n``. A request whose Update-DR edge falls in a core
-reset, or less than 8 TCK cycles after its release, ends within 16 TCK
-cycles of the release or 8 TCK cycles after its Update-DR edge, whichever is
-later. A request that is in flight when the TAP is reset is performed
-either once or not at all, within 8 TCK cycles of its Update-DR edge, and its
-result is never captured. After a TAP reset, ERROR, OVERRUN, RDATA and ADDR
-read zero and BUSY can read one for up to 8 TCK cycles.
+release of ``i_core_rst_n``. A core reset that begins less than 1 TCK cycle
+after BUSY has fallen can still cause the access to be performed again, and
+BUSY then reads high again until it has been, within the same bound. A
+request whose Update-DR edge falls in a core reset, or less than 8 TCK cycles
+after its release, ends within 16 TCK cycles of the release or 8 TCK cycles
+after its Update-DR edge, whichever is later. A request that is in flight
+when the TAP is reset is performed either once or not at all, within 8 TCK
+cycles of its Update-DR edge, and its result is never captured. After a TAP
+reset, ERROR, OVERRUN, RDATA and ADDR read zero and BUSY can read one for up
+to 8 TCK cycles.
 
 Pin router
 ==========
