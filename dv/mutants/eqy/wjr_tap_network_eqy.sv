@@ -12,6 +12,7 @@ module wjr_tap_network_eqy
   input  logic                                i_select,
   input  status_seg_t                         i_status,
   input  logic                                i_busy,
+  input  logic                                i_guard,
   input  logic                                i_error,
   input  logic        [ACCESS_DATA_WIDTH-1:0] i_rdata,
   output logic                                o_tdo,
@@ -63,6 +64,7 @@ module wjr_tap_network_eqy
     .o_addr   (o_addr),
     .o_wdata  (o_wdata),
     .i_busy   (i_busy),
+    .i_guard  (i_guard),
     .i_error  (i_error),
     .i_rdata  (i_rdata)
   );
