@@ -597,400 +597,418 @@ Tests
 Each test draws its configuration and data from ``+SEED``, and each make
 target runs seeds 1 and 2 (``LBIST_SEEDS``) as separate jobs.
 
-======================= ============================ ==================================================
-Test                    Make target                  Stimulus and checks
-======================= ============================ ==================================================
-``lbist_single``        ``test-lbist-single``        One partition, twelve patterns, reloads, fill, a
-                                                     mask entry, then a stuck-at defect.
-``lbist_keyon``         ``test-lbist-keyon``         Eight partitions at 240 MHz shift, 64 to 72
-                                                     patterns, four domains in an order other than the
-                                                     numbering with one to four pulses, reloads every 5
-                                                     to 13 patterns, twelve mask entries, fill weight 1
-                                                     to 7, functional clocks of 250 to 480 MHz. Every
-                                                     load, capture, window pulse count and signature
-                                                     against the model and the division, ``o_sm_pass``
-                                                     and ``RESULT``.
-``lbist_defect``        ``test-lbist-defect``        Good run and a run with a stuck-at cell chosen to
-                                                     show only after the first snapshot window. Every
-                                                     snapshot of both runs, the first snapshot whose
-                                                     MISR differs against the window the model
-                                                     predicts, the first fail record against the first
-                                                     failing checkpoint, the defective partition
-                                                     failing alone.
-``lbist_restart``       ``test-lbist-restart``       Uninterrupted run, then restarts from the snapshot
-                                                     of a reload pattern, from a snapshot in mid-run,
-                                                     and from a snapshot whose pattern has a mask
-                                                     entry, with entries on both sides. Later
-                                                     signatures, snapshots, checkpoint records and
-                                                     loads against the uninterrupted run.
-``lbist_checkpoints``   ``test-lbist-checkpoints``   Checkpoints of two partitions on the same pattern
-                                                     and step, defect in the second. Then sixteen
-                                                     failing checkpoints and eight failing goldens in a
-                                                     start and two restarts, 72 records, so
-                                                     ``FAIL_COUNT`` reads 64 and ``FAIL_LOST`` 8.
-``lbist_stream_log``    ``test-lbist-stream-log``    Stream session of three partitions through 2, 4 or
-                                                     8 channels with checkpoints of every partition and
-                                                     a defect in one. Full stream scoreboard and every
-                                                     fail record.
-``lbist_abort``         ``test-lbist-abort``         Grant revoked mid-shift, between the pulses of a
-                                                     double pulse on a 50 to 100 MHz domain, and in
-                                                     each of twelve cycles around the end of the run.
-                                                     Every partition clock carries exactly the edges of
-                                                     its functional clock from 64 core cycles after the
-                                                     revoking edge, scan enable and test mode are low,
-                                                     and the result is incomplete with cause
-                                                     GRANT_REVOKED and ``o_sm_pass`` low, or a normal
-                                                     end when the grant was first sampled low at the
-                                                     edge at which done rose or later. A new run then
-                                                     passes.
-``lbist_handshake``     ``test-lbist-handshake``     Grant seen one cycle before the grant timeout and
-                                                     an immediate retry, a grant after the timeout, the
-                                                     run watchdog, a reset of each functional domain
-                                                     alone in mid-run with an APB access in the first
-                                                     cycle after it ends, and a final run that passes.
-``lbist_abort_phases``  ``test-lbist-abort-phases``  Two partitions and a first slot of four pulses of
-                                                     a 50 MHz domain. ``CMD.ABORT``, a revocation and a
-                                                     functional reset are each applied in the
-                                                     hand-over, in shift, in settle, after pulses 1 to
-                                                     4 of that slot, when scan enable falls at the end
-                                                     of the final pass and after test mode has fallen.
-                                                     Every run up to the fall of scan enable must read
-                                                     incomplete with its cause and ``ERROR`` bit, and
-                                                     the ports must show the clear phase at the abort
-                                                     after the final pass. After test mode has fallen
-                                                     a functional reset is ignored, so that run must
-                                                     pass with the signatures of the model, and a
-                                                     revocation must end it incomplete. A software
-                                                     abort is judged by ``o_sm_done`` at the core
-                                                     edge that performs the ``CMD`` write (access
-                                                     phase with ``PREADY`` high). With ``o_sm_done``
-                                                     low the run must read incomplete with cause
-                                                     SW_ABORT and give one ``o_sm_done`` with
-                                                     ``o_sm_pass`` low, and with it high the write
-                                                     must have no effect and the run must pass against
-                                                     the model. A clean run measures the core edges
-                                                     from the fall of test mode to the rise of
-                                                     ``o_sm_done``, and the write is then placed on
-                                                     every edge from 6 before that rise to 2 after
-                                                     it, where both outcomes must occur, and once
-                                                     while ``o_sm_done`` is high. On seeds 1 and 2 a
-                                                     write at the edge at which ``o_sm_done`` rose in
-                                                     the clean run ended the run incomplete. A full
-                                                     run then passes.
-``lbist_fail_burst``    ``test-lbist-fail-burst``    A stuck-at cell in every partition. All eight
-                                                     partitions have checkpoints on one pattern and
-                                                     step and again 16 steps later, with expected
-                                                     values of the good run, so the model decides
-                                                     which compares mismatch. A start and restarts
-                                                     until the log has overflowed inside a burst:
-                                                     every record, ``FAIL_COUNT``, ``FAIL_LOST`` and
-                                                     ``ERROR.FAIL_OVERFLOW`` after each run. Then a
-                                                     table of all eight partitions with two entries 1
-                                                     to 4 steps apart, below the spacing rule, so a
-                                                     second entry may be skipped: ``FAIL_COUNT`` plus
-                                                     ``FAIL_LOST`` at most the mismatches the model
-                                                     predicts, every stored record one of them in the
-                                                     model's order, the first record of every
-                                                     partition and every golden record stored, and
-                                                     ``FAIL_OVERFLOW`` set exactly when a record was
-                                                     lost.
-``lbist_restart_reads`` ``test-lbist-restart-reads`` A restart with no window reads, then one from the
-                                                     same snapshot while the nonzero words of
-                                                     ``SNAP_DATA`` are read back to back (``PSEL``
-                                                     never low) from before the command to 1,500 core
-                                                     cycles after it. Functional clocks
-                                                     at 480 MHz and a grant one cycle after the
-                                                     request keep the hand-over short. The first
-                                                     advance may come at most the read bound of the
-                                                     Snapshots section less the six free cycles (plus
-                                                     four cycles of divider phase) later than without
-                                                     reads. A read that ends within the hand-over is
-                                                     not visible at the ports, so a bound shorter than
-                                                     the hand-over is not checked. Every window read
-                                                     keeps its one wait state and shows the snapshot,
-                                                     zero once the store is emptied, then the snapshot
-                                                     taken anew. Signatures, snapshots, loads and fail
-                                                     records against the uninterrupted run.
-``lbist_keyon_full``    ``test-lbist-keyon-full``    Eight partitions at ``CHAIN_LEN`` 256 and 240
-                                                     MHz shift, 8 to 20 patterns, four domains in an
-                                                     order other than the numbering with one to four
-                                                     pulses at 480 MHz, a snapshot every 2 to 4
-                                                     patterns and a reload every one or two snapshot
-                                                     intervals, so that a reload and a snapshot fall
-                                                     on the same pattern. Loads, captures, pulses,
-                                                     snapshots, checkpoints and signatures against the
-                                                     model and the division. Its PASS line gives the
-                                                     shift cycles per pattern.
-``clock_race``          ``test-top-clock-race``      Aborts in the clock hand-over, each followed at
-                                                     once by a start that is retried while
-                                                     ``START_REFUSED`` is set: one to three stream
-                                                     sessions aborted in a row by ``CMD.ABORT``, and
-                                                     one or two LBIST runs ended in a row by
-                                                     ``CMD.ABORT`` or by a revocation, with the next
-                                                     grant in the cycle after the request. All
-                                                     functional clocks at 480 MHz, then at 50 MHz.
-                                                     Every following session passes against the
-                                                     model, and at least one software abort and one
-                                                     revocation must fall after a functional edge was
-                                                     held back and before test mode rose.
-``clock_stop``          ``test-top-clock-stop``      One domain's clock stopped mid-shift and on its
-                                                     first capture pulse, in stream and LBIST mode,
-                                                     held high on odd seeds and low on even ones, with
-                                                     ``RUN_WATCHDOG`` at 0. Result INCOMPL with cause
-                                                     CAPTURE_CLOCK and ``ERROR.FUNC_CLOCK``, test mode
-                                                     high for at least ``CAPTURE_CLOCK_LIMIT`` core
-                                                     cycles after the window opened, the other domains
-                                                     back within 64 core cycles of the latest abort
-                                                     edge that the limit allows (three shift cycles to
-                                                     the start of slot 0 and four core cycles for its
-                                                     synchronizer), no pulse of the stopped domain
-                                                     while stopped, and a following session that passes
-                                                     once the clock runs again.
-``clock_double``        ``test-top-clock-double``    A 50 MHz domain with two pulses in slot 0 or 1,
-                                                     the others at 480 MHz. Six software aborts in
-                                                     stream mode and six revocations in LBIST mode,
-                                                     one drawn in each sixth of the range from 29
-                                                     core cycles (three functional periods) before
-                                                     to 6 after the first pulse of the pair, so that
-                                                     some withdrawals reach the pulse generator
-                                                     between the two pulses. Every pulse of that
-                                                     domain from the window opening on is exactly
-                                                     one high phase of its clock, the functional
-                                                     clocks are back within 64 core cycles of the
-                                                     abort edge, the result is INCOMPL, at least one
-                                                     abort edge of each kind falls between the two
-                                                     pulses, and a final session passes.
-``clock_reset``         ``test-top-clock-reset``     Sessions aborted in the clock hand-over, zero or
-                                                     one core cycle after a functional gate of the
-                                                     slow domain was seen closed, then
-                                                     ``i_core_rst_n`` low for four to six core
-                                                     cycles, then a new session started as soon as
-                                                     the register port answers, with only the
-                                                     registers written that differ from their reset
-                                                     value. The start must be accepted at its first
-                                                     write. The reset follows the abort edge by 0 to
-                                                     5 core cycles with every functional clock at
-                                                     480 MHz, and by 0 to 29 core cycles with one
-                                                     domain at 50 MHz and with all four at 50 MHz,
-                                                     each seed taking every second offset
-                                                     (``+RESET_STEP``). LBIST runs are aborted by
-                                                     ``CMD.ABORT`` and by a revocation, stream
-                                                     sessions by ``CMD.ABORT``. In three more sweeps
-                                                     one domain (50 MHz, or 480 MHz with 0 to 5
-                                                     cycles) stops low 0 to 29 core cycles after
-                                                     the take is raised (the ``CMD.START`` write of a
-                                                     stream session, the grant of an LBIST run), so
-                                                     that its OCC holds the take anywhere between its
-                                                     input and its answer. The abort follows within a
-                                                     cycle, the reset one to four cycles later, and
-                                                     the clock runs again 20 to 160 core cycles after
-                                                     the new start. Every following session passes
-                                                     against the model, and the clock monitor sees no
-                                                     pulse or low phase that no source clock
-                                                     explains. Neither sweep recreates in an OCC a
-                                                     take sampled before the reset followed by the
-                                                     zero of the reset, the order that the heartbeat
-                                                     count guards against. With a running clock the
-                                                     new take comes after the internal reset hold and
-                                                     the register writes, when the OCC has long
-                                                     flushed, and the stopped clock stops before the
-                                                     OCC samples the zero.
-``clock_watchdog``      ``test-top-clock-watchdog``  One functional clock stopped low, or its
-                                                     functional reset held, across a core reset. A
-                                                     stream session is then programmed with the six
-                                                     writes that make a valid start (``CTRL``,
-                                                     ``PART_ENABLE``, ``CHAIN_LEN``, ``CAPTURE_CFG``,
-                                                     ``RUN_WATCHDOG`` = 1 and ``CMD.START``), back to
-                                                     back from the first cycle in which the register
-                                                     port answers, with 0 to 3 idle cycles before the
-                                                     start. Every domain is stopped in turn with the
-                                                     others at 480 MHz and at 50 MHz, and every
-                                                     domain has its reset held once. ``ERROR`` is
-                                                     read from the start until the abort shows. A
-                                                     stopped clock must end the session incomplete
-                                                     with cause FUNC_CLOCK and without
-                                                     ``ERROR.RUN_TIMEOUT``, a held reset with cause
-                                                     FUNC_RESET. Scan enable and test mode must be
-                                                     low, the other domains must be back on every
-                                                     partition clock, and the chosen one must be back
-                                                     once it runs again. The test runs on seed 1 and
-                                                     reports the core edge of the FUNC_CLOCK abort
-                                                     and how far the earliest watchdog expiry lies
-                                                     beyond it.
-``cam_clock_race``      ``test-cam-clock-race``      Camera build. LBIST runs aborted by ``CMD.ABORT``
-                                                     or revoked in the hand-over, and tester sessions
-                                                     started through the TAP and reset by TRST in the
-                                                     hand-over, each followed at once by an LBIST run
-                                                     from APB that must pass against the model, at
-                                                     480 MHz and at 50 MHz.
-``cam_clock_reset``     ``test-cam-clock-reset``     Camera build, as ``clock_reset``. LBIST runs
-                                                     from APB, and tester sessions started through the
-                                                     TAP from its reset state, are aborted by
-                                                     ``CMD.ABORT`` in the hand-over. The core reset
-                                                     follows the abort edge by 0 to 5 core cycles at
-                                                     480 MHz and by 0 to 29 at 50 MHz (every second
-                                                     offset per seed, every fourth for tester
-                                                     sessions), and one sweep stops a 50 MHz domain 0
-                                                     to 29 core cycles after the grant of the aborted
-                                                     run. Each is followed at once by an LBIST run
-                                                     from APB whose start must be accepted at its
-                                                     first write and which must pass against the
-                                                     model.
-``lbist_weight_idle``   ``test-lbist-weight-idle``   An unweighted LBIST run of all partitions. Then,
-                                                     idle with CTRL.MODE at LBIST, nonzero WEIGHT codes
-                                                     are written and WEIGHT_ENABLE is set to 0xFFFF and
-                                                     cleared nine times on both core-edge parities, 300
-                                                     cycles apart, and a fully weighted run follows.
-                                                     Both runs must match the model and the polynomial
-                                                     division, and any design assertion fails the run.
-``lbist_reset_load``    ``test-lbist-reset-load``    Six LBIST runs, some with a fill weight or
-                                                     weighted phases, each cut by a 20-cycle core reset
-                                                     after advance 1 to 6 of load 0. PREADY, tready,
-                                                     egress tvalid and the safety-manager outputs must
-                                                     be low from reset edge 3 or 4 and scan enable from
-                                                     edge 5, a write in the first cycle after the reset
-                                                     must complete, the functional clocks must be back
-                                                     within 64 core cycles with test mode low, STATUS
-                                                     must read idle with result NONE and the
-                                                     configuration registers zero, and a following run
-                                                     must match the model and the division. Any design
-                                                     assertion fails the run.
-``lbist_reset_width``   ``test-lbist-reset-width``   Two partitions, a first capture slot of four
-                                                     pulses of a 50 MHz domain and a second slot of a
-                                                     480 MHz domain. A functional reset of exactly
-                                                     two periods of its own clock, starting at a
-                                                     drawn phase of that clock, must abort the run
-                                                     with ``FUNC_RESET``: on the 50 MHz domain in
-                                                     each of its four pulses, and on the 480 MHz
-                                                     domain in shift and during the 50 MHz train.
-                                                     Four resets shorter than one 50 MHz period
-                                                     (12.5 ns and three drawn widths) may abort the
-                                                     run or let it pass, and a run that passes must
-                                                     match the model in every load, capture and
-                                                     signature. A full run follows.
-``cam_network_reset``   ``test-cam-network-reset``   Camera build. After TRST, six LBIST runs from
-                                                     APB, each ended by a core reset at a drawn
-                                                     point, then a network scan without a TAP reset
-                                                     that must capture both SIB update bits as zero.
-                                                     The same follows with the SIBs set to 11, 10 and
-                                                     01 by the host and a register read through the
-                                                     TAP before the resets. After them the captured
-                                                     ADDR and RDATA must still be those of that read,
-                                                     and the status segment must show
-                                                     ``CORE_READY`` alone. Six tester sessions started
-                                                     through the TAP and ended by core resets follow.
-                                                     A read through the TAP and an LBIST run checked
-                                                     against the model end the test. No design
-                                                     assertion may fire in the cycles between each
-                                                     core reset and the shift reset that follows it.
-``cam_access_reset``    ``test-cam-access-reset``    Camera build, NETWORK with SIB 1 open. A write of
-                                                     PATTERN_COUNT, a read of ID and a write of
-                                                     CMD.START are requested through the access
-                                                     segment, and the core reset falls 0 to 24 core
-                                                     cycles after the Update-DR edge for 2 to 30
-                                                     cycles, at three phases of that edge in the core
-                                                     period. Each point is classed as in flight or not
-                                                     from BUSY captured in a run without a reset. After
-                                                     16 TCK cycles BUSY, ERROR and OVERRUN must read
-                                                     clear with the requested ADDR. PATTERN_COUNT must
-                                                     read WDATA over APB and the TAP for an access in
-                                                     flight and zero for one made before the reset, the
-                                                     read must return ID, and a start must set
-                                                     START_REFUSED alone.
-``cam_check_abort``     ``test-cam-check-abort``     Camera build, two partitions at two channels, run
-                                                     watchdog off. After a tester session ended by
-                                                     CMD.ABORT, CMD.START is written with access edge A
-                                                     and CMD.ABORT follows at A + 1 (through the TAP),
-                                                     A + 2, A + 3 and A + 4, and TRST or
-                                                     Test-Logic-Reset is placed around A. Each must end
-                                                     INCOMPL with its cause and only its ERROR bit,
-                                                     with STATUS.BUSY low within 4,000 core cycles, and
-                                                     inside the check no functional edge may be missing
-                                                     and test mode and scan enable stay low. A start
-                                                     with the tester clock stopped and the first start
-                                                     after a core reset are controls.
-``cam_capture_phases``  ``test-cam-capture-phases``  Camera build, tester sessions of two partitions at
-                                                     8 channels with every functional clock at 50 MHz,
-                                                     four pulses of one domain and one pulse of
-                                                     another, and ``SE_SETTLE_FALL`` at 7.
-                                                     ``WINDOW_MIN`` is swept up from ``W + 1`` to the
-                                                     first length at which the session completes.
-                                                     Tester-clock edges are counted from the fall of
-                                                     scan enable at the port, and in every window the
-                                                     test takes the count of the first edge after the
-                                                     fall that ends the last pulse. Every session must
-                                                     complete exactly when that count is at most
-                                                     ``WINDOW_MIN - 4 - SE_SETTLE_RISE`` in each of
-                                                     its capture windows (Interface Specification,
-                                                     Capture window). A fall at the time of an edge
-                                                     may be taken at that edge or the next, so a
-                                                     session whose only doubtful window falls on the
-                                                     deadline edge may end either way. The first
-                                                     session that completes must match the model.
-                                                     With an odd window period ``L + WINDOW_MIN`` the
-                                                     50 MHz pulses shift by one tester cycle from one
-                                                     window to the next, so the count alternates by
-                                                     one edge, and the deadline is judged in every
-                                                     window rather than once per session. The first
-                                                     session that completes has 30-cycle windows on
-                                                     seeds 1 and 2 of ``make test-cam-capture-phases``
-                                                     and on seeds 3 and 4 (``CAM_SEEDS="1 2 3 4"``).
-                                                     Before it, a capture miss must have landed before
-                                                     the first pulse, in each of the four pulses and
-                                                     between the slots, with the phase taken at the
-                                                     ports as the session cover module takes it. Every
-                                                     other session of the sweep must end incomplete
-                                                     with ``CAPTURE_MISS`` after load 0, with test mode,
-                                                     scan enable and the scan-out pins low and the
-                                                     functional clocks back within 68 core cycles of
-                                                     the end of the window (64 plus 4 for the crossing
-                                                     into the core domain). The tester clock then stops
-                                                     on the first tester-clock edge after the second
-                                                     pulse of window 1, so that the loss is seen in the
-                                                     third pulse, and the clocks must be back within 81
-                                                     core cycles of that edge. Both bounds allow two
-                                                     functional periods more for the first pulse to
-                                                     show at the port. A following session at 480 MHz
-                                                     must match the model.
-``cam_capture_clock``   ``test-cam-capture-clock``   Camera build. LBIST runs at 480 MHz with four
-                                                     pulses in slot 0 and one to four in slot 1. One
-                                                     clock stops, high on odd seeds and low on even
-                                                     ones, so that the program of window 1 never
-                                                     completes: the slot 0 clock during load 1, the
-                                                     slot 0 clock on its third pulse, and the slot 1
-                                                     clock during load 1. The aborts must land in
-                                                     settle, pulse 3 and pulse 4 and end incomplete
-                                                     with ``CAPTURE_CLOCK`` and ``ERROR.FUNC_CLOCK``,
-                                                     no sooner than 512 core cycles after the window
-                                                     opened. The other clocks must be back within 64
-                                                     core cycles and two functional periods of the
-                                                     latest abort edge that the limit allows, and the
-                                                     stopped domain must give no pulse. After each, the
-                                                     clock runs again and a following run must pass
-                                                     against the model.
-``cam_weight``          ``test-cam-weight``          Camera build. Three partitions, twelve patterns,
-                                                     a reload every ``R`` = 2 or 3 patterns, and the
-                                                     enable bits of seed entries 0 to 3 set to a, not
-                                                     a, a and a, so the run switches both ways. Groups
-                                                     0 to 4 of each active partition hold all five
-                                                     codes. The codes and enables are written through
-                                                     the TAP and read
-                                                     back through the TAP and over APB, and a TAP
-                                                     write of a reserved code must set the segment's
-                                                     ERROR and change nothing. Every load, capture and
-                                                     signature must match the model with the weights
-                                                     set on its slices, odd seeds must pass and even
-                                                     seeds fail on one wrong golden. The share of ones
-                                                     in the observed loads of each code must lie
-                                                     within 0.06 of the probability in the weight
-                                                     table, an expectation taken from the
-                                                     specification rather than from the model. With
-                                                     ``SNAPSHOT_INTERVAL`` = 5 - ``R`` one snapshot
-                                                     pattern is always weighted, and a restart from
-                                                     the first such snapshot must end with the same
-                                                     signatures and result and load every later
-                                                     pattern as the model does.
-======================= ============================ ==================================================
+========================= ============================== ==================================================
+Test                      Make target                    Stimulus and checks
+========================= ============================== ==================================================
+``lbist_single``          ``test-lbist-single``          One partition, twelve patterns, reloads, fill, a
+                                                         mask entry, then a stuck-at defect.
+``lbist_keyon``           ``test-lbist-keyon``           Eight partitions at 240 MHz shift, 64 to 72
+                                                         patterns, four domains in an order other than the
+                                                         numbering with one to four pulses, reloads every 5
+                                                         to 13 patterns, twelve mask entries, fill weight 1
+                                                         to 7, functional clocks of 250 to 480 MHz. Every
+                                                         load, capture, window pulse count and signature
+                                                         against the model and the division, ``o_sm_pass``
+                                                         and ``RESULT``.
+``lbist_defect``          ``test-lbist-defect``          Good run and a run with a stuck-at cell chosen to
+                                                         show only after the first snapshot window. Every
+                                                         snapshot of both runs, the first snapshot whose
+                                                         MISR differs against the window the model
+                                                         predicts, the first fail record against the first
+                                                         failing checkpoint, the defective partition
+                                                         failing alone.
+``lbist_restart``         ``test-lbist-restart``         Uninterrupted run, then restarts from the snapshot
+                                                         of a reload pattern, from a snapshot in mid-run,
+                                                         and from a snapshot whose pattern has a mask
+                                                         entry, with entries on both sides. Later
+                                                         signatures, snapshots, checkpoint records and
+                                                         loads against the uninterrupted run.
+``lbist_checkpoints``     ``test-lbist-checkpoints``     Checkpoints of two partitions on the same pattern
+                                                         and step, defect in the second. Then sixteen
+                                                         failing checkpoints and eight failing goldens in a
+                                                         start and two restarts, 72 records, so
+                                                         ``FAIL_COUNT`` reads 64 and ``FAIL_LOST`` 8.
+``lbist_stream_log``      ``test-lbist-stream-log``      Stream session of three partitions through 2, 4 or
+                                                         8 channels with checkpoints of every partition and
+                                                         a defect in one. Full stream scoreboard and every
+                                                         fail record.
+``lbist_abort``           ``test-lbist-abort``           Grant revoked mid-shift, between the pulses of a
+                                                         double pulse on a 50 to 100 MHz domain, and in
+                                                         each of twelve cycles around the end of the run.
+                                                         Every partition clock carries exactly the edges of
+                                                         its functional clock from 64 core cycles after the
+                                                         revoking edge, scan enable and test mode are low,
+                                                         and the result is incomplete with cause
+                                                         GRANT_REVOKED and ``o_sm_pass`` low, or a normal
+                                                         end when the grant was first sampled low at the
+                                                         edge at which done rose or later. A new run then
+                                                         passes.
+``lbist_handshake``       ``test-lbist-handshake``       Grant seen one cycle before the grant timeout and
+                                                         an immediate retry, a grant after the timeout, the
+                                                         run watchdog, a reset of each functional domain
+                                                         alone in mid-run with an APB access in the first
+                                                         cycle after it ends, and a final run that passes.
+``lbist_abort_phases``    ``test-lbist-abort-phases``    Two partitions and a first slot of four pulses of
+                                                         a 50 MHz domain. ``CMD.ABORT``, a revocation and a
+                                                         functional reset are each applied in the
+                                                         hand-over, in shift, in settle, after pulses 1 to
+                                                         4 of that slot, when scan enable falls at the end
+                                                         of the final pass and after test mode has fallen.
+                                                         Every run up to the fall of scan enable must read
+                                                         incomplete with its cause and ``ERROR`` bit, and
+                                                         the ports must show the clear phase at the abort
+                                                         after the final pass. After test mode has fallen
+                                                         a functional reset is ignored, so that run must
+                                                         pass with the signatures of the model, and a
+                                                         revocation must end it incomplete. A software
+                                                         abort is judged by ``o_sm_done`` at the core
+                                                         edge that performs the ``CMD`` write (access
+                                                         phase with ``PREADY`` high). With ``o_sm_done``
+                                                         low the run must read incomplete with cause
+                                                         SW_ABORT and give one ``o_sm_done`` with
+                                                         ``o_sm_pass`` low, and with it high the write
+                                                         must have no effect and the run must pass against
+                                                         the model. A clean run measures the core edges
+                                                         from the fall of test mode to the rise of
+                                                         ``o_sm_done``, and the write is then placed on
+                                                         every edge from 6 before that rise to 2 after
+                                                         it, where both outcomes must occur, and once
+                                                         while ``o_sm_done`` is high. On seeds 1 and 2 a
+                                                         write at the edge at which ``o_sm_done`` rose in
+                                                         the clean run ended the run incomplete. A full
+                                                         run then passes.
+``lbist_fail_burst``      ``test-lbist-fail-burst``      A stuck-at cell in every partition. All eight
+                                                         partitions have checkpoints on one pattern and
+                                                         step and again 16 steps later, with expected
+                                                         values of the good run, so the model decides
+                                                         which compares mismatch. A start and restarts
+                                                         until the log has overflowed inside a burst:
+                                                         every record, ``FAIL_COUNT``, ``FAIL_LOST`` and
+                                                         ``ERROR.FAIL_OVERFLOW`` after each run. Then a
+                                                         table of all eight partitions with two entries 1
+                                                         to 4 steps apart, below the spacing rule, so a
+                                                         second entry may be skipped: ``FAIL_COUNT`` plus
+                                                         ``FAIL_LOST`` at most the mismatches the model
+                                                         predicts, every stored record one of them in the
+                                                         model's order, the first record of every
+                                                         partition and every golden record stored, and
+                                                         ``FAIL_OVERFLOW`` set exactly when a record was
+                                                         lost.
+``lbist_restart_reads``   ``test-lbist-restart-reads``   A restart with no window reads, then one from the
+                                                         same snapshot while the nonzero words of
+                                                         ``SNAP_DATA`` are read back to back (``PSEL``
+                                                         never low) from before the command to 1,500 core
+                                                         cycles after it. Functional clocks
+                                                         at 480 MHz and a grant one cycle after the
+                                                         request keep the hand-over short. The first
+                                                         advance may come at most the read bound of the
+                                                         Snapshots section less the six free cycles (plus
+                                                         four cycles of divider phase) later than without
+                                                         reads. A read that ends within the hand-over is
+                                                         not visible at the ports, so a bound shorter than
+                                                         the hand-over is not checked. Every window read
+                                                         keeps its one wait state and shows the snapshot,
+                                                         zero once the store is emptied, then the snapshot
+                                                         taken anew. Signatures, snapshots, loads and fail
+                                                         records against the uninterrupted run.
+``lbist_keyon_full``      ``test-lbist-keyon-full``      Eight partitions at ``CHAIN_LEN`` 256 and 240
+                                                         MHz shift, 8 to 20 patterns, four domains in an
+                                                         order other than the numbering with one to four
+                                                         pulses at 480 MHz, a snapshot every 2 to 4
+                                                         patterns and a reload every one or two snapshot
+                                                         intervals, so that a reload and a snapshot fall
+                                                         on the same pattern. Loads, captures, pulses,
+                                                         snapshots, checkpoints and signatures against the
+                                                         model and the division. Its PASS line gives the
+                                                         shift cycles per pattern.
+``clock_race``            ``test-top-clock-race``        Aborts in the clock hand-over, each followed at
+                                                         once by a start that is retried while
+                                                         ``START_REFUSED`` is set: one to three stream
+                                                         sessions aborted in a row by ``CMD.ABORT``, and
+                                                         one or two LBIST runs ended in a row by
+                                                         ``CMD.ABORT`` or by a revocation, with the next
+                                                         grant in the cycle after the request. All
+                                                         functional clocks at 480 MHz, then at 50 MHz.
+                                                         Every following session passes against the
+                                                         model, and at least one software abort and one
+                                                         revocation must fall after a functional edge was
+                                                         held back and before test mode rose.
+``clock_stop``            ``test-top-clock-stop``        One domain's clock stopped mid-shift and on its
+                                                         first capture pulse, in stream and LBIST mode,
+                                                         held high on odd seeds and low on even ones, with
+                                                         ``RUN_WATCHDOG`` at 0. Result INCOMPL with cause
+                                                         CAPTURE_CLOCK and ``ERROR.FUNC_CLOCK``, test mode
+                                                         high for at least ``CAPTURE_CLOCK_LIMIT`` core
+                                                         cycles after the window opened, the other domains
+                                                         back within 64 core cycles of the latest abort
+                                                         edge that the limit allows (three shift cycles to
+                                                         the start of slot 0 and four core cycles for its
+                                                         synchronizer), no pulse of the stopped domain
+                                                         while stopped, and a following session that passes
+                                                         once the clock runs again.
+``clock_double``          ``test-top-clock-double``      A 50 MHz domain with two pulses in slot 0 or 1,
+                                                         the others at 480 MHz. Six software aborts in
+                                                         stream mode and six revocations in LBIST mode,
+                                                         one drawn in each sixth of the range from 29
+                                                         core cycles (three functional periods) before
+                                                         to 6 after the first pulse of the pair, so that
+                                                         some withdrawals reach the pulse generator
+                                                         between the two pulses. Every pulse of that
+                                                         domain from the window opening on is exactly
+                                                         one high phase of its clock, the functional
+                                                         clocks are back within 64 core cycles of the
+                                                         abort edge, the result is INCOMPL, at least one
+                                                         abort edge of each kind falls between the two
+                                                         pulses, and a final session passes.
+``clock_reset``           ``test-top-clock-reset``       Sessions aborted in the clock hand-over, zero or
+                                                         one core cycle after a functional gate of the
+                                                         slow domain was seen closed, then
+                                                         ``i_core_rst_n`` low for four to six core
+                                                         cycles, then a new session started as soon as
+                                                         the register port answers, with only the
+                                                         registers written that differ from their reset
+                                                         value. The start must be accepted at its first
+                                                         write. The reset follows the abort edge by 0 to
+                                                         5 core cycles with every functional clock at
+                                                         480 MHz, and by 0 to 29 core cycles with one
+                                                         domain at 50 MHz and with all four at 50 MHz,
+                                                         each seed taking every second offset
+                                                         (``+RESET_STEP``). LBIST runs are aborted by
+                                                         ``CMD.ABORT`` and by a revocation, stream
+                                                         sessions by ``CMD.ABORT``. In three more sweeps
+                                                         one domain (50 MHz, or 480 MHz with 0 to 5
+                                                         cycles) stops low 0 to 29 core cycles after
+                                                         the take is raised (the ``CMD.START`` write of a
+                                                         stream session, the grant of an LBIST run), so
+                                                         that its OCC holds the take anywhere between its
+                                                         input and its answer. The abort follows within a
+                                                         cycle, the reset one to four cycles later, and
+                                                         the clock runs again 20 to 160 core cycles after
+                                                         the new start. Every following session passes
+                                                         against the model, and the clock monitor sees no
+                                                         pulse or low phase that no source clock
+                                                         explains. Neither sweep recreates in an OCC a
+                                                         take sampled before the reset followed by the
+                                                         zero of the reset, the order that the heartbeat
+                                                         count guards against. With a running clock the
+                                                         new take comes after the internal reset hold and
+                                                         the register writes, when the OCC has long
+                                                         flushed, and the stopped clock stops before the
+                                                         OCC samples the zero.
+``clock_watchdog``        ``test-top-clock-watchdog``    One functional clock stopped low, or its
+                                                         functional reset held, across a core reset. A
+                                                         stream session is then programmed with the six
+                                                         writes that make a valid start (``CTRL``,
+                                                         ``PART_ENABLE``, ``CHAIN_LEN``, ``CAPTURE_CFG``,
+                                                         ``RUN_WATCHDOG`` = 1 and ``CMD.START``), back to
+                                                         back from the first cycle in which the register
+                                                         port answers, with 0 to 3 idle cycles before the
+                                                         start. Every domain is stopped in turn with the
+                                                         others at 480 MHz and at 50 MHz, and every
+                                                         domain has its reset held once. ``ERROR`` is
+                                                         read from the start until the abort shows. A
+                                                         stopped clock must end the session incomplete
+                                                         with cause FUNC_CLOCK and without
+                                                         ``ERROR.RUN_TIMEOUT``, a held reset with cause
+                                                         FUNC_RESET. Scan enable and test mode must be
+                                                         low, the other domains must be back on every
+                                                         partition clock, and the chosen one must be back
+                                                         once it runs again. The test runs on seed 1 and
+                                                         reports the core edge of the FUNC_CLOCK abort
+                                                         and how far the earliest watchdog expiry lies
+                                                         beyond it.
+``cam_clock_race``        ``test-cam-clock-race``        Camera build. LBIST runs aborted by ``CMD.ABORT``
+                                                         or revoked in the hand-over, and tester sessions
+                                                         started through the TAP and reset by TRST in the
+                                                         hand-over, each followed at once by an LBIST run
+                                                         from APB that must pass against the model, at
+                                                         480 MHz and at 50 MHz.
+``cam_clock_reset``       ``test-cam-clock-reset``       Camera build, as ``clock_reset``. LBIST runs
+                                                         from APB, and tester sessions started through the
+                                                         TAP from its reset state, are aborted by
+                                                         ``CMD.ABORT`` in the hand-over. The core reset
+                                                         follows the abort edge by 0 to 5 core cycles at
+                                                         480 MHz and by 0 to 29 at 50 MHz (every second
+                                                         offset per seed, every fourth for tester
+                                                         sessions), and one sweep stops a 50 MHz domain 0
+                                                         to 29 core cycles after the grant of the aborted
+                                                         run. Each is followed at once by an LBIST run
+                                                         from APB whose start must be accepted at its
+                                                         first write and which must pass against the
+                                                         model.
+``lbist_weight_idle``     ``test-lbist-weight-idle``     An unweighted LBIST run of all partitions. Then,
+                                                         idle with CTRL.MODE at LBIST, nonzero WEIGHT codes
+                                                         are written and WEIGHT_ENABLE is set to 0xFFFF and
+                                                         cleared nine times on both core-edge parities, 300
+                                                         cycles apart, and a fully weighted run follows.
+                                                         Both runs must match the model and the polynomial
+                                                         division, and any design assertion fails the run.
+``lbist_reset_load``      ``test-lbist-reset-load``      Six LBIST runs, some with a fill weight or
+                                                         weighted phases, each cut by a 20-cycle core reset
+                                                         after advance 1 to 6 of load 0. PREADY, tready,
+                                                         egress tvalid and the safety-manager outputs must
+                                                         be low from reset edge 3 or 4 and scan enable from
+                                                         edge 5, a write in the first cycle after the reset
+                                                         must complete, the functional clocks must be back
+                                                         within 64 core cycles with test mode low, STATUS
+                                                         must read idle with result NONE and the
+                                                         configuration registers zero, and a following run
+                                                         must match the model and the division. Any design
+                                                         assertion fails the run.
+``lbist_reset_width``     ``test-lbist-reset-width``     Two partitions, a first capture slot of four
+                                                         pulses of a 50 MHz domain and a second slot of a
+                                                         480 MHz domain. A functional reset of exactly
+                                                         two periods of its own clock, starting at a
+                                                         drawn phase of that clock, must abort the run
+                                                         with ``FUNC_RESET``: on the 50 MHz domain in
+                                                         each of its four pulses, and on the 480 MHz
+                                                         domain in shift and during the 50 MHz train.
+                                                         Four resets shorter than one 50 MHz period
+                                                         (12.5 ns and three drawn widths) may abort the
+                                                         run or let it pass, and a run that passes must
+                                                         match the model in every load, capture and
+                                                         signature. A full run follows.
+``cam_network_reset``     ``test-cam-network-reset``     Camera build. After TRST, six LBIST runs from
+                                                         APB, each ended by a core reset at a drawn
+                                                         point, then a network scan without a TAP reset
+                                                         that must capture both SIB update bits as zero.
+                                                         The same follows with the SIBs set to 11, 10 and
+                                                         01 by the host and a register read through the
+                                                         TAP before the resets. After them the captured
+                                                         ADDR and RDATA must still be those of that read,
+                                                         and the status segment must show
+                                                         ``CORE_READY`` alone. Six tester sessions started
+                                                         through the TAP and ended by core resets follow.
+                                                         A read through the TAP and an LBIST run checked
+                                                         against the model end the test. No design
+                                                         assertion may fire in the cycles between each
+                                                         core reset and the shift reset that follows it.
+``cam_access_reset``      ``test-cam-access-reset``      Camera build, NETWORK with SIB 1 open. A write of
+                                                         PATTERN_COUNT, a read of ID and a write of
+                                                         CMD.START are requested through the access
+                                                         segment, and the core reset falls 0 to 24 core
+                                                         cycles after the Update-DR edge for 2 to 30
+                                                         cycles, at three phases of that edge in the core
+                                                         period. Each point is classed as in flight or not
+                                                         from BUSY captured in a run without a reset. After
+                                                         16 TCK cycles BUSY, ERROR and OVERRUN must read
+                                                         clear with the requested ADDR. PATTERN_COUNT must
+                                                         read WDATA over APB and the TAP for an access in
+                                                         flight and zero for one made before the reset, the
+                                                         read must return ID, and a start must set
+                                                         START_REFUSED alone.
+``cam_access_late_reset`` ``test-cam-access-late-reset`` Camera build, NETWORK with SIB 1 open. A write of
+                                                         PATTERN_COUNT, or a read of it after an APB write,
+                                                         is requested, the host idles j = 0 to 6 TCK cycles
+                                                         and scans the segment with START clear, and the
+                                                         core reset falls 5 to 14 core cycles after TCK
+                                                         edge j + 1 from the Update-DR edge for 4 to 30
+                                                         cycles, so that the core domain is in reset before
+                                                         that Capture-DR edge. Every j and fall is run
+                                                         twice as a write and once as a read. Where that
+                                                         scan shows BUSY, it must also show the ERROR and
+                                                         RDATA of the previous access, and the access must
+                                                         be performed after the reset. At least 16 TCK
+                                                         cycles after the release BUSY, ERROR and OVERRUN
+                                                         must read clear with the requested ADDR,
+                                                         PATTERN_COUNT must read WDATA over APB after a
+                                                         write, and a read must return zero. Where the scan
+                                                         shows BUSY low, only those flags and a value from
+                                                         before or after the reset are required.
+``cam_check_abort``       ``test-cam-check-abort``       Camera build, two partitions at two channels, run
+                                                         watchdog off. After a tester session ended by
+                                                         CMD.ABORT, CMD.START is written with access edge A
+                                                         and CMD.ABORT follows at A + 1 (through the TAP),
+                                                         A + 2, A + 3 and A + 4, and TRST or
+                                                         Test-Logic-Reset is placed around A. Each must end
+                                                         INCOMPL with its cause and only its ERROR bit,
+                                                         with STATUS.BUSY low within 4,000 core cycles, and
+                                                         inside the check no functional edge may be missing
+                                                         and test mode and scan enable stay low. A start
+                                                         with the tester clock stopped and the first start
+                                                         after a core reset are controls.
+``cam_capture_phases``    ``test-cam-capture-phases``    Camera build, tester sessions of two partitions at
+                                                         8 channels with every functional clock at 50 MHz,
+                                                         four pulses of one domain and one pulse of
+                                                         another, and ``SE_SETTLE_FALL`` at 7.
+                                                         ``WINDOW_MIN`` is swept up from ``W + 1`` to the
+                                                         first length at which the session completes.
+                                                         Tester-clock edges are counted from the fall of
+                                                         scan enable at the port, and in every window the
+                                                         test takes the count of the first edge after the
+                                                         fall that ends the last pulse. Every session must
+                                                         complete exactly when that count is at most
+                                                         ``WINDOW_MIN - 4 - SE_SETTLE_RISE`` in each of
+                                                         its capture windows (Interface Specification,
+                                                         Capture window). A fall at the time of an edge
+                                                         may be taken at that edge or the next, so a
+                                                         session whose only doubtful window falls on the
+                                                         deadline edge may end either way. The first
+                                                         session that completes must match the model.
+                                                         With an odd window period ``L + WINDOW_MIN`` the
+                                                         50 MHz pulses shift by one tester cycle from one
+                                                         window to the next, so the count alternates by
+                                                         one edge, and the deadline is judged in every
+                                                         window rather than once per session. The first
+                                                         session that completes has 30-cycle windows on
+                                                         seeds 1 and 2 of ``make test-cam-capture-phases``
+                                                         and on seeds 3 and 4 (``CAM_SEEDS="1 2 3 4"``).
+                                                         Before it, a capture miss must have landed before
+                                                         the first pulse, in each of the four pulses and
+                                                         between the slots, with the phase taken at the
+                                                         ports as the session cover module takes it. Every
+                                                         other session of the sweep must end incomplete
+                                                         with ``CAPTURE_MISS`` after load 0, with test mode,
+                                                         scan enable and the scan-out pins low and the
+                                                         functional clocks back within 68 core cycles of
+                                                         the end of the window (64 plus 4 for the crossing
+                                                         into the core domain). The tester clock then stops
+                                                         on the first tester-clock edge after the second
+                                                         pulse of window 1, so that the loss is seen in the
+                                                         third pulse, and the clocks must be back within 81
+                                                         core cycles of that edge. Both bounds allow two
+                                                         functional periods more for the first pulse to
+                                                         show at the port. A following session at 480 MHz
+                                                         must match the model.
+``cam_capture_clock``     ``test-cam-capture-clock``     Camera build. LBIST runs at 480 MHz with four
+                                                         pulses in slot 0 and one to four in slot 1. One
+                                                         clock stops, high on odd seeds and low on even
+                                                         ones, so that the program of window 1 never
+                                                         completes: the slot 0 clock during load 1, the
+                                                         slot 0 clock on its third pulse, and the slot 1
+                                                         clock during load 1. The aborts must land in
+                                                         settle, pulse 3 and pulse 4 and end incomplete
+                                                         with ``CAPTURE_CLOCK`` and ``ERROR.FUNC_CLOCK``,
+                                                         no sooner than 512 core cycles after the window
+                                                         opened. The other clocks must be back within 64
+                                                         core cycles and two functional periods of the
+                                                         latest abort edge that the limit allows, and the
+                                                         stopped domain must give no pulse. After each, the
+                                                         clock runs again and a following run must pass
+                                                         against the model.
+``cam_weight``            ``test-cam-weight``            Camera build. Three partitions, twelve patterns,
+                                                         a reload every ``R`` = 2 or 3 patterns, and the
+                                                         enable bits of seed entries 0 to 3 set to a, not
+                                                         a, a and a, so the run switches both ways. Groups
+                                                         0 to 4 of each active partition hold all five
+                                                         codes. The codes and enables are written through
+                                                         the TAP and read
+                                                         back through the TAP and over APB, and a TAP
+                                                         write of a reserved code must set the segment's
+                                                         ERROR and change nothing. Every load, capture and
+                                                         signature must match the model with the weights
+                                                         set on its slices, odd seeds must pass and even
+                                                         seeds fail on one wrong golden. The share of ones
+                                                         in the observed loads of each code must lie
+                                                         within 0.06 of the probability in the weight
+                                                         table, an expectation taken from the
+                                                         specification rather than from the model. With
+                                                         ``SNAPSHOT_INTERVAL`` = 5 - ``R`` one snapshot
+                                                         pattern is always weighted, and a restart from
+                                                         the first such snapshot must end with the same
+                                                         signatures and result and load every later
+                                                         pattern as the model does.
+========================= ============================== ==================================================
 
 Coverage of review findings and corner cases
 --------------------------------------------

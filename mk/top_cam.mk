@@ -137,6 +137,9 @@ $(eval $(call cam_test,test-cam-compare-regs,cam_compare_regs))
 $(eval $(call cam_test,test-cam-access-reset,cam_access_reset))
 $(eval $(call cam_test,test-cam-check-abort,cam_check_abort))
 
+# TAP register access with the core reset in its last TCK cycles
+$(eval $(call cam_test,test-cam-access-late-reset,cam_access_late_reset))
+
 # o_irq one core cycle after the access edge of every write that moves it
 $(eval $(call cam_test,test-cam-irq-latency,cam_irq_latency))
 

@@ -52,6 +52,8 @@ module wjr_tb_tap_host
   int unsigned errors = 0;
   longint      tck_edges = 0;
   longint      updates_dr = 0;
+  longint      captures_dr = 0;
+  longint      capture_dr_time = 0;
   longint      reset_entry_time = 0;
 
   // TRST falls 1 ns after time zero. A two-state simulator has no X-to-0
@@ -141,6 +143,10 @@ module wjr_tb_tap_host
         end
       end
       if (state == UPDATE_DR) updates_dr++;
+      if (state == CAPTURE_DR) begin
+        captures_dr++;
+        capture_dr_time = $time;
+      end
       if (state != TEST_LOGIC_RESET && next_state(state, o_tms) == TEST_LOGIC_RESET)
         reset_entry_time = $time;
       state <= next_state(state, o_tms);

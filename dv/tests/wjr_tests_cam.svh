@@ -20,6 +20,7 @@
 `include "wjr_test_cam_weight.svh"
 `include "wjr_test_cam_compare.svh"
 `include "wjr_test_cam_access_reset.svh"
+`include "wjr_test_cam_access_late_reset.svh"
 `include "wjr_test_cam_check_abort.svh"
 `include "wjr_test_irq_latency.svh"
 
@@ -49,5 +50,6 @@
 `WJR_TEST("cam_weight", test_cam_weight())
 `WJR_TEST("cam_compare_regs", test_cam_compare_regs())
 `WJR_TEST("cam_access_reset", test_cam_access_reset())
+`WJR_TEST("cam_access_late_reset", test_cam_access_late_reset())
 `WJR_TEST("cam_check_abort", test_cam_check_abort())
 `WJR_TEST("cam_irq_latency", test_irq_latency())
