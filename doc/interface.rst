@@ -1624,8 +1624,9 @@ reset to end and is then performed, also if it had already been performed
 before the reset, and the host sees the result of the access after the
 reset. With TCK running, BUSY then falls within 16 TCK cycles of the
 release of ``i_core_rst_n``. A core reset that begins less than 1 TCK cycle
-after BUSY has fallen can still cause the access to be performed again, and
-BUSY then reads high again until it has been, within the same bound. A
+after BUSY has fallen can still cause the access to be performed again.
+BUSY then reads high again until it has been, within the same bound, and
+ERROR and RDATA meanwhile show the result of that access before the reset. A
 request whose Update-DR edge falls in a core reset, or less than 8 TCK cycles
 after its release, ends within 16 TCK cycles of the release or 8 TCK cycles
 after its Update-DR edge, whichever is later. A request that is in flight
