@@ -649,7 +649,7 @@ log        1,155    1      446.2      1,542   0         0     pass
 clk        1,119    0      206.6      1,327   0         0     pass
 clkcam     1,227    0      240.5      1,547   0         0     pass
 pin        1,272    0      205.5      1,425   0         0     pass
-tap        1,497    0      240.4      1,502   0         0     pass
+tap        1,437    0      234.9      1,462   0         0     pass
 ========== ======== ====== ========== ======= ========= ===== =================
 
 The worst setup and hold slack of every clock of a unit at each corner
@@ -755,8 +755,8 @@ Clock           Setup WC   Hold WC    Setup BC   Hold BC
 =============== ========== ========== ========== ==========
 Clock           Setup WC   Hold WC    Setup BC   Hold BC
 =============== ========== ========== ========== ==========
-``core_clk``    +1,303.8   +57.9      +1,502.5   +37.0
-``tck``         +5,832.6   +27.2      +5,929.8   +22.4
+``core_clk``    +1,304.8   +54.0      +1,504.5   +37.1
+``tck``         +5,837.1   +27.6      +5,931.3   +23.4
 =============== ========== ========== ========== ==========
 
 Signature Unit
