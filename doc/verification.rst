@@ -1518,6 +1518,31 @@ Test                       Stimulus and checks
                            beat may stall, header stalls must occur in the
                            directed session, and every response must match the
                            model.
+``stream_abort_last``      Partitions 2, 6 and 7 (L_p = 8, 14 and 17) at 120 MHz,
+                           then three drawn sets of two to four partitions (L_p
+                           = 5 to 32) at 240, 60 and 120 MHz, each with N = 4,
+                           source valid 80% and sink ready about 10%.
+                           ``CMD.ABORT`` is written with its access edge on each
+                           core edge of the three shift cycles that end with the
+                           last advance of a chosen response, as predicted from
+                           an advance three earlier. The rising edges at every
+                           partition clock input with scan enable high give the
+                           complete responses (response ``k`` of ``p`` needs
+                           ``(k+1)*L + L_p`` of them). They must agree across
+                           partitions and domains and with the edges that the
+                           models shifted on, apart from a last pulse at which
+                           test mode falls. No packet may leave for an incomplete
+                           response, packets that left before the abort must
+                           match the model word for word, and EGRESS_DISCARDED
+                           must grow by exactly the complete responses less the
+                           header beats 0 that appeared. At least one abort must
+                           fall on the shift edge of the chosen last advance and
+                           at least one must leave the response short of that
+                           advance only. A shift pulse still high after the
+                           abort edge may end early when the divider stops, but
+                           must last at least one core period, because the
+                           specification gives no width for it and does not
+                           order the fall of test mode against it.
 ========================== ======================================================
 
 Targets

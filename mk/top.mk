@@ -118,6 +118,10 @@ $(eval $(call top_test,test-top-stream-egress-step,stream_egress_step,1))
 $(eval $(call top_test,test-top-stream-abort-egress,stream_abort_egress,$(TOP_STREAM_SEEDS)))
 $(eval $(call top_test,test-top-stream-ingress-stall,stream_ingress_stall,$(TOP_STREAM_SEEDS)))
 
+# Abort swept over the core edges around the last advance of a response,
+# with the sink ready in about 10% of cycles
+$(eval $(call top_test,test-top-stream-abort-last,stream_abort_last,$(TOP_STREAM_SEEDS)))
+
 # EGRESS_DISCARDED exceeds the complete responses by one per partition in
 # one run of each seed, as the README lists
 TEST_KNOWN_ISSUES += test-top-stream-abort-egress

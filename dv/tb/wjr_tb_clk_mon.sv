@@ -31,6 +31,13 @@ module wjr_tb_clk_mon
   // rises with it lasts until the clock runs again.
   longint      stretch_rise         [   NUM_DOMAINS];
 
+  // Access edge of an abort, set by a test that allows it. A shift pulse
+  // still high after that edge may be cut short by the stopping divider, but
+  // never below one core period. Test mode can fall at the edge of that
+  // pulse, so it may also read as a pulse outside the session.
+  longint      abort_cut = -1;
+  int unsigned cut_shift_pulses = 0;
+
   // Checking starts once the clocks are defined after reset
   bit          enable = 1'b0;
 
@@ -278,6 +285,10 @@ module wjr_tb_clk_mon
         if (!enable) begin
         end else if (stretch_rise[d] >= 0 && rise_time + 64'(tolerance) >= stretch_rise[d]
                      && rise_time <= stretch_rise[d] + 64'(tolerance)) begin
+        end else if (kind != 2 && abort_cut >= 0 && fall_time > abort_cut &&
+                     width + 64'(tolerance) >= 64'(core_period) &&
+                     width + 64'(tolerance) < 64'(shift_high)) begin
+          cut_shift_pulses++;
         end else if (kind == 1 && !near(width, shift_high)) begin
           report($sformatf(
                  "p%0d d%0d: shift pulse of %0d ps at %0t, expected %0d ps",

@@ -18,6 +18,7 @@
 `include "wjr_test_stream_egress_step.svh"
 `include "wjr_test_stream_abort_egress.svh"
 `include "wjr_test_stream_ingress_stall.svh"
+`include "wjr_test_stream_abort_last.svh"
 
 // ============================================================================
 // Dispatch
@@ -45,3 +46,4 @@
 `WJR_TEST("stream_egress_step", test_stream_egress_step())
 `WJR_TEST("stream_abort_egress", test_stream_abort_egress())
 `WJR_TEST("stream_ingress_stall", test_stream_ingress_stall())
+`WJR_TEST("stream_abort_last", test_stream_abort_last())
