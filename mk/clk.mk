@@ -39,7 +39,7 @@ test-clk: $(foreach variant,$(CLK_VARIANTS),$(CLK_BUILD)/$(variant)/Vwjr_clk_ctr
 	  log=$(CLK_BUILD)/$$variant/test.log; \
 	  $(CLK_BUILD)/$$variant/Vwjr_clk_ctrl_tb $(CLK_RUN) > $$log 2>&1; status=$$?; \
 	  echo "$$variant:"; \
-	  grep -E '^(PASS|FAIL|ERROR|Capture|Functional|Internal|Stopped|Tester|Scan|Abort|Core|First|  )|%Error|%Warning' $$log | head -60; \
+	  grep -E '^(PASS|FAIL|ERROR|Capture|Functional|Internal|Stopped|Tester|Scan|Abort|Core|First|Delivered|  )|%Error|%Warning' $$log | head -60; \
 	  [ $$status -eq 0 ] && grep -q '^PASS wjr_clk_ctrl_tb:' $$log \
 	    || { echo "FAIL wjr_clk_ctrl_tb ($$variant): no PASS line (exit $$status)"; exit 1; }; \
 	done

@@ -118,10 +118,6 @@ $(eval $(call top_test,test-top-stream-egress-step,stream_egress_step,1))
 $(eval $(call top_test,test-top-stream-abort-egress,stream_abort_egress,$(TOP_STREAM_SEEDS)))
 $(eval $(call top_test,test-top-stream-ingress-stall,stream_ingress_stall,$(TOP_STREAM_SEEDS)))
 
-# EGRESS_DISCARDED exceeds the complete responses by one per partition in
-# one run of each seed, as the README lists
-TEST_KNOWN_ISSUES += test-top-stream-abort-egress
-
 # Protocol errors and the run watchdog swept over the phases of a session,
 # one seed each
 $(eval $(call top_test,test-top-stream-proto-phases,stream_proto_phases,1))

@@ -74,6 +74,7 @@ module wjr_abort_formal
     .o_capture_late     (),
     .i_advance          (advance_r),
     .i_scan_en          (scan_en_r),
+    .o_delivered        (),
     .i_capture_start    (start_r),
     .i_capture_prog     (i_capture_prog),
     .o_capture_done     (capture_done),

@@ -315,6 +315,8 @@ module wjr_compare_check
     .i_clear       (1'b0),
     .i_step        (step),
     .i_issue       (issue),
+    .i_drain       (1'b0),
+    .i_delivered   (1'b1),
     .i_mask_pop    (1'b0),
     .i_stim_ok     (stim_ok),
     .i_pair_ok     (pair_ok),

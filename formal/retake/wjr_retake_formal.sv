@@ -135,12 +135,15 @@ module wjr_retake_formal
     .i_ready      (ready_core),
     .i_late       (late),
     .i_shift_hold (div_phase),
+    .i_div_phase  (div_phase),
+    .i_tester_on  (1'b0),
     .i_part_en    (i_part_en),
     .i_advance    (advance_r),
     .i_scan_en    (1'b0),
     .o_shift_open (shift_open),
     .o_shift_en   (shift_en),
     .o_shift_busy (shift_busy),
+    .o_delivered  (),
     .o_scan_en    (scan_en),
     .o_test_mode  (test_mode)
   );

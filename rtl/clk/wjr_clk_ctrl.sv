@@ -34,6 +34,7 @@ module wjr_clk_ctrl
   // Shift domain
   input  logic                                                i_advance,
   input  logic                                                i_scan_en,
+  output logic                                                o_delivered,
   input  logic                                                i_capture_start,
   input  capture_prog_t                                       i_capture_prog,
   output logic                                                o_capture_done,
@@ -190,12 +191,15 @@ module wjr_clk_ctrl
     .i_ready      (ready_core),
     .i_late       (late),
     .i_shift_hold (shift_hold),
+    .i_div_phase  (div_phase),
+    .i_tester_on  (tester_on),
     .i_part_en    (i_part_en),
     .i_advance    (i_advance),
     .i_scan_en    (i_scan_en),
     .o_shift_open (shift_open),
     .o_shift_en   (shift_en),
     .o_shift_busy (shift_busy),
+    .o_delivered  (o_delivered),
     .o_scan_en    (o_scan_en),
     .o_test_mode  (o_test_mode)
   );

@@ -15,6 +15,8 @@ module wjr_clk_part_out
   input  logic [   NUM_DOMAINS-1:0] i_ready,
   input  logic [   NUM_DOMAINS-1:0] i_late,
   input  logic                      i_shift_hold,
+  input  logic                      i_div_phase,
+  input  logic                      i_tester_on,
   input  logic [NUM_PARTITIONS-1:0] i_part_en,
   // Sequencer
   input  logic                      i_advance,
@@ -23,6 +25,7 @@ module wjr_clk_part_out
   output logic                      o_shift_open,
   output logic [   NUM_DOMAINS-1:0] o_shift_en,
   output logic [   NUM_DOMAINS-1:0] o_shift_busy,
+  output logic                      o_delivered,
   // Partitions
   output logic [NUM_PARTITIONS-1:0] o_scan_en,
   output logic [NUM_PARTITIONS-1:0] o_test_mode
@@ -53,6 +56,59 @@ module wjr_clk_part_out
   assign o_shift_open = shift_open;
   assign o_shift_en   = shift_en;
   assign o_shift_busy = shift_busy_r;
+
+  // ==========================================================================
+  // Delivered advance
+  // ==========================================================================
+  // Gate state of the last rising edge of clk_shift, which tells the
+  // sequencer whether the partitions received that edge's advance. On the
+  // divider the value is rebuilt in the core domain from the phase register:
+  // open_rise_r follows the enable through the low phase as the gate latch
+  // does, and open_high_r copies it in the high phase, so it never changes at
+  // a rising edge of clk_shift and needs no core-to-shift hold margin.
+  // The tester clock is asynchronous to the session flop, so there the
+  // enable is sampled at the rising edge itself. That sample and the gate
+  // latches can differ only for a session change inside the skew between
+  // their clock pins, and the sample has a whole tester period to settle.
+  // A tester session keeps the tester sample until the next session on the
+  // divider, because the divider can run before the mux passes it, and the
+  // divider edges after a tester session come with the session flop low.
+  logic open_rise_r;
+  logic open_high_r;
+  logic open_tester_r;
+
+  always_ff @(posedge i_core_clk) begin
+    if (!i_rst_n) begin
+      open_rise_r <= 1'b0;
+      open_high_r <= 1'b0;
+    end else if (i_div_phase) begin
+      open_high_r <= open_rise_r;
+    end else begin
+      open_rise_r <= shift_open;
+    end
+  end
+
+  always_ff @(posedge i_clk_shift) begin
+    if (!i_shift_rst_n) begin
+      open_tester_r <= 1'b0;
+    end else begin
+      open_tester_r <= shift_open;
+    end
+  end
+
+  logic tester_report_r;
+
+  always_ff @(posedge i_core_clk) begin
+    if (!i_rst_n) begin
+      tester_report_r <= 1'b0;
+    end else if (i_tester_on) begin
+      tester_report_r <= 1'b1;
+    end else if (i_session) begin
+      tester_report_r <= 1'b0;
+    end
+  end
+
+  assign o_delivered = tester_report_r ? open_tester_r : open_high_r;
 
   // ==========================================================================
   // Scan enable

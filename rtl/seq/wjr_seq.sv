@@ -86,6 +86,7 @@ module wjr_seq
 
   // Clock controller
   output logic o_advance,
+  input  logic i_delivered,
   output logic o_scan_en,
   output logic o_capture_start,
   input  logic i_capture_done,
@@ -144,6 +145,8 @@ module wjr_seq
   // ==========================================================================
   seq_step_t                       step;
   logic                            issue;
+  logic                            drain;
+  logic                            obs_delivered;
   logic                            mask_pop;
   logic                            compress;
   logic                            compare;
@@ -186,6 +189,7 @@ module wjr_seq
     .i_full_len           (full_len),
     .o_step               (step),
     .o_issue              (issue),
+    .o_drain              (drain),
     .o_mask_pop           (mask_pop),
     .o_compress           (compress),
     .o_compare            (compare),
@@ -207,6 +211,8 @@ module wjr_seq
     .o_seed_ptr           (o_seed_ptr),
     .o_inject             (o_inject),
     .o_advance            (o_advance),
+    .i_delivered          (i_delivered),
+    .o_obs_delivered      (obs_delivered),
     .o_misr_clear         (o_misr_clear),
     .o_mask_all           (o_mask_all),
     .o_compare_strobe     (o_compare_strobe),
@@ -264,6 +270,8 @@ module wjr_seq
       .i_clear       (clearing),
       .i_step        (step),
       .i_issue       (issue),
+      .i_drain       (drain),
+      .i_delivered   (obs_delivered),
       .i_mask_pop    (mask_pop),
       .i_stim_ok     (i_stim_ok[p]),
       .i_pair_ok     (i_pair_ok[p]),

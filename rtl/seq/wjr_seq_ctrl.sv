@@ -43,6 +43,7 @@ module wjr_seq_ctrl
   input  logic      [ NUM_PARTITIONS-1:0] i_full_len,
   output seq_step_t                       o_step,
   output logic                            o_issue,
+  output logic                            o_drain,
   output logic                            o_mask_pop,
   output logic                            o_compress,
   output logic                            o_compare,
@@ -72,6 +73,8 @@ module wjr_seq_ctrl
   output logic [SEED_PTR_WIDTH-1:0] o_seed_ptr,
   output logic                      o_inject,
   output logic                      o_advance,
+  input  logic                      i_delivered,
+  output logic                      o_obs_delivered,
   output logic                      o_misr_clear,
   output logic                      o_mask_all,
   output logic                      o_compare_strobe,
@@ -200,6 +203,9 @@ module wjr_seq_ctrl
   logic                              capture_miss_nxt;
   logic       [  OBS_STEP_WIDTH-1:0] obs_step_r;
   logic       [  OBS_STEP_WIDTH-1:0] obs_step_nxt;
+  logic                              drain_r;
+  logic                              advance_last_r;
+  logic                              delivered_hold_r;
 
   // Steps for the window, counters and statistics
   logic                              start_step;
@@ -239,9 +245,16 @@ module wjr_seq_ctrl
   logic                              observe_end;
   seq_step_t                         step;
   logic                              issue;
+  logic                              drain;
+  logic                              obs_delivered;
 
   assign run_rise = i_run && !run_prev_r;
-  assign clear_entry = i_clear && (state_r != SEQ_CLEAR);
+
+  // A withdrawn run leaves the observation step of the last issued advance
+  // pending in a load. It is taken alone, and the clear waits two cycles so
+  // that the packer still writes its word.
+  assign drain = (i_clear || !i_run) && (state_r == SEQ_LOAD) && (cnt_r != '0);
+  assign clear_entry = i_clear && (state_r != SEQ_CLEAR) && !drain && !drain_r;
 
   // A tester session waits before s0 until the pin router has seen the
   // tester's start marker
@@ -497,6 +510,10 @@ module wjr_seq_ctrl
       obs_step_nxt     = '0;
       run_done_nxt     = 1'b0;
       capture_miss_nxt = 1'b0;
+    end else if (drain) begin
+      state_nxt   = SEQ_HALT;
+      cnt_nxt     = '0;
+      scan_en_nxt = 1'b0;
     end else if (!i_run && running) begin
       state_nxt   = SEQ_HALT;
       scan_en_nxt = 1'b0;
@@ -516,6 +533,23 @@ module wjr_seq_ctrl
       window_first_nxt  = 1'b0;
       session_start_nxt = 1'b0;
       snap_tail_nxt     = 1'b0;
+    end
+
+    // Lone observation step, each partition as its response room allows
+    if (drain) begin
+      step            = '0;
+      step.kind       = STEP_OBSERVE;
+      step.obs_valid  = 1'b1;
+      step.obs_index  = cnt_r - 1'b1;
+      step.final_pass = final_r;
+      step.observed   = observed_r;
+      issue           = 1'b1;
+      obs_step_nxt    = OBS_STEP_WIDTH'(cnt_r - 1'b1);
+      load_open       = 1'b0;
+      first_advance   = 1'b0;
+      observe_end     = 1'b0;
+      window_open     = 1'b0;
+      pattern_end     = 1'b0;
     end
 
     snap_start_nxt = load_start_nxt && snap_due_r;
@@ -557,6 +591,7 @@ module wjr_seq_ctrl
       clear_ack_r     <= 1'b0;
       capture_miss_r  <= 1'b0;
       obs_step_r      <= '0;
+      drain_r         <= 1'b0;
     end else begin
       state_r         <= state_nxt;
       run_prev_r      <= i_run;
@@ -589,6 +624,29 @@ module wjr_seq_ctrl
       clear_ack_r     <= clear_ack_nxt;
       capture_miss_r  <= capture_miss_nxt;
       obs_step_r      <= obs_step_nxt;
+      drain_r         <= drain;
+    end
+  end
+
+  // ==========================================================================
+  // Delivered advance
+  // ==========================================================================
+  // An observation step counts only if the partitions received its advance.
+  // The clock controller reports the shift gates of the last rising edge,
+  // which is the edge of the advance issued in the cycle before, and the
+  // report is held for an observation step that comes after a stall. In the
+  // first core cycle of a shift cycle the report can still show the edge
+  // before, which is harmless because every user samples it at the next
+  // rising edge.
+  assign obs_delivered = advance_last_r ? i_delivered : delivered_hold_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      advance_last_r   <= 1'b0;
+      delivered_hold_r <= 1'b0;
+    end else begin
+      advance_last_r   <= advance_r;
+      delivered_hold_r <= obs_delivered;
     end
   end
 
@@ -668,6 +726,8 @@ module wjr_seq_ctrl
   // ==========================================================================
   assign o_step           = step;
   assign o_issue          = issue;
+  assign o_drain          = drain;
+  assign o_obs_delivered  = obs_delivered;
   assign o_mask_pop       = mask_pop_r;
   assign o_stream_clear   = stream_clear_r;
   assign o_session_start  = session_start_r;
@@ -683,10 +743,10 @@ module wjr_seq_ctrl
   assign o_advance        = advance_r;
   assign o_misr_clear     = misr_clear_r;
   assign o_mask_all       = mask_all_r;
-  assign o_compare_strobe = compare_r;
+  assign o_compare_strobe = compare_r && obs_delivered;
   assign o_start_wait     = start_wait_r;
   assign o_snap_start     = snap_start_r;
-  assign o_snap_misr      = snap_misr_r;
+  assign o_snap_misr      = snap_misr_r && obs_delivered;
   assign o_scan_en        = scan_en_r;
   assign o_obs_step       = obs_step_r;
   assign o_load_start     = load_start_r;

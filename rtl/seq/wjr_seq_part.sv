@@ -17,6 +17,8 @@ module wjr_seq_part
   input  logic                            i_clear,
   input  seq_step_t                       i_step,
   input  logic                            i_issue,
+  input  logic                            i_drain,
+  input  logic                            i_delivered,
   input  logic                            i_mask_pop,
   input  logic                            i_stim_ok,
   input  logic                            i_pair_ok,
@@ -88,7 +90,7 @@ module wjr_seq_part
   logic exp_pop_r;
   logic cmp_en_r;
 
-  assign fire = i_issue && i_active;
+  assign fire = i_issue && i_active && (!i_drain || o_ready);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -130,13 +132,13 @@ module wjr_seq_part
   end
 
   assign o_exp_pop      = exp_pop_r;
-  assign o_cmp_en       = cmp_en_r;
+  assign o_cmp_en       = cmp_en_r && i_delivered;
   assign o_cmp_expected = expected_r;
 
   assign o_stim_pop     = stim_pop_r;
   assign o_ring_advance = ring_advance_r;
-  assign o_misr_absorb  = misr_absorb_r;
-  assign o_resp_push    = resp_push_r;
+  assign o_misr_absorb  = misr_absorb_r && i_delivered;
+  assign o_resp_push    = resp_push_r && i_delivered;
   assign o_mask_pop     = i_mask_pop && i_active;
 
   // ==========================================================================
@@ -193,7 +195,7 @@ module wjr_seq_part
       end
       if (o_exp_pop) begin
         sva_held <= 1'b1;
-      end else if (o_cmp_en) begin
+      end else if (cmp_en_r) begin
         sva_held <= 1'b0;
       end
     end
@@ -210,16 +212,16 @@ module wjr_seq_part
   // Exactly L_p expected pops in an observed load of a compare session
   a_exp_pops_per_load :
   assert property (@(posedge i_clk) disable iff (config_off)
-    (i_issue && i_active && (i_step.kind == STEP_OBSERVE))
+    (i_issue && i_active && !i_drain && (i_step.kind == STEP_OBSERVE))
     |-> (sva_exp_pops + (CHAIN_LEN_WIDTH + 1)'(o_exp_pop))
         == ((i_compare && i_step.observed) ? {1'b0, i_chain_len} : '0));
 
   // Every compare reads a held stage, and no stage is loaded before it is read
   a_compare_has_expected :
-  assert property (@(posedge i_clk) disable iff (check_off) o_cmp_en |-> sva_held);
+  assert property (@(posedge i_clk) disable iff (check_off) cmp_en_r |-> sva_held);
 
   a_stage_not_overwritten :
-  assert property (@(posedge i_clk) disable iff (check_off) o_exp_pop |-> !sva_held || o_cmp_en);
+  assert property (@(posedge i_clk) disable iff (check_off) o_exp_pop |-> !sva_held || cmp_en_r);
 
   // Expected bits only with an advance on an unload cycle of a compare session
   a_exp_pop_on_unload :

@@ -189,6 +189,7 @@ module wjr_lbist_core
   logic      [  NUM_PARTITIONS-1:0]                    cmp_en;
   logic      [  NUM_PARTITIONS-1:0][COMPACT_WIDTH-1:0] cmp_expected;
   logic                                                advance;
+  logic                                                delivered;
   logic                                                seq_scan_en;
   logic                                                capture_start;
   logic                                                capture_done;
@@ -265,6 +266,7 @@ module wjr_lbist_core
     .o_capture_late     (capture_late),
     .i_advance          (advance),
     .i_scan_en          (seq_scan_en),
+    .o_delivered        (delivered),
     .i_capture_start    (capture_start),
     .i_capture_prog     (cfg.capture),
     .o_capture_done     (capture_done),
@@ -464,6 +466,7 @@ module wjr_lbist_core
     .o_snap_start         (snap_start),
     .o_snap_misr          (snap_misr),
     .o_advance            (advance),
+    .i_delivered          (delivered),
     .o_scan_en            (seq_scan_en),
     .o_capture_start      (capture_start),
     .i_capture_done       (capture_done),

@@ -158,7 +158,8 @@ module wjr_clk_ctrl_tb #(
   logic                                                tester_clk;
   logic                                                tester_sel;
   logic                                                advance;
-  logic                                                scan_en_seq;
+  logic scan_en_seq;
+  logic delivered;
   logic                                                capture_start;
   capture_prog_t                                       capture_prog;
   logic                                                capture_done;
@@ -193,6 +194,7 @@ module wjr_clk_ctrl_tb #(
     .o_capture_late     (capture_late),
     .i_advance          (advance),
     .i_scan_en          (scan_en_seq),
+    .o_delivered        (delivered),
     .i_capture_start    (capture_start),
     .i_capture_prog     (capture_prog),
     .o_capture_done     (capture_done),
@@ -361,6 +363,32 @@ module wjr_clk_ctrl_tb #(
 
   always @(posedge clk_shift) shift_rise_t = $time;
   always @(negedge clk_shift) shift_fall_t = $time;
+
+    // ==========================================================================
+  // Delivered report
+  // ==========================================================================
+  // The report read at a rising edge of clk_shift must equal the state of
+  // the shift gate latch at the rising edge before, whenever that edge came
+  // with an advance. The latch of domain 0 stands for all of them, because a
+  // session holds every domain ready.
+  bit          delivered_due = 1'b0;
+  logic        delivered_given;
+  longint      delivered_checks = 0;
+  longint      delivered_withheld = 0;
+
+  always @(posedge clk_shift) begin
+    if (delivered_due && core_rst_int_n && shift_rst_n) begin
+      delivered_checks++;
+      if (!delivered_given) delivered_withheld++;
+      if (delivered !== delivered_given) begin
+        fail($sformatf("delivered report %b after an edge whose shift gate latched %b", delivered,
+                       delivered_given));
+      end
+    end
+    delivered_due = advance;
+    #1;
+    delivered_given = u_dut.g_occ[0].u_occ.u_shift_gate.enable_latched;
+  end
 
   // Rising edges of the functional pulses of one watched partition clock
   bit          watch_on;
@@ -2301,6 +2329,9 @@ module wjr_clk_ctrl_tb #(
              stopped_sessions, take_late_seen, return_late_seen);
     $display("Tester clock: %0d sessions, %0d stops, %0d losses reported", tester_sessions,
              tester_stops, tester_lost_seen);
+        $display("Delivered report: %0d advances checked, %0d of them withheld by the shift gate",
+             delivered_checks, delivered_withheld);
+    if (delivered_withheld == 0) fail("no advance was withheld, so the report was not checked low");
     if (errors == 0) begin
       $display(
           "PASS wjr_clk_ctrl_tb: %0d sessions, %0d loads, %0d captures, %0d aborts, %0d functional resets, %0d core resets, %0d pulses checked, %0d core cycles",

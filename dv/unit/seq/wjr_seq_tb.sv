@@ -104,6 +104,7 @@ module wjr_seq_tb;
   logic                                                      snap_start;
   logic                                                      snap_misr;
   logic                                                      advance;
+  logic                                                      delivered;
   logic                                                      scan_en;
   logic                                                      capture_start;
   logic                                                      capture_done;
@@ -181,6 +182,7 @@ module wjr_seq_tb;
     .o_snap_start         (snap_start),
     .o_snap_misr          (snap_misr),
     .o_advance            (advance),
+    .i_delivered          (delivered),
     .o_scan_en            (scan_en),
     .o_capture_start      (capture_start),
     .i_capture_done       (capture_done),
@@ -551,6 +553,93 @@ module wjr_seq_tb;
   end
 
   // ==========================================================================
+  // Shift gate model
+  // ==========================================================================
+  // The clock controller reports at each rising edge whether the edge before
+  // carried an advance through open shift gates. The gates close when the
+  // testbench ends the session ahead of the run, as an abort does.
+  bit gates_open = 1'b1;
+
+  always @(posedge shift_clk) begin
+    if (!shift_rst_n) begin
+      delivered <= 1'b0;
+    end else begin
+      delivered <= advance && gates_open;
+    end
+  end
+
+  // Observation steps owed for the received advances. Advance n of a session
+  // is advance n mod L of load n / L, and load 0 is never observed.
+  bit count_obs = 1'b0;
+  int obs_advances;
+  int obs_received;
+  int obs_owed         [NP];
+  int obs_absorbed     [NP];
+  int obs_pushed       [NP];
+  int obs_compared     [NP];
+
+  task automatic obs_count_start();
+    obs_advances = 0;
+    obs_received = 0;
+    for (int p = 0; p < NP; p++) begin
+      obs_owed[p]     = 0;
+      obs_absorbed[p] = 0;
+      obs_pushed[p]   = 0;
+      obs_compared[p] = 0;
+    end
+    count_obs = 1'b1;
+  endtask
+
+  always @(posedge shift_clk) begin
+    if (count_obs && shift_rst_n) begin
+      if (advance) begin
+        if (gates_open) begin
+          obs_received++;
+          for (int p = 0; p < NP; p++) begin
+            if (part_en[p] && obs_advances >= load_len &&
+                (obs_advances % load_len) < int'(chain_len[p])) begin
+              obs_owed[p]++;
+            end
+          end
+        end
+        obs_advances++;
+      end
+      for (int p = 0; p < NP; p++) begin
+        obs_absorbed[p] += int'(misr_absorb[p]);
+        obs_pushed[p] += int'(resp_push[p]);
+        obs_compared[p] += int'(cmp_en[p]);
+      end
+    end
+  end
+
+  // Every observation step belongs to a received advance, and every received
+  // advance gets its observation step before the clear
+  task automatic obs_count_check(string where);
+    count_obs = 1'b0;
+    for (int p = 0; p < NP; p++) begin
+      if (!part_en[p]) continue;
+      check(obs_absorbed[p] == obs_owed[p], $sformatf(
+            "%s: p%0d absorbed %0d observation steps, %0d owed for %0d received of %0d advances",
+            where,
+            p,
+            obs_absorbed[p],
+            obs_owed[p],
+            obs_received,
+            obs_advances
+            ));
+      if (mode == MODE_STREAM && !compare) begin
+        check(obs_pushed[p] == obs_owed[p], $sformatf(
+              "%s: p%0d pushed %0d response steps, %0d owed", where, p, obs_pushed[p], obs_owed[p]
+              ));
+      end
+      if (compare) begin
+        check(obs_compared[p] == obs_owed[p], $sformatf(
+              "%s: p%0d compared %0d steps, %0d owed", where, p, obs_compared[p], obs_owed[p]));
+      end
+    end
+  endtask
+
+  // ==========================================================================
   // Capture model
   // ==========================================================================
   int capture_due = -1;
@@ -846,10 +935,8 @@ module wjr_seq_tb;
               "start wait outside a tester start");
       end
       if (quiet_after_abort) begin
-        check(
-            !advance && stim_pop == '0 && ring_advance == '0 && misr_absorb == '0
-              && resp_push == '0 && exp_pop == '0 && cmp_en == '0,
-            "load activity after the run was withdrawn");
+        check(!advance && stim_pop == '0 && ring_advance == '0 && exp_pop == '0,
+              "load activity after the run was withdrawn");
       end
       for (int p = 0; p < NP; p++) begin
         if (stim_pop[p]) begin
@@ -1296,10 +1383,12 @@ module wjr_seq_tb;
     warmup       = 6'd2;
     num_patterns = 6;
     open_session(8, 0);
+    obs_count_start();
     wait (loads == 2 && advance_index == at_advance);
     @(negedge shift_clk);
     tb_phase     = T_OFF;
     model_active = 1'b0;
+    gates_open   = 1'b0;
     run <= 1'b0;
 
     // The step decided before the source ran dry is still issued
@@ -1315,7 +1404,55 @@ module wjr_seq_tb;
     if (compare) check(cmp_expected == '0, "clear step empties the expected stages");
     release_clear();
     quiet_after_abort = 1'b0;
+    obs_count_check("withdrawn run");
+    gates_open = 1'b1;
     close_session();
+  endtask
+
+  // The shift gates close at an advance of load 2 while the run stays high
+  // for some shift cycles, as after an abort, so the sequencer goes on with
+  // advances that no partition receives. With the stimulus starved at the
+  // close, the observation step of the last received advance is still
+  // pending when the run is withdrawn.
+  task automatic close_gates_in_load(int at_advance, int run_cycles, bit starve);
+    bit    stream_clear_seen;
+    string where;
+    warmup       = 6'd2;
+    num_patterns = 6;
+    clear_totals();
+    open_session(8, 0);
+    obs_count_start();
+    wait (loads == 2 && advance_index == at_advance);
+    @(negedge shift_clk);
+    tb_phase   = T_OFF;
+    gates_open = 1'b0;
+    if (starve) begin
+      stim_block_percent = 100;
+      next_block_percent = 100;
+    end
+    repeat (run_cycles) @(negedge shift_clk);
+    run <= 1'b0;
+    request_clear(stream_clear_seen);
+    check(stream_clear_seen || stream_clear, "stream clear during the clear step");
+    release_clear();
+    where = $sformatf("gates closed at advance %0d, run %0d cycles later", at_advance, run_cycles);
+    if (starve) where = {where, ", stimulus starved"};
+    obs_count_check(where);
+    gates_open         = 1'b1;
+    stim_block_percent = 0;
+    next_block_percent = 0;
+    close_session();
+  endtask
+
+  task automatic abort_delivered(string prefix, bit with_compare);
+    for (int n = 0; n < 6; n++) begin
+      scenario_begin($sformatf("%sgates_closed_%0d", prefix, n));
+      mode    = MODE_STREAM;
+      compare = with_compare;
+      random_lengths(6, 14);
+      set_load_len();
+      close_gates_in_load(rnd_range(1, load_len - 1), rnd_range(0, 6), n % 2 == 1);
+    end
   endtask
 
   // Run one session to its end and through the clear step
@@ -1952,6 +2089,11 @@ module wjr_seq_tb;
     // session holds expected bits in the stages until the clear step.
     abort_in_load("", 1'b0, 3);
     abort_in_load("compare_", 1'b1, 4);
+
+    // Shift gates closed ahead of the run: observation steps for the
+    // received advances only, also the one pending at the withdrawal
+    abort_delivered("", 1'b0);
+    abort_delivered("compare_", 1'b1);
 
     // ------------------------------------------------------------------------
     // Reset in mid-traffic, and a run request in the first cycle after it
