@@ -122,10 +122,6 @@ $(eval $(call top_test,test-top-stream-ingress-stall,stream_ingress_stall,$(TOP_
 # with the sink ready in about 10% of cycles
 $(eval $(call top_test,test-top-stream-abort-last,stream_abort_last,$(TOP_STREAM_SEEDS)))
 
-# EGRESS_DISCARDED exceeds the complete responses by one per partition in
-# one run of each seed, as the README lists
-TEST_KNOWN_ISSUES += test-top-stream-abort-egress
-
 # Protocol errors and the run watchdog swept over the phases of a session,
 # one seed each
 $(eval $(call top_test,test-top-stream-proto-phases,stream_proto_phases,1))
