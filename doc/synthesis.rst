@@ -646,8 +646,8 @@ seq        5,683    0      802.1      7,605   0         0     pass
 slice      4,135    0      595.3      4,923   0         0     pass
 ctrl       2,576    0      503.5      3,706   0         0     pass
 log        1,155    1      446.2      1,542   0         0     pass
-clk        1,119    0      206.6      1,327   0         0     pass
-clkcam     1,227    0      240.5      1,547   0         0     pass
+clk        1,123    0      208.9      1,347   0         0     pass
+clkcam     1,213    0      238.8      1,562   0         0     pass
 pin        1,272    0      205.5      1,425   0         0     pass
 tap        1,437    0      234.9      1,462   0         0     pass
 ========== ======== ====== ========== ======= ========= ===== =================
@@ -719,12 +719,12 @@ Clock           Setup WC   Hold WC    Setup BC   Hold BC
 =============== ========== ========== ========== ==========
 Clock           Setup WC   Hold WC    Setup BC   Hold BC
 =============== ========== ========== ========== ==========
-``clk_shift``   +640.4     +36.0      +1,029.1   +15.7
-``core_clk``    +968.9     +43.4      +981.8     +33.4
-``func_clk0``   +799.2     +23.6      +935.9     +23.3
-``func_clk1``   +785.5     +23.3      +927.7     +23.7
-``func_clk2``   +806.7     +24.3      +938.6     +24.1
-``func_clk3``   +741.3     +24.3      +912.7     +24.6
+``clk_shift``   +638.6     +35.9      +1,027.9   +23.6
+``core_clk``    +967.4     +43.2      +981.8     +33.7
+``func_clk0``   +785.9     +24.4      +928.1     +24.7
+``func_clk1``   +746.2     +24.2      +915.3     +22.2
+``func_clk2``   +738.2     +23.2      +910.1     +22.0
+``func_clk3``   +769.5     +26.7      +920.5     +24.5
 =============== ========== ========== ========== ==========
 
 ``clkcam`` (``wjr_clk_ctrl``), measured by ``make pnr-clkcam``:
@@ -732,13 +732,13 @@ Clock           Setup WC   Hold WC    Setup BC   Hold BC
 =============== ========== ========== ========== ==========
 Clock           Setup WC   Hold WC    Setup BC   Hold BC
 =============== ========== ========== ========== ==========
-``clk_shift``   +693.4     +33.8      +1,046.5   +17.4
-``core_clk``    +760.2     +65.5      +907.2     +33.8
-``func_clk0``   +786.6     +26.5      +927.5     +23.9
-``func_clk1``   +748.3     +26.9      +915.7     +24.4
-``func_clk2``   +787.4     +25.7      +931.6     +25.8
-``func_clk3``   +748.9     +28.2      +914.9     +25.2
-``tester_clk``  +7,389.0   +33.6      +7,708.0   +31.1
+``clk_shift``   +644.2     +45.0      +1,025.0   +18.3
+``core_clk``    +738.5     +65.9      +903.1     +34.7
+``func_clk0``   +744.5     +27.8      +913.3     +26.1
+``func_clk1``   +798.0     +27.8      +935.5     +23.6
+``func_clk2``   +804.9     +25.3      +937.4     +25.0
+``func_clk3``   +776.1     +28.0      +926.0     +24.3
+``tester_clk``  +7,253.7   +44.8      +7,665.9   +30.7
 =============== ========== ========== ========== ==========
 
 ``pin`` (``wjr_pin_router``), measured by ``make pnr-pin``:
