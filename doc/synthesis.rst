@@ -627,10 +627,10 @@ the signal nets, the unrouted nets and the router DRC count. The layout of
 sig is not routed, and its parts are laid out instead (see `Signature
 Unit`_).
 
-The stream, ctrl and tap layouts ran on the present files. The seq, collect,
-regfile and slice layouts ran on files that differ from the present ones only
-in assertions of the slice and of the session core, which synthesis does not
-read. The log, clk, clkcam and pin layouts ran on files without weighted fill
+The stream, ctrl, tap, seq, clk and clkcam layouts ran on the present files.
+The collect, regfile and slice layouts ran on files that differ from the
+present ones only in assertions of the slice and of the session core, which
+synthesis does not read. The log, clk, clkcam and pin layouts ran on files without weighted fill
 and the compare, which change none of their RTL. The worst core-clock path of
 the stream port runs from ``i_s_axis_tdata`` through the beat-0 checks into
 the owed-word counts.
@@ -642,7 +642,7 @@ regfile    26,419   0      3,794.9    26,348  0         0     pass
 sig        24,604   2      -          -       -         -     not routed
 stream     15,544   4      3,361.8    15,384  0         0     pass
 collect    8,223    0      1,315.5    8,948   0         0     pass
-seq        5,683    0      802.1      7,605   0         0     pass
+seq        5,800    0      814.8      7,718   0         0     pass
 slice      4,135    0      595.3      4,923   0         0     pass
 ctrl       2,576    0      503.5      3,706   0         0     pass
 log        1,155    1      446.2      1,542   0         0     pass
@@ -686,8 +686,8 @@ Clock           Setup WC   Hold WC    Setup BC   Hold BC
 =============== ========== ========== ========== ==========
 Clock           Setup WC   Hold WC    Setup BC   Hold BC
 =============== ========== ========== ========== ==========
-``clk_shift``   +450.4     +27.4      +777.3     +24.3
-``core_clk``    +1,413.4   +90.1      +1,542.7   +37.1
+``clk_shift``   +426.0     +31.7      +787.5     +27.0
+``core_clk``    +1,368.5   +97.2      +1,535.0   +36.1
 =============== ========== ========== ========== ==========
 
 ``slice`` (``wjr_partition_slice``), measured by ``make pnr-slice``:

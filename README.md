@@ -216,7 +216,7 @@ Each figure was measured by the make target beside it.
 | Layout of the reduced build, unit `wjr_regfile` with `CMP_STATUS` (26,419 cells, no macro, 3,794.9 um2, 26% utilization for its pins) | every net routed, no router DRC, no negative setup or hold slack at WC and BC | pass: 0 unrouted, 0 DRC; core setup +283.9 / +822.2 ps, hold +53.2 / +33.3 ps (WC / BC) | `make pnr-regfile` |
 | Layout, unit `wjr_stream_port` with compare packets and header credit at beat 0 (15,544 cells, 4 macros, 3,361.8 um2) | as above, and every driven net annotated | pass: 0 unrouted, 0 DRC; shift setup +740.7 / +1238.1 ps, hold +55.5 / +17.9 ps; core setup +308.7 / +1031.0 ps, hold +46.0 / +19.5 ps | `make pnr-stream` |
 | Layout, unit `wjr_fail_collect` with compare records and its two group queues (8,223 cells, 1,315.5 um2) | as above | pass: 0 unrouted, 0 DRC; shift setup +725.2 / +1235.2 ps, hold +18.8 / +21.2 ps; core setup +1052.2 / +1201.2 ps, hold +89.1 / +31.7 ps | `make pnr-collect` |
-| Layout, unit `wjr_seq` with the expected stages (5,683 cells, 802.1 um2) | as above | pass: 0 unrouted, 0 DRC; shift setup +450.4 / +777.3 ps, hold +27.4 / +24.3 ps; core setup +1413.4 / +1542.7 ps, hold +90.1 / +37.1 ps | `make pnr-seq` |
+| Layout, unit `wjr_seq` with the expected stages and the delivered-advance qualification (5,800 cells, 814.8 um2) | as above | pass: 0 unrouted, 0 DRC; shift setup +426.0 / +787.5 ps, hold +31.7 / +27.0 ps; core setup +1368.5 / +1535.0 ps, hold +97.2 / +36.1 ps | `make pnr-seq` |
 | Layout, unit `wjr_partition_slice` with weighted fill and compare (4,135 cells, 595.3 um2) | as above | pass: 0 unrouted, 0 DRC; shift setup +1853.5 / +2204.5 ps, hold +41.6 / +32.7 ps | `make pnr-slice` |
 | Layout, unit `wjr_lbist_ctrl` with the compare result (2,576 cells, 503.5 um2) | as above | pass: 0 unrouted, 0 DRC; core setup +496.3 / +904.8 ps, hold +53.9 / +26.2 ps | `make pnr-ctrl` |
 | Layout, unit `wjr_fail_log` (1,155 cells, 1 macro, 446.2 um2) | as above | pass: 0 unrouted, 0 DRC; core setup +865.8 / +1142.1 ps, hold +57.5 / +18.0 ps | `make pnr-log` |
