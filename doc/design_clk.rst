@@ -86,6 +86,7 @@ Port                       Dir Width  Description
 ``o_capture_late``         out 1      Core pulse, the capture program missed ``CAPTURE_CLOCK_LIMIT``
 ``i_advance``              in  1      Shift, registered advance enable of the sequencer
 ``i_scan_en``              in  1      Shift, registered scan enable of the sequencer
+``o_delivered``            out 1      Shift, shift gates open at the last rising edge of ``clk_shift``
 ``i_capture_start``        in  1      Shift, capture start toggle
 ``i_capture_prog``         in  4x5    Static, ``CAPTURE_CFG``
 ``o_capture_done``         out 1      Shift pulse, done of the last capture slot
@@ -250,6 +251,28 @@ the divider's phase register is high, and it clears one core cycle after a
 low cycle without an enable. Because the phase register equals ``clk_shift``
 in every core cycle, the model is exact up to that one cycle, and it is late
 only where that is safe.
+
+``o_delivered`` tells the sequencer whether the last rising edge of
+``clk_shift`` passed the shift gates, which it needs to drop the observation
+steps of withheld advances. On the divider it is rebuilt in the core domain.
+``open_rise`` takes ``i_advance`` AND the session flop in every core cycle
+in which the phase register is low, as the gate latch does, so at the core
+edge that raises ``clk_shift`` it holds what the latches closed on.
+``open_high`` copies it in the high phase. The report therefore changes one
+core cycle after a rising edge and never at one. A shift-domain register
+sampling the session flop at the rising edge would need a hold margin
+against a session change at that same core edge, and in a simulation a
+register on the derived clock sees the new value of a core register that
+changes at the same edge, while the gate latch keeps the old one.
+
+On the tester clock the session flop is asynchronous, and a
+``clk_shift`` register samples the enable at the rising edge instead. It and
+the gate latches differ only for a session change that falls between their
+clock arrivals, and the register has a whole tester period to settle before
+the sequencer uses it. Once a tester session has started, this sample stays
+selected until the session flop rises again on the divider, because the
+divider can toggle before the mux passes it and every divider edge after a
+tester session comes with the session flop low.
 
 The partition gate enables change only together with ``func_branch``, which
 moves at a functional clock edge while the shift branch is closed. Each
@@ -759,6 +782,12 @@ Scan enable monitor            In every scenario, no partition clock rises less
                                an early capture start are left out, because that
                                start comes ahead of the sequencer's scan enable
                                on purpose.
+Delivered report               At every rising edge of ``clk_shift`` that
+                               follows an edge with an advance,
+                               ``o_delivered`` equals the state of the shift
+                               gate latch of domain 0 at that edge, through
+                               every session, abort, core reset and tester
+                               clock stop. The run must see withheld advances.
 Tester clock (camera variant)  Sessions on the 100 MHz tester clock, then
                                ``clk_shift`` back on the divider. The tester
                                clock stopped high or low, alone or in the cycle
@@ -802,6 +831,9 @@ bit skewed across a 480 MHz functional edge
 Core reset pin release to the first                at most 141 core cycles at 50 MHz,
 ``o_clk_released``                                 20 at 480 MHz
 Internal core reset after the pin is sampled high  at most 14 core cycles
+Delivered report checked after an advance          11,435 edges, 5,039 of them
+                                                   withheld (camera variant 11,559
+                                                   and 5,044)
 ================================================== ===================================
 
 The sweep of a core reset after a withdrawn take and the stopped clock in a

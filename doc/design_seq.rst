@@ -123,6 +123,7 @@ Port                      Dir Width      Description
 ``o_snap_start``          out 1          Snapshot of ring, toggle-control and global state
 ``o_snap_misr``           out 1          Snapshot of the MISR
 ``o_advance``             out 1          Chain advance in this cycle
+``i_delivered``           in  1          Shift gates open at the last rising edge of ``clk_shift``
 ``o_scan_en``             out 1          Scan enable before the clock controller's register stage
 ``o_capture_start``       out 1          Capture program start, toggle
 ``i_capture_done``        in  1          Done of the last capture slot, one-cycle pulse
@@ -159,7 +160,8 @@ State          Activity
 ``SEQ_END``    Final observation step, compare strobe and mask pop, then
                ``COMPARE_WAIT`` cycles for the slice compare to settle.
 ``SEQ_DONE``   ``o_run_done`` high until the clear.
-``SEQ_HALT``   Every output quiet after a withdrawn run or a capture miss.
+``SEQ_HALT``   Every output quiet after a withdrawn run or a capture miss,
+               except a pending observation step taken on the way in.
 ``SEQ_CLEAR``  ``o_stream_clear`` high. The acknowledge rises when the stream
                side reports empty and falls with the request.
 ============== =================================================================
@@ -383,8 +385,30 @@ Clear and abort
 
 An abort stops ``clk_shift`` with the sequencer in any state. When the clock
 restarts, the withdrawn run request moves the sequencer to ``SEQ_HALT`` within
-three shift cycles, and the clear request then moves it to ``SEQ_CLEAR``. The
-capture start toggle is reset only by the shift-domain reset, because the
+three shift cycles, and the clear request then moves it to ``SEQ_CLEAR``.
+Until then the sequencer can issue advances that the closed shift gates
+withhold.
+
+Every observation output (``o_misr_absorb``, ``o_resp_push``, ``o_cmp_en``,
+``o_snap_misr`` and ``o_compare_strobe``) is qualified with the delivery of
+the advance it observes. The clock controller reports on ``i_delivered``
+whether the shift gates were open at the last rising edge of ``clk_shift``.
+A register that remembers whether the previous cycle issued an advance
+selects that report, and otherwise the held delivery of the last advance,
+because an observation step can follow its advance after a stall. The
+qualifying AND sits behind the step registers, so a step of an advance that
+no partition received reaches no MISR, packer, compare, fail record,
+snapshot or tester pin.
+
+A load that is left with the run withdrawn or the clear request seen still
+owes the observation step of its last issued advance (``cnt - 1``). The
+control takes it as a lone observation step without an advance, for each
+partition as its own response room allows, and holds off the clear for one
+more cycle so that the packer still writes the word into its FIFO before
+``o_stream_clear`` rises. The step is qualified like any other, so it acts
+only if its advance was received.
+
+The capture start toggle is reset only by the shift-domain reset, because the
 clock controller detects a start as a change of the toggle. A stale done pulse
 is ignored outside a capture wait. The clear state also resets every
 expected stage, so no expected bits of one session reach a compare of the
@@ -503,7 +527,18 @@ Scenario                    Purpose
 ``abort_in_capture``,       Shift clock stopped inside a capture, clear, then a
 ``after_abort``             clean session
 ``abort_in_load``           Run withdrawn in mid-load with the source starved,
-                            nothing issued on the way to the halt
+                            no advance issued on the way to the halt, and the
+                            observation step of the last received advance
+                            taken
+``gates_closed_0`` to       Shift gates closed at a random advance of load 2,
+``gates_closed_5``          run withdrawn 0 to 6 cycles later, every second
+                            run with the stimulus starved three cycles before
+                            the close, so that the step of the last received
+                            advance is pending: each partition absorbs,
+                            pushes or compares exactly the observation steps
+                            of the received advances
+``compare_gates_closed_0``  The same in compare sessions
+to ``_5``
 ``compare_abort_in_load``,  Compare session withdrawn in mid-load with expected
 ``compare_after_abort``     bits in the stages, the clear step empties them,
                             then a clean compare session

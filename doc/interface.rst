@@ -524,6 +524,17 @@ load of a session. Nothing else enters the MISR.
 The first load of a session unloads chain contents that are not a response.
 Its observation steps are masked, and no response packet is sent for it.
 
+An advance reaches the partitions when its shift pulse passes the shift
+gates, which close at the session-flop edge of an abort (see `Abort`_).
+Observation step ``i`` is taken only if advance ``i`` reached the partitions.
+After an abort the sequencer can still issue advances that no partition
+receives, and their observation steps are never taken, so they change no
+MISR, response packet, compare, fail record, snapshot or tester pin. The
+observation step of the last advance that reached the partitions is still
+taken before the clear step, also when the sequencer was stalled on
+stimulus or response room at the abort, as long as the response of that
+partition finds room (see `Response packet`_).
+
 Per-pattern masks
 -----------------
 
@@ -1226,6 +1237,15 @@ the clear step has ended. When the clear step ends, ``EGRESS_DISCARDED`` is
 increased by the number of complete packets whose header beat 0 never
 appeared on the port, including packets completed between the abort and the
 clear step. A packet whose last word was never produced is not counted.
+
+Advances of a session are counted from 0 over all loads and the final pass,
+``L`` to a load. After an abort, response ``k`` of partition ``p`` is complete
+exactly when advance ``(k + 1) * L + L_p - 1`` of the session reached the
+partitions, that is, when partition ``p`` received at least
+``(k + 1) * L + L_p`` shift pulses with scan enable high in the session. This
+holds while partition ``p``'s egress FIFO of 128 words holds at most 125
+words when that response's last observation step is due. A last word that
+finds the FIFO fuller is not produced, and its response is not complete.
 
 Ordering and flow control
 -------------------------

@@ -1411,9 +1411,9 @@ module wjr_seq_tb;
 
   // The shift gates close at an advance of load 2 while the run stays high
   // for some shift cycles, as after an abort, so the sequencer goes on with
-  // advances that no partition receives. With the stimulus starved at the
-  // close, the observation step of the last received advance is still
-  // pending when the run is withdrawn.
+  // advances that no partition receives. With the stimulus starved before
+  // the close, the sequencer stalls after a received advance, and its
+  // observation step is still pending when the run is withdrawn.
   task automatic close_gates_in_load(int at_advance, int run_cycles, bit starve);
     bit    stream_clear_seen;
     string where;
@@ -1424,12 +1424,13 @@ module wjr_seq_tb;
     obs_count_start();
     wait (loads == 2 && advance_index == at_advance);
     @(negedge shift_clk);
-    tb_phase   = T_OFF;
-    gates_open = 1'b0;
+    tb_phase = T_OFF;
     if (starve) begin
       stim_block_percent = 100;
       next_block_percent = 100;
+      repeat (3) @(negedge shift_clk);
     end
+    gates_open = 1'b0;
     repeat (run_cycles) @(negedge shift_clk);
     run <= 1'b0;
     request_clear(stream_clear_seen);
