@@ -70,9 +70,11 @@ module wjr_clk_part_out
   // enable is sampled at the rising edge itself. That sample and the gate
   // latches can differ only for a session change inside the skew between
   // their clock pins, and the sample has a whole tester period to settle.
-  // A tester session keeps the tester sample until the next session on the
+  // A tester session keeps the tester sample until a session starts on the
   // divider, because the divider can run before the mux passes it, and the
-  // divider edges after a tester session come with the session flop low.
+  // divider edges after a tester session come with the session flop low. A
+  // lost tester clock leaves the tester branch while the session flop is
+  // still high, so only the rise of the session flop ends the selection.
   logic open_rise_r;
   logic open_high_r;
   logic open_tester_r;
@@ -103,7 +105,7 @@ module wjr_clk_part_out
       tester_report_r <= 1'b0;
     end else if (i_tester_on) begin
       tester_report_r <= 1'b1;
-    end else if (i_session) begin
+    end else if (i_session_nxt && !i_session) begin
       tester_report_r <= 1'b0;
     end
   end
