@@ -62,20 +62,22 @@ module wjr_shift_div
   // domain takes its own reset from this clock. The next level is worked out
   // from the phase register only, so the clock register drives nothing but
   // the clock tree.
+  // The forced low level is kept apart from the toggle and ANDed last, so
+  // that a restart gives a known level also in a four-state simulation that
+  // starts with an unknown phase. Synthesis otherwise folds the restart into
+  // terms of the phase register that only cancel in two-state logic.
+  (* keep *)logic force_low;
+  (* keep *)logic level_run;
+  logic toggle;
+
+  assign force_low = reset_first | restart | (i_rst_n & i_stop);
+  assign toggle    = ~i_rst_n | (phase_cnt_r >= phase_last);
+  assign level_run = phase_r ^ toggle;
+  assign level_nxt = level_run & ~force_low;
+
   always_comb begin
-    level_nxt     = phase_r;
     phase_cnt_nxt = phase_cnt_r + 1'b1;
-    if (reset_first) begin
-      level_nxt     = 1'b0;
-      phase_cnt_nxt = '0;
-    end else if (!i_rst_n) begin
-      level_nxt     = ~phase_r;
-      phase_cnt_nxt = '0;
-    end else if (restart || i_stop) begin
-      level_nxt     = 1'b0;
-      phase_cnt_nxt = '0;
-    end else if (phase_cnt_r >= phase_last) begin
-      level_nxt     = ~phase_r;
+    if (force_low || toggle) begin
       phase_cnt_nxt = '0;
     end
   end
