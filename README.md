@@ -12,9 +12,8 @@ tester pins.
 This is release 1.0 with weighted-random fill per chain group and on-chip
 expected-response compare for the stream build added. Both builds carry
 every feature listed below, and no corruption of stimulus, responses or
-signatures and no hang is known. After some aborts the `EGRESS_DISCARDED`
-count is one packet per partition too high. That and everything else still
-unmet is in the known issues at the end. The later features of the
+signatures and no hang is known. Everything still unmet is in the known
+issues at the end. The later features of the
 requirements that are not built yet are staggered per-partition capture,
 deterministic in-field patterns streamed from flash and ordered inter-domain
 transition capture.
@@ -201,10 +200,12 @@ Each figure was measured by the make target beside it.
 | Functional reset of exactly two periods of its clock, 50 MHz domain in each of its four capture pulses, 480 MHz domain in shift and during another train | aborts with `FUNC_RESET` (specification) | 6 of 6 aborted on each of seeds 1 to 6 | `make test-lbist-reset-width` |
 | `CMD.ABORT` swept around the rise of `o_sm_done` at the end of an LBIST run | `INCOMPL` while `o_sm_done` is low at the write, no effect after (specification) | as specified on both seeds, 9 write points each | `make test-lbist-abort-phases` |
 | TAP register access in flight at a core reset (a write of `PATTERN_COUNT`, a read of `ID` and a `CMD.START`; reset 0 to 24 core cycles after the Update-DR edge, 2 to 30 cycles long, three phases) | performed after the reset, with the result of that access captured (specification) | 0 of 175 points failed on each of seeds 1 and 2 | `make test-cam-access-reset` |
+| TAP write or read of `PATTERN_COUNT`, then 0 to 6 TCK cycles in Run-Test/Idle and a scan with START 0, core reset falling 5 to 14 core cycles after TCK edge j + 1 so that it is in the core domain before that scan's Capture-DR, 4 to 30 cycles long | an access captured busy is performed after the reset: the write leaves `WDATA`, the read returns 0, ERROR 0 (specification) | 0 of 210 points failed on each of seeds 1 and 2 (150 captured busy; 55 failed per seed before the access guard) | `make test-cam-access-late-reset` |
 | `o_irq` at APB writes to `IRQ_ENABLE`, `ERROR`, `EVENT` and refused `CMD.START`, both builds | changes exactly one core cycle after the access edge (specification) | pass on seeds 1 and 2, 13 writes that move `o_irq` per seed | `make test-top-irq-latency`, `make test-cam-irq-latency` |
 | Abort cause in the three core cycles of the tester pin check after a session that ended incomplete | `INCOMPL` before the clocks are taken (specification) | pass on seeds 1 and 2, 16 trials each | `make test-cam-check-abort` |
 | Header waiting for room, partition 0 alone (L = 23, W = 0, 4 channels, source always valid), then random sessions of three to four partitions | no payload beat stalled (specification) | pass on seeds 1 and 2, no payload stall, 205 stalled cycles on header beat 1 in the directed session | `make test-top-stream-ingress-stall` |
-| Abort with a response packet on the egress port, sink ready about 10% | that packet ends with `tlast` and no packet follows (specification) | held in all 15 runs of each of seeds 1 and 2, and the `EGRESS_DISCARDED` check fails in one run per seed (known issue) | `make test-top-stream-abort-egress` |
+| Abort with a response packet on the egress port, sink ready about 10% | that packet ends with `tlast` and no packet follows (specification) | held in all 15 runs of each of seeds 1 and 2, `EGRESS_DISCARDED` within its bounds in every run (exact in 5 and 12 of them) | `make test-top-stream-abort-egress` |
+| `CMD.ABORT` on each core edge of the three shift cycles that end with the last advance of a response, partitions 2, 6 and 7 at 120 MHz and three drawn sets at 240, 60 and 120 MHz, sink ready about 10% | `EGRESS_DISCARDED` rises by the complete responses (counted from the shift pulses the partitions received) less the packets whose header beat 0 appeared, and no packet leaves for an incomplete response (specification) | pass on seeds 1 and 2, 54 runs each (18 per seed failed before the observation steps were tied to delivered advances) | `make test-top-stream-abort-last` |
 | Weight enable written between sessions, core reset after advance 1 to 6 of load 0 | no design assertion fires, later runs match the model | pass on seeds 1 and 2 | `make test-lbist-weight-idle`, `make test-lbist-reset-load` |
 | Shortest tester capture window, four 50 MHz pulses and one more slot, `SE_SETTLE_FALL` 7 | the specification's done deadline, judged per window | 30 cycles on seeds 1 to 4, every session of the sweep as the deadline predicts | `make test-cam-capture-phases` |
 | Run watchdog against the clock hand-over after a core reset with a clock stopped | reported (reachability of the last covergroup bin) | hand-over ends at core edge 1,026, earliest expiry at edge 1,049 | `make test-top-clock-watchdog` |
@@ -212,7 +213,7 @@ Each figure was measured by the make target beside it.
 | Key-on LBIST at 120 and 60 MHz shift | signatures match the model and the polynomial division | pass | `make test-lbist-keyon-s120`, `-s60` |
 | TAP reset by TRST and by five TMS-high clocks from six state groups during a tester session | outcome as the specification gives it | pass, access in flight performed in 11 of 12 resets | `make test-cam-tap-groups` |
 | Gate-level top-level test, reduced build (93,358 ASAP7 cells, 7 macros), `lbist_single` | passes on the netlist against the reference model and the polynomial division | pass, 164 checks, 11,577 core cycles and 213 shift cycles per 200-cell pattern, the same as the RTL (`make gls-top-rtl`) | `make synth-gls-top`, `make gls-top` |
-| Mutants | every row killed or proved equivalent, at most two waived | 60 rows: 55 killed, 5 proved equivalent by eqy (M17, M31, M33, M38, M50), none waived, no survivor (12 rows drawn on the compare lines, 6 on the lines of the ingress credit and the TAP access flag) | `make mutants` |
+| Mutants | every row killed or proved equivalent, at most two waived | 66 rows: 59 killed, 5 proved equivalent by eqy (M17, M31, M33, M38, M50), 2 waived with a reason (M71, M72), no other survivor (12 rows drawn on the compare lines, 6 on the lines of the ingress credit and the TAP access flag, 6 on the lines of the delivered-advance qualification and the TAP access guard) | `make mutants` |
 | Layout of the reduced build, unit `wjr_regfile` with `CMP_STATUS` (26,419 cells, no macro, 3,794.9 um2, 26% utilization for its pins) | every net routed, no router DRC, no negative setup or hold slack at WC and BC | pass: 0 unrouted, 0 DRC; core setup +283.9 / +822.2 ps, hold +53.2 / +33.3 ps (WC / BC) | `make pnr-regfile` |
 | Layout, unit `wjr_stream_port` with compare packets and header credit at beat 0 (15,544 cells, 4 macros, 3,361.8 um2) | as above, and every driven net annotated | pass: 0 unrouted, 0 DRC; shift setup +740.7 / +1238.1 ps, hold +55.5 / +17.9 ps; core setup +308.7 / +1031.0 ps, hold +46.0 / +19.5 ps | `make pnr-stream` |
 | Layout, unit `wjr_fail_collect` with compare records and its two group queues (8,223 cells, 1,315.5 um2) | as above | pass: 0 unrouted, 0 DRC; shift setup +725.2 / +1235.2 ps, hold +18.8 / +21.2 ps; core setup +1052.2 / +1201.2 ps, hold +89.1 / +31.7 ps | `make pnr-collect` |
@@ -270,11 +271,13 @@ fails and every known weakness. No feature of the release is missing.
 - A module whose assertions look one edge back (`LOOK_BACK` of `wjr_assert_off`) starts checking one edge late when its first reset lasts a single edge of its clock, because that edge's `$past` value is still the power-up state.
 - `cam_trst_powerup` fails on seed 3, which is not a seed of `make test`: `o_tdo` and `o_tdo_en` are high in every core cycle without TCK when TRST is released before the core reset. The cause is the two-state start of Verilator, not the TAP, and runs confirm it. On that seed the random initial value of the TAP's internal reset is already low, so TRST gives it no falling edge and the flops that it resets asynchronously keep their random values. With only that value set high (a probe on a copy), seed 3 passes, and `make test-cam-tap-x` runs the same sequence four-state in Icarus and sees every control output of the TAP known and inactive without TCK. The test stays listed until it passes on seed 3.
 - On seeds where the TAP's internal reset starts low in Verilator (1 and 3 of seeds 1 to 4), the camera testbench can also keep a random pending register access. The core serves no TAP request after its reset until the reset flag of the access unit has crossed to TCK and back, and the TAP reset clears the request before TCK runs, so no such access is expected. That is reasoned from the access unit and was not measured. `cam_trst_powerup` checks registers and session outputs, not `o_tap_req`, and `make test-cam-tap-x` checks the request directly.
-- Mutants M17, M31, M33, M38 and M50 are equivalent to the design, proved by eqy in `make mutants`; the table counts them apart from the waivers, of which there are none. M56 and M57 left the table because their lines are gone. Rows M61 to M66 lie on the ingress credit and the TAP access flag, and no row lies on the changed lines of the egress or the session control. No camera test sets `OVERRUN` (an access started while the previous one is busy), so those two lines of the TAP network are not covered.
+- Mutants M17, M31, M33, M38 and M50 are equivalent to the design, proved by eqy in `make mutants`; the table counts them apart from the waivers. M56 and M57 left the table because their lines are gone. Rows M61 to M66 lie on the ingress credit and the TAP access flag, and no row lies on the changed lines of the egress or the session control. No camera test sets `OVERRUN` (an access started while the previous one is busy or just after it), so those two lines of the TAP network are not covered at the top level; the TAP unit testbench sets it. M71 and M72 survive `make test-seq` and are the two waivers the requirements allow: each sets the reset value of a new sequencer flop to one, which no output can show (the reasons are in the table), and neither is proved by eqy.
 - The four-cycle guard on the tester-clock shift-gate status rests on analysis only, since `test-clk` also passes with a guard of two. A tester clock stopped low holds that status until the loss is detected, which brings the return after an abort at the moment of the stop to an estimated 60 core cycles at 50 MHz (51 measured at worst by `make test-clk`).
 - The ASAP7 branches of the clock gate, clock mux and RAM wrappers are checked by `make synth`, `make gls-reset`, `make gls-top` and `make pnr` only, not by `make lint`, and the `fakeregfile_128x64` enable polarities are assumed. The simulation models of the macro and of the three sequential cells (`dv/gls`) are the project's own, so `make gls-top` checks how the clock-gate cell is wired but not the platform's model of it.
 - After an abort, a sink that never takes the egress packet already offered keeps the clear step, and `STATUS.BUSY`, waiting. Only a core reset recovers, because AXI4-Stream does not allow the offered beat to be withdrawn.
-- `test-top-stream-abort-egress` fails on one run of each seed and is listed in `TEST_KNOWN_ISSUES`: `EGRESS_DISCARDED` counts one packet more per active partition than the complete responses. After an abort the sequencer sees its run withdrawn only once `clk_shift` restarts for the clear step, so it finishes up to two advances that it had already issued, without shift pulses, and takes their observation steps. The packer can then write the last word of a response whose last bits never left the chains, and that packet is counted as discarded, against the specification's rule that a packet whose last word was never produced is not counted. The words never reach the sink, and the same steps reach the MISR, whose value after an abort is not specified. The cause is in the sequencer and is not mended. A probe on a copy traced it on both failing runs. A mend would have to tie the observation steps to the shift pulses that the clock controller actually gives, which changes the sequencer, the slices and the clock controller and their layouts.
+- After an abort, a response is complete exactly when the last advance of its load reached the partitions only while its partition's egress FIFO holds at most 125 words when its last observation step is due (specification); a fuller FIFO drops that step. `test-top-stream-abort-last` places the abort by predicting the advance edge from the advance three before, which assumes no stall in the last three advances (every run checks the landing), runs seeds 1 and 2 only, 3 or 4 partitions at 4 channels, and checks `EGRESS_DISCARDED` as one total, so errors that cancel across partitions would pass. At 60 MHz the divider stopping at an abort cuts the last shift pulse to two core cycles, which the specification does not bound; the clock monitor accepts such a cut pulse (at least one core period wide) after an abort in this test only. A last pulse that comes with `o_test_mode` already low is counted as received.
+- On the tester clock the delivered-advance report samples the asynchronous session flop on `clk_shift`, beside the gate latches that sample it too, so a session change inside the skew between their clock pins can give one observation step more or less at the abort edge. In the divided-clock mode the report is launched by a core flop and reaches the slice enables through the clock controller and the sequencer in one core cycle, which each unit layout times only as a port budget. A snapshot whose MISR sample falls after the abort is still completed when its last advance was received, and the observation step of the last received advance can still reach the tester pins after the abort edge; the specification's wording for both is not reconciled with the delivered-advance rule.
+- The TAP access unit refuses a request whose Update-DR edge comes 1 to 3 TCK cycles after BUSY fell, with OVERRUN, while BUSY already reads low (specification), because the held fields may still be needed if a core reset flag arrives. A host that captures BUSY low and then shifts the 48-bit segment cannot reach that window. In simulation the flag of a reset less than one TCK cycle after BUSY fell always repeats the access, so the branch in which a metastable sample misses it is reasoned only, and no test places a TAP reset in those three cycles. `test-cam-access-late-reset` classes its points by the BUSY that the design captures, checks the 16-TCK bound only as a capture at least 16 TCK cycles after the release (its next capture comes about 50 TCK cycles later), uses `PATTERN_COUNT` only, so a write performed twice looks the same as once, and draws the reset length per point rather than crossing it with j and the fall position.
 - The lower bound of `EGRESS_DISCARDED` in `test-top-stream-abort-egress` assumes that a response's last word enters the egress FIFO within 32 core cycles of the window opening, which the specification does not fix, and a packet whose beat 0 is first seen at the edge after the abort edge is counted as offered. The bounds were exact in 5 and 12 of the 15 runs of seeds 1 and 2.
 - The ingress takes header credit from beat 0 at the port, so the beat-0 checks sit on the input path from `i_s_axis_tdata` to the owed-word counts, the worst core-clock path of the stream layout (+308.7 ps at WC, `make pnr-stream`). The second entry of the input skid buffer never fills. It is kept, and the assertion `a_skid_drains` checks that it stays empty. The stream unit testbench does not check that a header failing a beat-0 check never stalls the port. The top-level compare tests do.
 - A TAP register access ends at TCK edge `u + 8` after its Update-DR edge, the specification's bound of 8 TCK cycles with no whole cycle of margin (`make test-cam-tap`, where the sweep of core-clock phases measured 8 at worst). An access in flight at a core reset ends at most 12 TCK cycles after the reset in that sweep, inside the specification's 16, which rests on the step analysis of the Camera Design and not on a proof. With TCK stopped, the core serves no TAP access after a core reset.
@@ -314,4 +317,4 @@ fails and every known weakness. No feature of the release is missing.
 - The expected-bit proof (`make formal-compare`) holds the unpacker and one partition's sequencer slice with a model of the step rule instead of `wjr_seq_ctrl`, and leaves out the lockstep of several partitions, clear, abort, reset, the ingress parser and the slice compare. Its invariants name registers inside the unpacker and the sequencer slice, so a change of those internals needs the invariants updated.
 - The compare efficiency targets run on seed 1 only, and the 53.5% to 59.5% band of the 8-channel figure at 240 MHz is the testbench's own bound of three points around the specification's prediction, checked on that seed only.
 - `CMP_STATUS` of partitions that the reduced build lacks is checked by `make test-ctrl` only, not by a top-level test.
-- `make pnr-stream`, `make pnr-ctrl`, `make pnr-tap` and `make synth` ran on the present RTL. The Layout section of the Synthesis document gives the files of every other layout run. `make synth-gls-top`, `make gls-top` and `make gls-reset` ran on the present files.
+- `make pnr-stream`, `make pnr-ctrl`, `make pnr-tap`, `make pnr-seq`, `make pnr-clk`, `make pnr-clkcam` and `make synth` ran on the present RTL. The Layout section of the Synthesis document gives the files of every other layout run. `make synth-gls-top`, `make gls-top` and `make gls-reset` ran on the present files.
