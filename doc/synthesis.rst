@@ -646,8 +646,8 @@ seq        5,800    0      814.8      7,718   0         0     pass
 slice      4,135    0      595.3      4,923   0         0     pass
 ctrl       2,576    0      503.5      3,706   0         0     pass
 log        1,155    1      446.2      1,542   0         0     pass
-clk        1,123    0      208.9      1,347   0         0     pass
-clkcam     1,213    0      238.8      1,562   0         0     pass
+clk        1,127    0      208.8      1,353   0         0     pass
+clkcam     1,233    0      242.6      1,580   0         0     pass
 pin        1,272    0      205.5      1,425   0         0     pass
 tap        1,437    0      234.9      1,462   0         0     pass
 ========== ======== ====== ========== ======= ========= ===== =================
@@ -719,12 +719,12 @@ Clock           Setup WC   Hold WC    Setup BC   Hold BC
 =============== ========== ========== ========== ==========
 Clock           Setup WC   Hold WC    Setup BC   Hold BC
 =============== ========== ========== ========== ==========
-``clk_shift``   +638.6     +35.9      +1,027.9   +23.6
-``core_clk``    +967.4     +43.2      +981.8     +33.7
-``func_clk0``   +785.9     +24.4      +928.1     +24.7
-``func_clk1``   +746.2     +24.2      +915.3     +22.2
-``func_clk2``   +738.2     +23.2      +910.1     +22.0
-``func_clk3``   +769.5     +26.7      +920.5     +24.5
+``clk_shift``   +632.8     +34.0      +1,025.5   +16.8
+``core_clk``    +954.7     +42.7      +976.1     +34.3
+``func_clk0``   +738.3     +24.9      +910.6     +25.7
+``func_clk1``   +772.5     +24.4      +922.4     +23.9
+``func_clk2``   +781.2     +25.1      +929.1     +25.7
+``func_clk3``   +799.2     +23.3      +935.3     +24.9
 =============== ========== ========== ========== ==========
 
 ``clkcam`` (``wjr_clk_ctrl``), measured by ``make pnr-clkcam``:
@@ -732,13 +732,13 @@ Clock           Setup WC   Hold WC    Setup BC   Hold BC
 =============== ========== ========== ========== ==========
 Clock           Setup WC   Hold WC    Setup BC   Hold BC
 =============== ========== ========== ========== ==========
-``clk_shift``   +644.2     +45.0      +1,025.0   +18.3
-``core_clk``    +738.5     +65.9      +903.1     +34.7
-``func_clk0``   +744.5     +27.8      +913.3     +26.1
-``func_clk1``   +798.0     +27.8      +935.5     +23.6
-``func_clk2``   +804.9     +25.3      +937.4     +25.0
-``func_clk3``   +776.1     +28.0      +926.0     +24.3
-``tester_clk``  +7,253.7   +44.8      +7,665.9   +30.7
+``clk_shift``   +654.5     +37.0      +1,029.3   +18.5
+``core_clk``    +764.3     +66.0      +910.6     +34.5
+``func_clk0``   +788.7     +30.9      +930.7     +25.0
+``func_clk1``   +801.9     +25.7      +934.8     +24.8
+``func_clk2``   +805.9     +27.6      +935.9     +26.1
+``func_clk3``   +770.6     +27.0      +923.4     +22.6
+``tester_clk``  +7,255.3   +36.9      +7,667.7   +33.4
 =============== ========== ========== ========== ==========
 
 ``pin`` (``wjr_pin_router``), measured by ``make pnr-pin``:

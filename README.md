@@ -221,8 +221,8 @@ Each figure was measured by the make target beside it.
 | Layout, unit `wjr_partition_slice` with weighted fill and compare (4,135 cells, 595.3 um2) | as above | pass: 0 unrouted, 0 DRC; shift setup +1853.5 / +2204.5 ps, hold +41.6 / +32.7 ps | `make pnr-slice` |
 | Layout, unit `wjr_lbist_ctrl` with the compare result (2,576 cells, 503.5 um2) | as above | pass: 0 unrouted, 0 DRC; core setup +496.3 / +904.8 ps, hold +53.9 / +26.2 ps | `make pnr-ctrl` |
 | Layout, unit `wjr_fail_log` (1,155 cells, 1 macro, 446.2 um2) | as above | pass: 0 unrouted, 0 DRC; core setup +865.8 / +1142.1 ps, hold +57.5 / +18.0 ps | `make pnr-log` |
-| Layout, unit `wjr_clk_ctrl` with the delivered-advance report (1,123 cells, 208.9 um2) | as above | pass: 0 unrouted, 0 DRC; shift setup +638.6 / +1027.9 ps, hold +35.9 / +23.6 ps; core setup +967.4 / +981.8 ps, hold +43.2 / +33.7 ps; functional setup +738.2 / +910.1 ps, hold +23.2 / +22.0 ps (worst of four) | `make pnr-clk` |
-| Layout, unit `wjr_clk_ctrl` with the tester clock and the delivered-advance report, camera build (1,213 cells, 238.8 um2) | as above | pass: 0 unrouted, 0 DRC; shift setup +644.2 / +1025.0 ps, hold +45.0 / +18.3 ps; core setup +738.5 / +903.1 ps, hold +65.9 / +34.7 ps; functional setup +744.5 / +913.3 ps, hold +25.3 / +23.6 ps (worst of four); tester setup +7253.7 / +7665.9 ps, hold +44.8 / +30.7 ps | `make pnr-clkcam` |
+| Layout, unit `wjr_clk_ctrl` with the delivered-advance report (1,127 cells, 208.8 um2) | as above | pass: 0 unrouted, 0 DRC; shift setup +632.8 / +1025.5 ps, hold +34.0 / +16.8 ps; core setup +954.7 / +976.1 ps, hold +42.7 / +34.3 ps; functional setup +738.3 / +910.6 ps, hold +23.3 / +23.9 ps (worst of four) | `make pnr-clk` |
+| Layout, unit `wjr_clk_ctrl` with the tester clock and the delivered-advance report, camera build (1,233 cells, 242.6 um2) | as above | pass: 0 unrouted, 0 DRC; shift setup +654.5 / +1029.3 ps, hold +37.0 / +18.5 ps; core setup +764.3 / +910.6 ps, hold +66.0 / +34.5 ps; functional setup +770.6 / +923.4 ps, hold +25.7 / +22.6 ps (worst of four); tester setup +7255.3 / +7667.7 ps, hold +36.9 / +33.4 ps | `make pnr-clkcam` |
 | Layout, unit `wjr_pin_router`, camera build (1,272 cells, 205.5 um2) | as above | pass: 0 unrouted, 0 DRC; shift setup +1250.0 / +1472.6 ps, hold +46.2 / +33.5 ps; tester setup +7863.6 / +7938.7 ps, hold +18.6 / +21.3 ps | `make pnr-pin` |
 | Layout, unit `wjr_tap` with the core reset flag and the guard after an access, camera build (1,437 cells, 234.9 um2) | as above | pass: 0 unrouted, 0 DRC; core setup +1304.8 / +1504.5 ps, hold +54.0 / +37.1 ps; TCK setup +5837.1 / +5931.3 ps, hold +27.6 / +23.4 ps | `make pnr-tap` |
 | Layout, unit `wjr_sig` (24,604 cells, 2 macros), 28% utilization | as above | not routed: first detailed pass 6,697 violations, second pass at 3,659 when stopped by the memory limit (6,993 and 5,178 at 40% in the earlier runs) | `make pnr-sig` |
