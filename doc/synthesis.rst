@@ -41,18 +41,20 @@ measured by ``make synth``. No endpoint fails in either build.
 ============================= ============== ==============
 Item                          wjr_lbist_cc   wjr_lbist_cam
 ============================= ============== ==============
-Cells                         255,497        199,289
+Cells                         254,936        198,634
 ``fakeregfile_128x64`` macros 25             9
-Core clock                    +486.2         +433.0
-Shift clock, divided          +823.2         +833.7
-Shift clock, tester           -              +7,455.9
+Core clock                    +427.6         +499.3
+Shift clock, divided          +775.2         +825.1
+Shift clock, tester           -              +7,459.3
 Tester clock                  -              +7,896.9
-TCK                           -              +9,684.5
-Functional clocks             +763.6         +739.0
+TCK                           -              +9,674.0
+Functional clocks             +738.5         +733.6
 ============================= ============== ==============
 
 The worst core-clock path of ``wjr_lbist_cc`` runs from ``i_s_axis_tdata``
-through the beat-0 checks of the ingress into its owed-word counts.
+through the beat-0 checks of the ingress into its owed-word counts, and that
+of ``wjr_lbist_cam`` from ``i_apb_psel`` into the lost-record count of the
+fail log.
 
 Cell Table per Unit
 ===================

@@ -160,7 +160,7 @@ Each figure was measured by the make target beside it.
 | Low-power fill, scan-in toggle rate at weight 5 and 2 | reported | 15.1% and 31.8% | `make test-lbist-keyon` |
 | Functional clocks back after an abort (stream, software abort mid-shift, and cutting a four-pulse capture train of a 50 MHz domain) | within 64 core cycles | 7.0 and 36.1 core cycles | `make test-top-stream-abort-shift`, `-abort-pulse` |
 | Functional clocks back after a TAP reset | within 64 core cycles | 7.7 core cycles | `make test-cam-tap-reset` |
-| Gate-level reset from an all-X start, both builds (255,497 and 199,289 ASAP7 cells), reset pin low from time zero and high first | every control output known after reset | pass | `make gls-reset` |
+| Gate-level reset from an all-X start, both builds (254,936 and 198,634 ASAP7 cells), reset pin low from time zero and high first | every control output known after reset | pass | `make gls-reset` |
 | Restart from a snapshot while `SNAP_DATA` is read in every cycle | the specification's nine core cycles for the snapshot read | first advance 25 to 26 core cycles after the command with and without reads (the divider phase moves it by a cycle) | `make test-lbist-restart-reads` |
 | Functional clocks back after an abort, clock controller alone | within 64 core cycles | at most 39 core cycles, and 49 with the tester clock stopped | `make test-clk` |
 | First take after a core reset (pin release to the clocks taken) | at most 147 core cycles with functional clocks of 48 MHz and faster (specification) | at most 141 core cycles at 50 MHz, 20 at 480 MHz | `make test-clk` |
@@ -189,10 +189,10 @@ Each figure was measured by the make target beside it.
 | Compare abort in shift and capture, core reset with an access in the first cycle after, compare and stream sessions in turn, stall on the last expected bits, log overflow, registers | as specified | pass on seeds 1 and 2 | `make test-top-compare-errors` |
 | `CTRL.COMPARE` and `CMP_STATUS`, camera build | bit reserved, `CMP_STATUS` refused with `PSLVERR` over APB and the TAP | pass on seeds 1 and 2 | `make test-cam-compare-regs` |
 | Expected bits of a compare session, unpacker and per-partition sequencer with a step model | the n-th expected group written is the one compared at the n-th compare, none skipped or repeated | proved, unbounded (k-induction, depth 4), and fails on copies with a dropped or doubled pop | `make formal-compare` |
-| Cells and `fakeregfile_128x64` macros, `wjr_lbist_cc` | reported (the design review budgets 25 macros) | 255,497 cells, 25 macros | `make synth` |
-| Cells and macros, `wjr_lbist_cam` | reported (9 macros budgeted) | 199,289 cells, 9 macros | `make synth` |
-| Worst setup slack before placement, ASAP7 slow corner, `wjr_lbist_cc` | no negative slack | core +486.2 ps (the ingress beat-0 checks into the owed-word counts), shift +823.2 ps, functional +763.6 ps, no failing endpoint | `make synth` |
-| Worst setup slack before placement, ASAP7 slow corner, `wjr_lbist_cam` | no negative slack | core +433.0 ps, shift from the divider +833.7 ps, shift from the tester clock +7455.9 ps, tester +7896.9 ps, TCK +9684.5 ps, functional +739.0 ps, no failing endpoint | `make synth` |
+| Cells and `fakeregfile_128x64` macros, `wjr_lbist_cc` | reported (the design review budgets 25 macros) | 254,936 cells, 25 macros | `make synth` |
+| Cells and macros, `wjr_lbist_cam` | reported (9 macros budgeted) | 198,634 cells, 9 macros | `make synth` |
+| Worst setup slack before placement, ASAP7 slow corner, `wjr_lbist_cc` | no negative slack | core +427.6 ps (the ingress beat-0 checks into the owed-word counts), shift +775.2 ps, functional +738.5 ps, no failing endpoint | `make synth` |
+| Worst setup slack before placement, ASAP7 slow corner, `wjr_lbist_cam` | no negative slack | core +499.3 ps, shift from the divider +825.1 ps, shift from the tester clock +7459.3 ps, tester +7896.9 ps, TCK +9674.0 ps, functional +733.6 ps, no failing endpoint | `make synth` |
 | Line and branch coverage of the shipped RTL over every top-level test | at least 90% | 98.6% of lines, 97.9% of branches | `make coverage` |
 | Cover points of the corner cases and the checkpoint walk | every point hit | 5 of 5 | `make coverage` |
 | Covergroup bins | every bin hit or excluded with a reason | 234 of 247 hit (the 40 compare bins among them), 13 excluded with a reason, none left | `make coverage` |
@@ -252,7 +252,7 @@ fails and every known weakness. No feature of the release is missing.
 - Both clock controller layouts build their clock trees without insertion delay (`-no_insertion_delay`), and `clkcam` repairs hold after clock tree synthesis with a buffer cap of 50% of its cells instead of the flow's 20%, because its partition gate enables need about 350 ps of hold buffers each. With the flow's cap that repair stopped at 70 ps of hold left.
 - `make synth` times the full netlists before placement with ideal clocks and no wire parasitics. Its port delays (20% of the period as maximum, 5% as minimum) are assumed, since no document states them; `make pnr` uses a hold budget of 25 ps instead, stated in the Synthesis document.
 - The two bits of each OCC take count must reach its synchronizer within one 480 MHz period of each other. OpenSTA has no skew check and the asynchronous clock groups cut these paths, so neither `make synth` nor `make pnr` checks the rule; both SDC files state it.
-- `wjr_lbist_cc` synthesizes to 255,497 ASAP7 cells (`make synth`) against the architecture's estimate of about 50,000. The largest parts are the stream port, the signature unit (snapshot RAMs built from flops), the partition slices and the register file. Each unit over twice its estimate has its reason in the Synthesis document.
+- `wjr_lbist_cc` synthesizes to 254,936 ASAP7 cells (`make synth`) against the architecture's estimate of about 50,000. The largest parts are the stream port, the signature unit (snapshot RAMs built from flops), the partition slices and the register file. Each unit over twice its estimate has its reason in the Synthesis document.
 - `make gls-top` runs the netlist's flops and clock gate on the project's own models (`dv/gls/cells`), because Verilator runs the platform's UDP tables in blocking order, so a flop wired straight to another flop's output can take that flop's new value on the same edge. With the platform's models the netlist ran each LBIST pattern 4 core cycles shorter than the RTL (211 against 213 shift cycles). No target compares the project's models with the platform's tables, and which flops took the early value was not traced cell by cell.
 - `make lint` does not lint the Icarus, gate-level, fault-coverage and formal testbenches, and it runs no slang on any testbench. `make format-check` covers the RTL only, and about twenty testbench and formal files are not in Verible's format, because Verible joins covergroup bins and splits long calls in them. The testbench lint relies on waivers for class members, reads through instance paths and `ref` arguments, which Verilator does not see, so an undriven net of that kind still passes.
 - The interrupt monitor of both top-level testbenches bounds a rise of `o_irq`, and any bit set by an internal event, only by the setup cycles of the register reads around it, and the camera testbench's monitor learns nothing from TAP reads, which most camera tests use, so there its checks come mostly from the probe at the end of each test. `irq_latency` and `cam_irq_latency` pin the one-cycle latency at APB write edges only: refused starts (`START_REFUSED`, `CONFIG`), write-one-to-clear of `ERROR` and `EVENT` bits and `IRQ_ENABLE` writes. `LOCKED_WRITE` and `SW_ABORT` are not checked at the edge that sets them, and the end of an aborted session is bounded by back-to-back `STATUS` reads.
@@ -317,4 +317,4 @@ fails and every known weakness. No feature of the release is missing.
 - The expected-bit proof (`make formal-compare`) holds the unpacker and one partition's sequencer slice with a model of the step rule instead of `wjr_seq_ctrl`, and leaves out the lockstep of several partitions, clear, abort, reset, the ingress parser and the slice compare. Its invariants name registers inside the unpacker and the sequencer slice, so a change of those internals needs the invariants updated.
 - The compare efficiency targets run on seed 1 only, and the 53.5% to 59.5% band of the 8-channel figure at 240 MHz is the testbench's own bound of three points around the specification's prediction, checked on that seed only.
 - `CMP_STATUS` of partitions that the reduced build lacks is checked by `make test-ctrl` only, not by a top-level test.
-- `make pnr-stream`, `make pnr-ctrl`, `make pnr-tap`, `make pnr-seq`, `make pnr-clk`, `make pnr-clkcam` and `make synth` ran on the present RTL. The Layout section of the Synthesis document gives the files of every other layout run. `make synth-gls-top`, `make gls-top` and `make gls-reset` ran on the present files.
+- `make pnr-stream`, `make pnr-ctrl`, `make pnr-tap`, `make pnr-seq`, `make pnr-clk`, `make pnr-clkcam` and the two build targets of `make synth` (`make synth-wjr_lbist_cc synth-wjr_lbist_cam`) ran on the present RTL. The cell tables per unit (`make synth-units`) were not rerun after the sequencer, clock controller and TAP changes. The Layout section of the Synthesis document gives the files of every other layout run. `make synth-gls-top`, `make gls-top` and `make gls-reset` ran on the present files.
