@@ -399,10 +399,10 @@ netlist with the platform's models of every cell.
 ================================ ============================================
 Item                             Result
 ================================ ============================================
-Netlist                          93,358 ASAP7 cells, of which 13,977 flops
+Netlist                          93,403 ASAP7 cells, of which 13,982 flops
                                  (4 on the falling edge), 16 clock gates and
                                  7 ``fakeregfile_128x64`` macros
-Synthesis                        149 s with ``SYNTH_CORES=2``
+Synthesis                        145 s with ``SYNTH_CORES=4``
 Gate-level run                   Pass, 164 checks and no failure, both
                                  signatures equal to the polynomial division,
                                  11,577 core cycles, 213 shift cycles per
@@ -411,13 +411,16 @@ Gate-level run with the          Pass, 163 checks and no failure, both
 platform's sequential models     signatures equal to the polynomial division,
                                  11,450 core cycles, 211 shift cycles per
                                  200-cell pattern, 91 minutes of which 30 to
-                                 simulate
+                                 simulate, on the netlist before the last
+                                 sequencer and clock controller changes (not
+                                 rerun)
 RTL run                          Pass, 164 checks and no failure, both
                                  signatures equal to the polynomial division,
                                  11,577 core cycles, 213 shift cycles per
                                  200-cell pattern
 ``make gls-top-rtl gls-top``     338 s with ``make -j3``, both testbench
-time                             builds included
+time                             builds included, measured on the earlier
+                                 files (the present run was not timed)
 ================================ ============================================
 
 With the project's models the netlist runs the test in exactly as many core
@@ -440,7 +443,7 @@ Method
 ``make pnr`` runs the whole OpenROAD flow on ASAP7, from synthesis to the
 final database, on the reduced build: ``wjr_lbist_cc`` with two partitions of
 128 chains (``WJR_NUM_PARTITIONS=2``, ``WJR_NUM_CHAINS=128``). The flat ASAP7
-netlist of that build has 93,358 cells and 7 macros (``make synth-gls-top``). That is over the 40,000 cells
+netlist of that build has 93,403 cells and 7 macros (``make synth-gls-top``). That is over the 40,000 cells
 above which the build is laid out unit by unit, and over the size that a
 layout on a 24 GB machine can hold, so every unit module is laid out as its
 own top. The TAP, the pin router and the tester-clock variant of the clock

@@ -136,7 +136,7 @@ cores by default). The sizes are set in `rtl/pkg/wjr_lbist_pkg.sv`. A reduced
 build of two partitions of 128 chains is made with
 `+define+WJR_NUM_PARTITIONS=2` and `+define+WJR_NUM_CHAINS=128`.
 
-The reduced build synthesizes to 93,358 ASAP7 cells and 7 macros (`make synth-gls-top`),
+The reduced build synthesizes to 93,403 ASAP7 cells and 7 macros (`make synth-gls-top`),
 more than the 40,000 at which layout is done at reduced size or unit by
 unit and more than a 24 GB machine can lay out whole, so `make pnr` lays out
 each unit of the reduced build as its own top (the Layout section of the
@@ -212,7 +212,7 @@ Each figure was measured by the make target beside it.
 | Stream mode at 2 and 4 channels and 240, 120 and 60 MHz shift, 60% source valid, random sink stalls | scoreboard clean, order and exactly-once | pass | `make test-top-stream-modes-c2`, `-c4` |
 | Key-on LBIST at 120 and 60 MHz shift | signatures match the model and the polynomial division | pass | `make test-lbist-keyon-s120`, `-s60` |
 | TAP reset by TRST and by five TMS-high clocks from six state groups during a tester session | outcome as the specification gives it | pass, access in flight performed in 11 of 12 resets | `make test-cam-tap-groups` |
-| Gate-level top-level test, reduced build (93,358 ASAP7 cells, 7 macros), `lbist_single` | passes on the netlist against the reference model and the polynomial division | pass, 164 checks, 11,577 core cycles and 213 shift cycles per 200-cell pattern, the same as the RTL (`make gls-top-rtl`) | `make synth-gls-top`, `make gls-top` |
+| Gate-level top-level test, reduced build (93,403 ASAP7 cells, 7 macros), `lbist_single` | passes on the netlist against the reference model and the polynomial division | pass, 164 checks, 11,577 core cycles and 213 shift cycles per 200-cell pattern, the same as the RTL (`make gls-top-rtl`) | `make synth-gls-top`, `make gls-top` |
 | Mutants | every row killed or proved equivalent, at most two waived | 66 rows: 59 killed, 5 proved equivalent by eqy (M17, M31, M33, M38, M50), 2 waived with a reason (M71, M72), no other survivor (12 rows drawn on the compare lines, 6 on the lines of the ingress credit and the TAP access flag, 6 on the lines of the delivered-advance qualification and the TAP access guard) | `make mutants` |
 | Layout of the reduced build, unit `wjr_regfile` with `CMP_STATUS` (26,419 cells, no macro, 3,794.9 um2, 26% utilization for its pins) | every net routed, no router DRC, no negative setup or hold slack at WC and BC | pass: 0 unrouted, 0 DRC; core setup +283.9 / +822.2 ps, hold +53.2 / +33.3 ps (WC / BC) | `make pnr-regfile` |
 | Layout, unit `wjr_stream_port` with compare packets and header credit at beat 0 (15,544 cells, 4 macros, 3,361.8 um2) | as above, and every driven net annotated | pass: 0 unrouted, 0 DRC; shift setup +740.7 / +1238.1 ps, hold +55.5 / +17.9 ps; core setup +308.7 / +1031.0 ps, hold +46.0 / +19.5 ps | `make pnr-stream` |
