@@ -4015,8 +4015,9 @@ Step         Checks
 ============ ==================================================================
 
 The figures below give the time of each step in one run of ``.ci/run``
-on a clean clone with an empty HOME, on an eight-core host with no other
-job. The run passed every step. ``make test`` builds the two top-level
+on a clean clone with an empty HOME, on an eight-core host that also ran a
+synthesis and gate-level run of the reduced build for the first ten minutes.
+The run passed every step. ``make test`` builds the two top-level
 testbenches once, with coverage, and every seed that it runs writes the
 coverage data that ``make coverage`` merges, so the coverage step runs only
 the targets whose data is missing or older than their binary. Elaboration of
@@ -4025,21 +4026,22 @@ each top and the formal proofs run side by side in sub-makes.
 ============ ========= ==================================================
 Step         Time      Note
 ============ ========= ==================================================
-``test``     532 s     137 targets and one known issue, ``TEST_JOBS=8``
-``mutants``  411 s     60 rows, ccache with 2,784 hits and 760 misses
-``formal``   85 s
-``lint``     78 s      RTL and testbench lint and the RTL format side by
+``test``     816 s     140 targets and no known issue, ``TEST_JOBS=8``
+``mutants``  597 s     66 rows
+``formal``   132 s
+``lint``     112 s     RTL and testbench lint and the RTL format side by
                        side
-``elab``     23 s
+``elab``     25 s
 ``coverage`` 9 s       Merge of the runs of ``make test``
-Total        1,138 s   Against the aim of about 1,800 s
+Total        1,691 s   Against the aim of about 1,800 s
 ============ ========= ==================================================
 
-The run used 8,085 CPU seconds (user and system), so on a two-core host it
-would take about 70 minutes, mostly in ``test`` and ``mutants``. Its largest
+The run used 10,960 CPU seconds (user and system), so on a two-core host it
+would take about 95 minutes, mostly in ``test`` and ``mutants``. Its largest
 process held 3.7 GB. The longest simulation runs were
-``test-cam-access-reset`` (39 and 38 s on its two seeds),
-``test-lbist-weighted`` (29 and 28 s) and ``test-top-clock-reset`` (25 s).
+``test-cam-access-reset`` (50 s on each of its two seeds),
+``test-cam-access-late-reset`` (43 and 42 s) and ``test-lbist-weighted``
+(36 s).
 
 Test time
 ---------

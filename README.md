@@ -193,7 +193,7 @@ Each figure was measured by the make target beside it.
 | Cells and macros, `wjr_lbist_cam` | reported (9 macros budgeted) | 198,634 cells, 9 macros | `make synth` |
 | Worst setup slack before placement, ASAP7 slow corner, `wjr_lbist_cc` | no negative slack | core +427.6 ps (the ingress beat-0 checks into the owed-word counts), shift +775.2 ps, functional +738.5 ps, no failing endpoint | `make synth` |
 | Worst setup slack before placement, ASAP7 slow corner, `wjr_lbist_cam` | no negative slack | core +499.3 ps, shift from the divider +825.1 ps, shift from the tester clock +7459.3 ps, tester +7896.9 ps, TCK +9674.0 ps, functional +733.6 ps, no failing endpoint | `make synth` |
-| Line and branch coverage of the shipped RTL over every top-level test | at least 90% | 98.6% of lines, 97.9% of branches | `make coverage` |
+| Line and branch coverage of the shipped RTL over every top-level test | at least 90% | 98.9% of lines, 98.0% of branches | `make coverage` |
 | Cover points of the corner cases and the checkpoint walk | every point hit | 5 of 5 | `make coverage` |
 | Covergroup bins | every bin hit or excluded with a reason | 234 of 247 hit (the 40 compare bins among them), 13 excluded with a reason, none left | `make coverage` |
 | TAP line and branch coverage over the camera tests | at least 90% | 226 of 229 lines (98.7%), 80 of 80 branches | `make coverage COVERAGE_TESTS='$(CAM_TARGETS)'` |
@@ -236,7 +236,7 @@ Each figure was measured by the make target beside it.
 The list below names every missed or unmeasured target, every test that
 fails and every known weakness. No feature of the release is missing.
 
-- `.ci/run` took 1,138 s (19 minutes) on eight cores, on a clean clone with an empty HOME and no other job on the host: test 532 s (137 targets and one known issue), mutants 411 s (60 rows), formal 85 s, lint 78 s, elab 23 s and coverage 9 s. It used 8,085 CPU seconds (user and system), so on a two-core host it would take about 70 minutes, mostly in test and mutants. `make test` builds the top-level testbenches once, with coverage, and the runs of every seed write the coverage data that `make coverage` merges (`make coverage` alone runs what is missing or stale). Elab and the formal proofs run side by side. The longest simulation runs were `test-cam-access-reset` (39 and 38 s), `test-lbist-weighted` (29 and 28 s) and `test-top-clock-reset` (25 s).
+- `.ci/run` took 1,691 s (28 minutes) on eight cores, on a clean clone with an empty HOME, while a synthesis and gate-level run of the reduced build shared the host for its first ten minutes: test 816 s (140 targets, no known issue), mutants 597 s (66 rows), formal 132 s, lint 112 s, elab 25 s and coverage 9 s. It used 10,960 CPU seconds (user and system), so on a two-core host it would take about 95 minutes, mostly in test and mutants. `make test` builds the top-level testbenches once, with coverage, and the runs of every seed write the coverage data that `make coverage` merges (`make coverage` alone runs what is missing or stale). Elab and the formal proofs run side by side. The longest simulation runs were `test-cam-access-reset` (50 and 50 s), `test-cam-access-late-reset` (43 and 42 s) and `test-lbist-weighted` (36 s).
 - `.ci/run` installs Verilator, Yosys, make, python3 and ccache from the distribution only when they are missing, and the distribution's versions do not run the project (Verilator 5.032 refuses a cycle delay range of the pin testbench, and its Yosys has no `read_slang`, which the run then reports). The tools are checked for presence, not for version. The Python packages go into the `python3` on PATH, which must accept `pip install`.
 - `make elab` runs the Yosys reads of both builds side by side, about 3.7 GB each, and `make mutants` can start up to half a slot count of compilers per slot before the load limit acts. The job counts all come from `nproc`, which in a container limited by a CPU quota may report the host's cores. The unit runs of the Python model checks (`make test-polys` and the other `model_pass` targets) are judged by their PASS line only, not also by their exit status.
 - The Verilator `--binary` builds of the formal assertion runs and the fault-coverage harness run Verilator's own `make -j2` outside the job slots of make, and a mutant row has a fixed wall-clock limit of 1,800 s rather than one scaled from its unmutated run.
