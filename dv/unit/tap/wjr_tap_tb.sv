@@ -138,6 +138,17 @@ module wjr_tap_tb;
     return (addr[1:0] != 2'b00) || (addr >= 12'h800);
   endfunction
 
+  // Core accesses logged from index first on, made at or after a core cycle
+  function automatic int accesses_since(input int first, input longint cycle);
+    int count = 0;
+    for (int i = first; i < access_log.size(); i++) begin
+      if (access_log[i].cycle >= cycle) begin
+        count++;
+      end
+    end
+    return count;
+  endfunction
+
   function automatic logic [31:0] model_read(input logic [11:0] addr);
     if (model_regs.exists(addr)) begin
       return model_regs[addr];
@@ -752,12 +763,7 @@ module wjr_tap_tb;
     join
     net_scan(net_status_open, 1'b1, '0, status_seen, access_seen);
 
-    performed = 0;
-    for (int i = log_size; i < access_log.size(); i++) begin
-      if (access_log[i].cycle >= release_cycle) begin
-        performed++;
-      end
-    end
+    performed = accesses_since(log_size, release_cycle);
     if (performed != 1) begin
       fail($sformatf("%0d accesses after the core reset", performed));
     end
@@ -829,9 +835,9 @@ module wjr_tap_tb;
     time           first_fall;
     time           last_fall;
     longint        release_cycle;
+    int            busy_tck;
     int            log_size;
     int            performed;
-    time           performed_time;
     addr             = write ? 12'h030 : 12'h000;
     wdata            = $urandom | 32'h1;
     after_value      = $urandom | 32'h1;
@@ -870,13 +876,7 @@ module wjr_tap_tb;
     join
     net_scan(net_status_open, 1'b1, '0, status_seen, access_seen);
 
-    performed      = 0;
-    performed_time = 0;
-    for (int i = log_size; i < access_log.size(); i++) begin
-      if (access_log[i].cycle >= release_cycle) begin
-        performed++;
-      end
-    end
+    performed = accesses_since(log_size, release_cycle);
     if (busy_falls.size() == 0) begin
       fail("BUSY never fell in the late reset sweep");
       verdict = -1;
@@ -908,11 +908,9 @@ module wjr_tap_tb;
       if (first_fall <= reset_time && busy_rises.size() == 0) begin
         fail("BUSY not high again for a repeated access");
       end
-      if (int'((last_fall - release_time + time'(2 * TCK_HALF_PS) - 1) / time'(2 * TCK_HALF_PS))
-          > late_busy_edges_max) begin
-        late_busy_edges_max =
-            int'((last_fall - release_time + time'(2 * TCK_HALF_PS) - 1) / time'(2 * TCK_HALF_PS));
-      end
+      busy_tck = int'((last_fall - release_time + time'(2 * TCK_HALF_PS) - 1)
+                      / time'(2 * TCK_HALF_PS));
+      late_busy_edges_max = (busy_tck > late_busy_edges_max) ? busy_tck : late_busy_edges_max;
       if (last_fall <= release_time
           || last_fall - release_time > time'(2 * 2 * SPEC_BUSY_TCK * TCK_HALF_PS)) begin
         fail($sformatf("BUSY fell %0d ps after the release of a late core reset",
