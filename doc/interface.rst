@@ -904,11 +904,12 @@ each later one into the next slot. When all 32 are used, later snapshots are
 dropped, and each dropped snapshot sets ``SNAP_STATUS.OVERFLOW`` and
 ``ERROR.SNAP_OVERFLOW``, so the earliest snapshots are kept.
 ``SNAP_STATUS.COUNT`` is the number of snapshots stored. A snapshot counts
-only once every part of it is written, so a session that ends or is aborted
-between the two sampling points of a snapshot leaves it out. The store is
-emptied (``COUNT`` and ``OVERFLOW`` zero) when a session starts its first
-pattern after the clock hand-over. A start that is refused, or that ends
-before the clocks are taken, keeps the store.
+only once every part of it is written. The snapshot at ``k`` is kept when the
+last advance of load ``k`` reached the partitions, also if the session is
+aborted after that advance, and is left out if the session ends or is aborted
+before it. The store is emptied (``COUNT`` and ``OVERFLOW`` zero) when a
+session starts its first pattern after the clock hand-over. A start that is
+refused, or that ends before the clocks are taken, keeps the store.
 
 ``SNAP_DATA`` shows slot ``SNAP_SELECT`` in the layout given under `Fields`_,
 at any time, also during a session. The table below gives the value of each
@@ -1796,8 +1797,10 @@ register-access segment.
 
 A TAP reset, a tester clock that stops, or a capture that misses its window
 aborts the session with cause ``TAP_RESET``, ``TESTER_CLOCK`` or
-``CAPTURE_MISS`` (see `Abort`_). After an abort the scan-out pins carry no
-further response bits and read zero once the clear step has run, and
+``CAPTURE_MISS`` (see `Abort`_). After an abort the scan-out pins show no
+response bits other than those of the observation step of the last advance
+that reached the partitions, up to the second tester-clock edge after the edge
+that samples the abort event, and read zero once the clear step has run, and
 ``STARTED`` falls with the clear step.
 
 Fail log

@@ -276,7 +276,7 @@ fails and every known weakness. No feature of the release is missing.
 - The ASAP7 branches of the clock gate, clock mux and RAM wrappers are checked by `make synth`, `make gls-reset`, `make gls-top` and `make pnr` only, not by `make lint`, and the `fakeregfile_128x64` enable polarities are assumed. The simulation models of the macro and of the three sequential cells (`dv/gls`) are the project's own, so `make gls-top` checks how the clock-gate cell is wired but not the platform's model of it.
 - After an abort, a sink that never takes the egress packet already offered keeps the clear step, and `STATUS.BUSY`, waiting. Only a core reset recovers, because AXI4-Stream does not allow the offered beat to be withdrawn.
 - After an abort, a response is complete exactly when the last advance of its load reached the partitions only while its partition's egress FIFO holds at most 125 words when its last observation step is due (specification); a fuller FIFO drops that step. `test-top-stream-abort-last` places the abort by predicting the advance edge from the advance three before, which assumes no stall in the last three advances (every run checks the landing), runs seeds 1 and 2 only, 3 or 4 partitions at 4 channels, and checks `EGRESS_DISCARDED` as one total, so errors that cancel across partitions would pass. At 60 MHz the divider stopping at an abort cuts the last shift pulse to two core cycles, which the specification does not bound; the clock monitor accepts such a cut pulse (at least one core period wide) after an abort in this test only. A last pulse that comes with `o_test_mode` already low is counted as received.
-- On the tester clock the delivered-advance report samples the asynchronous session flop on `clk_shift`, beside the gate latches that sample it too, so a session change inside the skew between their clock pins can give one observation step more or less at the abort edge. In the divided-clock mode the report is launched by a core flop and reaches the slice enables through the clock controller and the sequencer in one core cycle, which each unit layout times only as a port budget. A snapshot whose MISR sample falls after the abort is still completed when its last advance was received, and the observation step of the last received advance can still reach the tester pins after the abort edge; the specification's wording for both is not reconciled with the delivered-advance rule.
+- On the tester clock the delivered-advance report samples the asynchronous session flop on `clk_shift`, beside the gate latches that sample it too, so a session change inside the skew between their clock pins can give one observation step more or less at the abort edge. In the divided-clock mode the report is launched by a core flop and reaches the slice enables through the clock controller and the sequencer in one core cycle, which each unit layout times only as a port budget.
 - The TAP access unit refuses a request whose Update-DR edge comes 1 to 3 TCK cycles after BUSY fell, with OVERRUN, while BUSY already reads low (specification), because the held fields may still be needed if a core reset flag arrives. A host that captures BUSY low and then shifts the 48-bit segment cannot reach that window. In simulation the flag of a reset less than one TCK cycle after BUSY fell always repeats the access, so the branch in which a metastable sample misses it is reasoned only, and no test places a TAP reset in those three cycles. `test-cam-access-late-reset` classes its points by the BUSY that the design captures, checks the 16-TCK bound only as a capture at least 16 TCK cycles after the release (its next capture comes about 50 TCK cycles later), uses `PATTERN_COUNT` only, so a write performed twice looks the same as once, and draws the reset length per point rather than crossing it with j and the fall position.
 - The lower bound of `EGRESS_DISCARDED` in `test-top-stream-abort-egress` assumes that a response's last word enters the egress FIFO within 32 core cycles of the window opening, which the specification does not fix, and a packet whose beat 0 is first seen at the edge after the abort edge is counted as offered. The bounds were exact in 5 and 12 of the 15 runs of seeds 1 and 2.
 - The ingress takes header credit from beat 0 at the port, so the beat-0 checks sit on the input path from `i_s_axis_tdata` to the owed-word counts, the worst core-clock path of the stream layout (+308.7 ps at WC, `make pnr-stream`). The second entry of the input skid buffer never fills. It is kept, and the assertion `a_skid_drains` checks that it stays empty. The stream unit testbench does not check that a header failing a beat-0 check never stalls the port. The top-level compare tests do.
